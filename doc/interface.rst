@@ -1,0 +1,419 @@
+Mudflat-LSU interface
+=====================
+
+Mudflat-LSU is the memory side of a 64-bit RISC-V out-of-order core under
+RVWMO. Rename allocates memory micro-ops into its load queue (LQ) and store
+queue (SQ), the scheduler issues them out of order, the ROB retires and
+flushes them, a DTLB translates their addresses and a private coherent L2
+serves its L1 data cache. This document gives everything seen at the ports of
+``mfl_lsu``, which is all a testbench needs.
+
+The block has one clock (``i_clk``, 400 MHz) and one synchronous active-low
+reset (``i_rst_n``). It has no software-visible registers in this release, so
+there is no register header.
+
+Builds
+------
+
+Both builds come from one source. The small build is selected by the define
+``MFL_BUILD_SMALL`` (``rtl/mfl_lsu_small.f``), and every parameter can also be
+overridden at the top.
+
+=================  =========  =========
+Parameter          Large      Small
+=================  =========  =========
+``LOAD_PIPES``     2          1
+``LQ_ENTRIES``     64         16
+``SQ_ENTRIES``     48         12
+``L1D_WAYS``       8          4
+``MSHRS``          16         4
+``WB_BUFFERS``     2          2
+``CSB_ENTRIES``    8          8
+``ROB_ID_W``       9          9
+``PREG_W``         8          8
+=================  =========  =========
+
+Derived widths: ``LQ_IDX_W`` = clog2(``LQ_ENTRIES``) and ``SQ_IDX_W`` =
+clog2(``SQ_ENTRIES``) (6 and 6 in the large build, 4 and 4 in the small),
+``TLB_PORTS`` = ``LOAD_PIPES`` + 1, and ``L2_SOURCE_W`` = clog2(``MSHRS``)
+(4 and 2). Physical addresses are 56 bits and virtual addresses 64 bits.
+
+Conventions
+-----------
+
+* A per-lane or per-pipe port is a packed array with lane 0 (or pipe 0) in
+  the low bits.
+* A ROB id has ``ROB_ID_W`` bits. The top bit is a wrap bit that toggles each
+  time the ROB index wraps, so two live ids compare by age: id a is the same as
+  or younger than id f when their wrap bits are equal and a's index is at
+  least f's, or when they differ and a's index is smaller.
+* A valid/ready transfer takes place in a cycle where both are high. Ready
+  never depends combinationally on the same port's valid.
+* Enumerated fields use the encodings of ``mfl_pkg``, which are listed in the
+  tables below.
+
+Micro-op kinds (``uop_kind_e``, 3 bits): LOAD 0, STA 1, STD 2, LR 3, SC 4,
+AMO 5, FENCE 6. Access sizes (``mem_size_e``): byte 0, half 1, word 2,
+double 3. Load extension (``load_ext_e``): zero 0, sign 1, NaN-box 2.
+Exception causes (``exc_cause_e``, the RISC-V mcause values): load
+misaligned 4, load access fault 5, store misaligned 6, store access fault 7,
+load page fault 13, store page fault 15.
+
+Allocation
+----------
+
+===================  ===  ========================  =========================================
+Port                 Dir  Width                     Meaning
+===================  ===  ========================  =========================================
+``i_alloc_valid``    in   4                         lane holds a micro-op
+``i_alloc_kind``     in   4 x 3                     micro-op kind
+``i_alloc_rob_id``   in   4 x ``ROB_ID_W``          ROB id
+``i_alloc_pc``       in   4 x 64                    PC (kept for the store-set predictor)
+``o_alloc_lq_idx``   out  4 x ``LQ_IDX_W``          LQ index given to the lane
+``o_alloc_sq_idx``   out  4 x ``SQ_IDX_W``          SQ index given to the lane
+``o_lq_free``        out  clog2(LQ_ENTRIES + 1)     free LQ entries, registered
+``o_sq_free``        out  clog2(SQ_ENTRIES + 1)     free SQ entries, registered
+``o_lq_hold``        out  ``LQ_ENTRIES``            per-entry hold bits, registered
+===================  ===  ========================  =========================================
+
+Rename sends up to four micro-ops a cycle in program order, lane 0 oldest.
+A LOAD or LR takes an LQ entry. An STA, AMO or SC takes an SQ entry. An STD
+takes no entry of its own but names the SQ entry of its store, which is the
+nearest earlier STA, AMO or SC in program order. No other STA, AMO or SC may
+stand between a store's address micro-op and its STD. A FENCE takes no entry.
+The indices are returned combinationally in the same cycle, the LQ index for
+a LOAD or LR lane and the SQ index for an STA, AMO, SC or STD lane. The other
+index outputs of a lane carry no meaning.
+
+Rename must send only a group that fits the free counts of the same cycle
+(the number of LOAD and LR lanes at most ``o_lq_free``, the number of STA,
+AMO and SC lanes at most ``o_sq_free``). Entries freed in a cycle are counted
+from the next cycle. A group allocated in a cycle with ``i_flush_valid`` high
+is dropped whole, and rename must send it again after the flush if it still
+wants it.
+
+The scheduler must not select a load whose hold bit is set. No hold source is
+built in this release (see Not built), so the hold bits stay clear.
+
+Load issue and results
+----------------------
+
+=======================  ===  ==========================  ================================================
+Port                     Dir  Width (per pipe)            Meaning
+=======================  ===  ==========================  ================================================
+``i_ld_issue_valid``     in   1                           load issued to this pipe
+``o_ld_issue_ready``     out  1                           pipe takes an issue this cycle, from a flop
+``i_ld_issue_lq_idx``    in   ``LQ_IDX_W``                the load's LQ index
+``i_ld_issue_rob_id``    in   ``ROB_ID_W``                the load's ROB id
+``i_ld_issue_base``      in   64                          base register value
+``i_ld_issue_imm``       in   12                          signed offset
+``i_ld_issue_size``      in   2                           access size
+``i_ld_issue_ext``       in   2                           zero, sign or NaN-box
+``i_ld_issue_dest``      in   ``PREG_W``                  destination physical register
+``o_ld_wakeup_valid``    out  1                           wakeup at issue plus 3
+``o_ld_wakeup_dest``     out  ``PREG_W``                  destination of the wakeup
+``o_ld_cancel``          out  1                           the wakeup of this cycle is cancelled
+``o_ld_data_valid``      out  1                           load data at issue plus 4
+``o_ld_data_dest``       out  ``PREG_W``                  destination register
+``o_ld_data``            out  64                          aligned and extended value
+``o_ld_cmpl_valid``      out  1                           completion to the ROB
+``o_ld_cmpl_rob_id``     out  ``ROB_ID_W``                ROB id of the completing load
+``o_ld_cmpl_exc``        out  1                           completion carries an exception
+``o_ld_cmpl_cause``      out  5                           exception cause
+``o_ld_cmpl_tval``       out  64                          faulting virtual address
+=======================  ===  ==========================  ================================================
+
+A load is issued once, in a cycle t with valid and ready high, and the LSU
+owns it from then until it completes. The effective address is base plus the
+sign-extended offset. Ready is low only in cycles that the LSU has claimed for
+a replay of an earlier load, and that claim is made one cycle ahead.
+
+Every pass of a load through a pipe drives ``o_ld_wakeup_valid`` with its
+destination three cycles after it entered (t+3 for the issue pass). In the
+same cycle ``o_ld_cancel`` is high when that pass will not deliver data. A pass
+that delivers drives ``o_ld_data_valid``, ``o_ld_data_dest`` and ``o_ld_data``
+one cycle later, together with ``o_ld_cmpl_valid``. A load that hits the L1,
+or whose bytes are all covered by one older store with data, therefore wakes
+at t+3 and delivers at t+4, which gives a four-cycle load-to-use latency for a
+dependent issued at t+4. A load that cannot deliver sleeps in the LQ and runs
+again later (a replay). Its later passes wake and deliver in the same pattern,
+counted from the cycle the replay entered the pipe, which the scheduler does
+not see. A load completes exactly once. A cancelled wakeup is never followed
+by data for that pass.
+
+The value returned is, for each byte, that of the youngest store older than
+the load in program order that writes the byte, or else the byte in memory.
+A byte or half or word is extended to 64 bits by the extension field: zero,
+sign, or NaN-box (all ones above the loaded width). A doubleword is returned
+as it is.
+
+Loads must be naturally aligned. A misaligned load completes with cause 4 and
+takes priority over translation. A page fault or access fault from the DTLB
+completes with cause 13 or 5. In each case ``o_ld_cmpl_tval`` is the virtual
+address, no data is delivered, and the wakeup of that pass is cancelled.
+
+Stores
+------
+
+========================  ===  ============  =========================================
+Port                      Dir  Width         Meaning
+========================  ===  ============  =========================================
+``i_sta_issue_valid``     in   1             store-address micro-op issued
+``o_sta_issue_ready``     out  1             from a flop
+``i_sta_issue_sq_idx``    in   ``SQ_IDX_W``  SQ index
+``i_sta_issue_rob_id``    in   ``ROB_ID_W``  ROB id of the STA
+``i_sta_issue_base``      in   64            base register value
+``i_sta_issue_imm``       in   12            signed offset
+``i_sta_issue_size``      in   2             access size
+``i_sta_issue_amo_func``  in   4             AMO function (not built)
+``i_sta_issue_dest``      in   ``PREG_W``    AMO, SC destination (not built)
+``i_std_issue_valid``     in   1             store-data micro-op issued
+``o_std_issue_ready``     out  1             from a flop
+``i_std_issue_sq_idx``    in   ``SQ_IDX_W``  SQ index of its store
+``i_std_issue_rob_id``    in   ``ROB_ID_W``  ROB id of the STD
+``i_std_issue_data``      in   64            data; the store writes its low bytes
+``o_sta_cmpl_valid``      out  1             STA completion
+``o_sta_cmpl_rob_id``     out  ``ROB_ID_W``
+``o_sta_cmpl_exc``        out  1
+``o_sta_cmpl_cause``      out  5
+``o_sta_cmpl_tval``       out  64
+``o_std_cmpl_valid``      out  1             STD completion
+``o_std_cmpl_rob_id``     out  ``ROB_ID_W``
+``o_seq_cmpl_valid``      out  1             FENCE, AMO, LR, SC completion (not built)
+``o_seq_cmpl_rob_id``     out  ``ROB_ID_W``
+``o_seq_cmpl_exc``        out  1
+``o_seq_cmpl_cause``      out  5
+``o_seq_cmpl_tval``       out  64
+``o_seq_perform_valid``   out  1             an AMO or SC writes memory next cycle
+``o_seq_perform_rob_id``  out  ``ROB_ID_W``
+========================  ===  ============  =========================================
+
+The STA and the STD of one store may issue in either order, each at most
+once. An STA issued in cycle t that translates on its first try completes at
+t+4. One that misses in the DTLB waits inside the LSU for a refill and then
+runs again, and completes four cycles after it re-enters; in those re-entry
+cycles ``o_sta_issue_ready`` is low. An STD issued in cycle t completes at
+t+1. A misaligned store completes with cause 6, a page or access fault with
+cause 15 or 7, with the virtual address as tval. A store whose STA faulted is
+never seen by loads and never reaches memory, and the ROB must flush it.
+
+A store becomes committed once both its STA and its STD have retired.
+Committed stores are written to the L1 exactly once, and stores to one
+address reach it in program order.
+
+An AMO or SC runs at the ROB head. One cycle before it changes memory the
+LSU raises ``o_seq_perform_valid`` with its ROB id. A flush in that cycle that
+removes it cancels the write. From the next cycle on the ROB must not flush the
+atomic: it retires the atomic and its STD first, so the atomic takes effect
+exactly once, even when an interrupt arrives while it is at the head.
+
+Ordering flush
+--------------
+
+==========================  ===  ==============  =====================================
+Port                        Dir  Width           Meaning
+==========================  ===  ==============  =====================================
+``o_order_flush_valid``     out  1               a memory-ordering violation is pending
+``o_order_flush_rob_id``    out  ``ROB_ID_W``    ROB id of the oldest violating load
+==========================  ===  ==============  =====================================
+
+When a store's address resolves, the LSU looks for younger loads that have
+already returned a value for an overlapping byte without seeing that store.
+The oldest such load is reported, and the request is held, from a flop, until
+a flush with an id the same as or older than it arrives. The ROB must then
+flush from that id, inclusive, and the load runs again. A load that took its
+value from a store younger than the resolving one is not reported, because that
+store covered every byte it read. A violation is dropped if a flush in the same
+cycle removes the store or the load.
+
+The request appears in the same cycle as the STA completion of the store that
+caused it, or later. The ROB must not retire the named load, or anything
+younger, while the request is pending.
+
+Retire, flush and ROB head
+--------------------------
+
+=======================  ===  ==================  ====================================
+Port                     Dir  Width               Meaning
+=======================  ===  ==================  ====================================
+``i_retire_valid``       in   4                   lane retires a memory micro-op
+``i_retire_kind``        in   4 x 3               its kind
+``i_retire_rob_id``      in   4 x ``ROB_ID_W``    its ROB id
+``i_flush_valid``        in   1                   partial flush
+``i_flush_rob_id``       in   ``ROB_ID_W``        first removed ROB id
+``i_rob_head_valid``     in   1                   ROB head holds a memory micro-op
+``i_rob_head_rob_id``    in   ``ROB_ID_W``        its ROB id (used by the sequencer, not built)
+=======================  ===  ==================  ====================================
+
+The ROB retires memory micro-ops in program order, up to four a cycle, lane 0
+oldest, each after its own completion without exception. STA and STD retire
+separately. A retire in a flush cycle is honoured.
+
+A flush in cycle t removes every micro-op whose ROB id is the same as or
+younger than ``i_flush_rob_id``, wherever it is (LQ, uncommitted SQ entries,
+pipes, sleeping loads). Nothing of a removed micro-op is seen after cycle t:
+no wakeup, completion, data or violation (outputs of cycle t that come from
+flops may still show it, and the core drops them by ROB id). Committed stores
+are never removed. The ROB must not flush from an STD's id while keeping its
+STA.
+
+DTLB
+----
+
+===========================  ===  ========================  ===================================
+Port                         Dir  Width                     Meaning
+===========================  ===  ========================  ===================================
+``o_tlb_req_valid``          out  ``TLB_PORTS``             translation request
+``o_tlb_req_vpn``            out  ``TLB_PORTS`` x 52        VA[63:12]
+``o_tlb_req_store``          out  ``TLB_PORTS``             the request is for a store
+``i_tlb_resp_hit``           in   ``TLB_PORTS``             translation found
+``i_tlb_resp_ppn``           in   ``TLB_PORTS`` x 44        PA[55:12]
+``i_tlb_resp_page_fault``    in   ``TLB_PORTS``             page fault
+``i_tlb_resp_access_fault``  in   ``TLB_PORTS``             access fault
+``i_tlb_refill``             in   1                         a DTLB refill has finished
+===========================  ===  ========================  ===================================
+
+Port p serves load pipe p, and the last port serves the store pipe. Every
+request in cycle t is answered in cycle t+1, and the DTLB has no ready. A
+page fault takes priority over an access fault. With neither fault and no hit
+the request missed. The DTLB must start a walk for a missed page by itself and
+pulse ``i_tlb_refill`` once the translation is installed. A load or STA that
+missed sleeps until a refill pulse in the cycle of its miss answer or later,
+then tries again, and repeats if it misses again.
+
+L2 channels
+-----------
+
+Five channels connect the L1 to the L2. Lines are 64 bytes and travel as two
+256-bit beats, beat 0 holding bytes 0 to 31.
+
+=======  =========  =====================================================  ================
+Channel  Direction  Messages (opcode)                                      Flow control
+=======  =========  =====================================================  ================
+A        L1 to L2   ReadShared 0, ReadUnique 1, Upgrade 2                  valid/ready
+B        L2 to L1   ProbeInvalidate 0, ProbeShared 1                       valid/ready
+C        L1 to L2   Writeback 0, ProbeAck 1, ProbeAckData 2                valid/ready
+D        L2 to L1   GrantData 0, Grant 1, WbAck 2                          valid only
+E        L1 to L2   CompAck                                                valid only
+=======  =========  =====================================================  ================
+
+==================  ===  =================  ============================================
+Port                Dir  Width              Meaning
+==================  ===  =================  ============================================
+``o_l2a_valid``     out  1
+``i_l2a_ready``     in   1
+``o_l2a_opcode``    out  2
+``o_l2a_addr``      out  50                 line address PA[55:6]
+``o_l2a_source``    out  ``L2_SOURCE_W``    MSHR index
+``i_l2b_valid``     in   1
+``o_l2b_ready``     out  1                  low in this release
+``i_l2b_opcode``    in   1
+``i_l2b_addr``      in   50
+``o_l2c_valid``     out  1
+``i_l2c_ready``     in   1
+``o_l2c_opcode``    out  2
+``o_l2c_addr``      out  50
+``o_l2c_source``    out  ``L2_SOURCE_W``    writeback buffer index (Writeback)
+``o_l2c_beat``      out  1                  beat number of a data message
+``o_l2c_data``      out  256
+``i_l2d_valid``     in   1
+``i_l2d_opcode``    in   2
+``i_l2d_param``     in   1                  GrantData: Shared 0, Exclusive 1
+``i_l2d_source``    in   ``L2_SOURCE_W``    MSHR index, or buffer index for WbAck
+``i_l2d_beat``      in   1
+``i_l2d_data``      in   256
+``o_l2e_valid``     out  1
+``o_l2e_addr``      out  50                 line address of the grant
+``o_l2e_source``    out  ``L2_SOURCE_W``    MSHR index of the grant
+==================  ===  =================  ============================================
+
+* A read (ReadShared, ReadUnique) asks for a line the L1 does not hold, and an
+  Upgrade asks for write permission on a line it holds Shared. Each MSHR has
+  at most one request outstanding and no two outstanding requests are for one
+  line.
+* The L2 answers a read with GrantData, two beats, Shared or Exclusive for a
+  ReadShared and Exclusive for a ReadUnique. It answers an Upgrade with a
+  dataless Grant, or with GrantData if the L1's copy was taken by a probe
+  after the Upgrade was sent. The beats of one GrantData come in order, may
+  have idle cycles between them, and no other D message comes between them.
+* After the L1 has installed a grant it sends one CompAck for it on E. The L2
+  sends no probe for that line between the grant and the CompAck.
+* A dirty line leaves as a Writeback, two beats on C with ``o_l2c_beat`` 0
+  then 1 and ``o_l2c_source`` naming the writeback buffer. The L2 answers with
+  WbAck to that source. The L1 sends no read for a line whose Writeback is not
+  yet acknowledged. Clean lines are dropped silently.
+* The L2 must take C and E and answer A whatever it is waiting for on B.
+
+Probe rules, which take effect when probes are built: a probe to a line with a
+read outstanding finds it Invalid and is answered ProbeAck; a probe to a line
+in a writeback buffer is answered ProbeAck, after the Writeback on C;
+ProbeShared on a dirty line is answered ProbeAckData and leaves it Shared; a
+ProbeInvalidate to a line with an Upgrade outstanding invalidates the Shared
+copy, and the L2 then answers the Upgrade with GrantData.
+
+Where requests meet
+-------------------
+
+=============================================  ======================================================
+Case                                           Outcome
+=============================================  ======================================================
+Load and an older STA to overlapping bytes,    If the load's address stage (issue plus 1) is in or
+any relative cycle                             after the STA's address write (STA issue plus 2), the
+                                               load sees the store (forwarded, or waits for its data
+                                               or its drain). If earlier, and the load has returned a
+                                               value, an ordering flush is requested for the load
+                                               (or an older load). Either way the load's final value
+                                               is the program-order one.
+Load and a younger STA                         No interaction.
+Load partly covered by its youngest older      The load waits until that store has been written to
+overlapping store                              the L1 or the store buffer, then returns merged bytes.
+Load covered by a store without data           The load waits for the STD and then forwards. An STD
+                                               that arrives while the load is being replayed is not
+                                               lost.
+Committed store drains while a load reads it   The load returns the store's bytes, from the SQ, the
+                                               store buffer or the L1.
+Flush and a store-address resolve in one       A violation against a removed store or load is
+cycle                                          dropped. Others stand.
+Flush and a pending ordering-flush request     A flush at or older than the request clears it.
+Retire and flush in one cycle                  Both take effect; retiring micro-ops are older.
+Allocation and flush in one cycle              The allocation is dropped.
+Two loads on one data RAM bank and way         The older proceeds and the younger replays. Only the
+(large build)                                  latency shows.
+Fill and a load to the line it replaces        The load never pairs a stale tag with a valid state:
+                                               it misses, or it reads the new line's data after the
+                                               fill is complete.
+Fill beat and a committed store on one data    The fill beat is written first; no byte of either is
+RAM                                            lost.
+Two stores to one line in the store buffer     Merged in program order into one entry.
+Stores to different lines                      May reach the L1 out of program order, which RVWMO
+                                               allows; a FENCE (not built) will wait for all.
+Probe and MSHR, probe and writeback            Probes are not built in this release.
+=============================================  ======================================================
+
+Reset
+-----
+
+Reset is synchronous and active low, for the one clock domain. While
+``i_rst_n`` is low every ready and valid output and both free counts are low,
+and no port accepts a transfer. Reset clears the LQ, the SQ, every pipe, the
+store buffer, every MSHR and writeback buffer, the ordering-flush request and
+the whole cache state, so every line is Invalid. Stores that were not yet
+written to the L1 are lost, and dirty lines are lost. The L2 must be reset in
+the same cycles. The first cycle after ``i_rst_n`` rises accepts traffic: the
+free counts show full queues and the issue readies are high.
+
+Interface misuse is not answered by an error response. It is a protocol
+violation caught by assertions in simulation: allocation past the free
+counts, issue of an index that is not allocated or already issued, a retire
+that does not match the oldest entry, a dataless Grant after a lost copy, or a
+probe between a grant and its CompAck.
+
+Not built
+---------
+
+* FENCE, AMO, LR and SC sequencing, so ``o_seq_cmpl_valid`` stays low and
+  rename must not allocate those kinds.
+* The store-set predictor and barrier holds, so the hold bits stay clear and
+  an aliasing load that issues early is caught by the ordering flush.
+* Probes, so ``o_l2b_ready`` stays low, and the load-load ordering check that
+  goes with them.

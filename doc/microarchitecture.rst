@@ -1,0 +1,204 @@
+Mudflat-LSU microarchitecture
+=============================
+
+The LSU holds the load queue (LQ), the store queue (SQ), the committed store
+buffer (CSB) and a private, coherent, write-back L1 data cache with its MSHRs.
+It runs on one clock at 400 MHz (2.5 ns) with one synchronous active-low reset
+and has no clock-domain crossings. The port-level behaviour is specified in
+the interface document. This note describes how the units produce it.
+
+Units
+-----
+
+======================  ==============================================================
+Unit                    Holds and does
+======================  ==============================================================
+``mfl_lsu``             Top level: instances, wiring and reset gating of the outputs.
+``mfl_alloc``           Lane assignment of LQ and SQ indices, STA/STD pairing, the
+                        ordering-flush request register.
+``mfl_load_queue``      LQ entries and pointers, sleep and wake, replay pick, miss
+                        requests, store-resolve violation search, hold bits.
+``mfl_load_pipe``       One per load pipe: AGU, DTLB request, SQ and CSB searches,
+                        tag compare, data read, merge, extension, wakeup and result.
+``mfl_store_pipe``      STA pipe (AGU, DTLB, SQ address write, LQ search, completion)
+                        and the STD port.
+``mfl_store_queue``     SQ entries and pointers, STA/STD fill, retire and commit,
+                        youngest-older select per load pipe, DTLB-miss replay, drain.
+``mfl_store_buffer``    Eight 64-byte write-combining entries written to the L1.
+``mfl_l1d``             Controller pipeline, MESI state, PLRU, read arbitration of the
+                        arrays, and the instances of the arrays and MSHR file.
+``mfl_l1d_arrays``      Tag and data RAMs behind the RAM wrappers.
+``mfl_mshr``            MSHRs, writeback buffers and the five L2 channels.
+``mfl_ram_1r1w``,       RAM wrappers: behavioural models in simulation, ASAP7 macros
+``mfl_ram_1rw``         when ``MFL_ASAP7_MACROS`` is defined.
+======================  ==============================================================
+
+Each queue owns its head and tail pointers. ``mfl_alloc`` reads the two tails
+and hands out per-lane pointers, so a flush rolls a tail back inside the queue
+that saw which of its entries died. Queue pointers carry a wrap bit, and the
+SQ counts modulo 48 (or 12), so age is compared on {wrap, index}.
+
+Ages inside the LSU come from queue positions. Each load records the SQ tail
+at its allocation, and each store records the LQ tail at its own. A store is
+older than a load when its SQ pointer is older than the load's snapshot, and a
+load is younger than a store when its LQ pointer is at or after the store's
+snapshot. ROB ids are used only for flushes and for the ordering-flush request.
+
+Load pipe
+---------
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+E0     Issue or replay enters. AGU (base plus offset), misaligned check, LQ
+       read of the entry (age, SQ snapshot, and the stored fields of a replay).
+E1     DTLB request. Tag RAM read by VA[11:6] in the pipe's own tag copy, with
+       the way-valid bits sampled from the state flops. SQ youngest-older select
+       on PA[11:3] and byte mask, including the address the store pipe writes
+       in this cycle.
+E2     DTLB response. Tag compare. Page-number compare of the selected store.
+       CSB search on the full doubleword address. Data RAM read of the hit way
+       in the load's bank, granted by age. Outcome decided, LQ entry written.
+E3     Wakeup and cancel from flops. Merge of L1, CSB or SQ bytes, alignment and
+       extension.
+E4     Data, destination and completion from flops.
+=====  ======================================================================
+
+The outcome in E2 is, in priority order: a fault completes the load; a DTLB
+miss sleeps it until a refill; a selected older store whose page number
+differs or which covers only part of the load sleeps it until that store
+leaves the SQ; a covering store without data sleeps it until the STD; a
+covering store with data forwards; otherwise an L1 hit whose data read is
+granted completes, a lost grant replays at once, and a miss sleeps until an
+MSHR has the line.
+
+Only the hit way's data RAM is read, after the tag compare, so two loads meet
+only on one bank and way in different sets. The controller's reads come
+first, then the older load. Two loads reading one row share the read.
+
+The way-valid bits are sampled in E1 together with the tag read. A fill writes
+a way's tag and its state at the same clock edge, and a way's tag is written
+only while the way is Invalid. A load that read the old tag in the write cycle
+therefore also sampled the old Invalid state, and misses. This is the
+architecture's rule that the state becomes visible to an E2 compare no
+earlier than the second cycle after the tag write.
+
+Store pipe
+----------
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+S0     Issue or DTLB-miss replay enters. AGU, misaligned check.
+S1     DTLB request.
+S2     DTLB response. SQ entry written at the end of the cycle (address and
+       byte mask, a fault, or a DTLB miss with the VA kept for the replay).
+S3     LQ search for younger executed loads, oldest violator to the
+       ordering-flush register.
+S4     Completion to the ROB from flops, in the cycle the violation request
+       becomes visible.
+=====  ======================================================================
+
+An STD writes its entry's data in its issue cycle and completes one cycle
+later.
+
+Store-load ordering
+-------------------
+
+A load that selects in E1 in the cycle of a store's S2 write, or later, sees
+the store through the bypass of the S2 write into the select. A load whose E1
+came earlier has written its executed bit at the end of its E2, which is no
+later than the end of the store's S2, so the store's S3 search sees it. The
+LQ records the SQ pointer a load forwarded from, and a load that forwarded
+from a store younger than the resolving one is skipped, because that store
+covered every byte. The oldest violator goes to the ordering-flush register in
+``mfl_alloc``, which keeps the oldest pending one until a flush covers it.
+
+Forwarding and the store path
+-----------------------------
+
+Stores move from the SQ head into the CSB and from there into the L1, and at
+every cycle each committed byte is visible to loads in at least one of the
+three:
+
+* The SQ keeps a drained entry's data and data-valid bit until the entry is
+  allocated again, which cannot happen before the cycle after the drain. A
+  load that selected the entry in E1 in its drain cycle reads its data in E2.
+* A store leaving the SQ is merged into the CSB in the same cycle.
+* A CSB entry is freed only in the cycle the controller answers its write,
+  and the array write has taken effect by then. A load reading the array in
+  that cycle gets the old bytes but still finds the CSB entry, and one in the
+  next cycle finds the new bytes in the array. A RAM read and a write to one
+  row in one cycle return the old contents.
+
+The SQ search and the CSB search therefore need no replay for a drain that
+lands while a load is in flight (design-review finding 2).
+
+The CSB merges a store into the open entry for its line, so one line has at
+most one entry. The oldest entry is chosen to write when it is full, when more
+than half the entries are in use or when it has been open for 16 cycles, and
+a store to a line whose entry has closed waits until that write is done.
+Several writes can be in flight and lines can reach the L1 out of allocation
+order. RVWMO allows this for stores to different addresses, and a FENCE will
+wait for an empty CSB.
+
+Sleep, wake and replay
+----------------------
+
+A load that cannot complete stays in its LQ entry with a reason. Wake
+conditions are levels read every cycle from their owners: the SQ's data-valid
+bits and head pointer, the MSHRs' busy bits. A DTLB refill is an event that
+the LQ captures from the cycle of the sleep write on. A bank collision makes
+the load eligible at once.
+
+Each cycle the LQ picks the oldest eligible load for each pipe and registers
+the pick, which takes that pipe's issue slot in the next cycle. The issue
+ready is the inverse of that register.
+
+A load that misses sleeps with a request pending. The LQ sends the oldest
+such request to the controller, which answers that the line is present
+(replay), names the MSHR to sleep on (a new one or the one already fetching
+the line), or says that no MSHR may be taken (sleep until one frees).
+
+L1 data cache
+-------------
+
+The cache has 64 sets of 64-byte lines, is virtually indexed and physically
+tagged (VA[11:6] = PA[11:6]) and keeps MESI state, dirty and PLRU bits in
+flops, so reset invalidates it in one cycle.
+
+===========  =================================================  ==============================
+Array        Organization                                       ASAP7 macro
+===========  =================================================  ==============================
+Data         8 banks (PA[5:3]) x ways, 64 rows x 64 bits,       fakeregfile_64x64, 64 large,
+             1R1W with a bit write mask                         32 small
+Tags         one copy per load pipe and one for the             fakeregfile_64x64, 24 large,
+             controller, per way 64 rows x 44 bits              8 small
+===========  =================================================  ==============================
+
+The controller pipeline serializes every operation that changes cache state:
+fill completion, store-buffer writes, MSHR allocation with victim eviction,
+and later probes and atomics. Fill beats write the reserved way directly as
+they arrive, outside the arbiter. A store-buffer write that needs the same
+data RAM's write port in a beat cycle waits, so no byte of either is lost.
+
+Misses allocate an MSHR, choose and evict the victim at once (dirty data to a
+writeback buffer, sent as two beats on channel C), and reserve the way for the
+fill. An Upgrade reserves its Shared line's way in the same way. The last free
+MSHR is kept for the oldest load and the one before it for the CSB. The fill
+writes the beats, then the tag and state, and clears the MSHR's busy bit once
+loads can see the state, which wakes the loads sleeping on it. CompAck is sent
+at fill completion in this release.
+
+Decisions that differ from the plan
+-----------------------------------
+
+* The LQ and SQ own their pointers instead of ``mfl_alloc``, so a flush needs
+  no count of surviving entries across units.
+* The hold bits are driven by the LQ, which owns the entries they describe.
+* The CSB search is made whole in E2, with the DTLB's page number, instead of
+  an E1 page-offset part and an E2 page part. Eight entries fit in E2.
+* Misses request an MSHR from the LQ, after the load has gone to sleep, instead
+  of from the pipe. The controller's answer names the MSHR, and allocation
+  re-checks the line.
+* CSB writes may complete out of allocation order across lines, as above.

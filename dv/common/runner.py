@@ -1,0 +1,76 @@
+"""Build and run cocotb tests on Verilator for either build of the block."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.check_results import get_results
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILDS = ("large", "small")
+
+
+def filelist(build):
+    """Sources and defines of one build's .f list."""
+    sources = []
+    defines = {}
+    for line in (ROOT / "rtl" / f"mfl_lsu_{build}.f").read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("//"):
+            continue
+        if line.startswith("+define+"):
+            name, _, value = line[len("+define+"):].partition("=")
+            defines[name] = value if value else 1
+        else:
+            sources.append(ROOT / line)
+    return sources, defines
+
+
+def run(name, toplevel, test_module, test_dir, build="large", sources=None,
+        parameters=None, testcase=None, seed=1, extra_env=None):
+    """Build `toplevel` from the build's file list (or `sources`) and run `test_module`.
+
+    Raises AssertionError when a test fails or no test ran.
+    """
+    all_sources, defines = filelist(build)
+    if sources is not None:
+        sources = [ROOT / s for s in sources]
+    else:
+        sources = all_sources
+    sources = [ROOT / "lint" / "verilator.vlt"] + sources
+    build_dir = ROOT / "build" / name / build
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        defines=defines,
+        parameters=parameters or {},
+        build_args=[
+            "--assert",
+            "--x-assign", "unique",
+            "--x-initial", "unique",
+            "-Wno-fatal",
+            "-Wno-lint",
+            "-Wno-style",
+            "-O1",
+        ],
+        timescale=("1ns", "1ps"),
+        log_file=build_dir / "build.log",
+    )
+    env = {"MFL_BUILD": build}
+    env.update(extra_env or {})
+    results = runner.test(
+        hdl_toplevel=toplevel,
+        test_module=test_module,
+        test_dir=test_dir,
+        build_dir=build_dir,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=env,
+        results_xml=str(build_dir / f"{test_module}.results.xml"),
+    )
+    total, failed = get_results(results)
+    assert total > 0, f"{test_module}: no test ran"
+    assert failed == 0, f"{test_module}: {failed} of {total} failed"

@@ -1,0 +1,14 @@
++define+MFL_BUILD_SMALL
+rtl/mfl_pkg.sv
+rtl/mfl_ram_1r1w.sv
+rtl/mfl_ram_1rw.sv
+rtl/mfl_alloc.sv
+rtl/mfl_load_queue.sv
+rtl/mfl_load_pipe.sv
+rtl/mfl_store_pipe.sv
+rtl/mfl_store_queue.sv
+rtl/mfl_store_buffer.sv
+rtl/mfl_l1d_arrays.sv
+rtl/mfl_mshr.sv
+rtl/mfl_l1d.sv
+rtl/mfl_lsu.sv
