@@ -32,3 +32,17 @@ model:
 
 clean:
 	rm -rf build
+
+# Synthesis and pre-placement timing of one build with the stock OpenROAD flow.
+SYNTH_BUILD ?= large
+SYNTH_WORK  := $(CURDIR)/build/synth/$(SYNTH_BUILD)
+SYNTH_SOURCES = $(addprefix $(CURDIR)/,$(filter-out +define+%,$(shell cat rtl/mfl_lsu_$(SYNTH_BUILD).f)))
+SYNTH_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(shell cat rtl/mfl_lsu_$(SYNTH_BUILD).f)))
+
+synth:
+	mkdir -p $(SYNTH_WORK)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) MFL_BUILD=$(SYNTH_BUILD) \
+	  MFL_SOURCES="$(SYNTH_SOURCES)" MFL_DEFINES="$(SYNTH_DEFINES)" \
+	  NUM_CORES=$(JOBS) synth
+	SYNTH_WORK=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) openroad -exit -no_init syn/timing.tcl | tee $(SYNTH_WORK)/timing.rpt

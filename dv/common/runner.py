@@ -9,12 +9,24 @@ from cocotb_tools.runner import get_runner
 ROOT = Path(__file__).resolve().parents[2]
 BUILDS = ("large", "small")
 
+# A mutant run points these at a patched copy of rtl/ and its own build tree.
+RTL_ROOT = Path(os.environ.get("MFL_RTL_ROOT", ROOT / "rtl"))
+BUILD_ROOT = Path(os.environ.get("MFL_BUILD_ROOT", ROOT / "build"))
+
+
+def source_path(name):
+    """Path of a source named relative to the repository root."""
+    name = str(name)
+    if name.startswith("rtl/"):
+        return RTL_ROOT / name[len("rtl/"):]
+    return ROOT / name
+
 
 def filelist(build):
     """Sources and defines of one build's .f list."""
     sources = []
     defines = {}
-    for line in (ROOT / "rtl" / f"mfl_lsu_{build}.f").read_text().splitlines():
+    for line in (RTL_ROOT / f"mfl_lsu_{build}.f").read_text().splitlines():
         line = line.strip()
         if not line or line.startswith("//"):
             continue
@@ -22,7 +34,7 @@ def filelist(build):
             name, _, value = line[len("+define+"):].partition("=")
             defines[name] = value if value else 1
         else:
-            sources.append(ROOT / line)
+            sources.append(source_path(line))
     return sources, defines
 
 
@@ -34,11 +46,11 @@ def run(name, toplevel, test_module, test_dir, build="large", sources=None,
     """
     all_sources, defines = filelist(build)
     if sources is not None:
-        sources = [ROOT / s for s in sources]
+        sources = [source_path(s) for s in sources]
     else:
         sources = all_sources
     sources = [ROOT / "lint" / "verilator.vlt"] + sources
-    build_dir = ROOT / "build" / name / build
+    build_dir = BUILD_ROOT / name / build
     runner = get_runner("verilator")
     runner.build(
         sources=sources,

@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults and run each against the test that should catch it.
+
+draw: picks lines with shuf (seeded) across the unit files, half in control
+logic, and appends rows to mutants/table.csv. Rows are never rewritten.
+run:  applies each row to a copy of rtl/ and runs its test; a failing test is
+a kill. These faults are deliberate test bugs and never enter the product.
+"""
+
+import argparse
+import csv
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+TABLE = ROOT / "mutants" / "table.csv"
+FIELDS = ["id", "unit", "file", "class", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line.
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<=\s)&(?=\s)", "|"),
+    (r"(?<=\s)\|(?=\s)", "&"),
+    (r"(?<=\s)\+(?=\s)", "-"),
+    (r"(?<=\s)-(?=\s)", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"'0\b", "'1"),
+    (r"!(?=[\w(])", ""),
+    (r"~(?=[\w(])", ""),
+    (r"(?<![<>=-])>(?![>=])", ">="),
+]
+
+CONTROL = re.compile(
+    r"valid|ready|state|busy|kill|flush|wait|sleep|pick|grant|head|tail|ptr|"
+    r"count|free|full|empty|hit|commit|retire|older|younger|stall|sel")
+SKIP = re.compile(
+    r"^\s*(//|logic\b|localparam|parameter|input|output|typedef|import|module|"
+    r"endmodule|assert|assume|cover|property|endproperty|\$)|\|->|\|=>|disable iff")
+
+UNITS = {
+    "mfl_alloc.sv": ("alloc", "dv/top"),
+    "mfl_store_pipe.sv": ("store_pipe", "dv/top"),
+    "mfl_load_pipe.sv": ("load_pipe", "dv/top"),
+    "mfl_store_buffer.sv": ("store_buffer", "dv/top"),
+    "mfl_store_queue.sv": ("store_queue", "dv/unit/store_queue"),
+    "mfl_load_queue.sv": ("load_queue", "dv/unit/load_queue"),
+    "mfl_l1d.sv": ("l1d", "dv/unit/l1d"),
+    "mfl_l1d_arrays.sv": ("l1d", "dv/unit/l1d"),
+    "mfl_mshr.sv": ("l1d", "dv/unit/l1d"),
+}
+
+
+def mutate(line):
+    code = line.split("//")[0]
+    for pattern, repl in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return code[:match.start()] + repl + code[match.end():] + line[len(code):]
+    return None
+
+
+def candidates():
+    rows = []
+    for path in sorted((ROOT / "rtl").glob("mfl_*.sv")):
+        unit = UNITS.get(path.name)
+        if unit is None and not any(path.name.startswith(p[:-3] + "_") for p in UNITS):
+            continue
+        if unit is None:
+            owner = next(p for p in UNITS if path.name.startswith(p[:-3] + "_"))
+            unit = UNITS[owner]
+        text = path.read_text().splitlines()
+        in_property = False
+        for line in text:
+            if re.search(r"\bproperty\b", line):
+                in_property = not re.search(r"\bendproperty\b", line)
+            if in_property or SKIP.search(line) or text.count(line) != 1:
+                continue
+            new = mutate(line)
+            if new is None or new == line:
+                continue
+            kind = "control" if CONTROL.search(line) else "data"
+            rows.append((unit[0], f"rtl/{path.name}", kind, line, new, unit[1]))
+    return rows
+
+
+def shuf(lines, count, seed):
+    source = ROOT / "build" / "mutants" / f"seed{seed}.bin"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(b"".join(hashlib.sha256(f"{seed}:{i}".encode()).digest()
+                                for i in range(4096)))
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                         input="\n".join(lines) + "\n", capture_output=True,
+                         text=True, check=True).stdout
+    return [int(x) for x in out.split()]
+
+
+def load():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle))
+
+
+def draw(args):
+    rows = load()
+    taken = {(r["file"], r["old"]) for r in rows}
+    pool = [c for c in candidates() if (c[1], c[3]) not in taken]
+    picked = []
+    for kind in ("control", "data"):
+        index = [i for i, c in enumerate(pool) if c[2] == kind]
+        picked += [pool[index[i]] for i in shuf([str(i) for i in range(len(index))],
+                                                args.count // 2, args.seed)]
+    next_id = len(rows) + 1
+    for unit, file, kind, old, new, test in picked:
+        rows.append(dict(id=f"M{next_id:02d}", unit=unit, file=file, old=old.strip(),
+                         new=new.strip(), test=test, **{"class": kind}))
+        next_id += 1
+    TABLE.parent.mkdir(exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(picked)} rows added, {len(rows)} in the table")
+
+
+def run(args):
+    rows = [r for r in load() if not args.units or r["unit"] in args.units]
+    survivors = 0
+    for row in rows:
+        work = ROOT / "build" / "mutants" / row["id"]
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(ROOT / "rtl", work / "rtl")
+        target = work / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(hits) != 1:
+            print(f"{row['id']} line gone")
+            continue
+        indent = lines[hits[0]][:len(lines[hits[0]]) - len(lines[hits[0]].lstrip())]
+        lines[hits[0]] = indent + row["new"] + "\n"
+        target.write_text("".join(lines))
+        env = dict(os.environ, MFL_RTL_ROOT=str(work / "rtl"),
+                   MFL_BUILD_ROOT=str(work / "build"))
+        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-k", "large",
+                                 row["test"]], cwd=ROOT, env=env, capture_output=True,
+                                text=True)
+        log = result.stdout + result.stderr
+        (work / "pytest.log").write_text(log)
+        if result.returncode == 0:
+            verdict = "survived"
+            survivors += 1
+        elif "build.log" in log and "Error" in log and "%Error" in log:
+            verdict = "build error"
+        else:
+            verdict = "killed"
+        print(f"{row['id']} {row['unit']} {verdict}")
+    if survivors:
+        sys.exit(f"{survivors} mutants survived")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("units", nargs="*")
+    args = parser.parse_args()
+    {"draw": draw, "run": run}[args.command](args)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,25 @@
+export PLATFORM            = asap7
+export DESIGN_NAME         = mfl_lsu
+export DESIGN_NICKNAME     = mfl_lsu_$(MFL_BUILD)
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export VERILOG_FILES       = $(MFL_SOURCES)
+export VERILOG_DEFINES     = -DMFL_ASAP7_MACROS $(MFL_DEFINES)
+export SDC_FILE            = $(MFL_ROOT)/syn/constraint.sdc
+
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                             $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE      =
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY       = 0.55
