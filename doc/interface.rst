@@ -78,9 +78,10 @@ Port                 Dir  Width                     Meaning
 
 Rename sends up to four micro-ops a cycle in program order, lane 0 oldest.
 A LOAD or LR takes an LQ entry. An STA, AMO or SC takes an SQ entry. An STD
-takes no entry of its own but names the SQ entry of its store, which is the
-nearest earlier STA, AMO or SC in program order. No other STA, AMO or SC may
-stand between a store's address micro-op and its STD. A FENCE takes no entry.
+takes no entry of its own but names the SQ entry of its store. Rename cracks
+each store into its STA (or AMO or SC) and its STD and sends them as adjacent
+memory micro-ops, the STD immediately after, in the same group or at the start
+of the next one. A FENCE takes no entry.
 The indices are returned combinationally in the same cycle, the LQ index for
 a LOAD or LR lane and the SQ index for an STA, AMO, SC or STD lane. The other
 index outputs of a lane carry no meaning.
@@ -226,8 +227,8 @@ value from a store younger than the resolving one is not reported, because that
 store covered every byte it read. A violation is dropped if a flush in the same
 cycle removes the store or the load.
 
-The request appears in the same cycle as the STA completion of the store that
-caused it, or later. The ROB must not retire the named load, or anything
+The request appears in the cycle of the STA completion of the store that
+caused it, unless an older request is already pending. The ROB must not retire the named load, or anything
 younger, while the request is pending.
 
 Retire, flush and ROB head
@@ -340,8 +341,11 @@ Port                Dir  Width              Meaning
   sends no probe for that line between the grant and the CompAck.
 * A dirty line leaves as a Writeback, two beats on C with ``o_l2c_beat`` 0
   then 1 and ``o_l2c_source`` naming the writeback buffer. The L2 answers with
-  WbAck to that source. The L1 sends no read for a line whose Writeback is not
-  yet acknowledged. Clean lines are dropped silently.
+  WbAck to that source. A writeback buffer can send its next Writeback before
+  the WbAck of the previous one, and the L2 answers one buffer's Writebacks in
+  order. The L1 sends no read for a line whose Writeback is not yet
+  acknowledged. Clean lines are dropped silently, so the L2's directory can
+  show a copy that the L1 no longer holds.
 * The L2 must take C and E and answer A whatever it is waiting for on B.
 
 Probe rules, which take effect when probes are built: a probe to a line with a

@@ -1,6 +1,9 @@
 """Build and run cocotb tests on Verilator for either build of the block."""
 
+import fcntl
+import hashlib
 import os
+import sys
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
@@ -50,38 +53,51 @@ def run(name, toplevel, test_module, test_dir, build="large", sources=None,
     else:
         sources = all_sources
     sources = [ROOT / "lint" / "verilator.vlt"] + sources
-    build_dir = BUILD_ROOT / name / build
+
+    # One simulator build per design and build set, shared by every test module
+    # and guarded by a lock so that parallel workers build it once.
+    key = hashlib.sha1(repr((toplevel, [str(s) for s in sources], sorted(defines.items()),
+                             sorted((parameters or {}).items()))).encode()).hexdigest()[:10]
+    build_dir = BUILD_ROOT / "sim" / f"{toplevel}_{build}_{key}"
+    build_dir.parent.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        defines=defines,
-        parameters=parameters or {},
-        build_args=[
-            "--assert",
-            "--x-assign", "unique",
-            "--x-initial", "unique",
-            "-Wno-fatal",
-            "-Wno-lint",
-            "-Wno-style",
-            "-O1",
-        ],
-        timescale=("1ns", "1ps"),
-        log_file=build_dir / "build.log",
-    )
+    with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=sources,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            defines=defines,
+            parameters=parameters or {},
+            build_args=[
+                "--assert",
+                "--x-assign", "unique",
+                "--x-initial", "unique",
+                "-Wno-fatal",
+                "-Wno-lint",
+                "-Wno-style",
+                "-O1",
+            ],
+            timescale=("1ns", "1ps"),
+            log_file=build_dir / "build.log",
+        )
+
+    run_dir = BUILD_ROOT / name / build / (test_module + (f".{testcase}" if testcase else ""))
+    run_dir.mkdir(parents=True, exist_ok=True)
+    if str(test_dir) not in sys.path:
+        sys.path.insert(0, str(test_dir))
     env = {"MFL_BUILD": build}
     env.update(extra_env or {})
     results = runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
-        test_dir=test_dir,
+        test_dir=run_dir,
         build_dir=build_dir,
         testcase=testcase,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env=env,
-        results_xml=str(build_dir / f"{test_module}.results.xml"),
+        results_xml=str(run_dir / "results.xml"),
     )
     total, failed = get_results(results)
     assert total > 0, f"{test_module}: no test ran"

@@ -1,0 +1,195 @@
+Top-level verification
+======================
+
+The top-level testbench drives ``mfl_lsu`` through all of its ports from
+cocotb. It was written from the interface specification alone, without
+reading the RTL. Around the block sit four models: a core stub in place of
+rename, the scheduler and the ROB, a DTLB, a private L2, and a transaction
+level reference model. A scoreboard checks every output in the cycle it
+appears. The environment lives in ``dv/top/env`` and the random tests in
+``dv/top/test_random.py``. Both run in ``make test`` on both builds, from
+random initial state and with assertions on.
+
+Environment
+-----------
+
+A test builds an ``LsuEnv`` for one build with a seed and a set of knobs,
+hands it a program-order list of memory operations (``MemOp``) and runs it to
+completion. ``run`` returns one ``OpResult`` per operation with the cycles of
+its last allocation: issue, every wakeup and cancel, data, completion and
+retire (and the STD's issue, completion and retire for a store). The
+environment also counts loads and stores completed, cycles, ordering flushes,
+injected flushes, exceptions, DTLB misses, L2 messages, and replays, which are
+inferred from wakeups beyond the first of each load. The knobs are listed with
+their meaning in ``dv/top/env/config.py``.
+
+Each cycle the environment samples the outputs that come from flops at the
+falling clock edge, lets the core stub, the DTLB and the L2 decide the inputs
+of the cycle, applies them, and reads the outputs that depend on them (the
+allocation indices, the DTLB requests and channels A, C and E) once the
+simulator has settled.
+
+Core stub
+~~~~~~~~~
+
+* Allocation sends up to four micro-ops a cycle in program order (a load is a
+  LOAD, a store an STA followed by its STD in the same group), within the
+  free counts of the cycle and a live window of at most 256 ROB ids. ROB ids
+  carry the wrap bit and may skip values, which stand for other micro-ops.
+* In a flush cycle a group may still be sent. The block must drop it, and the
+  stub sends it again after the flush.
+* Loads, STAs and STDs issue out of order, each no earlier than a random
+  number of cycles after allocation, at a random rate and in a random or
+  oldest-first order, within the readies and the hold bits. A load or STA
+  whose base depends on an earlier load issues no earlier than the cycle
+  after that load's wakeup without cancel, and an STD whose data comes from a
+  load does the same. Micro-ops that a flush removes may issue in its cycle.
+* Retire is in program order, up to four a cycle, each micro-op from the
+  cycle after its completion. The stub never retires the load named by a
+  pending ordering-flush request, or anything younger.
+* An exception flushes from the faulting micro-op once it is the oldest, and
+  the stub then skips that operation. An ordering-flush request is answered
+  by a flush from the named load after a random delay. Partial flushes are
+  injected at random live ids (never between an STA and its STD), and
+  mispredicted paths of random loads and stores are allocated and flushed
+  later. Everything removed is sent again.
+
+DTLB and L2
+~~~~~~~~~~~
+
+The DTLB answers every request one cycle later from a page map that is the
+identity or a seeded remapping, possibly with a synonym page. Pages can give a
+page fault or an access fault. With a miss rate set, pages start absent and
+installed pages are evicted at random. A miss starts a walk that installs the
+page and pulses ``i_tlb_refill`` up to the walk latency later, possibly in the
+cycle of the miss answer.
+
+The L2 keeps memory per 64-byte line, starting from the default fill, and a
+directory of the L1's copy (I, S or E, where E also stands for M). It answers
+reads after a random latency, ReadShared with Shared or Exclusive at random,
+sends GrantData beats with random gaps, takes Writebacks and answers them with
+WbAck, and drives random ready on channels A and C. It fails the test on any
+message the state does not allow:
+
+* a read or Upgrade from a source that has one outstanding, or for a line
+  that has one outstanding
+* a read or Upgrade for a line whose grant still waits for CompAck, or whose
+  Writeback is not yet acknowledged
+* an Upgrade for a line that is not S
+* a CompAck that matches no waiting grant
+* a Writeback of a line that is not E or M, beats out of order, or a ProbeAck
+* ``o_l2b_ready`` high
+
+Clean lines leave the L1 silently, so a read for a line the directory shows S
+or E is taken as such a drop. Probes are not sent, because the block does not
+build them.
+
+Expected values
+---------------
+
+The reference model holds memory as a byte map over physical addresses. A byte
+that no store has written reads from a default fill, a hash of the address and
+a per-reset seed, which the L2 uses as well. The model applies the operations
+of a program in program order, so each load returns, byte for byte, the
+youngest older store or memory, extended by zero, sign or NaN-box. A
+misaligned access gives cause 4 or 6 before translation, then a page fault
+(13 or 15) before an access fault (5 or 7), with the virtual address as tval.
+An operation that faults has no effect, and micro-ops removed by a flush are
+never applied, so the model sees exactly the operations that retire.
+Mispredicted paths get their own values from a copy of the model at the
+branch point. The model predicts results, never timing.
+
+Checks
+------
+
+* Every load value is checked when it is delivered. A value that differs from
+  the model is accepted only while an older store to its bytes has not
+  resolved in time for the load to see it (its STA completed less than one
+  cycle before the data). Such a load must then be flushed, and the value of
+  every load that retires must equal the model's.
+* Every completion is checked against the model's exception cause and tval.
+  Each micro-op completes exactly once, and only after its issue.
+* Each issued load wakes on its pipe three cycles later. A wakeup without
+  cancel is followed in the next cycle by data for the same destination on the
+  same pipe, together with its completion, and data comes only after such a
+  wakeup. An STA completes four cycles after issue unless the store port had a
+  DTLB miss answered, and then with ``o_sta_issue_ready`` low in its re-entry
+  cycle. An STD completes one cycle after issue. A load-pipe ready that is low
+  is followed three cycles later by a replay's wakeup on that pipe.
+* Nothing of a removed micro-op is seen after its flush cycle.
+* An ordering-flush request must name a live load that has returned a value,
+  with an older store to its bytes whose STA completed in or after the load's
+  data cycle and no later than the request, and which no younger covering
+  store hid from the load. The request must stay up until a flush at or
+  before it and may only move to an older load.
+* The free counts never exceed the entries not in use, LQ and SQ indices are
+  never handed out twice while held, and an STD gets its STA's SQ index.
+* While ``i_rst_n`` is low every ready and valid output and both free counts
+  are low. In the first cycle after reset the free counts show full queues and
+  every issue ready is high.
+* The hold bits and the sequencer completion stay low, because neither source
+  is built.
+* At the end of a test the environment reads back every line that its stores
+  touched, waits for the store buffer to drain, loads twice as many other
+  lines as there are ways into each of those sets to force every dirty line
+  out, and compares every written line of the L2 with the model.
+* A watchdog fails a test after 5,000 cycles without an allocation, a
+  completion or a retire.
+
+The environment's own unit tests (``dv/top/env/test_env.py``) check the model,
+the L2 rules and the whole environment against a small behavioural stand-in
+for the block, including three faults planted in that stand-in (no store
+forwarding, a late wakeup, a lost ordering flush) which the scoreboard must
+catch.
+
+Random tests
+------------
+
+Every test runs on a fixed seed in both builds.
+
+========================================  ==========================================================
+Test                                      Covers
+========================================  ==========================================================
+``plain_mix``                             3,000 loads and stores of every size, extension and
+                                          alignment over eight lines on three pages, with
+                                          dependent bases and store data
+``dense_aliasing``                        3,000 operations on two lines, issued back to back with
+                                          late store data, so loads meet stores in every stage
+``full_queues``                           slow retire and late store data, so the LQ and SQ fill
+                                          and allocation waits on the free counts
+``set_conflicts_with_l2_backpressure``    twelve lines on each of two sets, so dirty lines leave in
+                                          mid-traffic, with ready low on A and C about two cycles
+                                          in three, slow grants with gaps, and mostly Shared grants
+``dtlb_misses_and_faults``                DTLB misses and refills, spurious refills, remapped
+                                          pages with a synonym, page and access faults, misaligned
+                                          loads and stores
+``partial_flushes``                       injected partial flushes and mispredicted paths, with
+                                          allocation and issue in flush cycles and all 256 ROB ids
+                                          in use
+``everything_at_once``                    all of the above together, over ten lines on each of
+                                          three sets and with gaps in the ROB ids
+``reset_mid_traffic``                     reset at five points of a busy stream, each followed by
+                                          a new stream allocated from the first cycle after reset
+``access_in_first_cycle``                 a load, a store and a load to one address, allocated in
+                                          the first cycle after reset and issued in the second
+========================================  ==========================================================
+
+Not checked
+-----------
+
+* Probes, the load-load ordering check and the second L2 agent, because probes
+  are not built. The L2 model sends nothing on channel B.
+* FENCE, AMO, LR and SC, which the stub never allocates, and the store-set
+  predictor, whose hold bits are only checked to stay clear.
+* Latency. The environment records every stamp but checks no hit latency and
+  no throughput, which the performance tests measure.
+* Which load an ordering flush names among several violators, and whether
+  the block raises more ordering flushes than needed (a request is only
+  checked to be justified).
+* The DTLB request port and its store bit, and the PC of an allocation.
+* The cycle of an exception completion, beyond following a cancelled wakeup
+  of the same load.
+* That committed stores reach the L1 exactly once is seen only through values:
+  a repeated write of the same bytes in the same order goes unnoticed.
+* Dirty lines that the sweep at the end of a test fails to evict would show
+  as a memory mismatch, not as a separate failure.

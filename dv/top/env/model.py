@@ -1,0 +1,188 @@
+from dataclasses import dataclass
+
+from .config import (
+    CAUSE_LOAD_ACCESS, CAUSE_LOAD_MISALIGNED, CAUSE_LOAD_PAGE, CAUSE_STORE_ACCESS,
+    CAUSE_STORE_MISALIGNED, CAUSE_STORE_PAGE, EXT_NANBOX, EXT_SIGN, LINE_BYTES, MASK64,
+    PAGE_BYTES,
+)
+
+
+def splitmix64(x):
+    x = (x + 0x9E3779B97F4A7C15) & MASK64
+    x = ((x ^ (x >> 30)) * 0xBF58476D1CE4E5B9) & MASK64
+    x = ((x ^ (x >> 27)) * 0x94D049BB133111EB) & MASK64
+    return x ^ (x >> 31)
+
+
+def fill_dword(seed, pa):
+    """Default memory contents of the doubleword holding physical address `pa`."""
+    return splitmix64((seed << 56) ^ (pa >> 3) ^ 0x5A5A_0000_0000_0000)
+
+
+def fill_line(seed, line):
+    """Default contents of a 64-byte line, `line` being PA >> 6."""
+    out = bytearray()
+    base = line << 6
+    for offset in range(0, LINE_BYTES, 8):
+        out += fill_dword(seed, base + offset).to_bytes(8, "little")
+    return out
+
+
+@dataclass
+class MemOp:
+    """One memory operation of a program, in program order.
+
+    A load becomes one LOAD micro-op and a store an STA followed by its STD.
+    The issued base is ``addr - imm``. ``dep`` names an older load of the same
+    program whose result the base depends on, so the load or STA waits for
+    that load's wakeup. ``data_dep`` does the same for a store's data, which
+    is then that load's value instead of ``data``.
+    """
+
+    kind: str                 # "load" or "store"
+    addr: int                 # virtual address
+    size: int                 # 0 byte, 1 half, 2 word, 3 double
+    ext: int = 0              # zero, sign or NaN-box (loads)
+    data: int = 0             # store data, written from its low bytes
+    imm: int = 0              # signed 12-bit offset
+    dep: int = None
+    data_dep: int = None
+    pc: int = 0
+
+    @property
+    def is_load(self):
+        return self.kind == "load"
+
+    @property
+    def nbytes(self):
+        return 1 << self.size
+
+    @property
+    def base(self):
+        return (self.addr - self.imm) & MASK64
+
+
+@dataclass
+class Expect:
+    """Architectural outcome of one operation, as the model predicts it."""
+
+    cause: int = None         # exception cause, None when the operation completes normally
+    tval: int = 0
+    pa: int = None
+    value: int = None         # load result, extended
+    data: int = None          # store data register, of which the store writes the low bytes
+
+
+class PageMap:
+    """Translation of the DTLB model: mapped pages, identity elsewhere, and fault pages.
+
+    A page in both fault sets reports a page fault, which has priority.
+    """
+
+    def __init__(self, mapping=None, page_faults=(), access_faults=()):
+        self.mapping = dict(mapping or {})
+        self.page_faults = set(page_faults)
+        self.access_faults = set(access_faults)
+
+    def fault(self, vpn):
+        if vpn in self.page_faults:
+            return "page"
+        if vpn in self.access_faults:
+            return "access"
+        return None
+
+    def ppn(self, vpn):
+        return self.mapping.get(vpn, vpn)
+
+    def translate(self, va):
+        return (self.ppn(va // PAGE_BYTES) * PAGE_BYTES) | (va % PAGE_BYTES)
+
+
+def extend(raw, size, ext):
+    bits = 8 << size
+    if bits == 64:
+        return raw
+    if ext == EXT_SIGN and raw >> (bits - 1):
+        return raw | (MASK64 ^ ((1 << bits) - 1))
+    if ext == EXT_NANBOX:
+        return raw | (MASK64 ^ ((1 << bits) - 1))
+    return raw
+
+
+class RefModel:
+    """Program-order memory model of the block.
+
+    Memory is a byte map over physical addresses, read through the default
+    fill of `seed` where no store has written. Operations are applied in
+    program order. An operation that faults has no effect, because the core
+    takes the exception and skips it, and micro-ops removed by a flush are
+    never applied, so the model sees only the operations that retire.
+    """
+
+    def __init__(self, seed, pages=None):
+        self.seed = seed
+        self.pages = pages or PageMap()
+        self.mem = {}
+
+    def fork(self):
+        other = RefModel(self.seed, self.pages)
+        other.mem = dict(self.mem)
+        return other
+
+    def read_byte(self, pa):
+        value = self.mem.get(pa)
+        if value is None:
+            value = (fill_dword(self.seed, pa) >> (8 * (pa & 7))) & 0xFF
+        return value
+
+    def read(self, pa, nbytes):
+        return sum(self.read_byte(pa + i) << (8 * i) for i in range(nbytes))
+
+    def cause(self, op):
+        if op.addr % op.nbytes:
+            return CAUSE_LOAD_MISALIGNED if op.is_load else CAUSE_STORE_MISALIGNED
+        fault = self.pages.fault(op.addr // PAGE_BYTES)
+        if fault == "page":
+            return CAUSE_LOAD_PAGE if op.is_load else CAUSE_STORE_PAGE
+        if fault == "access":
+            return CAUSE_LOAD_ACCESS if op.is_load else CAUSE_STORE_ACCESS
+        return None
+
+    def apply(self, op, data=None):
+        """Apply one operation and return its Expect. `data` overrides a store's data."""
+        cause = self.cause(op)
+        if cause is not None:
+            value = (op.data if data is None else data) & MASK64
+            return Expect(cause=cause, tval=op.addr, data=None if op.is_load else value)
+        pa = self.pages.translate(op.addr)
+        if op.is_load:
+            return Expect(pa=pa, value=extend(self.read(pa, op.nbytes), op.size, op.ext))
+        value = (op.data if data is None else data) & MASK64
+        for i in range(op.nbytes):
+            self.mem[pa + i] = (value >> (8 * i)) & 0xFF
+        return Expect(pa=pa, data=value)
+
+    def evaluate(self, ops):
+        """Apply a program and return one Expect per operation."""
+        expects = []
+        for op in ops:
+            data = None
+            if not op.is_load and op.data_dep is not None:
+                data = expects[op.data_dep].value or 0
+            expects.append(self.apply(op, data))
+        return expects
+
+    def line(self, line):
+        base = line * LINE_BYTES
+        return bytes(self.read_byte(base + i) for i in range(LINE_BYTES))
+
+    def written_lines(self):
+        return sorted({pa // LINE_BYTES for pa in self.mem})
+
+
+def overlap(pa_a, size_a, pa_b, size_b):
+    return pa_a < pa_b + (1 << size_b) and pa_b < pa_a + (1 << size_a)
+
+
+def covers(pa_outer, size_outer, pa_inner, size_inner):
+    return pa_outer <= pa_inner and pa_inner + (1 << size_inner) <= pa_outer + (1 << size_outer)

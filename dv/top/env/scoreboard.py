@@ -1,0 +1,313 @@
+from .config import LOAD, STA, STD
+from .model import covers, overlap
+
+
+class CheckError(AssertionError):
+    """A rule of the interface or a value of the model was broken."""
+
+
+class Scoreboard:
+    """Checks every output of the block against the model and the interface rules.
+
+    The core stub calls it with the outputs of each cycle before it decides
+    that cycle's inputs, so micro-ops that a flush removes in the cycle are
+    still live while their outputs of that cycle are checked. Rules that an
+    output of that cycle may still break, because a flush in the same cycle
+    excuses it, are kept and settled at the end of the cycle.
+    """
+
+    def __init__(self, cfg, counters, log=None):
+        self.cfg = cfg
+        self.counters = counters
+        self.log = log
+        self.reset()
+
+    def reset(self):
+        pipes = self.cfg.load_pipes
+        self.last_wake = [None] * pipes
+        self.expect_wake = {}
+        self.claims = {}
+        self.deferred = []
+        self.ready_history = {}
+        self.store_misses = set()
+        self.flush_cycles = set()
+        self.lq_owner = {}
+        self.sq_owner = {}
+        self.order_uop = None
+        self.first_cycle = None
+
+    def fail(self, c, message):
+        raise CheckError(f"cycle {c}: {message}")
+
+    # EVENTS FROM THE CORE STUB AND THE MODELS
+    def start_after_reset(self, c):
+        self.first_cycle = c
+
+    def allocated(self, c, uop, core):
+        if uop.kind == LOAD:
+            owner = self.lq_owner.get(uop.lq)
+            if owner is not None and owner.retire is None and owner.removed is None:
+                self.fail(c, f"LQ index {uop.lq} given to {uop} is held by {owner}")
+            if uop.lq >= self.cfg.lq_entries:
+                self.fail(c, f"LQ index {uop.lq} out of range")
+            self.lq_owner[uop.lq] = uop
+        elif uop.kind == STA:
+            owner = self.sq_owner.get(uop.sq)
+            if (owner is not None and owner.removed is None
+                    and (owner.partner is None or owner.partner.retire is None)):
+                self.fail(c, f"SQ index {uop.sq} given to {uop} is held by {owner}")
+            if uop.sq >= self.cfg.sq_entries:
+                self.fail(c, f"SQ index {uop.sq} out of range")
+            self.sq_owner[uop.sq] = uop
+        elif uop.sq != uop.partner.sq:
+            self.fail(c, f"{uop} got SQ index {uop.sq}, its STA has {uop.partner.sq}")
+
+    def issued(self, c, uop):
+        if uop.kind == LOAD:
+            self.expect_wake[(c + 3, uop.pipe)] = uop
+
+    def store_miss_answered(self, c):
+        self.store_misses.add(c)
+
+    # OUTPUTS OF ONE CYCLE
+    def observe(self, c, obs, core):
+        cfg = self.cfg
+        self.ready_history[c] = obs.sta_ready
+        self.ready_history.pop(c - 64, None)
+        self.store_misses.discard(c - 64)
+        self.flush_cycles.discard(c - 64)
+
+        if c == self.first_cycle:
+            if obs.lq_free != cfg.lq_entries or obs.sq_free != cfg.sq_entries:
+                self.fail(c, f"first cycle after reset shows free counts {obs.lq_free}, {obs.sq_free}")
+            if not all(obs.ld_ready) or not obs.sta_ready or not obs.std_ready:
+                self.fail(c, "an issue ready is low in the first cycle after reset")
+        if obs.lq_hold:
+            self.fail(c, f"hold bits {obs.lq_hold:#x} set, but no hold source is built")
+        if obs.seq_cmpl_valid:
+            self.fail(c, "sequencer completion, but FENCE, AMO, LR and SC are never allocated")
+        if obs.lq_free > cfg.lq_entries - core.lq_live:
+            self.fail(c, f"LQ free count {obs.lq_free} with {core.lq_live} loads allocated")
+        if obs.sq_free > cfg.sq_entries - core.sq_live:
+            self.fail(c, f"SQ free count {obs.sq_free} with {core.sq_live} stores uncommitted")
+
+        for pipe in range(cfg.load_pipes):
+            self._load_pipe(c, obs, core, pipe)
+        if obs.sta_cmpl_valid:
+            self._sta_completion(c, obs, core)
+        if obs.std_cmpl_valid:
+            self._std_completion(c, obs, core)
+        self._order_request(c, obs, core)
+
+    def _load_pipe(self, c, obs, core, pipe):
+        previous = self.last_wake[pipe]
+        woke = previous is not None and previous[0] == c - 1 and not previous[2]
+
+        if obs.data_valid[pipe]:
+            if not woke:
+                self.fail(c, f"pipe {pipe} data for p{obs.data_dest[pipe]} without a wakeup "
+                             f"that was not cancelled in the cycle before")
+            uop = previous[1]
+            if obs.data_dest[pipe] != uop.dest:
+                self.fail(c, f"pipe {pipe} data for p{obs.data_dest[pipe]}, woken was p{uop.dest} of {uop}")
+            if uop.removed is not None:
+                self.fail(c, f"data for {uop}, removed by the flush of cycle {uop.removed}")
+            if not obs.cmpl_valid[pipe] or obs.cmpl_exc[pipe]:
+                self.fail(c, f"pipe {pipe} data for {uop} without a completion")
+            if obs.cmpl_rob[pipe] != uop.rob:
+                self.fail(c, f"pipe {pipe} data for {uop} completes rob {obs.cmpl_rob[pipe]:#x}")
+            if uop.cmpl is not None:
+                self.fail(c, f"{uop} completes again (first at cycle {uop.cmpl})")
+            expect = uop.expect
+            if expect.cause is not None:
+                self.fail(c, f"{uop} delivered {obs.data[pipe]:#x}, expected exception cause {expect.cause}")
+            if obs.data[pipe] != expect.value and self._unseen_store(c, uop, core) is None:
+                self.fail(c, f"{uop} returned {obs.data[pipe]:#018x}, expected {expect.value:#018x} "
+                             f"(pa {expect.pa:#x}), and every older store to its bytes resolved "
+                             f"in time for it to be seen")
+            uop.data = c
+            uop.value = obs.data[pipe]
+            uop.cmpl = c
+            core.last_progress = c
+            self.counters.loads_completed += 1
+        elif woke:
+            uop = previous[1]
+            self.deferred.append((uop, f"pipe {pipe} woke {uop} at cycle {c - 1} without cancel, "
+                                       f"but delivered no data"))
+
+        if obs.cmpl_valid[pipe] and not obs.data_valid[pipe]:
+            if not obs.cmpl_exc[pipe]:
+                self.fail(c, f"pipe {pipe} completion of rob {obs.cmpl_rob[pipe]:#x} without data or exception")
+            uop = core.by_rob.get(obs.cmpl_rob[pipe])
+            if uop is None or uop.kind != LOAD or uop.issue is None:
+                self.fail(c, f"pipe {pipe} exception completion of rob {obs.cmpl_rob[pipe]:#x}, "
+                             f"which is no issued load ({uop})")
+            if uop.cmpl is not None:
+                self.fail(c, f"{uop} completes again (first at cycle {uop.cmpl})")
+            expect = uop.expect
+            cause, tval = obs.cmpl_cause[pipe], obs.cmpl_tval[pipe]
+            if expect.cause is None:
+                self.fail(c, f"{uop} completed with cause {cause}, tval {tval:#x}; expected value {expect.value:#x}")
+            if cause != expect.cause or tval != expect.tval:
+                self.fail(c, f"{uop} completed with cause {cause}, tval {tval:#x}; "
+                             f"expected cause {expect.cause}, tval {expect.tval:#x}")
+            if not uop.cancels:
+                self.fail(c, f"{uop} completed with an exception without a cancelled wakeup")
+            uop.cmpl = c
+            uop.cause = cause
+            uop.tval = tval
+            core.last_progress = c
+
+        if obs.wake_valid[pipe]:
+            dest = obs.wake_dest[pipe]
+            uop = core.by_dest.get(dest)
+            if uop is None:
+                self.fail(c, f"pipe {pipe} wakeup of p{dest}, which no live load writes")
+            if uop.issue is None or uop.issue > c - 3:
+                self.fail(c, f"pipe {pipe} wakeup of {uop} issued at {uop.issue}")
+            if uop.cmpl is not None:
+                self.fail(c, f"pipe {pipe} wakeup of {uop}, completed at {uop.cmpl}")
+            cancelled = bool(obs.cancel[pipe])
+            uop.wakeups.append(c)
+            if cancelled:
+                uop.cancels.append(c)
+            elif uop.avail is None:
+                uop.avail = c + 1
+            self.last_wake[pipe] = (c, uop, cancelled)
+
+        expected = self.expect_wake.pop((c, pipe), None)
+        if expected is not None and expected.removed is None:
+            if not obs.wake_valid[pipe] or obs.wake_dest[pipe] != expected.dest:
+                self.deferred.append((expected, f"pipe {pipe} shows no wakeup of {expected} "
+                                                f"three cycles after its issue at {expected.issue}"))
+
+        claim = self.claims.pop((c, pipe), None)
+        if claim is not None and not obs.wake_valid[pipe]:
+            self.deferred.append((claim, f"pipe {pipe} ready was low at cycle {claim} but no "
+                                         f"replay woke three cycles later"))
+        if not obs.ld_ready[pipe]:
+            self.claims[(c + 3, pipe)] = c
+
+    def _sta_completion(self, c, obs, core):
+        uop = core.by_rob.get(obs.sta_cmpl_rob)
+        if uop is None or uop.kind != STA or uop.issue is None:
+            self.fail(c, f"STA completion of rob {obs.sta_cmpl_rob:#x}, which is no issued STA ({uop})")
+        if uop.cmpl is not None:
+            self.fail(c, f"{uop} completes again (first at cycle {uop.cmpl})")
+        if c < uop.issue + 4:
+            self.fail(c, f"{uop} issued at {uop.issue} completes early")
+        if c > uop.issue + 4:
+            if not any(uop.issue < miss < c for miss in self.store_misses):
+                self.fail(c, f"{uop} issued at {uop.issue} completes late without a DTLB miss")
+            if self.ready_history.get(c - 4, 0):
+                self.fail(c, f"{uop} re-entered at cycle {c - 4} while o_sta_issue_ready was high")
+        expect = uop.expect
+        exc, cause, tval = obs.sta_cmpl_exc, obs.sta_cmpl_cause, obs.sta_cmpl_tval
+        if expect.cause is None and exc:
+            self.fail(c, f"{uop} completed with cause {cause}, tval {tval:#x}; expected no exception")
+        if expect.cause is not None and (not exc or cause != expect.cause or tval != expect.tval):
+            self.fail(c, f"{uop} completed with exception {exc}, cause {cause}, tval {tval:#x}; "
+                         f"expected cause {expect.cause}, tval {expect.tval:#x}")
+        uop.cmpl = c
+        if exc:
+            uop.cause = cause
+            uop.tval = tval
+        core.last_progress = c
+        if uop.partner is not None and uop.partner.cmpl is not None:
+            self.counters.stores_completed += 1
+
+    def _std_completion(self, c, obs, core):
+        uop = core.by_rob.get(obs.std_cmpl_rob)
+        if uop is None or uop.kind != STD or uop.issue is None:
+            self.fail(c, f"STD completion of rob {obs.std_cmpl_rob:#x}, which is no issued STD ({uop})")
+        if uop.cmpl is not None:
+            self.fail(c, f"{uop} completes again (first at cycle {uop.cmpl})")
+        if c != uop.issue + 1:
+            self.fail(c, f"{uop} issued at {uop.issue} completes at {c}, expected issue plus 1")
+        uop.cmpl = c
+        core.last_progress = c
+        if uop.partner.cmpl is not None:
+            self.counters.stores_completed += 1
+
+    def _order_request(self, c, obs, core):
+        pending = self.order_uop
+        if pending is not None and pending.removed is not None:
+            pending = None
+        if not obs.order_valid:
+            if pending is not None:
+                self.fail(c, f"ordering-flush request for {pending} dropped without a flush")
+            self.order_uop = None
+            return
+        uop = core.by_rob.get(obs.order_rob)
+        if uop is None or uop.kind != LOAD:
+            self.fail(c, f"ordering-flush request names rob {obs.order_rob:#x}, which is no live load ({uop})")
+        if pending is not None and uop.seq > pending.seq:
+            self.fail(c, f"ordering-flush request moved from {pending} to the younger {uop}")
+        if uop is not pending:
+            if uop.data is None:
+                self.fail(c, f"ordering-flush request for {uop}, which has returned no value")
+            store = self._violated_store(c, uop, core)
+            if store is None:
+                self.fail(c, f"ordering-flush request for {uop} (data at {uop.data}) with no older "
+                             f"overlapping store whose STA completed at or after that cycle")
+            core.order = uop
+            core.order_due = None
+        self.order_uop = uop
+
+    def _unseen_store(self, c, load, core):
+        """An older store to the load's bytes whose address the load, delivering in cycle c, can have missed.
+
+        A load sees a store when its address stage (issue plus 1) is no
+        earlier than the store's address write (STA issue plus 2). Counted
+        from the load's data cycle and the STA completion, that holds when the
+        STA completed at least one cycle before the data.
+        """
+        load_pa, load_size = load.expect.pa, load.op.size
+        for store in core.stores:
+            if (store.seq < load.seq and store.removed is None and store.expect.cause is None
+                    and (store.cmpl is None or store.cmpl >= c)
+                    and overlap(store.expect.pa, store.op.size, load_pa, load_size)):
+                return store
+        return None
+
+    def retiring_load(self, c, uop):
+        if uop.value != uop.expect.value:
+            self.fail(c, f"{uop} retires with {uop.value:#018x} returned at cycle {uop.data}, expected "
+                         f"{uop.expect.value:#018x}; no ordering flush was requested for it in time")
+
+    def _violated_store(self, c, load, core):
+        """An older store that the load can have missed, or None."""
+        load_pa, load_size = load.expect.pa, load.op.size
+        older = [s for s in core.stores
+                 if s.seq < load.seq and s.removed is None and s.cmpl is not None
+                 and s.expect.cause is None]
+        for store in older:
+            if not (load.data <= store.cmpl <= c):
+                continue
+            if not overlap(store.expect.pa, store.op.size, load_pa, load_size):
+                continue
+            hidden = any(
+                store.seq < other.seq and other.cmpl < load.data
+                and covers(other.expect.pa, other.op.size, load_pa, load_size)
+                for other in older)
+            if not hidden:
+                return store
+        return None
+
+    # END OF THE CYCLE
+    def end_cycle(self, c, core, flushed):
+        if flushed:
+            self.flush_cycles.add(c)
+        for subject, message in self.deferred:
+            if isinstance(subject, int):
+                if any(subject - 1 <= f <= c for f in self.flush_cycles):
+                    continue
+            elif subject.removed is not None:
+                continue
+            self.fail(c, message)
+        self.deferred = []
+
+    def check_reset_outputs(self, c, values):
+        raised = [name for name, value in values.items() if value]
+        if raised:
+            self.fail(c, f"outputs high while i_rst_n is low: {', '.join(raised)}")

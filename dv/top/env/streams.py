@@ -1,0 +1,135 @@
+from .config import EXT_NANBOX, LINE_BYTES, MASK64, PAGE_BYTES
+from .model import MemOp, PageMap
+
+SWEEP_BASE = 0x4000_0000
+
+
+class AddressPool:
+    """The lines a random stream draws its addresses from, with their page map.
+
+    `lines` are virtual line addresses (byte address of the line start).
+    `fault_lines` sit on pages that fault and are drawn at the stream's fault
+    rate only.
+    """
+
+    def __init__(self, lines, pages=None, fault_lines=()):
+        self.lines = list(lines)
+        self.pages = pages or PageMap()
+        self.fault_lines = list(fault_lines)
+
+    @classmethod
+    def small(cls, rng, lines=8, sets=None, pages=3, base=0x8000_0000, remap=False, synonym=False,
+              faults=False):
+        """A few lines spread over `pages` pages and `sets` L1 sets (half as many sets as lines by default).
+
+        Lines that share a page offset on different pages land in one L1 set
+        with different tags, and they match a load's page offset while
+        differing in page number, so more lines than ways on one set cause
+        evictions. With `remap` the pages get a seeded, non-identity physical
+        page, with `synonym` another virtual page maps to the physical page
+        of the first, and with `faults` one page faults and one gives an
+        access fault.
+        """
+        steps = (0, 1, 7) if pages == 3 else range(pages)
+        vpns = [base // PAGE_BYTES + k for k in steps]
+        offsets = rng.sample(range(0, PAGE_BYTES, LINE_BYTES), sets or max(2, lines // 2))
+        pairs = [(vpn, offset) for offset in offsets for vpn in vpns]
+        rng.shuffle(pairs)
+        chosen = [vpn * PAGE_BYTES + offset for vpn, offset in pairs[:lines]]
+        mapping = {}
+        if remap:
+            for vpn in vpns:
+                mapping[vpn] = 0x9_0000 + rng.randrange(0, 1 << 16)
+        pages = PageMap(mapping)
+        if synonym:
+            alias = max(vpns) + 3
+            pages.mapping[alias] = pages.ppn(vpns[0])
+            chosen.append(alias * PAGE_BYTES + chosen[0] % PAGE_BYTES)
+        fault_lines = []
+        if faults:
+            page_fault, access_fault = max(vpns) + 1, max(vpns) + 2
+            pages.page_faults.add(page_fault)
+            pages.access_faults.add(access_fault)
+            fault_lines = [page_fault * PAGE_BYTES + offsets[0], access_fault * PAGE_BYTES + offsets[0]]
+        return cls(sorted(set(chosen)), pages, fault_lines)
+
+    def sets(self):
+        return sorted({(line % PAGE_BYTES) // LINE_BYTES for line in self.lines})
+
+
+def random_value(rng):
+    kind = rng.random()
+    if kind < 0.15:
+        return rng.choice((0, MASK64, 0x80, 0x8000, 0x8000_0000, 1 << 63))
+    return rng.getrandbits(64)
+
+
+def random_address(rng, pool, size, misalign_rate=0.0, fault_rate=0.0):
+    if pool.fault_lines and rng.random() < fault_rate:
+        line = rng.choice(pool.fault_lines)
+    else:
+        line = rng.choice(pool.lines)
+    nbytes = 1 << size
+    # Half of the accesses fall in the first 16 bytes, so partial overlaps are common
+    span = 16 if rng.random() < 0.5 else LINE_BYTES
+    offset = rng.randrange(0, span, nbytes)
+    if nbytes > 1 and rng.random() < misalign_rate:
+        offset = rng.randrange(0, LINE_BYTES - nbytes + 1)
+        if offset % nbytes == 0:
+            offset += 1
+    return line + offset
+
+
+def random_mix(rng, count, pool, load_rate=0.6, size_weights=(1, 1, 1, 1), misalign_rate=0.0,
+               fault_rate=0.0, dep_rate=0.1, data_dep_rate=0.05, pc_base=0x1000):
+    """Loads and stores over `pool` with every size, extension and alignment.
+
+    A load's base depends on an earlier load with `dep_rate`, and a store's
+    data with `data_dep_rate`. Neither depends on an operation that can
+    fault, because its value is not architectural.
+    """
+    ops = []
+    producers = []
+    for i in range(count):
+        size = rng.choices(range(4), weights=size_weights)[0]
+        addr = random_address(rng, pool, size, misalign_rate, fault_rate)
+        imm = rng.randrange(-2048, 2048)
+        dep = None
+        if producers and rng.random() < dep_rate:
+            dep = rng.choice(producers[-8:])
+        pc = pc_base + 4 * (i % 64)
+        if rng.random() < load_rate:
+            op = MemOp("load", addr, size, ext=rng.randrange(0, EXT_NANBOX + 1), imm=imm, dep=dep, pc=pc)
+            if addr % op.nbytes == 0 and not pool.pages.fault(addr // PAGE_BYTES):
+                producers.append(i)
+        else:
+            op = MemOp("store", addr, size, data=random_value(rng), imm=imm, dep=dep, pc=pc)
+            if producers and rng.random() < data_dep_rate:
+                op.data_dep = rng.choice(producers[-8:])
+        ops.append(op)
+    return ops
+
+
+def readback(pool, pc=0x8000):
+    """Doubleword loads over every line of the pool, to read back the final values."""
+    return [MemOp("load", line + offset, 3, pc=pc)
+            for line in pool.lines for offset in range(0, LINE_BYTES, 8)]
+
+
+def sweep(pool, ways, base=SWEEP_BASE, pc=0x9000):
+    """Loads to 2 x `ways` untouched lines on every set of the pool.
+
+    Consecutive misses to one set take every way, so each dirty line of the
+    pool leaves the L1 as a Writeback.
+    """
+    ops = []
+    for set_index in pool.sets():
+        for k in range(2 * ways):
+            addr = base + k * PAGE_BYTES + set_index * LINE_BYTES
+            ops.append(MemOp("load", addr, 3, pc=pc))
+    return ops
+
+
+def wrong_path(rng, count, pool):
+    """A short mispredicted path: loads and stores over the pool, never retired."""
+    return random_mix(rng, count, pool, dep_rate=0.0, data_dep_rate=0.0, pc_base=0xF000)
