@@ -1,0 +1,226 @@
+Top-level test plan
+===================
+
+The top-level directed tests, the program-stream tests and the measurements
+drive ``mfl_lsu`` through the environment of ``dv/top/env`` (core stub, DTLB
+and L2 models, reference model and scoreboard). They were written from the
+interface specification, the requirements and the architecture, without
+reading the RTL. Every test runs on both builds, from random initial state
+with assertions on, in ``make test`` (``dv/top/test_top_directed.py``).
+
+Every load value, completion, wakeup and L2 message is checked by the
+scoreboard as it happens, against the reference model. The checks listed
+below come on top of that. A test that finds a rule broken fails, and so
+does one whose stimulus did not land where it was aimed (for example a
+scripted issue that slipped).
+
+How the tests aim
+-----------------
+
+Directed tests use a scripted core stub (``dv/top/scripted.py``). It
+allocates a short program as the normal stub does and then issues chosen
+micro-ops at chosen cycles on chosen pipes, holds the retirement of chosen
+stores and sends partial flushes from chosen micro-ops. Cycles of a script
+count from the first cycle after the whole program was allocated. Micro-ops
+outside the script, and every micro-op sent again after a flush, follow the
+knobs: allocation and issue as early as possible, retire as soon as
+completed, an ordering flush in the cycle its request appears, a fixed L2
+latency of 16 cycles and Exclusive grants, so that stores hit. Lines are
+brought into the L1 with loads before a test aims at them.
+
+Some internal events are not visible at the ports. We sweep over them with a
+step of one cycle and a range wide enough to contain them, and where a port
+shows the event (the SQ free count, channel A) the test checks that the sweep
+covered it.
+
+Directed tests
+--------------
+
+The tests are in ``dv/top/test_directed.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Pass criterion, and what it answers
+   * - ``sta_load_distance``
+     - Store and younger load to overlapping bytes, STA-to-load issue
+       distance from -3 to +3 cycles, on every load pipe. Four shapes: a
+       covering doubleword store with data, a byte load inside it, a word
+       store partly covering a doubleword load, and a covering store whose
+       STD comes six cycles after the STA.
+     - Retired value equals the model. At a distance of +1 or more the load
+       is never flushed. At 0 or less it is flushed exactly once, and the
+       ordering-flush request appears no earlier than the STA completion.
+       Design review, finding 1.
+   * - ``drain_against_load``
+     - Committed store, retired at a fixed cycle, and a load to its bytes
+       issued from 2 cycles before to 33 cycles after the retire, on every
+       pipe. Covering store, partly covering store, and a covering store
+       behind five others that keep the store buffer more than half full.
+     - The load returns the store's bytes and is not flushed. The SQ free
+       count shows the drain inside the swept window. Design review,
+       finding 2.
+   * - ``fill_against_previous_occupant``
+     - A set is filled with clean (then dirty) lines and a miss to a new line
+       evicts one. A first run finds the victim. Each sweep point resets the
+       block, rebuilds the same set and issues a load to the victim with its
+       address stage from 4 cycles before to 10 after the first GrantData
+       beat.
+     - The miss request stays on its cycle, and both loads return the
+       model's values. Memory matches the model at the end. Design review,
+       finding 6.
+   * - ``amo_and_failing_sc_then_load``
+     - An AMO, or a failing SC, then a load to its address before it
+       retires.
+     - Skipped while the interface specification lists AMO and SC as not
+       built. Design review, finding 10.
+   * - ``fill_beat_against_store_write``
+     - Every way of set s holds an Exclusive line and gets a store. A miss
+       to the empty set s+1 fills one of those ways, its request swept over
+       45 cycles against the stores.
+     - Read-back loads of every doubleword of both sets' lines and the final
+       memory compare equal the model, so no byte of the fill or the stores
+       is lost. Interface specification, Where requests meet (fill beat
+       and a committed store on one data RAM), a case of the second review.
+   * - ``flush_with_store_resolve``
+     - A load runs two cycles before an older STA to its bytes, so the STA's
+       search finds it. A partial flush from the load, from the store, or
+       from a younger micro-op is sent from the STA's issue to its
+       completion.
+     - A flush that removes the load or the store leaves no ordering-flush
+       request after its cycle, until the load has run again. A younger
+       flush leaves the violation standing and the load runs again.
+       Requirements, corner cases.
+   * - ``std_during_sleep_decision``
+     - A covering store with its address resolved, its STD issued from one
+       cycle before to six after the load, on every pipe.
+     - The load returns the STD's data, never hangs and is not flushed.
+       Requirements, corner cases (STD during the load's pass).
+   * - ``std_during_replay``
+     - The load reads through a synonym page that misses in the DTLB. After
+       the refill it replays and meets the store without data. The STD is
+       swept from 3 cycles before the refill to 8 after it.
+     - The load returns the STD's data after at least one replay, and never
+       hangs. Requirements, corner cases.
+   * - ``partial_cover_waits_for_drain``
+     - Byte, half and word stores partly covering a doubleword load, whose
+       retire is held for 30 cycles, on every pipe.
+     - The merged value equals the model and is delivered only after the
+       store has committed. The first pass is cancelled. Requirements, store
+       queue.
+   * - ``covered_store_without_data``
+     - A covering store whose STD comes 6, 12 or 30 cycles after the STA,
+       with a doubleword or a half load.
+     - The load returns the STD's data, after the STD, without a flush.
+       Requirements, store queue.
+   * - ``page_number_mismatch``
+     - A store on one virtual page, a load at the same page offset on a
+       page mapped to another physical page, and a load through a synonym of
+       the store's page, issue distance -2 to +4 on every pipe.
+     - The load to the other physical page returns memory and is never
+       flushed. The synonym load returns the store's data and is flushed
+       exactly when it ran before the STA's address write. Architecture,
+       disambiguation and forwarding.
+   * - ``exceptions_with_tval``
+     - Misaligned half, word and doubleword loads and stores, page faults,
+       access faults, both faults on one page, and misaligned accesses on
+       faulting pages, on every pipe. A misaligned store followed by a load
+       to its doubleword.
+     - Cause and tval as specified, misaligned before page fault before
+       access fault. The faulting store is never seen by the load and never
+       reaches memory. Requirements, outputs.
+   * - ``dtlb_miss_and_refill``
+     - Loads and an STA to pages absent from the DTLB, with walks of 0
+       cycles (refill in the cycle of the miss answer) and 7 cycles.
+     - Loads replay after their refill and return the model's values, the
+       STA completes late with its ready low at re-entry. Interface, DTLB.
+   * - ``reset_in_flight``
+     - Reset between GrantData beats, inside a Writeback, with stores in the
+       store buffer, with a load waiting for its STD and with an
+       ordering-flush request pending.
+     - Outputs low during reset. A new program is allocated in the first
+       cycle after reset, its loads miss and return the L2's data, and
+       memory matches the model. Requirements, reset.
+
+Program streams
+---------------
+
+``dv/top/test_programs.py`` runs five small RISC-V programs from
+``dv/tests/cases`` (a memcpy, a linked-list walk, a stack spill and reload
+loop, a byte, half, word and double sign and zero extension mix with
+NaN-boxed floating-point loads, and a loop of stores and loads to a small
+array with recurring aliasing pairs). Each is compiled with
+gcc-riscv64-unknown-elf for rv64gc and run on qemu-riscv64 in user mode,
+which logs the registers before every instruction. The converter
+(``dv/top/programs/stream.py``) decodes each load and store from the
+program image at its PC and takes the address from the base register, the
+store data from the source register and the loaded value from the register
+state after the instruction. It fails on any line it cannot parse, on a
+trace that ends at a memory access and on a load whose traced value differs
+from the program image updated by the traced stores. The programs check
+themselves and must exit with 0. Everything is generated at test time.
+
+The stream runs through the normal core stub, out of order, with DTLB
+misses, on remapped pages, after the program's initial memory has been
+written into the L2 model and the reference model. Every loaded value must
+equal the model's and, separately, the simulator's. Memory must match the
+model at the end. The converter has its own unit tests
+(``dv/top/programs/test_stream.py``), which assemble every load and store
+form of RV64GC and check the decode, and check that damaged traces are
+refused.
+
+Measurements
+------------
+
+``dv/top/test_perf.py`` prints each figure on a line starting with
+``FIGURE``, with the test name and the build, and fails when the
+requirement's target is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - Method
+     - Target
+   * - ``load_to_use_hit``
+     - L1-hit loads of every size on every pipe. Issue to data, and the
+       wakeup at issue plus 3 without cancel.
+     - 4 cycles
+   * - ``load_to_use_forward``
+     - Loads fully covered by an older store with data, held in the SQ.
+     - 4 cycles
+   * - ``throughput_aliasing_stream``
+     - 10,000 ops on warm lines, two loads to one store, 20% of the loads
+       reading the bytes of one of the last four stores within eight ops.
+       The stub allocates and retires four micro-ops a cycle and issues each
+       micro-op in the cycle after its allocation. Replay passes per load
+       (wakeups beyond the first) and ordering flushes are printed beside
+       the rates. The same run without aliasing is printed as a reference.
+     - Large 1.8 loads and 0.9 stores a cycle, small 0.9 loads
+   * - ``ordering_flush_rate``
+     - A loop of 12 ops with fixed PCs, whose store addresses wait for the
+       load before them and whose aliasing loads are ready at once, about
+       one op allocated a cycle. Flushes counted over the ops after the
+       first 1,008 (a whole number of iterations).
+     - Below 1 per 1,000 loads
+   * - ``oldest_load_latency``
+     - Sixteen sets full of dirty lines, then 96 loads to new lines in those
+       sets issued in random order with an L2 latency of 30 cycles. A load's
+       latency runs from the later of its issue and the cycle every older
+       load had completed to its data.
+     - L2 latency plus 24 cycles
+
+What is not checked here
+------------------------
+
+* AMO, LR, SC and FENCE, because they are not built. The finding 10 test is
+  skipped with that reason.
+* Probes and the load-load ordering check, because probes are not built.
+* The store-set predictor, which is not built, so the flush rate and the
+  aliasing throughput are measured without it.
+* Internal timing that the ports do not show, such as the cycle of a
+  store-buffer write, is covered by sweeps and not observed directly.

@@ -1,0 +1,402 @@
+import re
+import struct
+import subprocess
+from dataclasses import dataclass, field
+from pathlib import Path
+
+CASES = Path(__file__).resolve().parents[2] / "tests" / "cases"
+PROGRAMS = ("memcpy", "list_walk", "spill_loop", "extend_mix", "alias_loop")
+
+CC = "riscv64-unknown-elf-gcc"
+CFLAGS = [
+    "-march=rv64gc", "-mabi=lp64d", "-static", "-nostdlib", "-O2",
+    "-ffreestanding", "-fno-builtin", "-fno-strict-aliasing",
+    "-fno-tree-loop-distribute-patterns",
+]
+QEMU = "qemu-riscv64"
+QEMU_FLAGS = ["-one-insn-per-tb", "-d", "cpu,fpu,nochain"]
+
+SIZE_B, SIZE_H, SIZE_W, SIZE_D = 0, 1, 2, 3
+EXT_ZERO, EXT_SIGN, EXT_NANBOX = 0, 1, 2
+
+MASK64 = (1 << 64) - 1
+
+
+class TraceError(Exception):
+    pass
+
+
+@dataclass(frozen=True)
+class Access:
+    """One decoded load or store instruction."""
+    store: bool
+    size: int
+    ext: int
+    base: str            # register name, x2 or f10
+    imm: int
+    reg: str             # destination of a load, data source of a store
+    length: int          # instruction bytes
+
+
+@dataclass
+class MemOp:
+    """One memory operation in program order, with what the simulator saw."""
+    index: int
+    pc: int
+    store: bool
+    size: int
+    ext: int
+    base: int            # base register value
+    imm: int
+    addr: int
+    data: int = 0        # store: source register value, low bytes written
+    value: int = None    # load: register value after the load
+    base_producer: int = None   # index of the load that produced the base
+    data_producer: int = None   # index of the load that produced store data
+    text: str = ""
+
+
+@dataclass
+class Stream:
+    name: str
+    ops: list
+    image: dict = field(default_factory=dict)   # initial bytes by address
+
+    @property
+    def loads(self):
+        return sum(1 for op in self.ops if not op.store)
+
+    @property
+    def stores(self):
+        return sum(1 for op in self.ops if op.store)
+
+
+# ELF IMAGE
+
+def read_elf(path):
+    """Loadable bytes of a little-endian ELF64 file, by virtual address."""
+    blob = Path(path).read_bytes()
+    if blob[:4] != b"\x7fELF" or blob[4] != 2 or blob[5] != 1:
+        raise TraceError(f"{path}: not a little-endian ELF64 file")
+    phoff, = struct.unpack_from("<Q", blob, 0x20)
+    phentsize, phnum = struct.unpack_from("<HH", blob, 0x36)
+    image = {}
+    for number in range(phnum):
+        kind, _, offset, vaddr, _, filesz, memsz, _ = struct.unpack_from(
+            "<IIQQQQQQ", blob, phoff + number * phentsize)
+        if kind != 1:
+            continue
+        for position in range(memsz):
+            image[vaddr + position] = blob[offset + position] if position < filesz else 0
+    return image
+
+
+# TRACE PARSING
+
+PC_LINE = re.compile(r" pc\s+([0-9a-f]{16})")
+FCSR_LINE = re.compile(r" fcsr\s+[0-9a-f]{16}")
+REG_LINE = re.compile(" " + " ".join([r"([xf]\d{1,2})/[a-z0-9]+ +([0-9a-f]{16})"] * 4))
+REGISTERS = {f"{bank}{number}" for bank in "xf" for number in range(32)}
+
+
+def _register_line(line):
+    match = REG_LINE.fullmatch(line)
+    if match is None:
+        return None
+    fields = match.groups()
+    names = fields[0::2]
+    if not REGISTERS.issuperset(names) or len({name[0] for name in names}) != 1:
+        return None
+    return zip(names, [int(value, 16) for value in fields[1::2]])
+
+
+def parse_trace(lines):
+    """Register states from a qemu `-d cpu,fpu` log, one per instruction.
+
+    Each state is (pc, registers) and holds the registers before that
+    instruction ran. Every line must be understood, or TraceError is raised.
+    """
+    states = []
+    pc = None
+    registers = None
+
+    def close(number):
+        if pc is None:
+            return
+        integer = sum(1 for name in registers if name[0] == "x")
+        if integer != 32 or len(registers) - integer not in (0, 32):
+            missing = sorted(name for name in REGISTERS if name not in registers)
+            raise TraceError(f"line {number}: state at pc {pc:#x} lacks {', '.join(missing)}")
+        states.append((pc, registers))
+
+    number = 0
+    for number, line in enumerate(lines, 1):
+        line = line.rstrip("\n")
+        match = PC_LINE.fullmatch(line)
+        if match:
+            close(number)
+            pc = int(match.group(1), 16)
+            registers = {}
+            continue
+        if pc is None:
+            raise TraceError(f"line {number}: register state before any pc: {line!r}")
+        if FCSR_LINE.fullmatch(line):
+            continue
+        fields = _register_line(line)
+        if fields is None:
+            raise TraceError(f"line {number}: cannot parse {line!r}")
+        for name, value in fields:
+            if name in registers:
+                raise TraceError(f"line {number}: {name} given twice at pc {pc:#x}")
+            registers[name] = value
+    close(number + 1)
+    if not states:
+        raise TraceError("trace holds no instruction")
+    return states
+
+
+# INSTRUCTION DECODE
+
+def _sext(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+LOAD_FUNCT3 = {
+    0: (SIZE_B, EXT_SIGN), 1: (SIZE_H, EXT_SIGN), 2: (SIZE_W, EXT_SIGN),
+    3: (SIZE_D, EXT_ZERO), 4: (SIZE_B, EXT_ZERO), 5: (SIZE_H, EXT_ZERO),
+    6: (SIZE_W, EXT_ZERO),
+}
+FP_FUNCT3 = {2: SIZE_W, 3: SIZE_D}
+
+
+def decode(word):
+    """Access for a load or store instruction word, None for anything else.
+
+    `word` holds at least the low 16 bits, and 32 bits for a full-length
+    instruction. Atomics and fences raise TraceError, because the stream
+    cannot carry them.
+    """
+    if word & 3 != 3:
+        return _decode_compressed(word & 0xFFFF)
+    word &= 0xFFFFFFFF
+    opcode = word & 0x7F
+    funct3 = (word >> 12) & 7
+    rd = (word >> 7) & 31
+    rs1 = (word >> 15) & 31
+    rs2 = (word >> 20) & 31
+    load_imm = _sext(word >> 20, 12)
+    store_imm = _sext(((word >> 25) << 5) | ((word >> 7) & 31), 12)
+    if opcode == 0x03:
+        if funct3 not in LOAD_FUNCT3:
+            raise TraceError(f"reserved load {word:#010x}")
+        size, ext = LOAD_FUNCT3[funct3]
+        return Access(False, size, ext, f"x{rs1}", load_imm, f"x{rd}", 4)
+    if opcode == 0x23:
+        if funct3 > 3:
+            raise TraceError(f"reserved store {word:#010x}")
+        return Access(True, funct3, EXT_ZERO, f"x{rs1}", store_imm, f"x{rs2}", 4)
+    if opcode == 0x07:
+        if funct3 not in FP_FUNCT3:
+            raise TraceError(f"unsupported floating-point load {word:#010x}")
+        return Access(False, FP_FUNCT3[funct3], EXT_NANBOX, f"x{rs1}", load_imm, f"f{rd}", 4)
+    if opcode == 0x27:
+        if funct3 not in FP_FUNCT3:
+            raise TraceError(f"unsupported floating-point store {word:#010x}")
+        return Access(True, FP_FUNCT3[funct3], EXT_ZERO, f"x{rs1}", store_imm, f"f{rs2}", 4)
+    if opcode == 0x2F:
+        raise TraceError(f"atomic {word:#010x} cannot be streamed")
+    if opcode == 0x0F and funct3 == 0:
+        raise TraceError(f"fence {word:#010x} cannot be streamed")
+    return None
+
+
+def _decode_compressed(half):
+    quadrant = half & 3
+    funct3 = half >> 13
+    bit = lambda position: (half >> position) & 1
+    field_bits = lambda high, low: (half >> low) & ((1 << (high - low + 1)) - 1)
+    if quadrant == 0:
+        rd = f"{8 + field_bits(4, 2)}"
+        rs1 = f"x{8 + field_bits(9, 7)}"
+        word_offset = (bit(5) << 6) | (field_bits(12, 10) << 3) | (bit(6) << 2)
+        double_offset = (field_bits(6, 5) << 6) | (field_bits(12, 10) << 3)
+        table = {
+            1: (False, SIZE_D, EXT_NANBOX, double_offset, "f"),
+            2: (False, SIZE_W, EXT_SIGN, word_offset, "x"),
+            3: (False, SIZE_D, EXT_ZERO, double_offset, "x"),
+            5: (True, SIZE_D, EXT_ZERO, double_offset, "f"),
+            6: (True, SIZE_W, EXT_ZERO, word_offset, "x"),
+            7: (True, SIZE_D, EXT_ZERO, double_offset, "x"),
+        }
+        if funct3 == 4:
+            raise TraceError(f"reserved compressed instruction {half:#06x}")
+        if funct3 in table:
+            store, size, ext, offset, bank = table[funct3]
+            return Access(store, size, ext, rs1, offset, bank + rd, 2)
+        return None
+    if quadrant == 2:
+        rd = field_bits(11, 7)
+        rs2 = field_bits(6, 2)
+        load_word = (field_bits(3, 2) << 6) | (bit(12) << 5) | (field_bits(6, 4) << 2)
+        load_double = (field_bits(4, 2) << 6) | (bit(12) << 5) | (field_bits(6, 5) << 3)
+        store_word = (field_bits(8, 7) << 6) | (field_bits(12, 9) << 2)
+        store_double = (field_bits(9, 7) << 6) | (field_bits(12, 10) << 3)
+        if funct3 == 1:
+            return Access(False, SIZE_D, EXT_NANBOX, "x2", load_double, f"f{rd}", 2)
+        if funct3 == 2:
+            return Access(False, SIZE_W, EXT_SIGN, "x2", load_word, f"x{rd}", 2)
+        if funct3 == 3:
+            return Access(False, SIZE_D, EXT_ZERO, "x2", load_double, f"x{rd}", 2)
+        if funct3 == 5:
+            return Access(True, SIZE_D, EXT_ZERO, "x2", store_double, f"f{rs2}", 2)
+        if funct3 == 6:
+            return Access(True, SIZE_W, EXT_ZERO, "x2", store_word, f"x{rs2}", 2)
+        if funct3 == 7:
+            return Access(True, SIZE_D, EXT_ZERO, "x2", store_double, f"x{rs2}", 2)
+    return None
+
+
+# CONVERSION
+
+MNEMONICS = {
+    (False, SIZE_B, EXT_SIGN): "lb", (False, SIZE_B, EXT_ZERO): "lbu",
+    (False, SIZE_H, EXT_SIGN): "lh", (False, SIZE_H, EXT_ZERO): "lhu",
+    (False, SIZE_W, EXT_SIGN): "lw", (False, SIZE_W, EXT_ZERO): "lwu",
+    (False, SIZE_D, EXT_ZERO): "ld", (False, SIZE_W, EXT_NANBOX): "flw",
+    (False, SIZE_D, EXT_NANBOX): "fld",
+    (True, SIZE_B, EXT_ZERO): "sb", (True, SIZE_H, EXT_ZERO): "sh",
+    (True, SIZE_W, EXT_ZERO): "sw", (True, SIZE_D, EXT_ZERO): "sd",
+}
+
+
+def extend(raw, size, ext):
+    """Register value of a load of `raw` (little-endian bytes already packed)."""
+    bits = 8 << size
+    raw &= (1 << bits) - 1
+    if size == SIZE_D:
+        return raw
+    if ext == EXT_SIGN and raw >> (bits - 1):
+        return (raw - (1 << bits)) & MASK64
+    if ext == EXT_NANBOX:
+        return raw | (MASK64 ^ ((1 << bits) - 1))
+    return raw
+
+
+def _fetch(image, pc):
+    try:
+        low = image[pc] | (image[pc + 1] << 8)
+        if low & 3 != 3:
+            return low
+        return low | (image[pc + 2] << 16) | (image[pc + 3] << 24)
+    except KeyError:
+        raise TraceError(f"pc {pc:#x} is outside the program image") from None
+
+
+def _forget_written(producer, before, after, keep=None):
+    # A register that changed is no longer a load's value. One rewritten with
+    # the same value is not seen, which only makes a dependence hint stale.
+    if after is None:
+        return
+    for register, value in after.items():
+        if register != keep and before.get(register) != value:
+            producer.pop(register, None)
+
+
+def convert(name, image, states):
+    """Memory operations of one traced run, checked against the program image.
+
+    The loaded value of every load comes from the trace. The memory image,
+    updated by the traced stores, must give the same value, or the trace and
+    the decode disagree and TraceError is raised.
+    """
+    memory = dict(image)
+    ops = []
+    producer = {}
+    for position, (pc, before) in enumerate(states):
+        access = decode(_fetch(image, pc))
+        after = states[position + 1][1] if position + 1 < len(states) else None
+
+        if access is None:
+            _forget_written(producer, before, after)
+            continue
+
+        if after is None:
+            raise TraceError(f"trace ends at {MNEMONICS[access.store, access.size, access.ext]} pc {pc:#x}")
+        next_pc = states[position + 1][0]
+        if next_pc != pc + access.length:
+            raise TraceError(f"pc {pc:#x}: next pc {next_pc:#x}, the access did not retire")
+        if access.base not in before or access.reg not in before:
+            raise TraceError(f"pc {pc:#x}: trace lacks {access.base} or {access.reg}")
+
+        base = before[access.base]
+        addr = (base + access.imm) & MASK64
+        width = 1 << access.size
+        op = MemOp(index=len(ops), pc=pc, store=access.store, size=access.size,
+                   ext=access.ext, base=base, imm=access.imm, addr=addr,
+                   base_producer=producer.get(access.base),
+                   text=f"{MNEMONICS[access.store, access.size, access.ext]} "
+                        f"{access.reg}, {access.imm}({access.base})")
+        if access.store:
+            op.data = before[access.reg]
+            op.data_producer = producer.get(access.reg)
+            for offset in range(width):
+                memory[addr + offset] = (op.data >> (8 * offset)) & 0xFF
+        else:
+            try:
+                raw = sum(memory[addr + offset] << (8 * offset) for offset in range(width))
+            except KeyError:
+                raise TraceError(f"pc {pc:#x}: load from {addr:#x} outside the image "
+                                 "and never stored") from None
+            expected = extend(raw, access.size, access.ext)
+            if access.reg == "x0":
+                op.value = expected
+            else:
+                op.value = after[access.reg]
+                if op.value != expected:
+                    raise TraceError(f"pc {pc:#x}: trace loaded {op.value:#x} from {addr:#x}, "
+                                     f"the image gives {expected:#x}")
+                producer[access.reg] = op.index
+        ops.append(op)
+        _forget_written(producer, before, after, keep=None if access.store else access.reg)
+    return Stream(name, ops, image)
+
+
+# BUILD AND RUN
+
+def build(name, out_dir):
+    """Compile one program of tests/cases with the start file."""
+    out_dir = Path(out_dir)
+    out_dir.mkdir(parents=True, exist_ok=True)
+    sources = [path for path in CASES.glob(f"{name}.*") if path.suffix in (".c", ".S")]
+    if len(sources) != 1:
+        raise TraceError(f"program {name}: expected one source in tests/cases, found {len(sources)}")
+    elf = out_dir / f"{name}.elf"
+    subprocess.run([CC, *CFLAGS, "-o", str(elf), str(CASES / "crt0.S"), str(sources[0])],
+                   check=True, capture_output=True, text=True)
+    return elf
+
+
+def trace(elf, out_dir):
+    """Run the program under qemu and return the path of its state log."""
+    log = Path(out_dir) / (Path(elf).stem + ".trace")
+    result = subprocess.run([QEMU, *QEMU_FLAGS, "-D", str(log), str(elf)],
+                            capture_output=True, text=True, timeout=120)
+    if result.returncode != 0:
+        raise TraceError(f"{elf}: program exited with {result.returncode}, its self-check failed")
+    return log
+
+
+def program_stream(name, out_dir):
+    elf = build(name, out_dir)
+    log = trace(elf, out_dir)
+    with open(log) as lines:
+        states = parse_trace(lines)
+    return convert(name, read_elf(elf), states)
+
+
+if __name__ == "__main__":
+    import sys
+    for program in sys.argv[1:] or PROGRAMS:
+        stream = program_stream(program, Path("build") / "programs")
+        print(f"{program}: {stream.loads} loads, {stream.stores} stores")

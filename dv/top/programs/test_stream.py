@@ -1,0 +1,223 @@
+import subprocess
+
+import pytest
+
+from .stream import (EXT_NANBOX, EXT_SIGN, EXT_ZERO, PROGRAMS, SIZE_B, SIZE_D,
+                     SIZE_H, SIZE_W, TraceError, convert, decode, extend,
+                     parse_trace, program_stream, read_elf)
+
+# instruction, then store, size, extension, base, offset, register
+ACCESSES = [
+    ("lb a0, -3(a1)", False, SIZE_B, EXT_SIGN, "x11", -3, "x10"),
+    ("lbu t0, 2047(sp)", False, SIZE_B, EXT_ZERO, "x2", 2047, "x5"),
+    ("lh s1, -2048(a5)", False, SIZE_H, EXT_SIGN, "x15", -2048, "x9"),
+    ("lhu ra, 6(t6)", False, SIZE_H, EXT_ZERO, "x31", 6, "x1"),
+    ("lw zero, 0(a0)", False, SIZE_W, EXT_SIGN, "x10", 0, "x0"),
+    ("lwu a7, 12(s11)", False, SIZE_W, EXT_ZERO, "x27", 12, "x17"),
+    ("ld x31, -8(x1)", False, SIZE_D, EXT_ZERO, "x1", -8, "x31"),
+    ("sb a0, -1(a1)", True, SIZE_B, EXT_ZERO, "x11", -1, "x10"),
+    ("sh t2, 100(gp)", True, SIZE_H, EXT_ZERO, "x3", 100, "x7"),
+    ("sw s3, -2044(tp)", True, SIZE_W, EXT_ZERO, "x4", -2044, "x19"),
+    ("sd ra, 2040(sp)", True, SIZE_D, EXT_ZERO, "x2", 2040, "x1"),
+    ("flw ft3, 4(a0)", False, SIZE_W, EXT_NANBOX, "x10", 4, "f3"),
+    ("fld fs1, -16(s2)", False, SIZE_D, EXT_NANBOX, "x18", -16, "f9"),
+    ("fsw fa7, 8(t1)", True, SIZE_W, EXT_ZERO, "x6", 8, "f17"),
+    ("fsd ft11, -2048(t0)", True, SIZE_D, EXT_ZERO, "x5", -2048, "f31"),
+    ("c.lw a2, 124(a3)", False, SIZE_W, EXT_SIGN, "x13", 124, "x12"),
+    ("c.ld s0, 248(a5)", False, SIZE_D, EXT_ZERO, "x15", 248, "x8"),
+    ("c.sw a4, 64(s1)", True, SIZE_W, EXT_ZERO, "x9", 64, "x14"),
+    ("c.sd a0, 8(a1)", True, SIZE_D, EXT_ZERO, "x11", 8, "x10"),
+    ("c.fld fa0, 136(s0)", False, SIZE_D, EXT_NANBOX, "x8", 136, "f10"),
+    ("c.fsd fs1, 0(a5)", True, SIZE_D, EXT_ZERO, "x15", 0, "f9"),
+    ("c.lwsp t0, 252(sp)", False, SIZE_W, EXT_SIGN, "x2", 252, "x5"),
+    ("c.ldsp s11, 504(sp)", False, SIZE_D, EXT_ZERO, "x2", 504, "x27"),
+    ("c.swsp a6, 4(sp)", True, SIZE_W, EXT_ZERO, "x2", 4, "x16"),
+    ("c.sdsp t4, 496(sp)", True, SIZE_D, EXT_ZERO, "x2", 496, "x29"),
+    ("c.fldsp ft2, 320(sp)", False, SIZE_D, EXT_NANBOX, "x2", 320, "f2"),
+    ("c.fsdsp fa5, 8(sp)", True, SIZE_D, EXT_ZERO, "x2", 8, "f15"),
+]
+OTHERS = ["addi a0, a1, 5", "c.addi4spn a0, sp, 16", "c.li a0, 3", "c.mv a0, a1",
+          "jal ra, 0", "c.j 0", "ecall"]
+REFUSED = ["fence", "amoadd.w a0, a1, (a2)", "lr.d a0, (a1)", "sc.w a0, a1, (a2)"]
+
+
+def assemble(tmp_path, instruction):
+    source = tmp_path / "one.S"
+    source.write_text(f".option norelax\n{instruction}\n")
+    obj = tmp_path / "one.o"
+    binary = tmp_path / "one.bin"
+    subprocess.run(["riscv64-unknown-elf-as", "-march=rv64gc", "-o", obj, source], check=True)
+    subprocess.run(["riscv64-unknown-elf-objcopy", "-O", "binary", "-j", ".text", obj, binary],
+                   check=True)
+    blob = binary.read_bytes()
+    return int.from_bytes(blob[:4].ljust(4, b"\0"), "little"), len(blob)
+
+
+@pytest.mark.parametrize("case", ACCESSES, ids=[case[0] for case in ACCESSES])
+def test_decode_access(tmp_path, case):
+    instruction, store, size, ext, base, imm, register = case
+    word, length = assemble(tmp_path, instruction)
+    access = decode(word)
+    assert access is not None
+    assert (access.store, access.size, access.ext) == (store, size, ext)
+    assert (access.base, access.imm, access.reg, access.length) == (base, imm, register, length)
+
+
+@pytest.mark.parametrize("instruction", OTHERS)
+def test_decode_other(tmp_path, instruction):
+    word, _ = assemble(tmp_path, instruction)
+    assert decode(word) is None
+
+
+@pytest.mark.parametrize("instruction", REFUSED)
+def test_decode_refused(tmp_path, instruction):
+    word, _ = assemble(tmp_path, instruction)
+    with pytest.raises(TraceError):
+        decode(word)
+
+
+def test_extend():
+    assert extend(0x80, SIZE_B, EXT_SIGN) == 0xFFFFFFFFFFFFFF80
+    assert extend(0x80, SIZE_B, EXT_ZERO) == 0x80
+    assert extend(0x7FFF, SIZE_H, EXT_SIGN) == 0x7FFF
+    assert extend(0x8001, SIZE_H, EXT_SIGN) == 0xFFFFFFFFFFFF8001
+    assert extend(0x12345678, SIZE_W, EXT_NANBOX) == 0xFFFFFFFF12345678
+    assert extend(0x8000000000000000, SIZE_D, EXT_SIGN) == 0x8000000000000000
+
+
+# SYNTHETIC TRACES
+
+def state_lines(pc, values=None, fp=False):
+    values = values or {}
+    lines = [f" pc       {pc:016x}"]
+    for bank, count in (("x", 32), ("f", 32 if fp else 0)):
+        if bank == "f":
+            lines.append(" fcsr     0000000000000000")
+        for row in range(0, count, 4):
+            lines.append("".join(f" {bank}{i}/r{i}".ljust(10) + f"{values.get(f'{bank}{i}', 0):016x}"
+                                 for i in range(row, row + 4)))
+    return lines
+
+
+def test_parse_states():
+    lines = state_lines(0x100, {"x5": 7}) + state_lines(0x104, {"x5": 9, "f3": 1}, fp=True)
+    states = parse_trace(lines)
+    assert [pc for pc, _ in states] == [0x100, 0x104]
+    assert states[0][1]["x5"] == 7 and states[1][1]["x5"] == 9 and states[1][1]["f3"] == 1
+
+
+@pytest.mark.parametrize("damage", ["garbage", "blank", "short", "duplicate", "early", "empty"])
+def test_parse_rejects(damage):
+    lines = state_lines(0x100) + state_lines(0x104)
+    if damage == "garbage":
+        lines.insert(3, "IN: main")
+    elif damage == "blank":
+        lines.insert(3, "")
+    elif damage == "short":
+        del lines[4]
+    elif damage == "duplicate":
+        lines[2] = lines[1]
+    elif damage == "early":
+        lines = lines[1:]
+    elif damage == "empty":
+        lines = []
+    with pytest.raises(TraceError):
+        parse_trace(lines)
+
+
+def program(words):
+    image = {}
+    for position, word in enumerate(words):
+        for offset in range(4):
+            image[0x1000 + 4 * position + offset] = (word >> (8 * offset)) & 0xFF
+    for offset in range(64):
+        image[0x2000 + offset] = offset
+    return image
+
+
+def registers(**values):
+    return {f"x{i}": values.get(f"x{i}", 0) for i in range(32)}
+
+
+SD_A0_8_A1 = 0x00A5B423     # sd a0, 8(a1)
+LH_A2_12_A1 = 0x00C59603    # lh a2, 12(a1)
+ADDI_A0_A0_1 = 0x00150513   # addi a0, a0, 1
+ECALL = 0x00000073
+
+
+def test_convert_store_then_load():
+    image = program([SD_A0_8_A1, LH_A2_12_A1, ADDI_A0_A0_1, ECALL])
+    base = registers(x10=0x1122_8877_6655_4433, x11=0x2000)
+    states = [
+        (0x1000, base),
+        (0x1004, base),
+        (0x1008, {**base, "x12": 0xFFFFFFFFFFFF8877}),
+        (0x100C, {**base, "x10": base["x10"] + 1, "x12": 0xFFFFFFFFFFFF8877}),
+    ]
+    stream = convert("synthetic", image, states)
+    store, load = stream.ops
+    assert store.store and store.addr == 0x2008 and store.data == base["x10"] and store.size == SIZE_D
+    assert not load.store and load.addr == 0x200C and load.value == 0xFFFFFFFFFFFF8877
+    assert load.ext == EXT_SIGN and load.base == 0x2000 and load.imm == 12
+
+
+def test_convert_rejects_wrong_value():
+    image = program([SD_A0_8_A1, LH_A2_12_A1, ADDI_A0_A0_1, ECALL])
+    base = registers(x10=0x1122_8877_6655_4433, x11=0x2000)
+    states = [(0x1000, base), (0x1004, base), (0x1008, {**base, "x12": 0x8877}), (0x100C, base)]
+    with pytest.raises(TraceError, match="image gives"):
+        convert("synthetic", image, states)
+
+
+def test_convert_rejects_truncated_trace():
+    image = program([SD_A0_8_A1, LH_A2_12_A1])
+    base = registers(x10=1, x11=0x2000)
+    with pytest.raises(TraceError, match="trace ends"):
+        convert("synthetic", image, [(0x1000, base), (0x1004, base)])
+
+
+def test_convert_rejects_trap():
+    image = program([SD_A0_8_A1, LH_A2_12_A1, ADDI_A0_A0_1, ECALL])
+    base = registers(x10=1, x11=0x2000)
+    with pytest.raises(TraceError, match="did not retire"):
+        convert("synthetic", image, [(0x1000, base), (0x1008, base)])
+
+
+# PROGRAMS
+
+def test_read_elf(tmp_path):
+    stream = program_stream("extend_mix", tmp_path)
+    image = read_elf(tmp_path / "extend_mix.elf")
+    assert image == stream.image and len(image) > 64
+
+
+def test_extend_mix_values(tmp_path):
+    stream = program_stream("extend_mix", tmp_path)
+    kinds = {op.text.split()[0] for op in stream.ops}
+    assert kinds >= {"lb", "lbu", "lh", "lhu", "lw", "lwu", "ld", "flw", "fld",
+                     "sb", "sh", "sw", "sd"}
+    buffer = stream.ops[0].addr
+    values = {(op.addr - buffer, op.text.split()[0]): op.value for op in stream.ops if not op.store}
+    assert values[8, "lb"] == 0xFFFFFFFFFFFFFF80
+    assert values[8, "lbu"] == 0x80
+    assert values[10, "lh"] == 0xFFFFFFFFFFFFFFFE
+    assert values[12, "lw"] == 0xFFFFFFFF80000001
+    assert values[12, "lwu"] == 0x80000001
+    assert values[0, "ld"] == 0x8899AABBCCDDEEFF
+    assert values[44, "flw"] == 0xFFFFFFFFFFFE4567
+
+
+@pytest.mark.parametrize("name", PROGRAMS)
+def test_program_streams(tmp_path, name):
+    stream = program_stream(name, tmp_path)
+    assert stream.loads > 100 and stream.stores > 15
+    assert all(op.addr % (1 << op.size) == 0 for op in stream.ops)
+    assert all(op.store or op.value is not None for op in stream.ops)
+    assert [op.index for op in stream.ops] == list(range(len(stream.ops)))
+
+
+def test_list_walk_chases_pointers(tmp_path):
+    stream = program_stream("list_walk", tmp_path)
+    chained = [op for op in stream.ops if not op.store and op.base_producer is not None
+               and stream.ops[op.base_producer].text.startswith("ld")]
+    assert len(chained) > 90

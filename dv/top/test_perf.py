@@ -1,0 +1,311 @@
+import os
+import random
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import cocotb  # noqa: E402
+
+from env import MemOp  # noqa: E402
+from env.config import LINE_BYTES, LOAD, PAGE_BYTES, STA, STD  # noqa: E402
+from scripted import EAGER, scripted_env  # noqa: E402
+
+BUILD = os.environ.get("MFL_BUILD", "large")
+TIMEOUT_MS = 10
+
+# TARGETS OF THE REQUIREMENTS
+LOAD_TO_USE = 4
+LOADS_PER_CYCLE = {"large": 1.8, "small": 0.9}
+STORES_PER_CYCLE = {"large": 0.9}
+FLUSHES_PER_1000_LOADS = 1.0
+OLDEST_LOAD_MARGIN = 24
+
+BASE = 0x8000_0000
+
+
+class FullWidth:
+    """Random source of the core stub that always sends and retires groups of the widest size."""
+
+    def __init__(self, rng, widths):
+        self.rng = rng
+        self.widths = set(widths)
+
+    def randint(self, low, high):
+        if low == 1 and high in self.widths:
+            return high
+        return self.rng.randint(low, high)
+
+    def __getattr__(self, name):
+        return getattr(self.rng, name)
+
+
+def make(dut, seed, knobs=None, full_width=False):
+    knobs = (knobs or EAGER).but()
+    env, core, recorder = scripted_env(dut, BUILD, seed, knobs, log=dut._log)
+    if full_width:
+        core.rng = FullWidth(core.rng, (knobs.alloc_width, knobs.retire_width))
+    return env, core, recorder
+
+
+def figure(dut, name, text):
+    dut._log.info("FIGURE %s %s: %s", name, BUILD, text)
+
+
+def region(first_set, count, tag, base=BASE):
+    """`count` lines on consecutive sets, all on page `tag`."""
+    return [base + tag * PAGE_BYTES + ((first_set + k) % 64) * LINE_BYTES for k in range(count)]
+
+
+async def warm(env, lines):
+    env.core.clear_script()
+    await env.run([MemOp("load", line, 3) for line in lines])
+    await env.idle(16)
+
+
+# LOAD-TO-USE
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def load_to_use_hit(dut):
+    """Issue to data of L1-hit loads on every pipe, every size, against 4 cycles (wakeup at issue plus 3)."""
+    env, core, recorder = make(dut, 31)
+    await env.start()
+    lines = region(4, 8, 1)
+    await warm(env, lines)
+    seen = []
+    for pipe in range(env.cfg.load_pipes):
+        ops = [MemOp("load", line + 8 * k, k % 4, ext=k % 3) for k, line in enumerate(lines)]
+        core.clear_script()
+        for k in range(len(ops)):
+            core.issue(k, LOAD, 2 * k, pipe)
+        results = await env.run(ops)
+        for result in results:
+            assert result.value == result.expect.value
+            assert result.wakeups[0] == result.issue + 3 and not result.cancels, (
+                f"pipe {pipe}: wakeups {result.wakeups}, cancels {result.cancels}, issue {result.issue}")
+            seen.append(result.load_to_use)
+    figure(dut, "load_to_use_hit", f"{max(seen)} cycles worst, {min(seen)} best over {len(seen)} loads "
+                                   f"(target {LOAD_TO_USE})")
+    assert max(seen) <= LOAD_TO_USE
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def load_to_use_forward(dut):
+    """Issue to data of loads fully covered by an older store with data, against 4 cycles."""
+    env, core, recorder = make(dut, 32)
+    await env.start()
+    lines = region(12, 4, 2)
+    await warm(env, lines)
+    shapes = [((0, 3), (0, 3)), ((0, 3), (4, 2)), ((0, 3), (7, 0)), ((2, 1), (2, 1)), ((4, 2), (6, 1))]
+    seen = []
+    for pipe in range(env.cfg.load_pipes):
+        for (store_offset, store_size), (load_offset, load_size) in shapes:
+            line = lines[len(seen) % len(lines)]
+            core.clear_script()
+            core.issue(0, STA, 0)
+            core.issue(0, STD, 0)
+            core.issue(1, LOAD, 3, pipe)
+            core.hold(0, 40)
+            results = await env.run([MemOp("store", line + store_offset, store_size, data=0x8192A3B4C5D6E7F8),
+                                     MemOp("load", line + load_offset, load_size, ext=1)])
+            load = results[1]
+            assert load.value == load.expect.value
+            assert load.wakeups[0] == load.issue + 3 and not load.cancels, (
+                f"pipe {pipe}: wakeups {load.wakeups}, cancels {load.cancels}, issue {load.issue}")
+            seen.append(load.load_to_use)
+    figure(dut, "load_to_use_forward", f"{max(seen)} cycles worst, {min(seen)} best over {len(seen)} loads "
+                                       f"(target {LOAD_TO_USE})")
+    assert max(seen) <= LOAD_TO_USE
+
+
+# THROUGHPUT
+
+def aliasing_stream(rng, count, load_lines, store_lines, alias_rate=0.2, load_share=2 / 3, recur=None):
+    """Loads and stores to warm lines, `alias_rate` of the loads reading a recent store's bytes.
+
+    Independent loads and stores use separate lines, so the only loads that
+    meet a store are the aliasing ones. With `recur` the program is a loop
+    of that many operations, whose PCs and aliasing pairs repeat every
+    iteration while the addresses move on. There every store's address
+    waits for the load before it, as a pointer would, so the aliasing load
+    is ready before its store's STA.
+    """
+    ops = []
+    stores = []
+    body = None
+    if recur:
+        body = []
+        for k in range(recur):
+            if rng.random() < load_share or not body or body[-1][0] != "load":
+                near_store = any(kind == "store" for kind, _ in body[-4:])
+                body.append(("load", near_store and rng.random() < alias_rate))
+            else:
+                body.append(("store", False))
+    for i in range(count):
+        dep = None
+        if body is not None:
+            kind, alias = body[i % len(body)]
+            pc = 0x2000 + 4 * (i % len(body))
+            if kind == "store":
+                dep = i - 1
+        else:
+            kind = "load" if rng.random() < load_share else "store"
+            alias = kind == "load" and bool(stores) and rng.random() < alias_rate
+            pc = 0x2000 + 4 * (i % 1024)
+        if kind == "store":
+            addr = rng.choice(store_lines) + 8 * rng.randrange(8)
+            op = MemOp("store", addr, 3, data=rng.getrandbits(64), dep=dep, pc=pc)
+            stores.append((i, op))
+        elif alias:
+            recent = [op for index, op in stores[-4:] if i - index <= 8] or [stores[-1][1]]
+            store = recent[-1] if body is not None else rng.choice(recent)
+            size = rng.choice((2, 3))
+            offset = rng.randrange(0, 8, 1 << size)
+            op = MemOp("load", store.addr + offset, size, ext=1, pc=pc)
+        else:
+            op = MemOp("load", rng.choice(load_lines) + 8 * rng.randrange(8), 3, pc=pc)
+        ops.append(op)
+    return ops
+
+
+def stall_shares(env, recorder, start):
+    """Shares of the cycles since `start` in which a port or a queue held the stream back."""
+    cycles = [obs for c, obs in recorder.obs.items() if c >= start]
+    pipes = env.cfg.load_pipes
+    share = lambda count: f"{100 * count / len(cycles):.1f}%"
+    not_ready = sum(pipes - sum(obs.ld_ready) for obs in cycles) / pipes
+    return (f"load issue ready low {share(not_ready)}, STA ready low "
+            f"{share(sum(not obs.sta_ready for obs in cycles))}, LQ full "
+            f"{share(sum(obs.lq_free == 0 for obs in cycles))}, SQ full "
+            f"{share(sum(obs.sq_free == 0 for obs in cycles))} of the cycles")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms")
+async def throughput_aliasing_stream(dut):
+    """Loads and stores a cycle on a 10,000-op L1-hit stream with 20% aliasing pairs, and replays per load.
+
+    The core stub allocates and retires four micro-ops a cycle and issues
+    each micro-op in the cycle after its allocation.
+    """
+    rng = random.Random(33)
+    env, core, recorder = make(dut, 33, full_width=True)
+    await env.start()
+    load_lines = region(0, 64, 3)
+    store_lines = region(0, 64, 4)
+    await warm(env, load_lines + store_lines)
+    ops = aliasing_stream(rng, 10_000, load_lines, store_lines)
+    loads = sum(op.is_load for op in ops)
+    stores = len(ops) - loads
+    replays, flushes = env.counters.replays, env.counters.order_flushes
+    start = env.cycle
+    core.clear_script()
+    await env.run(ops)
+    cycles = env.cycle - start
+    load_rate, store_rate = loads / cycles, stores / cycles
+    replays = (env.counters.replays - replays) / loads
+    flushes = env.counters.order_flushes - flushes
+    figure(dut, "throughput_aliasing_stream", stall_shares(env, recorder, start))
+    figure(dut, "throughput_aliasing_stream",
+           f"{load_rate:.3f} loads and {store_rate:.3f} stores a cycle ({loads} loads, {stores} stores, "
+           f"{cycles} cycles), {replays:.3f} replay passes per load, {flushes} ordering flushes "
+           f"(targets {LOADS_PER_CYCLE[BUILD]} loads" +
+           (f", {STORES_PER_CYCLE[BUILD]} stores)" if BUILD in STORES_PER_CYCLE else ")"))
+
+    # The same run without aliasing shows what the core stub and the pipes can carry
+    ops = aliasing_stream(rng, 10_000, load_lines, store_lines, alias_rate=0.0)
+    start = env.cycle
+    await env.run(ops)
+    cycles = env.cycle - start
+    plain = sum(op.is_load for op in ops) / cycles
+    figure(dut, "throughput_aliasing_stream", f"without aliasing {plain:.3f} loads and "
+                                              f"{(len(ops) - plain * cycles) / cycles:.3f} stores a cycle")
+    figure(dut, "throughput_aliasing_stream", stall_shares(env, recorder, start))
+
+    assert load_rate >= LOADS_PER_CYCLE[BUILD], f"{load_rate:.3f} loads a cycle"
+    if BUILD in STORES_PER_CYCLE:
+        assert store_rate >= STORES_PER_CYCLE[BUILD], f"{store_rate:.3f} stores a cycle"
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms")
+async def ordering_flush_rate(dut):
+    """Ordering flushes per 1,000 loads after the first 1,000 ops of a loop with recurring aliasing pairs.
+
+    About one op a cycle is allocated, so neither build's load pipes are
+    backed up, and every micro-op issues in the cycle after its allocation.
+    An aliasing load then issues together with its store's STA, and only a
+    prediction can hold it.
+    """
+    rng = random.Random(34)
+    env, core, recorder = make(dut, 34, EAGER.but(alloc_width=2))
+    await env.start()
+    load_lines = region(0, 32, 5)
+    store_lines = region(32, 32, 5)
+    await warm(env, load_lines + store_lines)
+    body = 12
+    ops = aliasing_stream(rng, 4_000, load_lines, store_lines, alias_rate=0.5, load_share=0.5, recur=body)
+    split = -(-1000 // body) * body
+    training, measured = ops[:split], ops[split:]
+    for op in measured:
+        op.dep = None if op.dep is None else op.dep - split
+    core.clear_script()
+    await env.run(training)
+    flushes = env.counters.order_flushes
+    loads = sum(op.is_load for op in measured)
+    await env.run(measured)
+    flushes = env.counters.order_flushes - flushes
+    rate = 1000 * flushes / loads
+    figure(dut, "ordering_flush_rate", f"{rate:.1f} ordering flushes per 1,000 loads after {split} ops "
+                                       f"({flushes} over {loads} loads, target below {FLUSHES_PER_1000_LOADS:g})")
+    assert rate < FLUSHES_PER_1000_LOADS, f"{rate:.1f} ordering flushes per 1,000 loads"
+
+
+# OLDEST-LOAD LATENCY
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms")
+async def oldest_load_latency(dut):
+    """Latency of the oldest unfinished load on a miss, against L2 latency plus 24.
+
+    Sixteen sets are filled with dirty lines, then loads to new lines in
+    those sets issue in a random order: younger misses take the MSHRs, every
+    victim is dirty and the fills come back to back. A load's latency runs
+    from the later of its issue and the cycle every older load had
+    completed to its data.
+    """
+    latency = 30
+    knobs = EAGER.but(l2_latency=(latency, latency), l2_wback_latency=(4, 12), oldest_first_rate=0.0,
+                      issue_delay=(1, 12))
+    rng = random.Random(35)
+    env, core, recorder = make(dut, 35, knobs)
+    await env.start()
+    ways = env.cfg.l1d_ways
+    sets = list(range(8, 24))
+    resident = [line for tag in range(1, ways + 1) for line in region(sets[0], len(sets), tag)]
+    await warm(env, resident)
+    core.clear_script()
+    await env.run([MemOp("store", line + 8 * rng.randrange(8), 3, data=rng.getrandbits(64)) for line in resident])
+    await env.idle(80)
+
+    misses = [line + 8 * rng.randrange(8) for tag in range(20, 26) for line in region(sets[0], len(sets), tag)]
+    core.clear_script()
+    results = await env.run([MemOp("load", address, 3) for address in misses])
+    worst = (0, None)
+    latencies = []
+    finished = 0
+    for index, result in enumerate(results):
+        assert result.value == result.expect.value
+        start = max(result.issue, finished)
+        latencies.append(result.data - start)
+        worst = max(worst, (result.data - start, index))
+        finished = max(finished, result.data)
+    bound = latency + OLDEST_LOAD_MARGIN
+    over = sum(value > bound for value in latencies)
+    slow = results[worst[1]]
+    line = env.pages.translate(slow.op.addr) >> 6
+    requests = [c for c, _, addr in recorder.requests() if addr == line]
+    dut._log.info("slowest load %d: issue %d, wakeups %s, data %d, request for its line at %s, "
+                  "older loads done at %d", worst[1], slow.issue, slow.wakeups, slow.data, requests,
+                  max([r.data for r in results[:worst[1]]], default=0))
+    figure(dut, "oldest_load_latency",
+           f"worst {worst[0]} cycles (load {worst[1]}), {over} of {len(latencies)} loads over the bound, "
+           f"L2 latency {latency}, {env.counters.l2_writebacks} writebacks (target {bound})")
+    assert worst[0] <= bound, f"oldest load took {worst[0]} cycles"
