@@ -6,9 +6,11 @@ rtl/mfl_alloc.sv
 rtl/mfl_load_queue.sv
 rtl/mfl_load_pipe.sv
 rtl/mfl_store_pipe.sv
+rtl/mfl_store_forward.sv
 rtl/mfl_store_queue.sv
 rtl/mfl_store_buffer.sv
 rtl/mfl_l1d_arrays.sv
 rtl/mfl_mshr.sv
+rtl/mfl_l1d_state.sv
 rtl/mfl_l1d.sv
 rtl/mfl_lsu.sv

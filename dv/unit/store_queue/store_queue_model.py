@@ -1,0 +1,389 @@
+"""Cycle model of the store queue at its ports."""
+
+from dataclasses import dataclass
+
+LOAD, STA, STD, LR, SC, AMO, FENCE = range(7)
+STA_OK, STA_FAULT, STA_TLB_MISS = range(3)
+ALLOC_LANES = 4
+RETIRE_LANES = 4
+MASK64 = (1 << 64) - 1
+PAGE_DWORD_BITS = 9
+
+
+class ModelError(AssertionError):
+    """The stimulus broke a rule of the port contract."""
+
+
+def idle_inputs(pipes):
+    """Inputs of a cycle in which nothing happens."""
+    return {
+        "alloc_valid": [0] * ALLOC_LANES,
+        "alloc_ptr": [0] * ALLOC_LANES,
+        "alloc_lq_ptr": [0] * ALLOC_LANES,
+        "alloc_kind": [LOAD] * ALLOC_LANES,
+        "alloc_rob_id": [0] * ALLOC_LANES,
+        "std_alloc_valid": [0] * ALLOC_LANES,
+        "std_alloc_ptr": [0] * ALLOC_LANES,
+        "retire_valid": [0] * RETIRE_LANES,
+        "retire_kind": [LOAD] * RETIRE_LANES,
+        "retire_rob_id": [0] * RETIRE_LANES,
+        "flush_valid": 0,
+        "flush_rob_id": 0,
+        "sta_valid": 0,
+        "sta_idx": 0,
+        "sta_status": STA_OK,
+        "sta_va": 0,
+        "sta_size": 0,
+        "sta_dword": 0,
+        "sta_mask": 0,
+        "tlb_refill": 0,
+        "std_valid": 0,
+        "std_idx": 0,
+        "std_data": 0,
+        "search_valid": [0] * pipes,
+        "search_offset": [0] * pipes,
+        "search_mask": [0] * pipes,
+        "search_sq_ptr": [0] * pipes,
+        "drain_ready": 0,
+    }
+
+
+@dataclass
+class Slot:
+    """One SQ entry. Fields other than the flags keep their value after the
+    entry leaves, as the data-valid bit and the data do at the ports."""
+
+    pos: int = -1
+    kind: int = STA
+    sta_rob_id: int = 0
+    std_rob_id: int = None
+    lq_ptr: int = 0
+    sta_retired: bool = False
+    std_retired: bool = False
+    addr_valid: bool = False
+    dword: int = 0
+    mask: int = 0
+    byte_offset: int = 0
+    fault: bool = False
+    tlb: str = "none"  # none, wait (no refill yet), ready (refill seen), flight
+    va: int = 0
+    size: int = 0
+    data_valid: bool = False
+    data: int = 0
+
+
+@dataclass
+class Forward:
+    pos: int
+    ptr: int
+    cover: bool
+
+
+@dataclass
+class Replay:
+    idx: int
+    va: int
+    size: int
+    rob_id: int
+
+
+class StoreQueueModel:
+    """Positions are absolute counts of allocations, so age is plain integer
+    order. Pointers are formed only at the ports."""
+
+    def __init__(self, entries, pipes, rob_id_w):
+        self.n = entries
+        self.pipes = pipes
+        self.rob_id_w = rob_id_w
+        self.idx_w = (entries - 1).bit_length()
+        self.slots = [Slot() for _ in range(entries)]
+        self.removed = []
+        self.left = None
+        self.reset()
+
+    # RESET
+    def reset(self):
+        self.head = 0
+        self.tail = 0
+        self.free = self.n
+        for slot in self.slots:
+            slot.pos = -1
+            slot.sta_retired = False
+            slot.std_retired = False
+            slot.addr_valid = False
+            slot.fault = False
+            slot.tlb = "none"
+            slot.data_valid = False
+            slot.std_rob_id = None
+        self.forward = [None] * self.pipes
+        self.replay = None
+
+    # POINTERS
+    def ptr(self, pos):
+        return (((pos // self.n) & 1) << self.idx_w) | (pos % self.n)
+
+    def pos_of_ptr(self, ptr):
+        """Position that the pointer names, taken within two laps of the head."""
+        wrap = ptr >> self.idx_w
+        idx = ptr & ((1 << self.idx_w) - 1)
+        if idx >= self.n:
+            raise ModelError(f"pointer {ptr:#x} has index {idx} past the queue")
+        base = self.head - (self.head % (2 * self.n))
+        pos = base + wrap * self.n + idx
+        if pos < self.head:
+            pos += 2 * self.n
+        return pos
+
+    def slot_at(self, pos):
+        return self.slots[pos % self.n]
+
+    def in_queue(self):
+        return range(self.head, self.tail)
+
+    def same_or_younger(self, rob_id, flush_rob_id):
+        top = self.rob_id_w - 1
+        index_mask = (1 << top) - 1
+        if (rob_id >> top) == (flush_rob_id >> top):
+            return (rob_id & index_mask) >= (flush_rob_id & index_mask)
+        return (rob_id & index_mask) < (flush_rob_id & index_mask)
+
+    # QUERIES FOR THE TESTBENCH
+    def committed(self, pos):
+        slot = self.slot_at(pos)
+        return slot.sta_retired and slot.std_retired
+
+    def head_slot(self):
+        if self.head == self.tail:
+            return None
+        return self.slot_at(self.head)
+
+    def head_drains(self):
+        slot = self.head_slot()
+        return (slot is not None and self.committed(self.head) and slot.kind == STA
+                and not slot.fault)
+
+    def committed_empty(self):
+        slot = self.head_slot()
+        return slot is None or not self.committed(self.head)
+
+    def drains_now(self, pos, inputs):
+        """The store at pos is the head and leaves to the store buffer this cycle."""
+        return pos == self.head and self.head_drains() and inputs["drain_ready"]
+
+    @staticmethod
+    def lane_data(data, byte_offset):
+        return (data << (8 * byte_offset)) & MASK64
+
+    # OUTPUTS OF THE CURRENT CYCLE
+    def outputs(self, inputs):
+        """Expected outputs for the cycle, with None for fields that carry no
+        meaning in it."""
+        out = {
+            "tail_ptr": self.ptr(self.tail),
+            "free": self.free,
+            "head_ptr": self.ptr(self.head),
+            "data_valid": sum(int(s.data_valid) << i for i, s in enumerate(self.slots)),
+        }
+        slot = self.head_slot()
+        committed = slot is not None and self.committed(self.head)
+        out["committed_empty"] = int(not committed)
+        drains = self.head_drains()
+        out["drain_valid"] = int(drains)
+        out["drain_dword"] = slot.dword if drains else None
+        out["drain_mask"] = slot.mask if drains else None
+        out["drain_data"] = self.lane_data(slot.data, slot.byte_offset) if drains else None
+
+        replay = self.replay
+        out["sta_replay_valid"] = int(replay is not None)
+        out["sta_issue_ready"] = int(replay is None)
+        out["sta_replay_idx"] = replay.idx if replay else None
+        out["sta_replay_va"] = replay.va if replay else None
+        out["sta_replay_size"] = replay.size if replay else None
+        out["sta_replay_rob_id"] = replay.rob_id if replay else None
+
+        if inputs["sta_valid"]:
+            sta_slot = self.slots[inputs["sta_idx"]]
+            out["sta_lq_ptr"] = sta_slot.lq_ptr
+            out["sta_ptr"] = self.ptr(sta_slot.pos)
+        else:
+            out["sta_lq_ptr"] = None
+            out["sta_ptr"] = None
+
+        for name in ("fwd_hit", "fwd_sq_ptr", "fwd_cover", "fwd_data_valid", "fwd_ppn",
+                     "fwd_data"):
+            out[name] = []
+        for fwd in self.forward:
+            out["fwd_hit"].append(int(fwd is not None))
+            if fwd is None:
+                for name in ("fwd_sq_ptr", "fwd_cover", "fwd_data_valid", "fwd_ppn", "fwd_data"):
+                    out[name].append(None)
+                continue
+            fslot = self.slot_at(fwd.pos)
+            out["fwd_sq_ptr"].append(fwd.ptr)
+            out["fwd_cover"].append(int(fwd.cover))
+            out["fwd_data_valid"].append(int(fslot.data_valid))
+            out["fwd_ppn"].append(fslot.dword >> PAGE_DWORD_BITS)
+            out["fwd_data"].append(self.lane_data(fslot.data, fslot.byte_offset)
+                                   if fslot.data_valid else None)
+        return out
+
+    # SEARCH
+    def search(self, inputs, pipe):
+        snapshot = self.pos_of_ptr(inputs["search_sq_ptr"][pipe])
+        if not self.head <= snapshot <= self.tail:
+            raise ModelError(f"pipe {pipe} snapshot {snapshot} outside "
+                             f"[{self.head}, {self.tail}]")
+        load_mask = inputs["search_mask"][pipe]
+        best = None
+        for pos in range(self.head, snapshot):
+            slot = self.slot_at(pos)
+            if slot.kind != STA or slot.fault:
+                continue
+            written = (inputs["sta_valid"] and inputs["sta_idx"] == pos % self.n
+                       and inputs["sta_status"] == STA_OK)
+            if written:
+                offset = inputs["sta_dword"] & ((1 << PAGE_DWORD_BITS) - 1)
+                mask = inputs["sta_mask"]
+            elif slot.addr_valid:
+                offset = slot.dword & ((1 << PAGE_DWORD_BITS) - 1)
+                mask = slot.mask
+            else:
+                continue
+            if offset == inputs["search_offset"][pipe] and mask & load_mask:
+                best = Forward(pos, self.ptr(pos), (mask & load_mask) == load_mask)
+        return best
+
+    # CLOCK EDGE
+    def step(self, inputs):
+        """Advance one clock edge with i_rst_n high."""
+        n = self.n
+
+        forward = [self.search(inputs, p) if inputs["search_valid"][p] else None
+                   for p in range(self.pipes)]
+
+        # Flush uses the state before this cycle's retire.
+        removed = []
+        if inputs["flush_valid"]:
+            if any(inputs["alloc_valid"]) or any(inputs["std_alloc_valid"]):
+                raise ModelError("allocation in a flush cycle")
+            for pos in self.in_queue():
+                slot = self.slot_at(pos)
+                if not self.committed(pos) and self.same_or_younger(
+                        slot.sta_rob_id, inputs["flush_rob_id"]):
+                    removed.append(pos)
+            if removed and removed != list(range(removed[0], self.tail)):
+                raise ModelError(f"flush removes {removed}, not a run ending at the tail")
+            for pos in self.in_queue():
+                slot = self.slot_at(pos)
+                if (pos not in removed and slot.std_rob_id is not None and not slot.std_retired
+                        and self.same_or_younger(slot.std_rob_id, inputs["flush_rob_id"])):
+                    raise ModelError(f"flush removes the STD of position {pos} but keeps its STA")
+        self.removed = removed
+
+        # Replay pick from the state before this cycle.
+        replay = None
+        ready = [pos for pos in self.in_queue() if self.slot_at(pos).tlb == "ready"]
+        if ready:
+            slot = self.slot_at(ready[0])
+            slot.tlb = "flight"
+            if ready[0] not in removed:
+                replay = Replay(ready[0] % n, slot.va, slot.size, slot.sta_rob_id)
+
+        # Head leaves.
+        self.left = None
+        slot = self.head_slot()
+        if slot is not None and self.committed(self.head):
+            if not self.head_drains() or inputs["drain_ready"]:
+                self.left = self.head
+
+        # Retire.
+        for lane in range(RETIRE_LANES):
+            if not inputs["retire_valid"][lane]:
+                continue
+            kind = inputs["retire_kind"][lane]
+            rob_id = inputs["retire_rob_id"][lane]
+            if kind in (STA, AMO, SC):
+                pos = next((p for p in self.in_queue() if not self.slot_at(p).sta_retired), None)
+                if pos is None or self.slot_at(pos).sta_rob_id != rob_id \
+                        or self.slot_at(pos).kind != kind:
+                    raise ModelError(f"retire lane {lane} STA rob {rob_id} does not match")
+                if pos in removed:
+                    raise ModelError(f"retire lane {lane} retires a flushed STA")
+                self.slot_at(pos).sta_retired = True
+            elif kind == STD:
+                pos = next((p for p in self.in_queue() if not self.slot_at(p).std_retired), None)
+                if pos is None or self.slot_at(pos).std_rob_id != rob_id \
+                        or not self.slot_at(pos).sta_retired:
+                    raise ModelError(f"retire lane {lane} STD rob {rob_id} does not match")
+                self.slot_at(pos).std_retired = True
+
+        # STA and STD writes and the refill.
+        if inputs["tlb_refill"]:
+            for slot in self.slots:
+                if slot.tlb == "wait":
+                    slot.tlb = "ready"
+        if inputs["sta_valid"]:
+            slot = self.slots[inputs["sta_idx"]]
+            if not self.head <= slot.pos < self.tail or slot.addr_valid or slot.fault \
+                    or slot.tlb in ("wait", "ready"):
+                raise ModelError(f"STA write to entry {inputs['sta_idx']} that is not waiting")
+            status = inputs["sta_status"]
+            slot.tlb = "none"
+            if status == STA_OK:
+                slot.addr_valid = True
+                slot.dword = inputs["sta_dword"]
+                slot.mask = inputs["sta_mask"]
+                slot.byte_offset = inputs["sta_va"] & 7
+            elif status == STA_FAULT:
+                slot.fault = True
+            else:
+                slot.va = inputs["sta_va"]
+                slot.size = inputs["sta_size"]
+                slot.tlb = "ready" if inputs["tlb_refill"] else "wait"
+        if inputs["std_valid"]:
+            slot = self.slots[inputs["std_idx"]]
+            if not self.head <= slot.pos < self.tail or slot.std_rob_id is None \
+                    or slot.data_valid:
+                raise ModelError(f"STD write to entry {inputs['std_idx']} that is not waiting")
+            slot.data_valid = True
+            slot.data = inputs["std_data"]
+
+        # Flush moves the tail back; the head entry is committed and stays.
+        if removed:
+            self.tail = removed[0]
+            for pos in removed:
+                self.slot_at(pos).tlb = "none"
+
+        # Allocation.
+        if self.left is not None:
+            self.head += 1
+        count = 0
+        for lane in range(ALLOC_LANES):
+            if not inputs["alloc_valid"][lane]:
+                continue
+            if count >= self.free:
+                raise ModelError("allocation past the free count")
+            pos = self.tail + count
+            if inputs["alloc_ptr"][lane] != self.ptr(pos):
+                raise ModelError(f"alloc lane {lane} pointer does not follow the tail")
+            slot = self.slot_at(pos)
+            slot.pos = pos
+            slot.kind = inputs["alloc_kind"][lane]
+            slot.sta_rob_id = inputs["alloc_rob_id"][lane]
+            slot.std_rob_id = None
+            slot.lq_ptr = inputs["alloc_lq_ptr"][lane]
+            slot.sta_retired = slot.std_retired = False
+            slot.addr_valid = slot.fault = slot.data_valid = False
+            slot.tlb = "none"
+            count += 1
+        self.tail += count
+        for lane in range(ALLOC_LANES):
+            if inputs["std_alloc_valid"][lane]:
+                pos = self.pos_of_ptr(inputs["std_alloc_ptr"][lane])
+                if not self.head <= pos < self.tail:
+                    raise ModelError(f"STD alloc lane {lane} names no allocated entry")
+                self.slot_at(pos).std_rob_id = inputs["alloc_rob_id"][lane]
+
+        self.free = n - (self.tail - self.head)
+        self.forward = forward
+        self.replay = replay

@@ -1,0 +1,184 @@
+// Youngest older store select and forward read for one load pipe.
+module mfl_store_forward
+  import mfl_pkg::*;
+#(
+    parameter int SQ_ENTRIES = BUILD_CFG.sq_entries,
+    localparam int SQ_IDX_W = $clog2(SQ_ENTRIES),
+    localparam int SQ_PTR_W = SQ_IDX_W + 1,
+    localparam int DWORD_IN_PAGE_W = PAGE_OFFSET_W - DWORD_OFFSET_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ENTRY STATE
+    input logic [SQ_ENTRIES-1:0]                      i_entry_searchable,
+    input logic [SQ_ENTRIES-1:0]                      i_entry_wrap,
+    input logic [SQ_ENTRIES-1:0][DWORD_IN_PAGE_W-1:0] i_entry_offset,
+    input logic [SQ_ENTRIES-1:0][    DWORD_BYTES-1:0] i_entry_mask,
+    input logic [SQ_ENTRIES-1:0]                      i_entry_data_valid,
+    input logic [SQ_ENTRIES-1:0][          PPN_W-1:0] i_entry_ppn,
+    input logic [SQ_ENTRIES-1:0][           XLEN-1:0] i_entry_data,
+    input logic [SQ_ENTRIES-1:0][ DWORD_OFFSET_W-1:0] i_entry_byte_offset,
+
+    // ADDRESS WRITTEN BY S2 IN THIS CYCLE
+    input logic [     SQ_ENTRIES-1:0] i_bypass_entry,
+    input logic [DWORD_IN_PAGE_W-1:0] i_bypass_offset,
+    input logic [    DWORD_BYTES-1:0] i_bypass_mask,
+
+    // E1 SEARCH
+    input logic                       i_search_valid,
+    input logic [DWORD_IN_PAGE_W-1:0] i_search_offset,
+    input logic [    DWORD_BYTES-1:0] i_search_mask,
+    input logic [       SQ_PTR_W-1:0] i_search_sq_ptr,
+
+    // E1 RESULT
+    output logic                o_hit,
+    output logic [SQ_PTR_W-1:0] o_sq_ptr,
+    output logic                o_cover,
+
+    // E2 READ
+    output logic             o_data_valid,
+    output logic [PPN_W-1:0] o_ppn,
+    output logic [ XLEN-1:0] o_data
+);
+
+  // HELPERS
+  function automatic logic [SQ_ENTRIES-1:0] youngest(input logic [SQ_ENTRIES-1:0] request);
+    logic [SQ_ENTRIES-1:0] above;
+    above = request >> 1;
+    for (int step = 1; step < SQ_ENTRIES; step = step * 2) begin
+      above = above | (above >> step);
+    end
+    return request & ~above;
+  endfunction
+
+  function automatic logic [SQ_IDX_W-1:0] encode(input logic [SQ_ENTRIES-1:0] onehot);
+    logic [SQ_IDX_W-1:0] index;
+    index = '0;
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      if (onehot[entry]) begin
+        index = index | SQ_IDX_W'(entry);
+      end
+    end
+    return index;
+  endfunction
+
+  // E1 CANDIDATES
+  logic                  search_wrap;
+  logic [  SQ_IDX_W-1:0] search_idx;
+  logic                  bypass_match;
+  logic                  bypass_cover;
+  logic [SQ_ENTRIES-1:0] match;
+  logic [SQ_ENTRIES-1:0] covers;
+  logic [SQ_ENTRIES-1:0] same_lap;
+  logic [SQ_ENTRIES-1:0] below_snapshot;
+
+  assign search_wrap  = i_search_sq_ptr[SQ_IDX_W];
+  assign search_idx   = i_search_sq_ptr[SQ_IDX_W-1:0];
+  assign bypass_match = (i_bypass_offset == i_search_offset) && |(i_bypass_mask & i_search_mask);
+  assign bypass_cover = (i_bypass_mask & i_search_mask) == i_search_mask;
+
+  always_comb begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      if (i_bypass_entry[entry]) begin
+        match[entry]  = bypass_match;
+        covers[entry] = bypass_cover;
+      end else begin
+        match[entry] = i_entry_searchable[entry] && (i_entry_offset[entry] == i_search_offset) &&
+            |(i_entry_mask[entry] & i_search_mask);
+        covers[entry] = (i_entry_mask[entry] & i_search_mask) == i_search_mask;
+      end
+      same_lap[entry]       = i_entry_wrap[entry] == search_wrap;
+      below_snapshot[entry] = SQ_IDX_W'(entry) < search_idx;
+    end
+  end
+
+  // E1 SELECT
+  // Older entries on the snapshot's lap sit below its index, and those of the
+  // previous lap sit at or above it (at it only when the queue is full). The
+  // first group is younger than the second, and each is priority encoded on
+  // its own, so no rotate by the head is needed.
+  logic [SQ_ENTRIES-1:0] near;
+  logic [SQ_ENTRIES-1:0] far;
+  logic [SQ_ENTRIES-1:0] near_pick;
+  logic [SQ_ENTRIES-1:0] far_pick;
+  logic                  near_any;
+  logic                  far_any;
+  logic [SQ_ENTRIES-1:0] pick;
+
+  assign near      = match & same_lap & below_snapshot;
+  assign far       = match & ~same_lap & ~below_snapshot;
+  assign near_pick = youngest(near);
+  assign far_pick  = youngest(far);
+  assign near_any  = |near;
+  assign far_any   = |far;
+  assign pick      = near_any ? near_pick : far_pick;
+
+  // E1/E2 REGISTERS
+  logic                  hit_nxt;
+  logic [  SQ_PTR_W-1:0] sq_ptr_nxt;
+  logic                  cover_nxt;
+  logic [SQ_ENTRIES-1:0] select_nxt;
+  logic                  hit_r;
+  logic [  SQ_PTR_W-1:0] sq_ptr_r;
+  logic                  cover_r;
+  logic [SQ_ENTRIES-1:0] select_r;
+
+  assign hit_nxt    = i_search_valid && (near_any || far_any);
+  assign sq_ptr_nxt = {near_any ? search_wrap : ~search_wrap, encode(pick)};
+  assign cover_nxt  = |(pick & covers);
+  assign select_nxt = hit_nxt ? pick : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit_r    <= 1'b0;
+      sq_ptr_r <= '0;
+      cover_r  <= 1'b0;
+      select_r <= '0;
+    end else begin
+      hit_r    <= hit_nxt;
+      sq_ptr_r <= sq_ptr_nxt;
+      cover_r  <= cover_nxt;
+      select_r <= select_nxt;
+    end
+  end
+
+  assign o_hit    = hit_r;
+  assign o_sq_ptr = sq_ptr_r;
+  assign o_cover  = cover_r;
+
+  // E2 READ
+  logic [DWORD_OFFSET_W-1:0] byte_offset;
+  logic [          XLEN-1:0] raw_data;
+
+  always_comb begin
+    o_data_valid = 1'b0;
+    o_ppn        = '0;
+    raw_data     = '0;
+    byte_offset  = '0;
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      if (select_r[entry]) begin
+        o_data_valid = o_data_valid | i_entry_data_valid[entry];
+        o_ppn        = o_ppn | i_entry_ppn[entry];
+        raw_data     = raw_data | i_entry_data[entry];
+        byte_offset  = byte_offset | i_entry_byte_offset[entry];
+      end
+    end
+  end
+
+  assign o_data = raw_data << {byte_offset, 3'b000};
+
+  // ASSERTIONS
+  a_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(select_r))
+  else $error("forward select is not one-hot");
+
+  a_hit_has_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_r == |select_r)
+  else $error("forward hit without a selected entry");
+
+  a_bypass_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_bypass_entry))
+  else $error("more than one address bypass");
+
+endmodule
