@@ -1,0 +1,668 @@
+"""Unit tests of the L1 data cache controller, its arrays and its MSHR file."""
+
+import cocotb
+
+from l1d_env import (
+    A_READ_SHARED,
+    A_READ_UNIQUE,
+    A_UPGRADE,
+    BANKS,
+    CSB_WR_DONE,
+    CSB_WR_MSHR,
+    CSB_WR_RETRY,
+    LINE_BYTES,
+    MISS_FULL,
+    MISS_MSHR,
+    MISS_PRESENT,
+    L1dEnv,
+    TbError,
+    make_line,
+    unsigned,
+    set_of,
+)
+
+FULL_MASK = (1 << LINE_BYTES) - 1
+
+
+async def setup(dut, seed=1, **l2_settings):
+    env = L1dEnv(dut, seed)
+    for name, value in l2_settings.items():
+        setattr(env.l2, name, value)
+    await env.start()
+    return env
+
+
+def new_data(env):
+    return bytearray(env.rng.randbytes(LINE_BYTES))
+
+
+def a_requests(env, line):
+    return [entry for entry in env.l2.a_log if entry[2] == line]
+
+
+async def wait_for_a(env, line, count=1, limit=200):
+    await env.wait_until(lambda: len(a_requests(env, line)) >= count, limit, f"A for {line:#x}")
+    return a_requests(env, line)[count - 1]
+
+
+async def read_all_banks(env, line, pipe=0):
+    for bank in range(BANKS):
+        op = await env.load(pipe, line, bank)
+        if op.result != "hit":
+            raise TbError(f"{line:#x} bank {bank}: {op.result} where a hit was expected")
+
+
+async def fill_set(env, set_index, count, base_tag, dirty=False):
+    """Bring `count` lines of one set into the L1, written through the store
+    port when dirty, and return them in order."""
+    lines = [make_line(base_tag + index, set_index) for index in range(count)]
+    for line in lines:
+        if dirty:
+            await env.store(line, new_data(env), FULL_MASK)
+        else:
+            await env.load_until_hit(0, line, 0)
+    return lines
+
+
+async def way_map(env, lines):
+    """Way of each present line, read through the load tag port."""
+    ways = {}
+    for line in lines:
+        op = await env.load(0, line, 0)
+        if op.result != "hit":
+            raise TbError(f"{line:#x} expected present, load gave {op.result}")
+        ways[op.way] = line
+    return ways
+
+
+async def finish(env):
+    await env.quiesce()
+    env.check()
+    env.dut._log.info("counts %s", env.counts)
+
+
+# READS
+
+
+@cocotb.test()
+async def test_hit_and_miss_reads(dut):
+    env = await setup(dut, seed=11, beat_gap=(0, 5), latency=(2, 12))
+    lines = [make_line(0x1234 + index, 3 + index % 3) for index in range(6)]
+    for line in lines:
+        first = await env.load(0, line, 2)
+        if first.result != "miss":
+            raise TbError(f"cold line {line:#x} gave {first.result}")
+        await env.load_until_hit(0, line, 2)
+    for pipe in range(env.cfg["pipes"]):
+        for line in lines:
+            await read_all_banks(env, line, pipe)
+    for line in lines:
+        requests = a_requests(env, line)
+        if len(requests) != 1 or requests[0][1] != A_READ_SHARED:
+            raise TbError(f"{line:#x} requested as {requests}")
+    if len(env.l2.e_log) != len(lines):
+        raise TbError(f"{len(env.l2.e_log)} CompAcks for {len(lines)} fills")
+    await finish(env)
+
+
+# STORE BUFFER WRITES
+
+
+@cocotb.test()
+async def test_store_hits_exclusive_and_modified(dut):
+    env = await setup(dut, seed=12, exclusive_p=1.0)
+    line = make_line(0x4321, 17)
+    await env.load_until_hit(0, line, 0)
+    sent = len(env.l2.a_log)
+    first = await env.csb(line, new_data(env), FULL_MASK)
+    if first.status != CSB_WR_DONE:
+        raise TbError(f"write to an Exclusive line answered {first.status}")
+    second = await env.csb(line, new_data(env), 0x00F0_0000_FF00_0001)
+    if second.status != CSB_WR_DONE:
+        raise TbError(f"write to a Modified line answered {second.status}")
+    if len(env.l2.a_log) != sent:
+        raise TbError("a write hit sent a request on channel A")
+    for pipe in range(env.cfg["pipes"]):
+        await read_all_banks(env, line, pipe)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_upgrade_from_shared(dut):
+    env = await setup(dut, seed=13, exclusive_p=0.0)
+    line = make_line(0x777, 40)
+    await env.load_until_hit(0, line, 1)
+    env.l2.hold = True
+    first = await env.csb(line, new_data(env), 0xFF)
+    if first.status != CSB_WR_MSHR:
+        raise TbError(f"write to a Shared line answered {first.status}")
+    mshr = first.mshr
+    request = await wait_for_a(env, line, 2)
+    if request[1] != A_UPGRADE or request[3] != mshr:
+        raise TbError(f"expected Upgrade from MSHR {mshr}, got {request}")
+    await read_all_banks(env, line)
+    again = await env.csb(line, new_data(env), 0xFF00)
+    if again.status != CSB_WR_MSHR or again.mshr != mshr:
+        raise TbError(f"second write during the Upgrade answered {again.status} {again.mshr}")
+    present = await env.miss(line)
+    if present.status != MISS_PRESENT:
+        raise TbError(f"miss request for a Shared line answered {present.status}")
+    await env.tick(20)
+    if len(a_requests(env, line)) != 2:
+        raise TbError("a second write sent another request")
+    env.l2.hold = False
+    env.l2.release()
+    await env.wait_until(lambda: not env.mshr_busy(mshr), 100, "Upgrade grant")
+    done = await env.csb(line, new_data(env), 0xFF0000)
+    if done.status != CSB_WR_DONE:
+        raise TbError(f"write after the Grant answered {done.status}")
+    await read_all_banks(env, line)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_read_unique(dut):
+    env = await setup(dut, seed=14)
+    line = make_line(0xABCDE, 33)
+    first = await env.csb(line, new_data(env), FULL_MASK)
+    if first.status != CSB_WR_MSHR:
+        raise TbError(f"write to an absent line answered {first.status}")
+    request = await wait_for_a(env, line)
+    if request[1] != A_READ_UNIQUE or request[3] != first.mshr:
+        raise TbError(f"expected ReadUnique from MSHR {first.mshr}, got {request}")
+    await env.store(line, new_data(env), 0xFFFF_0000_0000_FFFF)
+    if len(a_requests(env, line)) != 1:
+        raise TbError("write after the fill requested the line again")
+    await read_all_banks(env, line)
+    await finish(env)
+
+
+# VICTIMS AND WRITEBACKS
+
+
+@cocotb.test()
+async def test_dirty_victim_writeback(dut):
+    env = await setup(dut, seed=15, wb_latency=(1, 3))
+    ways = env.cfg["ways"]
+    lines = await fill_set(env, 12, ways, 0x300, dirty=True)
+    env.l2.hold_wb_ack = True
+    newcomer = make_line(0x3FF, 12)
+    await env.load_until_hit(0, newcomer, 0)
+    await env.wait_until(lambda: env.l2.c_log, 100, "Writeback of the victim")
+    victim = env.l2.c_log[0][1]
+    if victim not in lines:
+        raise TbError(f"Writeback of {victim:#x}, which was not in the set")
+    earlier = len(a_requests(env, victim))
+    request = await env.miss(victim, oldest=True)
+    if request.status != MISS_MSHR:
+        raise TbError(f"miss on the evicted line answered {request.status}")
+    await env.tick(80)
+    if len(a_requests(env, victim)) != earlier:
+        raise TbError("request for a line sent before its WbAck")
+    ack_cycle = env.cycle
+    env.l2.hold_wb_ack = False
+    env.l2.release_wb_acks()
+    again = await wait_for_a(env, victim, earlier + 1, 100)
+    if again[0] <= ack_cycle:
+        raise TbError("request for the line did not wait for its WbAck")
+    await env.wait_until(lambda: not env.mshr_busy(request.mshr), 200, "refill of the victim")
+    await read_all_banks(env, victim)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_victim_without_free_buffer(dut):
+    env = await setup(dut, seed=16)
+    ways = env.cfg["ways"]
+    if env.cfg["mshrs"] < 4:
+        env.dut._log.info("small build: the deferred read below uses the last MSHRs")
+    # both buffers stay full while channel C is stalled
+    crowded = await fill_set(env, 50, ways, 0x500, dirty=True)
+    env.l2.c_ready_p = 0.0
+    for index in range(2):
+        await env.load_until_hit(0, make_line(0x5F0 + index, 50), 0, strict=False)
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 50, "stalled Writeback")
+
+    # a set with one clean line gives that line up
+    dirty = await fill_set(env, 51, ways - 1, 0x600, dirty=True)
+    clean = make_line(0x6F0, 51)
+    await env.load_until_hit(0, clean, 0)
+    await env.load_until_hit(0, make_line(0x6F1, 51), 0)
+    for line in dirty:
+        op = await env.load(0, line, 0)
+        if op.result != "hit":
+            raise TbError(f"dirty line {line:#x} was evicted while a clean one was there")
+    gone = await env.load(0, clean, 0)
+    if gone.result != "miss":
+        raise TbError("the clean line was not the victim")
+
+    # an all-dirty set holds its request until a buffer frees
+    stuck = await fill_set(env, 52, ways, 0x700, dirty=True)
+    waiting = make_line(0x7F0, 52)
+    request = await env.miss(waiting, oldest=True)
+    if request.status != MISS_MSHR:
+        raise TbError(f"miss with no buffer free answered {request.status}")
+    await env.tick(60)
+    if a_requests(env, waiting):
+        raise TbError("request sent while its dirty victim had no buffer")
+    released = env.cycle
+    env.l2.c_ready_p = 1.0
+    sent = (await wait_for_a(env, waiting, limit=300))[0]
+    # The victim needs a buffer first, and one frees only when a Writeback
+    # has left on channel C.
+    freed = [entry for entry in env.l2.c_log if released <= entry[0] < sent]
+    if not freed:
+        raise TbError("request sent before any writeback buffer freed")
+    await env.wait_until(
+        lambda: any(entry[1] in stuck for entry in env.l2.c_log), 300, "Writeback of the victim")
+    await env.wait_until(lambda: not env.mshr_busy(request.mshr), 300, "fill")
+    await read_all_banks(env, waiting)
+    for line in crowded + stuck:
+        await env.load_until_hit(0, line, 7, strict=False)
+    await finish(env)
+
+
+# MSHR SHARING AND RESERVATION
+
+
+@cocotb.test()
+async def test_secondary_miss_merge(dut):
+    env = await setup(dut, seed=17, hold=True)
+    line = make_line(0x2468, 8)
+    first = await env.miss(line)
+    if first.status != MISS_MSHR:
+        raise TbError(f"first miss answered {first.status}")
+    for oldest in (False, True):
+        again = await env.miss(line, oldest)
+        if again.status != MISS_MSHR or again.mshr != first.mshr:
+            raise TbError(f"secondary miss answered {again.status} {again.mshr}")
+    store = await env.csb(line, new_data(env), 0x0F)
+    if store.status != CSB_WR_MSHR or store.mshr != first.mshr:
+        raise TbError(f"write to a line in flight answered {store.status} {store.mshr}")
+    await env.tick(30)
+    if len(a_requests(env, line)) != 1:
+        raise TbError(f"{len(a_requests(env, line))} requests for one line")
+    env.l2.hold = False
+    env.l2.release()
+    await env.wait_until(lambda: not env.mshr_busy(first.mshr), 100, "fill")
+    for pipe in range(env.cfg["pipes"]):
+        op = await env.load(pipe, line, 4)
+        if op.result != "hit":
+            raise TbError(f"load woken by the MSHR gave {op.result}")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_mshr_reservation(dut):
+    env = await setup(dut, seed=18, hold=True)
+    mshrs = env.cfg["mshrs"]
+    lines = [make_line(0x9000 + index, index) for index in range(mshrs + 4)]
+    taken = set()
+    for index in range(mshrs - 2):
+        request = await env.miss(lines[index])
+        if request.status != MISS_MSHR or request.mshr in taken:
+            raise TbError(f"miss {index} with free MSHRs answered {request.status} {request.mshr}")
+        taken.add(request.mshr)
+    if (await env.miss(lines[mshrs - 2])).status != MISS_FULL:
+        raise TbError("a younger load took one of the last two MSHRs")
+    store = await env.csb(lines[mshrs - 1], new_data(env), FULL_MASK)
+    if store.status != CSB_WR_MSHR or store.mshr in taken:
+        raise TbError(f"store buffer could not take the MSHR kept for it: {store.status}")
+    taken.add(store.mshr)
+    if (await env.csb(lines[mshrs], new_data(env), FULL_MASK)).status != CSB_WR_RETRY:
+        raise TbError("store buffer took the MSHR kept for the oldest load")
+    if (await env.miss(lines[mshrs + 1])).status != MISS_FULL:
+        raise TbError("a younger load took the last MSHR")
+    oldest = await env.miss(lines[mshrs + 2], oldest=True)
+    if oldest.status != MISS_MSHR or oldest.mshr in taken:
+        raise TbError(f"oldest load could not take the last MSHR: {oldest.status}")
+    if (await env.miss(lines[mshrs + 3], oldest=True)).status != MISS_FULL:
+        raise TbError("an MSHR was given out beyond the file")
+    merged = await env.miss(lines[0])
+    if merged.status != MISS_MSHR or merged.mshr not in taken:
+        raise TbError(f"secondary miss with the file full answered {merged.status}")
+    merged_store = await env.csb(lines[1], new_data(env), 0xF)
+    if merged_store.status != CSB_WR_MSHR:
+        raise TbError(f"write to a line in flight with the file full answered {merged_store.status}")
+    env.l2.hold = False
+    env.l2.release()
+    await finish(env)
+
+
+# FINDING 6: FILL TAG WRITE AGAINST A LOAD TO THE OLD LINE
+
+
+@cocotb.test()
+async def test_fill_against_previous_occupant(dut):
+    env = await setup(dut, seed=19, beat_gap=(2, 2), exclusive_p=0.5)
+    ways = env.cfg["ways"]
+    pipes = env.cfg["pipes"]
+    offsets = range(-3, 13)
+    targets = [("old", "new")] if pipes > 1 else [("old",), ("new",)]
+    seen_new = {}
+    for offset in offsets:
+        for target in targets:
+            await env.reset(2)
+            env.l2.hold = False
+            lines = await fill_set(env, 9, ways, 0xA00 + 0x40 * (offset + 4))
+            newcomer = make_line(0xFF00 + offset + 4, 9)
+            env.l2.hold = True
+            request = await env.miss(newcomer, oldest=True)
+            if request.status != MISS_MSHR:
+                raise TbError(f"miss for the new line answered {request.status}")
+            await wait_for_a(env, newcomer)
+            previous = []
+            for line in lines:
+                if (await env.load(0, line, 0)).result == "miss":
+                    previous.append(line)
+            if len(previous) != 1:
+                raise TbError(f"allocation evicted {previous}")
+            old_line = previous[0]
+            picks = {"old": old_line, "new": newcomer}
+
+            def issue():
+                return {name: env.issue_load(pipe, picks[name], 5)
+                        for pipe, name in enumerate(target)}
+
+            if offset < 0:
+                loads = issue()
+                await env.tick(-offset)
+                env.l2.release()
+            else:
+                env.l2.release()
+                await env.tick(offset)
+                loads = issue()
+            await env.wait_until(lambda: all(op.done for op in loads.values()), 50, "sweep loads")
+            if "old" in loads and loads["old"].result != "miss":
+                raise TbError(f"offset {offset}: load to the evicted line gave {loads['old'].result}")
+            if "new" in loads:
+                seen_new[offset] = loads["new"].result
+            env.l2.hold = False
+            await env.quiesce()
+    results = [seen_new[offset] for offset in offsets]
+    if "miss" not in results or results[-1] != "hit" or "nogrant" in results:
+        raise TbError(f"sweep did not cross the fill: {results}")
+    first_hit = results.index("hit")
+    if "miss" in results[first_hit:]:
+        raise TbError(f"new line missed again after it was visible: {results}")
+    env.dut._log.info("new-line results by offset %s", dict(zip(offsets, results)))
+    await finish(env)
+
+
+# FILL BEATS AGAINST A STORE ON ONE DATA RAM
+
+
+@cocotb.test()
+async def test_fill_beat_store_collision(dut):
+    env = await setup(dut, seed=20, beat_gap=(1, 1), exclusive_p=1.0)
+    ways = env.cfg["ways"]
+    retries = 0
+    for offset in range(-2, 8):
+        await env.reset(2)
+        env.l2.hold = False
+        filler = await fill_set(env, 21, ways - 1, 0xB00)
+        probe = await env.load(0, make_line(0xBFF, 21), 0)
+        free_ways = [way for way in range(ways) if not probe.valid_bits >> way & 1]
+        if probe.result != "miss" or len(free_ways) != 1:
+            raise TbError(f"set 21 should have one invalid way, has {free_ways}")
+        free_way = free_ways[0]
+        owners = await way_map(env, await fill_set(env, 20, ways, 0xC00))
+        target = owners[free_way]
+        incoming = make_line(0xBEE, 21)
+        env.l2.hold = True
+        request = await env.miss(incoming, oldest=True)
+        if request.status != MISS_MSHR:
+            raise TbError(f"miss answered {request.status}")
+        await wait_for_a(env, incoming)
+        data = new_data(env)
+        if offset < 0:
+            write = env.issue_csb(target, data, FULL_MASK)
+            await env.tick(-offset)
+            env.l2.release()
+        else:
+            env.l2.release()
+            await env.tick(offset)
+            write = env.issue_csb(target, data, FULL_MASK)
+        await env.finish_request(write)
+        if write.status == CSB_WR_RETRY:
+            retries += 1
+            await env.store(target, data, FULL_MASK)
+        elif write.status != CSB_WR_DONE:
+            raise TbError(f"write to an Exclusive line answered {write.status}")
+        env.l2.hold = False
+        await env.wait_until(lambda: not env.mshr_busy(request.mshr), 100, "fill")
+        placed = await env.load(0, incoming, 0)
+        if placed.result != "hit" or placed.way != free_way:
+            raise TbError(f"fill went to way {placed.way}, the invalid way was {free_way}")
+        await read_all_banks(env, incoming)
+        await read_all_banks(env, target)
+        for line in filler:
+            await read_all_banks(env, line)
+    if not retries:
+        raise TbError("no write met a fill beat on its RAM across the sweep")
+    env.dut._log.info("writes refused for a fill beat: %d", retries)
+    await finish(env)
+
+
+# DATA READ ARBITRATION
+
+
+@cocotb.test()
+async def test_read_arbitration_by_age(dut):
+    env = await setup(dut, seed=21)
+    ways = env.cfg["ways"]
+    lq = env.cfg["lq"]
+    first = await way_map(env, await fill_set(env, 30, ways, 0xD00))
+    second = await way_map(env, await fill_set(env, 31, ways, 0xE00))
+    if env.cfg["pipes"] > 1:
+        pointer_pairs = [(3, 10), (10, 3), (lq - 4, lq + 2), (lq + 2, lq - 4)]
+        for way in range(ways):
+            for bank in (0, 6):
+                for ptr0, ptr1 in pointer_pairs:
+                    op0 = env.issue_load(0, first[way], bank, ptr0)
+                    op1 = env.issue_load(1, second[way], bank, ptr1)
+                    await env.wait_until(lambda: op0.done and op1.done, 20, "paired loads")
+                    older_first = env.older(ptr0, ptr1)
+                    expected = ("hit", "nogrant") if older_first else ("nogrant", "hit")
+                    if (op0.result, op1.result) != expected:
+                        raise TbError(f"way {way} pointers {ptr0},{ptr1}: "
+                                      f"{op0.result},{op1.result}")
+                # one set, one RAM: the read is shared
+                op0 = env.issue_load(0, first[way], bank, 5)
+                op1 = env.issue_load(1, first[way], bank, 9)
+                await env.wait_until(lambda: op0.done and op1.done, 20, "shared read")
+                if (op0.result, op1.result) != ("hit", "hit"):
+                    raise TbError(f"shared read gave {op0.result},{op1.result}")
+                # different banks never collide
+                op0 = env.issue_load(0, first[way], bank, 9)
+                op1 = env.issue_load(1, second[way], bank + 1, 5)
+                await env.wait_until(lambda: op0.done and op1.done, 20, "two banks")
+                if (op0.result, op1.result) != ("hit", "hit"):
+                    raise TbError(f"reads of two banks gave {op0.result},{op1.result}")
+    else:
+        env.dut._log.info("one load pipe: age order between pipes does not apply")
+        for way in range(ways):
+            op = await env.load(0, first[way], way % BANKS)
+            if op.result != "hit":
+                raise TbError(f"lone load gave {op.result}")
+    if env.counts["unexplained_nogrant"]:
+        raise TbError("a load lost its read with no older load and no controller read")
+
+    # the controller's victim read goes ahead of loads on the same RAMs
+    victims = await fill_set(env, 32, ways, 0xF00, dirty=True)
+    newcomers = [make_line(0xF80 + index, 32) for index in range(ways)]
+    written = len(env.l2.c_log)
+    env.l2.hold = True
+    # Fills held for all ways but one leave a single possible victim.
+    for line in newcomers[:-1]:
+        if (await env.miss(line, oldest=True)).status != MISS_MSHR:
+            raise TbError("miss with free MSHRs was refused")
+    await env.wait_until(lambda: len(env.l2.c_log) >= written + ways - 1, 300, "Writebacks")
+    remaining = []
+    for line in victims:
+        op = await env.load(0, line, 0)
+        if op.result == "hit":
+            remaining.append(op)
+    if len(remaining) != 1:
+        raise TbError(f"{len(remaining)} lines left in a set with all other ways reserved")
+    last = remaining[0]
+    hammer_line = second[last.way]
+    stop = []
+
+    async def hammer(pipe):
+        count = 0
+        while not stop:
+            env.issue_load(pipe, hammer_line, (count + 4 * pipe) % BANKS)
+            count += 1
+            await env.tick()
+
+    before = env.counts["unexplained_nogrant"]
+    tasks = [cocotb.start_soon(hammer(pipe)) for pipe in range(env.cfg["pipes"])]
+    await env.tick(4)
+    request = env.issue_miss(newcomers[-1], oldest=True)
+    await env.finish_request(request)
+    if request.status != MISS_MSHR:
+        raise TbError(f"last miss answered {request.status}")
+    await env.wait_until(lambda: any(entry[1] == last.line for entry in env.l2.c_log), 200,
+                         "Writeback of the last line")
+    stop.append(True)
+    await env.tick(5)
+    held_off = env.counts["unexplained_nogrant"] - before
+    if not held_off:
+        raise TbError("no load on the victim's way lost its read to the controller")
+    env.dut._log.info("loads held off by the controller: %d", held_off)
+    for task in tasks:
+        if not task.done():
+            raise TbError("hammer did not stop")
+    env.l2.hold = False
+    env.l2.release()
+    await finish(env)
+
+
+# RESET AND RANDOM TRAFFIC
+
+
+class Traffic:
+    """Random loads, misses and store buffer writes over a small line pool."""
+
+    def __init__(self, env, sets, tags_per_set, store_p=0.3, oldest_p=0.2):
+        self.env = env
+        self.lines = [make_line(0x20000 + tag * 0x35, set_index)
+                      for set_index in sets for tag in range(tags_per_set)]
+        self.store_p = store_p
+        self.oldest_p = oldest_p
+        self.running = False
+        self.tasks = []
+
+    def start(self):
+        self.running = True
+        for pipe in range(self.env.cfg["pipes"]):
+            self.tasks.append(cocotb.start_soon(self._guard(self._loads(pipe))))
+        for _slot in range(3):
+            self.tasks.append(cocotb.start_soon(self._guard(self._stores())))
+
+    async def stop(self):
+        self.running = False
+        await self.env.wait_until(lambda: all(task.done() for task in self.tasks), 4000,
+                                  "traffic to drain")
+        self.tasks = []
+
+    async def _guard(self, coroutine):
+        try:
+            await coroutine
+        except TbError as exc:
+            if self.env.error is None:
+                self.env.error = exc
+
+    async def _loads(self, pipe):
+        env = self.env
+        rng = env.rng
+        pending = []
+        while self.running or pending:
+            if self.running and rng.random() < 0.6:
+                pending.append(env.issue_load(pipe, rng.choice(self.lines), rng.randrange(BANKS)))
+            for op in [op for op in pending if op.done]:
+                pending.remove(op)
+                if op.result == "miss" and self.running and rng.random() < 0.7:
+                    env.issue_miss(op.line, oldest=rng.random() < self.oldest_p)
+            await env.tick()
+
+    async def _stores(self):
+        env = self.env
+        rng = env.rng
+        while self.running:
+            if rng.random() < self.store_p:
+                line = rng.choice(self.lines)
+                mask = rng.choice([FULL_MASK, rng.getrandbits(64), 0xFF << 8 * rng.randrange(8)])
+                request = await env.csb(line, new_data(env), mask or 1)
+                if request.status == CSB_WR_MSHR:
+                    mshr = request.mshr
+                    await env.wait_until(lambda: not env.mshr_busy(mshr) or not self.running,
+                                         3000, "MSHR for a store")
+            await env.tick(rng.randrange(1, 6))
+
+    async def read_back(self):
+        for line in self.lines:
+            await self.env.load_until_hit(0, line, self.env.rng.randrange(BANKS), strict=False)
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    env = await setup(dut, seed=22, latency=(2, 9), beat_gap=(0, 3), c_ready_p=0.7)
+    traffic = Traffic(env, sets=(4, 5), tags_per_set=env.cfg["ways"] + 2)
+    for round_index in range(3):
+        traffic.start()
+        await env.tick(env.rng.randrange(150, 400))
+        first = {}
+
+        def first_cycle():
+            first["load"] = env.issue_load(0, traffic.lines[0], 3)
+            first["miss"] = env.issue_miss(traffic.lines[1], oldest=True)
+            first["csb"] = env.issue_csb(make_line(0x31337, 6), new_data(env), FULL_MASK)
+            first["cycle"] = env.cycle + 1
+
+        traffic.running = False
+        await env.reset(env.rng.randrange(1, 4), after=first_cycle)
+        await env.wait_until(lambda: all(first[k].done for k in ("load", "miss", "csb")), 50,
+                             "first accesses after reset")
+        if first["load"].result != "miss" or first["load"].valid_bits:
+            raise TbError(f"load after reset saw valid ways {first['load'].valid_bits:#x}")
+        if first["miss"].accept_cycle != first["cycle"]:
+            raise TbError(f"miss in the first cycle after reset accepted at "
+                          f"{first['miss'].accept_cycle}, not {first['cycle']}")
+        if first["miss"].status != MISS_MSHR or first["csb"].status != CSB_WR_MSHR:
+            raise TbError(f"first requests after reset answered {first['miss'].status}, "
+                          f"{first['csb'].status}")
+        await traffic.stop()
+        env.dut._log.info("round %d: reset at cycle %d", round_index, first["cycle"] - 1)
+    traffic.start()
+    await env.tick(400)
+    await traffic.stop()
+    await env.quiesce()
+    await traffic.read_back()
+    await finish(env)
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    env = await setup(dut, seed=23)
+    phases = [
+        dict(latency=(2, 6), beat_gap=(0, 1), c_ready_p=1.0, a_ready_p=1.0, exclusive_p=0.5),
+        dict(latency=(10, 40), beat_gap=(0, 6), c_ready_p=0.3, a_ready_p=0.5, exclusive_p=0.2),
+        dict(latency=(1, 3), beat_gap=(0, 0), c_ready_p=0.8, a_ready_p=0.9, exclusive_p=0.9),
+    ]
+    traffic = Traffic(env, sets=(1, 2, 40), tags_per_set=env.cfg["ways"] + 3, store_p=0.5)
+    for phase in phases:
+        for name, value in phase.items():
+            setattr(env.l2, name, value)
+        traffic.start()
+        await env.tick(2500)
+        await traffic.stop()
+        await env.quiesce()
+        await traffic.read_back()
+    for key in ("alloc", "merge", "present", "done"):
+        if not env.counts[key]:
+            raise TbError(f"random traffic produced no {key} answer")
+    if len(env.l2.c_log) < 5:
+        raise TbError(f"random traffic produced only {len(env.l2.c_log)} Writebacks")
+    await finish(env)

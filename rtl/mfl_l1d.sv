@@ -1,0 +1,737 @@
+// L1 data cache controller: load port arbitration and the controller pipeline.
+module mfl_l1d
+  import mfl_pkg::*;
+#(
+    parameter  int LOAD_PIPES  = BUILD_CFG.load_pipes,
+    parameter  int LQ_ENTRIES  = BUILD_CFG.lq_entries,
+    parameter  int L1D_WAYS    = BUILD_CFG.l1d_ways,
+    parameter  int MSHRS       = BUILD_CFG.mshrs,
+    parameter  int WB_BUFFERS  = BUILD_CFG.wb_buffers,
+    parameter  int CSB_ENTRIES = BUILD_CFG.csb_entries,
+    localparam int LQ_IDX_W    = $clog2(LQ_ENTRIES),
+    localparam int LQ_PTR_W    = LQ_IDX_W + 1,
+    localparam int MSHR_IDX_W  = $clog2(MSHRS),
+    localparam int WAY_IDX_W   = $clog2(L1D_WAYS),
+    localparam int CSB_IDX_W   = $clog2(CSB_ENTRIES),
+    localparam int L2_SOURCE_W = (MSHRS > WB_BUFFERS) ? $clog2(MSHRS) : $clog2(WB_BUFFERS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // LOAD TAG PORTS
+    input  logic [LOAD_PIPES-1:0]                           i_tag_rd_valid,
+    input  logic [LOAD_PIPES-1:0][SET_IDX_W-1:0]            i_tag_rd_set,
+    output logic [LOAD_PIPES-1:0][ L1D_WAYS-1:0][TAG_W-1:0] o_tag_rd_tags,
+    output logic [LOAD_PIPES-1:0][ L1D_WAYS-1:0]            o_tag_rd_way_valid,
+
+    // LOAD DATA PORTS
+    input  logic [LOAD_PIPES-1:0]                 i_data_rd_valid,
+    input  logic [LOAD_PIPES-1:0][ WAY_IDX_W-1:0] i_data_rd_way,
+    input  logic [LOAD_PIPES-1:0][ SET_IDX_W-1:0] i_data_rd_set,
+    input  logic [LOAD_PIPES-1:0][BANK_IDX_W-1:0] i_data_rd_bank,
+    input  logic [LOAD_PIPES-1:0][  LQ_PTR_W-1:0] i_data_rd_lq_ptr,
+    output logic [LOAD_PIPES-1:0]                 o_data_rd_grant,
+    output logic [LOAD_PIPES-1:0][      XLEN-1:0] o_data_rd_data,
+
+    // MISS REQUESTS
+    input  logic                           i_miss_req_valid,
+    output logic                           o_miss_req_ready,
+    input  logic         [   LQ_IDX_W-1:0] i_miss_req_idx,
+    input  logic         [LINE_ADDR_W-1:0] i_miss_req_line,
+    input  logic                           i_miss_req_oldest,
+    output logic                           o_miss_resp_valid,
+    output logic         [   LQ_IDX_W-1:0] o_miss_resp_idx,
+    output miss_status_e                   o_miss_resp_status,
+    output logic         [ MSHR_IDX_W-1:0] o_miss_resp_mshr,
+    output logic         [      MSHRS-1:0] o_mshr_busy,
+
+    // STORE BUFFER WRITES
+    input  logic                             i_csb_wr_valid,
+    output logic                             o_csb_wr_ready,
+    input  logic           [  CSB_IDX_W-1:0] i_csb_wr_entry,
+    input  logic           [LINE_ADDR_W-1:0] i_csb_wr_line,
+    input  logic           [     LINE_W-1:0] i_csb_wr_data,
+    input  logic           [ LINE_BYTES-1:0] i_csb_wr_mask,
+    output logic                             o_csb_wr_resp_valid,
+    output logic           [  CSB_IDX_W-1:0] o_csb_wr_resp_entry,
+    output csb_wr_status_e                   o_csb_wr_resp_status,
+    output logic           [ MSHR_IDX_W-1:0] o_csb_wr_resp_mshr,
+
+    // L2 CHANNEL A
+    output logic                      o_l2a_valid,
+    input  logic                      i_l2a_ready,
+    output l2a_op_e                   o_l2a_opcode,
+    output logic    [LINE_ADDR_W-1:0] o_l2a_addr,
+    output logic    [L2_SOURCE_W-1:0] o_l2a_source,
+
+    // L2 CHANNEL B
+    input  logic                      i_l2b_valid,
+    output logic                      o_l2b_ready,
+    input  l2b_op_e                   i_l2b_opcode,
+    input  logic    [LINE_ADDR_W-1:0] i_l2b_addr,
+
+    // L2 CHANNEL C
+    output logic                      o_l2c_valid,
+    input  logic                      i_l2c_ready,
+    output l2c_op_e                   o_l2c_opcode,
+    output logic    [LINE_ADDR_W-1:0] o_l2c_addr,
+    output logic    [L2_SOURCE_W-1:0] o_l2c_source,
+    output logic                      o_l2c_beat,
+    output logic    [     BEAT_W-1:0] o_l2c_data,
+
+    // L2 CHANNEL D
+    input logic                           i_l2d_valid,
+    input l2d_op_e                        i_l2d_opcode,
+    input grant_param_e                   i_l2d_param,
+    input logic         [L2_SOURCE_W-1:0] i_l2d_source,
+    input logic                           i_l2d_beat,
+    input logic         [     BEAT_W-1:0] i_l2d_data,
+
+    // L2 CHANNEL E
+    output logic                   o_l2e_valid,
+    output logic [LINE_ADDR_W-1:0] o_l2e_addr,
+    output logic [L2_SOURCE_W-1:0] o_l2e_source
+);
+
+  localparam int MSHR_CNT_W = $clog2(MSHRS + 1);
+  localparam int WB_IDX_W = (WB_BUFFERS > 1) ? $clog2(WB_BUFFERS) : 1;
+  localparam int REQ_IDX_W = (LQ_IDX_W > CSB_IDX_W) ? LQ_IDX_W : CSB_IDX_W;
+  localparam int HALF_BYTES = LINE_BYTES / BEATS_PER_LINE;
+
+  typedef enum logic [1:0] {
+    OP_FILL   = 2'd0,
+    OP_WBREAD = 2'd1,
+    OP_MISS   = 2'd2,
+    OP_CSB    = 2'd3
+  } ctrl_op_e;
+
+  // INTERNAL CONNECTIONS
+  logic                               mshr_lookup_hit;
+  logic  [ MSHR_IDX_W-1:0]            mshr_lookup_mshr;
+  logic  [   L1D_WAYS-1:0]            mshr_lookup_reserved;
+  logic  [      MSHRS-1:0]            mshr_lookup_wb_match;
+  logic  [ MSHR_CNT_W-1:0]            mshr_free_count;
+  logic  [ MSHR_IDX_W-1:0]            mshr_free_mshr;
+  logic                               wb_free;
+  logic  [   WB_IDX_W-1:0]            wb_free_buffer;
+  logic                               fill_req_valid;
+  logic  [ MSHR_IDX_W-1:0]            fill_req_mshr;
+  logic  [LINE_ADDR_W-1:0]            fill_req_line;
+  logic  [  WAY_IDX_W-1:0]            fill_req_way;
+  mesi_e                              fill_req_state;
+  logic                               fill_req_tag_write;
+  logic                               wbread_req_valid;
+  logic  [ MSHR_IDX_W-1:0]            wbread_req_mshr;
+  logic  [LINE_ADDR_W-1:0]            wbread_req_line;
+  logic  [  WAY_IDX_W-1:0]            wbread_req_way;
+  logic                               fill_wr_valid;
+  logic  [  WAY_IDX_W-1:0]            fill_wr_way;
+  logic  [  SET_IDX_W-1:0]            fill_wr_set;
+  logic                               fill_wr_beat;
+  logic  [     BEAT_W-1:0]            fill_wr_data;
+  logic  [   L1D_WAYS-1:0][TAG_W-1:0] ctrl_tags;
+  logic  [     LINE_W-1:0]            ctrl_rd_data;
+  mesi_e [   L1D_WAYS-1:0]            lookup_state;
+  logic                               victim_valid;
+  logic  [  WAY_IDX_W-1:0]            victim_way;
+  logic                               clean_valid;
+  logic  [  WAY_IDX_W-1:0]            clean_way;
+
+  // LOAD DATA READ GRANT
+  // Kept to a few gates after the way, bank and set inputs because the load
+  // pipe drives them late in E2. The controller read comes from a flop.
+  logic                               c3_rd_valid_r;
+  logic  [  WAY_IDX_W-1:0]            c3_rd_way_r;
+  logic  [  SET_IDX_W-1:0]            c3_rd_set_r;
+  logic  [   WB_IDX_W-1:0]            c3_rd_buffer_r;
+  logic  [ LOAD_PIPES-1:0]            load_lead;
+
+  function automatic logic lq_older(input logic [LQ_PTR_W-1:0] first,
+                                    input logic [LQ_PTR_W-1:0] second);
+    if (first[LQ_PTR_W-1] == second[LQ_PTR_W-1]) begin
+      return first[LQ_IDX_W-1:0] < second[LQ_IDX_W-1:0];
+    end
+    return first[LQ_IDX_W-1:0] > second[LQ_IDX_W-1:0];
+  endfunction
+
+  always_comb begin
+    for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      logic same_ram;
+      logic older_other_set;
+      logic ctrl_block;
+      load_lead[pipe] = i_data_rd_valid[pipe];
+      older_other_set = 1'b0;
+      for (int other = 0; other < LOAD_PIPES; other++) begin
+        same_ram = (other != pipe) && i_data_rd_valid[other]
+            && (i_data_rd_way[other] == i_data_rd_way[pipe])
+            && (i_data_rd_bank[other] == i_data_rd_bank[pipe])
+            && lq_older(i_data_rd_lq_ptr[other], i_data_rd_lq_ptr[pipe]);
+        if (same_ram) begin
+          load_lead[pipe] = 1'b0;
+          if (i_data_rd_set[other] != i_data_rd_set[pipe]) begin
+            older_other_set = 1'b1;
+          end
+        end
+      end
+      ctrl_block = c3_rd_valid_r && (c3_rd_way_r == i_data_rd_way[pipe]);
+      o_data_rd_grant[pipe] = i_data_rd_valid[pipe] && !ctrl_block && !older_other_set;
+    end
+  end
+
+  // CONTROLLER PIPELINE REGISTERS
+  logic                       c1_valid_r;
+  ctrl_op_e                   c1_op_r;
+  logic     [LINE_ADDR_W-1:0] c1_line_r;
+  logic     [  REQ_IDX_W-1:0] c1_req_idx_r;
+  logic                       c1_oldest_r;
+  logic     [ MSHR_IDX_W-1:0] c1_mshr_r;
+  logic     [  WAY_IDX_W-1:0] c1_way_r;
+  mesi_e                      c1_fill_state_r;
+  logic                       c1_fill_tag_write_r;
+  logic     [     LINE_W-1:0] c1_csb_data_r;
+  logic     [ LINE_BYTES-1:0] c1_csb_mask_r;
+
+  logic                       c2_valid_r;
+  ctrl_op_e                   c2_op_r;
+  logic     [LINE_ADDR_W-1:0] c2_line_r;
+  logic     [  REQ_IDX_W-1:0] c2_req_idx_r;
+  logic                       c2_oldest_r;
+  logic     [ MSHR_IDX_W-1:0] c2_mshr_r;
+  logic     [  WAY_IDX_W-1:0] c2_way_r;
+  mesi_e                      c2_fill_state_r;
+  logic                       c2_fill_tag_write_r;
+  logic     [     LINE_W-1:0] c2_csb_data_r;
+  logic     [ LINE_BYTES-1:0] c2_csb_mask_r;
+  logic                       c2_hit_r;
+  logic     [  WAY_IDX_W-1:0] c2_hit_way_r;
+  mesi_e                      c2_hit_state_r;
+  mesi_e                      c2_way_state_r;
+  logic                       c2_mshr_hit_r;
+  logic     [ MSHR_IDX_W-1:0] c2_mshr_hit_idx_r;
+  logic     [      MSHRS-1:0] c2_wb_match_r;
+  logic                       c2_victim_valid_r;
+  logic     [  WAY_IDX_W-1:0] c2_victim_way_r;
+  mesi_e                      c2_victim_state_r;
+  logic     [      TAG_W-1:0] c2_victim_tag_r;
+  logic                       c2_clean_valid_r;
+  logic     [  WAY_IDX_W-1:0] c2_clean_way_r;
+  mesi_e                      c2_clean_state_r;
+  logic     [      TAG_W-1:0] c2_clean_tag_r;
+
+  logic                       c4_wb_valid_r;
+  logic     [   WB_IDX_W-1:0] c4_wb_buffer_r;
+
+  // ARBITER
+  // Priority: fill completion, deferred victim read, the oldest load's miss,
+  // the store buffer write, then other misses. Probes will enter after fill
+  // completion. An operation whose set is in C1 or C2 waits.
+  logic     [  SET_IDX_W-1:0] fill_set;
+  logic     [  SET_IDX_W-1:0] wbread_set;
+  logic     [  SET_IDX_W-1:0] miss_set;
+  logic     [  SET_IDX_W-1:0] csb_set;
+  logic                       fill_go;
+  logic                       wbread_go;
+  logic                       miss_go;
+  logic                       csb_go;
+  logic                       pick_fill;
+  logic                       pick_wbread;
+  logic                       pick_miss;
+  logic                       pick_csb;
+  logic                       pick_any;
+  logic     [  SET_IDX_W-1:0] pick_set;
+
+  function automatic logic set_busy(input logic [SET_IDX_W-1:0] set, input logic c1_valid,
+                                    input logic [SET_IDX_W-1:0] c1_set, input logic c2_valid,
+                                    input logic [SET_IDX_W-1:0] c2_set);
+    return (c1_valid && c1_set == set) || (c2_valid && c2_set == set);
+  endfunction
+
+  assign fill_set = fill_req_line[SET_IDX_W-1:0];
+  assign wbread_set = wbread_req_line[SET_IDX_W-1:0];
+  assign miss_set = i_miss_req_line[SET_IDX_W-1:0];
+  assign csb_set = i_csb_wr_line[SET_IDX_W-1:0];
+
+  assign fill_go = fill_req_valid && !set_busy(
+      fill_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+  );
+  assign wbread_go = wbread_req_valid && !set_busy(
+      wbread_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+  );
+  assign miss_go = i_miss_req_valid && !set_busy(
+      miss_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+  );
+  assign csb_go = i_csb_wr_valid && !set_busy(
+      csb_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+  );
+
+  assign pick_fill = fill_go;
+  assign pick_wbread = wbread_go && !pick_fill;
+  assign pick_miss = miss_go && !fill_go && !wbread_go && (i_miss_req_oldest || !csb_go);
+  assign pick_csb = csb_go && !fill_go && !wbread_go && !(miss_go && i_miss_req_oldest);
+  assign pick_any = fill_go || wbread_go || miss_go || csb_go;
+
+  always_comb begin
+    pick_set = csb_set;
+    if (pick_fill) begin
+      pick_set = fill_set;
+    end else if (pick_wbread) begin
+      pick_set = wbread_set;
+    end else if (pick_miss) begin
+      pick_set = miss_set;
+    end
+  end
+
+  assign o_miss_req_ready = pick_miss;
+  assign o_csb_wr_ready   = pick_csb;
+
+  // C0 TO C1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c1_valid_r <= 1'b0;
+    end else begin
+      c1_valid_r <= pick_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_fill) begin
+      c1_op_r             <= OP_FILL;
+      c1_line_r           <= fill_req_line;
+      c1_mshr_r           <= fill_req_mshr;
+      c1_way_r            <= fill_req_way;
+      c1_fill_state_r     <= fill_req_state;
+      c1_fill_tag_write_r <= fill_req_tag_write;
+    end else if (pick_wbread) begin
+      c1_op_r   <= OP_WBREAD;
+      c1_line_r <= wbread_req_line;
+      c1_mshr_r <= wbread_req_mshr;
+      c1_way_r  <= wbread_req_way;
+    end else if (pick_miss) begin
+      c1_op_r      <= OP_MISS;
+      c1_line_r    <= i_miss_req_line;
+      c1_req_idx_r <= REQ_IDX_W'(i_miss_req_idx);
+      c1_oldest_r  <= i_miss_req_oldest;
+    end else if (pick_csb) begin
+      c1_op_r       <= OP_CSB;
+      c1_line_r     <= i_csb_wr_line;
+      c1_req_idx_r  <= REQ_IDX_W'(i_csb_wr_entry);
+      c1_csb_data_r <= i_csb_wr_data;
+      c1_csb_mask_r <= i_csb_wr_mask;
+    end
+  end
+
+  // C1 LOOKUP
+  logic [ L1D_WAYS-1:0] c1_hit_ways;
+  logic [WAY_IDX_W-1:0] c1_hit_way;
+
+  always_comb begin
+    c1_hit_way = '0;
+    for (int way = 0; way < L1D_WAYS; way++) begin
+      c1_hit_ways[way] = (lookup_state[way] != MESI_I)
+          && (ctrl_tags[way] == c1_line_r[LINE_ADDR_W-1:SET_IDX_W]);
+      if (c1_hit_ways[way]) begin
+        c1_hit_way = WAY_IDX_W'(way);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c2_valid_r <= 1'b0;
+    end else begin
+      c2_valid_r <= c1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c2_op_r             <= c1_op_r;
+    c2_line_r           <= c1_line_r;
+    c2_req_idx_r        <= c1_req_idx_r;
+    c2_oldest_r         <= c1_oldest_r;
+    c2_mshr_r           <= c1_mshr_r;
+    c2_way_r            <= c1_way_r;
+    c2_fill_state_r     <= c1_fill_state_r;
+    c2_fill_tag_write_r <= c1_fill_tag_write_r;
+    c2_way_state_r      <= lookup_state[c1_way_r];
+    c2_hit_r            <= |c1_hit_ways;
+    c2_hit_way_r        <= c1_hit_way;
+    c2_hit_state_r      <= lookup_state[c1_hit_way];
+    c2_mshr_hit_r       <= mshr_lookup_hit;
+    c2_mshr_hit_idx_r   <= mshr_lookup_mshr;
+    c2_wb_match_r       <= mshr_lookup_wb_match;
+    c2_victim_valid_r   <= victim_valid;
+    c2_victim_way_r     <= victim_way;
+    c2_victim_state_r   <= lookup_state[victim_way];
+    c2_victim_tag_r     <= ctrl_tags[victim_way];
+    c2_clean_valid_r    <= clean_valid;
+    c2_clean_way_r      <= clean_way;
+    c2_clean_state_r    <= lookup_state[clean_way];
+    c2_clean_tag_r      <= ctrl_tags[clean_way];
+    if (c1_valid_r && c1_op_r == OP_CSB) begin
+      c2_csb_data_r <= c1_csb_data_r;
+      c2_csb_mask_r <= c1_csb_mask_r;
+    end
+  end
+
+  // C2 DECISION
+  logic           [  SET_IDX_W-1:0] c2_set;
+  logic                             c2_miss;
+  logic                             c2_csb;
+  logic                             c2_fill;
+  logic                             c2_wbread;
+  logic                             take_ok;
+  logic                             store_hit;
+  logic                             fill_collision;
+  logic                             store_write;
+  logic                             alloc_valid;
+  l2a_op_e                          alloc_opcode;
+  logic           [  WAY_IDX_W-1:0] alloc_way;
+  logic                             use_clean;
+  logic           [  WAY_IDX_W-1:0] evict_way;
+  mesi_e                            evict_state;
+  logic           [      TAG_W-1:0] evict_tag;
+  logic                             evict_dirty;
+  logic                             victim_buffered;
+  logic                             wb_alloc_valid;
+  logic           [ MSHR_IDX_W-1:0] wb_alloc_mshr;
+  logic           [LINE_ADDR_W-1:0] wb_alloc_line;
+  logic                             state_wr_valid;
+  logic           [  WAY_IDX_W-1:0] state_wr_way;
+  mesi_e                            state_wr_state;
+  logic                             touch_valid;
+  logic           [  WAY_IDX_W-1:0] touch_way;
+  logic                             tag_wr_valid;
+  logic                             miss_resp_valid;
+  miss_status_e                     miss_resp_status;
+  logic           [ MSHR_IDX_W-1:0] miss_resp_mshr;
+  logic                             csb_resp_valid;
+  csb_wr_status_e                   csb_resp_status;
+  logic           [ MSHR_IDX_W-1:0] csb_resp_mshr;
+
+  assign c2_set    = c2_line_r[SET_IDX_W-1:0];
+  assign c2_miss   = c2_valid_r && c2_op_r == OP_MISS;
+  assign c2_csb    = c2_valid_r && c2_op_r == OP_CSB;
+  assign c2_fill   = c2_valid_r && c2_op_r == OP_FILL;
+  assign c2_wbread = c2_valid_r && c2_op_r == OP_WBREAD;
+
+  // The last free MSHR is kept for the oldest load and the one before it for
+  // the store buffer.
+  always_comb begin
+    if (c2_miss && c2_oldest_r) begin
+      take_ok = mshr_free_count >= MSHR_CNT_W'(1);
+    end else if (c2_csb) begin
+      take_ok = mshr_free_count >= MSHR_CNT_W'(2);
+    end else begin
+      take_ok = mshr_free_count >= MSHR_CNT_W'(3);
+    end
+  end
+
+  // A fill beat always wins the write port of a data RAM. The store is
+  // refused whole and the store buffer retries it.
+  always_comb begin
+    logic [HALF_BYTES-1:0] half_mask;
+    half_mask = fill_wr_beat ? c2_csb_mask_r[HALF_BYTES+:HALF_BYTES] : c2_csb_mask_r[0+:HALF_BYTES];
+    fill_collision = fill_wr_valid && (fill_wr_way == c2_hit_way_r) && (|half_mask);
+  end
+
+  assign store_hit   = c2_csb && c2_hit_r && (c2_hit_state_r == MESI_E || c2_hit_state_r == MESI_M);
+  assign store_write = store_hit && !fill_collision;
+
+  // Victim: a dirty one without a free writeback buffer gives way to a clean
+  // one in the set, or else stays in the RAM until a buffer frees.
+  assign use_clean   = (c2_victim_state_r == MESI_M) && !wb_free && c2_clean_valid_r;
+  assign evict_way   = use_clean ? c2_clean_way_r : c2_victim_way_r;
+  assign evict_state = use_clean ? c2_clean_state_r : c2_victim_state_r;
+  assign evict_tag   = use_clean ? c2_clean_tag_r : c2_victim_tag_r;
+
+  always_comb begin
+    alloc_valid      = 1'b0;
+    alloc_opcode     = A_READ_SHARED;
+    alloc_way        = evict_way;
+    miss_resp_valid  = c2_miss;
+    miss_resp_status = MISS_FULL;
+    miss_resp_mshr   = mshr_free_mshr;
+    csb_resp_valid   = c2_csb;
+    csb_resp_status  = CSB_WR_RETRY;
+    csb_resp_mshr    = mshr_free_mshr;
+
+    if (c2_miss) begin
+      if (c2_hit_r) begin
+        miss_resp_status = MISS_PRESENT;
+      end else if (c2_mshr_hit_r) begin
+        miss_resp_status = MISS_MSHR;
+        miss_resp_mshr   = c2_mshr_hit_idx_r;
+      end else if (take_ok && c2_victim_valid_r) begin
+        alloc_valid      = 1'b1;
+        miss_resp_status = MISS_MSHR;
+      end
+    end
+
+    if (c2_csb) begin
+      if (store_hit) begin
+        csb_resp_status = store_write ? CSB_WR_DONE : CSB_WR_RETRY;
+      end else if (c2_mshr_hit_r) begin
+        csb_resp_status = CSB_WR_MSHR;
+        csb_resp_mshr   = c2_mshr_hit_idx_r;
+      end else if (c2_hit_r) begin
+        if (take_ok) begin
+          alloc_valid     = 1'b1;
+          alloc_opcode    = A_UPGRADE;
+          alloc_way       = c2_hit_way_r;
+          csb_resp_status = CSB_WR_MSHR;
+        end
+      end else if (take_ok && c2_victim_valid_r) begin
+        alloc_valid     = 1'b1;
+        alloc_opcode    = A_READ_UNIQUE;
+        csb_resp_status = CSB_WR_MSHR;
+      end
+    end
+  end
+
+  // Eviction applies to a new line only, never to an Upgrade.
+  logic evict;
+  assign evict = alloc_valid && (alloc_opcode != A_UPGRADE) && (evict_state != MESI_I);
+  assign evict_dirty = evict && (evict_state == MESI_M);
+  assign victim_buffered = evict_dirty && wb_free;
+
+  assign wb_alloc_valid = victim_buffered || (c2_wbread && wb_free);
+  assign wb_alloc_mshr = c2_wbread ? c2_mshr_r : mshr_free_mshr;
+  assign wb_alloc_line = c2_wbread ? c2_line_r : {evict_tag, c2_set};
+
+  // State, PLRU and tag updates
+  always_comb begin
+    state_wr_valid = 1'b0;
+    state_wr_way   = c2_way_r;
+    state_wr_state = MESI_I;
+    touch_valid    = 1'b0;
+    touch_way      = c2_way_r;
+    tag_wr_valid   = 1'b0;
+    if (c2_fill) begin
+      state_wr_valid = 1'b1;
+      state_wr_state = c2_fill_state_r;
+      touch_valid    = 1'b1;
+      tag_wr_valid   = c2_fill_tag_write_r;
+    end else if (store_write) begin
+      state_wr_valid = 1'b1;
+      state_wr_way   = c2_hit_way_r;
+      state_wr_state = MESI_M;
+      touch_valid    = 1'b1;
+      touch_way      = c2_hit_way_r;
+    end else if (evict) begin
+      state_wr_valid = 1'b1;
+      state_wr_way   = evict_way;
+      state_wr_state = MESI_I;
+    end
+  end
+
+  // C2 TO C3 AND C4
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c3_rd_valid_r       <= 1'b0;
+      c4_wb_valid_r       <= 1'b0;
+      o_miss_resp_valid   <= 1'b0;
+      o_csb_wr_resp_valid <= 1'b0;
+    end else begin
+      c3_rd_valid_r       <= wb_alloc_valid;
+      c4_wb_valid_r       <= c3_rd_valid_r;
+      o_miss_resp_valid   <= miss_resp_valid;
+      o_csb_wr_resp_valid <= csb_resp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c3_rd_way_r          <= c2_wbread ? c2_way_r : evict_way;
+    c3_rd_set_r          <= c2_set;
+    c3_rd_buffer_r       <= wb_free_buffer;
+    c4_wb_buffer_r       <= c3_rd_buffer_r;
+    o_miss_resp_idx      <= LQ_IDX_W'(c2_req_idx_r);
+    o_miss_resp_status   <= miss_resp_status;
+    o_miss_resp_mshr     <= miss_resp_mshr;
+    o_csb_wr_resp_entry  <= CSB_IDX_W'(c2_req_idx_r);
+    o_csb_wr_resp_status <= csb_resp_status;
+    o_csb_wr_resp_mshr   <= csb_resp_mshr;
+  end
+
+  // STATE, PLRU AND VICTIM CHOICE
+  logic [LOAD_PIPES-1:0] load_touch_valid;
+  assign load_touch_valid = o_data_rd_grant;
+
+  mfl_l1d_state #(
+      .LOAD_PIPES(LOAD_PIPES),
+      .L1D_WAYS  (L1D_WAYS)
+  ) u_state (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_load_rd_valid   (i_tag_rd_valid),
+      .i_load_rd_set     (i_tag_rd_set),
+      .o_load_way_valid  (o_tag_rd_way_valid),
+      .i_load_touch_valid(load_touch_valid),
+      .i_load_touch_set  (i_data_rd_set),
+      .i_load_touch_way  (i_data_rd_way),
+      .i_lookup_set      (c1_line_r[SET_IDX_W-1:0]),
+      .i_lookup_reserved (mshr_lookup_reserved),
+      .o_lookup_state    (lookup_state),
+      .o_victim_valid    (victim_valid),
+      .o_victim_way      (victim_way),
+      .o_clean_valid     (clean_valid),
+      .o_clean_way       (clean_way),
+      .i_state_wr_valid  (state_wr_valid),
+      .i_state_wr_set    (c2_set),
+      .i_state_wr_way    (state_wr_way),
+      .i_state_wr_state  (state_wr_state),
+      .i_touch_valid     (touch_valid),
+      .i_touch_set       (c2_set),
+      .i_touch_way       (touch_way)
+  );
+
+  // ARRAYS
+  mfl_l1d_arrays #(
+      .LOAD_PIPES(LOAD_PIPES),
+      .L1D_WAYS  (L1D_WAYS)
+  ) u_arrays (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_load_tag_rd_valid(i_tag_rd_valid),
+      .i_load_tag_rd_set  (i_tag_rd_set),
+      .o_load_tag_rd_tags (o_tag_rd_tags),
+      .i_ctrl_tag_rd_valid(pick_any),
+      .i_ctrl_tag_rd_set  (pick_set),
+      .o_ctrl_tag_rd_tags (ctrl_tags),
+      .i_tag_wr_valid     (tag_wr_valid),
+      .i_tag_wr_set       (c2_set),
+      .i_tag_wr_way       (c2_way_r),
+      .i_tag_wr_tag       (c2_line_r[LINE_ADDR_W-1:SET_IDX_W]),
+      .i_load_rd_valid    (i_data_rd_valid),
+      .i_load_rd_lead     (load_lead),
+      .i_load_rd_way      (i_data_rd_way),
+      .i_load_rd_set      (i_data_rd_set),
+      .i_load_rd_bank     (i_data_rd_bank),
+      .o_load_rd_data     (o_data_rd_data),
+      .i_ctrl_rd_valid    (c3_rd_valid_r),
+      .i_ctrl_rd_way      (c3_rd_way_r),
+      .i_ctrl_rd_set      (c3_rd_set_r),
+      .o_ctrl_rd_data     (ctrl_rd_data),
+      .i_fill_wr_valid    (fill_wr_valid),
+      .i_fill_wr_way      (fill_wr_way),
+      .i_fill_wr_set      (fill_wr_set),
+      .i_fill_wr_beat     (fill_wr_beat),
+      .i_fill_wr_data     (fill_wr_data),
+      .i_store_wr_valid   (store_write),
+      .i_store_wr_way     (c2_hit_way_r),
+      .i_store_wr_set     (c2_set),
+      .i_store_wr_data    (c2_csb_data_r),
+      .i_store_wr_mask    (c2_csb_mask_r)
+  );
+
+  // MSHRS, WRITEBACK BUFFERS AND L2 CHANNELS
+  mfl_mshr #(
+      .L1D_WAYS  (L1D_WAYS),
+      .MSHRS     (MSHRS),
+      .WB_BUFFERS(WB_BUFFERS)
+  ) u_mshr (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_lookup_line       (c1_line_r),
+      .o_lookup_hit        (mshr_lookup_hit),
+      .o_lookup_mshr       (mshr_lookup_mshr),
+      .o_lookup_reserved   (mshr_lookup_reserved),
+      .o_lookup_wb_match   (mshr_lookup_wb_match),
+      .o_free_count        (mshr_free_count),
+      .o_free_mshr         (mshr_free_mshr),
+      .o_wb_free           (wb_free),
+      .o_wb_free_buffer    (wb_free_buffer),
+      .i_alloc_valid       (alloc_valid),
+      .i_alloc_line        (c2_line_r),
+      .i_alloc_opcode      (alloc_opcode),
+      .i_alloc_way         (alloc_way),
+      .i_alloc_wb_match    (c2_wb_match_r),
+      .i_alloc_victim_dirty(evict_dirty),
+      .i_alloc_victim_line ({evict_tag, c2_set}),
+      .i_wb_alloc_valid    (wb_alloc_valid),
+      .i_wb_alloc_mshr     (wb_alloc_mshr),
+      .i_wb_alloc_line     (wb_alloc_line),
+      .i_wb_data_valid     (c4_wb_valid_r),
+      .i_wb_data_buffer    (c4_wb_buffer_r),
+      .i_wb_data           (ctrl_rd_data),
+      .o_fill_req_valid    (fill_req_valid),
+      .o_fill_req_mshr     (fill_req_mshr),
+      .o_fill_req_line     (fill_req_line),
+      .o_fill_req_way      (fill_req_way),
+      .o_fill_req_state    (fill_req_state),
+      .o_fill_req_tag_write(fill_req_tag_write),
+      .i_fill_req_accept   (pick_fill),
+      .i_fill_done_valid   (c2_fill),
+      .i_fill_done_mshr    (c2_mshr_r),
+      .o_wbread_req_valid  (wbread_req_valid),
+      .o_wbread_req_mshr   (wbread_req_mshr),
+      .o_wbread_req_line   (wbread_req_line),
+      .o_wbread_req_way    (wbread_req_way),
+      .i_wbread_req_accept (pick_wbread),
+      .i_wbread_done_valid (c2_wbread),
+      .i_wbread_done_mshr  (c2_mshr_r),
+      .o_fill_wr_valid     (fill_wr_valid),
+      .o_fill_wr_way       (fill_wr_way),
+      .o_fill_wr_set       (fill_wr_set),
+      .o_fill_wr_beat      (fill_wr_beat),
+      .o_fill_wr_data      (fill_wr_data),
+      .o_busy              (o_mshr_busy),
+      .o_l2a_valid         (o_l2a_valid),
+      .i_l2a_ready         (i_l2a_ready),
+      .o_l2a_opcode        (o_l2a_opcode),
+      .o_l2a_addr          (o_l2a_addr),
+      .o_l2a_source        (o_l2a_source),
+      .o_l2b_ready         (o_l2b_ready),
+      .o_l2c_valid         (o_l2c_valid),
+      .i_l2c_ready         (i_l2c_ready),
+      .o_l2c_opcode        (o_l2c_opcode),
+      .o_l2c_addr          (o_l2c_addr),
+      .o_l2c_source        (o_l2c_source),
+      .o_l2c_beat          (o_l2c_beat),
+      .o_l2c_data          (o_l2c_data),
+      .i_l2d_valid         (i_l2d_valid),
+      .i_l2d_opcode        (i_l2d_opcode),
+      .i_l2d_param         (i_l2d_param),
+      .i_l2d_source        (i_l2d_source),
+      .i_l2d_beat          (i_l2d_beat),
+      .i_l2d_data          (i_l2d_data),
+      .o_l2e_valid         (o_l2e_valid),
+      .o_l2e_addr          (o_l2e_addr),
+      .o_l2e_source        (o_l2e_source)
+  );
+
+  // ASSERTIONS
+  one_answer_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_miss_resp_valid && o_csb_wr_resp_valid));
+  miss_ready_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_miss_req_ready |-> i_miss_req_valid);
+  csb_ready_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_csb_wr_ready |-> i_csb_wr_valid);
+  pipe_sets_apart_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c1_valid_r && c2_valid_r |-> c1_line_r[SET_IDX_W-1:0] != c2_set);
+  tag_write_invalid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_wr_valid |-> c2_way_state_r == MESI_I);
+  fill_way_reserved_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c2_fill && !c2_fill_tag_write_r |-> c2_way_state_r == MESI_S);
+  probes_refused_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_l2b_ready);
+
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_grant_checks
+    for (genvar other = pipe + 1; other < LOAD_PIPES; other++) begin : g_pair
+      distinct_loads_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_data_rd_valid[pipe] && i_data_rd_valid[other]
+          |-> i_data_rd_lq_ptr[pipe] != i_data_rd_lq_ptr[other]);
+      shared_ram_same_set_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_data_rd_grant[pipe] && o_data_rd_grant[other]
+          && i_data_rd_way[pipe] == i_data_rd_way[other]
+          && i_data_rd_bank[pipe] == i_data_rd_bank[other]
+          |-> i_data_rd_set[pipe] == i_data_rd_set[other]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,642 @@
+// Miss status holding registers, writeback buffers and the L2 channels.
+module mfl_mshr
+  import mfl_pkg::*;
+#(
+    parameter  int L1D_WAYS    = BUILD_CFG.l1d_ways,
+    parameter  int MSHRS       = BUILD_CFG.mshrs,
+    parameter  int WB_BUFFERS  = BUILD_CFG.wb_buffers,
+    localparam int MSHR_IDX_W  = $clog2(MSHRS),
+    localparam int MSHR_CNT_W  = $clog2(MSHRS + 1),
+    localparam int WAY_IDX_W   = $clog2(L1D_WAYS),
+    localparam int WB_IDX_W    = (WB_BUFFERS > 1) ? $clog2(WB_BUFFERS) : 1,
+    localparam int L2_SOURCE_W = (MSHRS > WB_BUFFERS) ? $clog2(MSHRS) : $clog2(WB_BUFFERS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // LOOKUP IN C1
+    input  logic [LINE_ADDR_W-1:0] i_lookup_line,
+    output logic                   o_lookup_hit,
+    output logic [ MSHR_IDX_W-1:0] o_lookup_mshr,
+    output logic [   L1D_WAYS-1:0] o_lookup_reserved,
+    output logic [      MSHRS-1:0] o_lookup_wb_match,
+
+    // FREE ENTRIES
+    output logic [MSHR_CNT_W-1:0] o_free_count,
+    output logic [MSHR_IDX_W-1:0] o_free_mshr,
+    output logic                  o_wb_free,
+    output logic [  WB_IDX_W-1:0] o_wb_free_buffer,
+
+    // ALLOCATION IN C2
+    input logic                      i_alloc_valid,
+    input logic    [LINE_ADDR_W-1:0] i_alloc_line,
+    input l2a_op_e                   i_alloc_opcode,
+    input logic    [  WAY_IDX_W-1:0] i_alloc_way,
+    input logic    [      MSHRS-1:0] i_alloc_wb_match,
+    input logic                      i_alloc_victim_dirty,
+    input logic    [LINE_ADDR_W-1:0] i_alloc_victim_line,
+
+    // WRITEBACK BUFFER ALLOCATION IN C2 AND DATA IN C4
+    input logic                   i_wb_alloc_valid,
+    input logic [ MSHR_IDX_W-1:0] i_wb_alloc_mshr,
+    input logic [LINE_ADDR_W-1:0] i_wb_alloc_line,
+    input logic                   i_wb_data_valid,
+    input logic [   WB_IDX_W-1:0] i_wb_data_buffer,
+    input logic [     LINE_W-1:0] i_wb_data,
+
+    // FILL COMPLETION REQUEST
+    output logic                    o_fill_req_valid,
+    output logic  [ MSHR_IDX_W-1:0] o_fill_req_mshr,
+    output logic  [LINE_ADDR_W-1:0] o_fill_req_line,
+    output logic  [  WAY_IDX_W-1:0] o_fill_req_way,
+    output mesi_e                   o_fill_req_state,
+    output logic                    o_fill_req_tag_write,
+    input  logic                    i_fill_req_accept,
+    input  logic                    i_fill_done_valid,
+    input  logic  [ MSHR_IDX_W-1:0] i_fill_done_mshr,
+
+    // DEFERRED VICTIM READ REQUEST
+    output logic                   o_wbread_req_valid,
+    output logic [ MSHR_IDX_W-1:0] o_wbread_req_mshr,
+    output logic [LINE_ADDR_W-1:0] o_wbread_req_line,
+    output logic [  WAY_IDX_W-1:0] o_wbread_req_way,
+    input  logic                   i_wbread_req_accept,
+    input  logic                   i_wbread_done_valid,
+    input  logic [ MSHR_IDX_W-1:0] i_wbread_done_mshr,
+
+    // FILL BEAT WRITE
+    output logic                 o_fill_wr_valid,
+    output logic [WAY_IDX_W-1:0] o_fill_wr_way,
+    output logic [SET_IDX_W-1:0] o_fill_wr_set,
+    output logic                 o_fill_wr_beat,
+    output logic [   BEAT_W-1:0] o_fill_wr_data,
+
+    output logic [MSHRS-1:0] o_busy,
+
+    // L2 CHANNEL A
+    output logic                      o_l2a_valid,
+    input  logic                      i_l2a_ready,
+    output l2a_op_e                   o_l2a_opcode,
+    output logic    [LINE_ADDR_W-1:0] o_l2a_addr,
+    output logic    [L2_SOURCE_W-1:0] o_l2a_source,
+
+    // L2 CHANNEL B
+    output logic o_l2b_ready,
+
+    // L2 CHANNEL C
+    output logic                      o_l2c_valid,
+    input  logic                      i_l2c_ready,
+    output l2c_op_e                   o_l2c_opcode,
+    output logic    [LINE_ADDR_W-1:0] o_l2c_addr,
+    output logic    [L2_SOURCE_W-1:0] o_l2c_source,
+    output logic                      o_l2c_beat,
+    output logic    [     BEAT_W-1:0] o_l2c_data,
+
+    // L2 CHANNEL D
+    input logic                           i_l2d_valid,
+    input l2d_op_e                        i_l2d_opcode,
+    input grant_param_e                   i_l2d_param,
+    input logic         [L2_SOURCE_W-1:0] i_l2d_source,
+    input logic                           i_l2d_beat,
+    input logic         [     BEAT_W-1:0] i_l2d_data,
+
+    // L2 CHANNEL E
+    output logic                   o_l2e_valid,
+    output logic [LINE_ADDR_W-1:0] o_l2e_addr,
+    output logic [L2_SOURCE_W-1:0] o_l2e_source
+);
+
+  // MSHR ENTRIES
+  logic [MSHRS-1:0] valid_r;
+  logic [MSHRS-1:0] busy_r;
+  logic [MSHRS-1:0][LINE_ADDR_W-1:0] line_r;
+  l2a_op_e [MSHRS-1:0] opcode_r;
+  logic [MSHRS-1:0][WAY_IDX_W-1:0] way_r;
+  logic [MSHRS-1:0] send_r;  // request not yet on channel A
+  logic [MSHRS-1:0][MSHRS-1:0] wait_r;  // entries whose WbAck must come first
+  logic [MSHRS-1:0] fill_ready_r;
+  mesi_e [MSHRS-1:0] fill_state_r;
+  logic [MSHRS-1:0] fill_tag_write_r;
+  logic [MSHRS-1:0] fill_inflight_r;
+  logic [MSHRS-1:0] wb_pending_r;  // victim address held until WbAck
+  logic [MSHRS-1:0] wb_buffered_r;
+  logic [MSHRS-1:0][WB_IDX_W-1:0] wb_buffer_r;
+  logic [MSHRS-1:0][MSHR_CNT_W-1:0] wb_rank_r;  // earlier WbAcks due on the buffer
+  logic [MSHRS-1:0][LINE_ADDR_W-1:0] victim_line_r;
+  logic [MSHRS-1:0] wbread_inflight_r;
+
+  logic [MSHRS-1:0] valid_nxt;
+  logic [MSHRS-1:0] busy_nxt;
+  logic [MSHRS-1:0] send_nxt;
+  logic [MSHRS-1:0][MSHRS-1:0] wait_nxt;
+  logic [MSHRS-1:0] fill_ready_nxt;
+  mesi_e [MSHRS-1:0] fill_state_nxt;
+  logic [MSHRS-1:0] fill_tag_write_nxt;
+  logic [MSHRS-1:0] fill_inflight_nxt;
+  logic [MSHRS-1:0] wb_pending_nxt;
+  logic [MSHRS-1:0] wb_buffered_nxt;
+  logic [MSHRS-1:0][WB_IDX_W-1:0] wb_buffer_nxt;
+  logic [MSHRS-1:0][MSHR_CNT_W-1:0] wb_rank_nxt;
+  logic [MSHRS-1:0] wbread_inflight_nxt;
+
+  // WRITEBACK BUFFERS
+  logic [WB_BUFFERS-1:0] buf_valid_r;
+  logic [WB_BUFFERS-1:0] buf_full_r;
+  logic [WB_BUFFERS-1:0][LINE_ADDR_W-1:0] buf_line_r;
+  logic [WB_BUFFERS-1:0][LINE_W-1:0] buf_data_r;
+  logic [WB_BUFFERS-1:0][MSHR_CNT_W-1:0] buf_unacked_r;  // Writebacks not yet acknowledged
+  logic [WB_BUFFERS-1:0] buf_valid_nxt;
+  logic [WB_BUFFERS-1:0] buf_full_nxt;
+  logic [WB_BUFFERS-1:0][MSHR_CNT_W-1:0] buf_unacked_nxt;
+
+  // CHANNEL REGISTERS
+  logic d_valid_r;
+  l2d_op_e d_opcode_r;
+  grant_param_e d_param_r;
+  logic [L2_SOURCE_W-1:0] d_source_r;
+  logic d_beat_r;
+  logic [BEAT_W-1:0] d_data_r;
+
+  logic a_valid_r;
+  logic a_valid_nxt;
+  l2a_op_e a_opcode_r;
+  logic [LINE_ADDR_W-1:0] a_addr_r;
+  logic [MSHR_IDX_W-1:0] a_mshr_r;
+
+  logic c_busy_r;
+  logic c_busy_nxt;
+  logic [WB_IDX_W-1:0] c_buffer_r;
+  logic [WB_IDX_W-1:0] c_buffer_nxt;
+  logic c_beat_r;
+  logic c_beat_nxt;
+
+  logic e_valid_r;
+  logic [LINE_ADDR_W-1:0] e_addr_r;
+  logic [MSHR_IDX_W-1:0] e_mshr_r;
+
+  // D MESSAGE DECODE
+  logic d_grant_data;
+  logic d_grant;
+  logic d_wb_ack;
+  logic [MSHR_IDX_W-1:0] d_mshr;
+  logic [WB_IDX_W-1:0] d_buffer;
+  logic [MSHRS-1:0] wb_acked;
+
+  assign d_grant_data = d_valid_r && (d_opcode_r == D_GRANT_DATA);
+  assign d_grant      = d_valid_r && (d_opcode_r == D_GRANT);
+  assign d_wb_ack     = d_valid_r && (d_opcode_r == D_WB_ACK);
+  assign d_mshr       = d_source_r[MSHR_IDX_W-1:0];
+  assign d_buffer     = d_source_r[WB_IDX_W-1:0];
+
+  // WbAcks for one buffer return in the order of its Writebacks, so the
+  // entry with no earlier WbAck due is the one acknowledged.
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      wb_acked[mshr] = d_wb_ack && wb_pending_r[mshr] && wb_buffered_r[mshr]
+          && (wb_buffer_r[mshr] == d_buffer) && (wb_rank_r[mshr] == '0);
+    end
+  end
+
+  // LOOKUP
+  logic [MSHRS-1:0] lookup_hits;
+
+  always_comb begin
+    o_lookup_reserved = '0;
+    o_lookup_mshr     = '0;
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      lookup_hits[mshr] = busy_r[mshr] && (line_r[mshr] == i_lookup_line);
+      o_lookup_wb_match[mshr] = wb_pending_r[mshr] && (victim_line_r[mshr] == i_lookup_line);
+      if (busy_r[mshr] && line_r[mshr][SET_IDX_W-1:0] == i_lookup_line[SET_IDX_W-1:0]) begin
+        o_lookup_reserved[way_r[mshr]] = 1'b1;
+      end
+      if (lookup_hits[mshr]) begin
+        o_lookup_mshr = MSHR_IDX_W'(mshr);
+      end
+    end
+  end
+
+  assign o_lookup_hit = |lookup_hits;
+
+  // FREE ENTRY AND BUFFER
+  always_comb begin
+    o_free_count = '0;
+    o_free_mshr  = '0;
+    for (int mshr = MSHRS - 1; mshr >= 0; mshr--) begin
+      o_free_count = o_free_count + MSHR_CNT_W'(!valid_r[mshr]);
+      if (!valid_r[mshr]) begin
+        o_free_mshr = MSHR_IDX_W'(mshr);
+      end
+    end
+  end
+
+  always_comb begin
+    o_wb_free_buffer = '0;
+    for (int buffer = WB_BUFFERS - 1; buffer >= 0; buffer--) begin
+      if (!buf_valid_r[buffer]) begin
+        o_wb_free_buffer = WB_IDX_W'(buffer);
+      end
+    end
+  end
+
+  assign o_wb_free = !(&buf_valid_r);
+
+  // REQUEST PICKS
+  logic                  fill_any;
+  logic [MSHR_IDX_W-1:0] fill_pick;
+  logic                  wbread_any;
+  logic [MSHR_IDX_W-1:0] wbread_pick;
+  logic                  send_any;
+  logic [MSHR_IDX_W-1:0] send_pick;
+
+  always_comb begin
+    fill_any    = 1'b0;
+    fill_pick   = '0;
+    wbread_any  = 1'b0;
+    wbread_pick = '0;
+    send_any    = 1'b0;
+    send_pick   = '0;
+    for (int mshr = MSHRS - 1; mshr >= 0; mshr--) begin
+      if (fill_ready_r[mshr] && !fill_inflight_r[mshr]) begin
+        fill_any  = 1'b1;
+        fill_pick = MSHR_IDX_W'(mshr);
+      end
+      if (wb_pending_r[mshr] && !wb_buffered_r[mshr] && !wbread_inflight_r[mshr]) begin
+        wbread_any  = 1'b1;
+        wbread_pick = MSHR_IDX_W'(mshr);
+      end
+      // A dirty victim still in the data RAM holds the request back, because
+      // the fill would overwrite it.
+      if (send_r[mshr] && (wait_r[mshr] == '0)
+          && !(wb_pending_r[mshr] && !wb_buffered_r[mshr])) begin
+        send_any  = 1'b1;
+        send_pick = MSHR_IDX_W'(mshr);
+      end
+    end
+  end
+
+  assign o_fill_req_valid     = fill_any;
+  assign o_fill_req_mshr      = fill_pick;
+  assign o_fill_req_line      = line_r[fill_pick];
+  assign o_fill_req_way       = way_r[fill_pick];
+  assign o_fill_req_state     = fill_state_r[fill_pick];
+  assign o_fill_req_tag_write = fill_tag_write_r[fill_pick];
+
+  assign o_wbread_req_valid   = wbread_any && o_wb_free;
+  assign o_wbread_req_mshr    = wbread_pick;
+  assign o_wbread_req_line    = victim_line_r[wbread_pick];
+  assign o_wbread_req_way     = way_r[wbread_pick];
+
+  logic a_load;
+  assign a_load = send_any && (!a_valid_r || i_l2a_ready);
+
+  // ENTRY NEXT STATE
+  always_comb begin
+    valid_nxt           = valid_r;
+    busy_nxt            = busy_r;
+    send_nxt            = send_r;
+    wait_nxt            = wait_r;
+    fill_ready_nxt      = fill_ready_r;
+    fill_state_nxt      = fill_state_r;
+    fill_tag_write_nxt  = fill_tag_write_r;
+    fill_inflight_nxt   = fill_inflight_r;
+    wb_pending_nxt      = wb_pending_r;
+    wb_buffered_nxt     = wb_buffered_r;
+    wb_buffer_nxt       = wb_buffer_r;
+    wb_rank_nxt         = wb_rank_r;
+    wbread_inflight_nxt = wbread_inflight_r;
+
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      // allocation
+      if (i_alloc_valid && o_free_mshr == MSHR_IDX_W'(mshr)) begin
+        valid_nxt[mshr]           = 1'b1;
+        busy_nxt[mshr]            = 1'b1;
+        send_nxt[mshr]            = 1'b1;
+        wait_nxt[mshr]            = i_alloc_wb_match & wb_pending_r;
+        fill_ready_nxt[mshr]      = 1'b0;
+        fill_inflight_nxt[mshr]   = 1'b0;
+        wb_pending_nxt[mshr]      = i_alloc_victim_dirty;
+        wb_buffered_nxt[mshr]     = 1'b0;
+        wbread_inflight_nxt[mshr] = 1'b0;
+      end
+      wait_nxt[mshr] = wait_nxt[mshr] & ~wb_acked;
+
+      // request sent
+      if (a_load && send_pick == MSHR_IDX_W'(mshr)) begin
+        send_nxt[mshr] = 1'b0;
+      end
+
+      // grants
+      if (d_grant_data && d_beat_r && d_mshr == MSHR_IDX_W'(mshr)) begin
+        fill_ready_nxt[mshr]     = 1'b1;
+        fill_state_nxt[mshr]     = (d_param_r == GRANT_EXCLUSIVE) ? MESI_E : MESI_S;
+        fill_tag_write_nxt[mshr] = 1'b1;
+      end
+      if (d_grant && d_mshr == MSHR_IDX_W'(mshr)) begin
+        fill_ready_nxt[mshr]     = 1'b1;
+        fill_state_nxt[mshr]     = MESI_E;
+        fill_tag_write_nxt[mshr] = 1'b0;
+      end
+
+      // fill completion
+      if (i_fill_req_accept && fill_pick == MSHR_IDX_W'(mshr)) begin
+        fill_inflight_nxt[mshr] = 1'b1;
+      end
+      if (i_fill_done_valid && i_fill_done_mshr == MSHR_IDX_W'(mshr)) begin
+        busy_nxt[mshr]          = 1'b0;
+        fill_ready_nxt[mshr]    = 1'b0;
+        fill_inflight_nxt[mshr] = 1'b0;
+      end
+
+      // victim writeback
+      if (i_wbread_req_accept && wbread_pick == MSHR_IDX_W'(mshr)) begin
+        wbread_inflight_nxt[mshr] = 1'b1;
+      end
+      if (i_wbread_done_valid && i_wbread_done_mshr == MSHR_IDX_W'(mshr)) begin
+        wbread_inflight_nxt[mshr] = 1'b0;
+      end
+      if (i_wb_alloc_valid && i_wb_alloc_mshr == MSHR_IDX_W'(mshr)) begin
+        wb_buffered_nxt[mshr] = 1'b1;
+        wb_buffer_nxt[mshr] = o_wb_free_buffer;
+        wb_rank_nxt[mshr] = buf_unacked_r[o_wb_free_buffer]
+            - MSHR_CNT_W'(d_wb_ack && d_buffer == o_wb_free_buffer);
+      end
+      if (wb_acked[mshr]) begin
+        wb_pending_nxt[mshr] = 1'b0;
+      end else if (d_wb_ack && wb_pending_r[mshr] && wb_buffered_r[mshr]
+                   && wb_buffer_r[mshr] == d_buffer) begin
+        wb_rank_nxt[mshr] = wb_rank_r[mshr] - 1'b1;
+      end
+
+      // release once the fill is visible and the victim acknowledged
+      if (valid_nxt[mshr] && !busy_nxt[mshr] && !wb_pending_nxt[mshr]) begin
+        valid_nxt[mshr] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r           <= '0;
+      busy_r            <= '0;
+      send_r            <= '0;
+      wait_r            <= '0;
+      fill_ready_r      <= '0;
+      fill_inflight_r   <= '0;
+      wb_pending_r      <= '0;
+      wb_buffered_r     <= '0;
+      wbread_inflight_r <= '0;
+    end else begin
+      valid_r           <= valid_nxt;
+      busy_r            <= busy_nxt;
+      send_r            <= send_nxt;
+      wait_r            <= wait_nxt;
+      fill_ready_r      <= fill_ready_nxt;
+      fill_inflight_r   <= fill_inflight_nxt;
+      wb_pending_r      <= wb_pending_nxt;
+      wb_buffered_r     <= wb_buffered_nxt;
+      wbread_inflight_r <= wbread_inflight_nxt;
+    end
+  end
+
+  // Qualified by the control bits above, so no reset.
+  always_ff @(posedge i_clk) begin
+    fill_state_r     <= fill_state_nxt;
+    fill_tag_write_r <= fill_tag_write_nxt;
+    wb_buffer_r      <= wb_buffer_nxt;
+    wb_rank_r        <= wb_rank_nxt;
+    if (i_alloc_valid) begin
+      line_r[o_free_mshr]        <= i_alloc_line;
+      opcode_r[o_free_mshr]      <= i_alloc_opcode;
+      way_r[o_free_mshr]         <= i_alloc_way;
+      victim_line_r[o_free_mshr] <= i_alloc_victim_line;
+    end
+  end
+
+  assign o_busy = busy_r;
+
+  // BUFFER NEXT STATE
+  always_comb begin
+    buf_valid_nxt   = buf_valid_r;
+    buf_full_nxt    = buf_full_r;
+    buf_unacked_nxt = buf_unacked_r;
+    c_busy_nxt      = c_busy_r;
+    c_buffer_nxt    = c_buffer_r;
+    c_beat_nxt      = c_beat_r;
+
+    if (i_wb_alloc_valid) begin
+      buf_valid_nxt[o_wb_free_buffer] = 1'b1;
+      buf_full_nxt[o_wb_free_buffer]  = 1'b0;
+    end
+    if (i_wb_data_valid) begin
+      buf_full_nxt[i_wb_data_buffer] = 1'b1;
+    end
+
+    for (int buffer = 0; buffer < WB_BUFFERS; buffer++) begin
+      buf_unacked_nxt[buffer] = buf_unacked_r[buffer]
+          + MSHR_CNT_W'(i_wb_alloc_valid && o_wb_free_buffer == WB_IDX_W'(buffer))
+          - MSHR_CNT_W'(d_wb_ack && d_buffer == WB_IDX_W'(buffer));
+    end
+
+    // A message's two beats leave back to back, and the buffer frees after
+    // the second one.
+    if (c_busy_r) begin
+      if (i_l2c_ready) begin
+        if (c_beat_r) begin
+          c_busy_nxt                = 1'b0;
+          buf_valid_nxt[c_buffer_r] = 1'b0;
+          buf_full_nxt[c_buffer_r]  = 1'b0;
+        end
+        c_beat_nxt = 1'b1;
+      end
+    end else begin
+      for (int buffer = WB_BUFFERS - 1; buffer >= 0; buffer--) begin
+        if (buf_full_r[buffer]) begin
+          c_busy_nxt   = 1'b1;
+          c_buffer_nxt = WB_IDX_W'(buffer);
+          c_beat_nxt   = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_valid_r   <= '0;
+      buf_full_r    <= '0;
+      buf_unacked_r <= '0;
+      c_busy_r      <= 1'b0;
+    end else begin
+      buf_valid_r   <= buf_valid_nxt;
+      buf_full_r    <= buf_full_nxt;
+      buf_unacked_r <= buf_unacked_nxt;
+      c_busy_r      <= c_busy_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c_buffer_r <= c_buffer_nxt;
+    c_beat_r   <= c_beat_nxt;
+    if (i_wb_alloc_valid) begin
+      buf_line_r[o_wb_free_buffer] <= i_wb_alloc_line;
+    end
+    if (i_wb_data_valid) begin
+      buf_data_r[i_wb_data_buffer] <= i_wb_data;
+    end
+  end
+
+  // CHANNEL A
+  assign a_valid_nxt = a_load || (a_valid_r && !i_l2a_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_valid_r <= 1'b0;
+    end else begin
+      a_valid_r <= a_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (a_load) begin
+      a_opcode_r <= opcode_r[send_pick];
+      a_addr_r   <= line_r[send_pick];
+      a_mshr_r   <= send_pick;
+    end
+  end
+
+  assign o_l2a_valid  = a_valid_r;
+  assign o_l2a_opcode = a_opcode_r;
+  assign o_l2a_addr   = a_addr_r;
+  assign o_l2a_source = L2_SOURCE_W'(a_mshr_r);
+
+  // CHANNEL B
+  // Probes are not handled yet, so channel B never accepts.
+  assign o_l2b_ready  = 1'b0;
+
+  // CHANNEL C
+  assign o_l2c_valid  = c_busy_r;
+  assign o_l2c_opcode = C_WRITEBACK;
+  assign o_l2c_addr   = buf_line_r[c_buffer_r];
+  assign o_l2c_source = L2_SOURCE_W'(c_buffer_r);
+  assign o_l2c_beat   = c_beat_r;
+  assign o_l2c_data   = buf_data_r[c_buffer_r][c_beat_r*BEAT_W+:BEAT_W];
+
+  // CHANNEL D
+  // Registered before use, so a beat writes the data RAMs one cycle after it
+  // arrives.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_valid_r <= 1'b0;
+    end else begin
+      d_valid_r <= i_l2d_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_l2d_valid) begin
+      d_opcode_r <= i_l2d_opcode;
+      d_param_r  <= i_l2d_param;
+      d_source_r <= i_l2d_source;
+      d_beat_r   <= i_l2d_beat;
+      d_data_r   <= i_l2d_data;
+    end
+  end
+
+  assign o_fill_wr_valid = d_grant_data;
+  assign o_fill_wr_way   = way_r[d_mshr];
+  assign o_fill_wr_set   = line_r[d_mshr][SET_IDX_W-1:0];
+  assign o_fill_wr_beat  = d_beat_r;
+  assign o_fill_wr_data  = d_data_r;
+
+  // CHANNEL E
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e_valid_r <= 1'b0;
+    end else begin
+      e_valid_r <= i_fill_done_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fill_done_valid) begin
+      e_addr_r <= line_r[i_fill_done_mshr];
+      e_mshr_r <= i_fill_done_mshr;
+    end
+  end
+
+  assign o_l2e_valid  = e_valid_r;
+  assign o_l2e_addr   = e_addr_r;
+  assign o_l2e_source = L2_SOURCE_W'(e_mshr_r);
+
+  // ASSERTIONS
+  logic                  d_mid_message_r;
+  logic [MSHR_IDX_W-1:0] d_mid_mshr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_mid_message_r <= 1'b0;
+    end else if (i_l2d_valid) begin
+      d_mid_message_r <= (i_l2d_opcode == D_GRANT_DATA) && !i_l2d_beat;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_l2d_valid) begin
+      d_mid_mshr_r <= i_l2d_source[MSHR_IDX_W-1:0];
+    end
+  end
+
+  a_hold_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_l2a_valid && !i_l2a_ready |=> o_l2a_valid && $stable(
+      {o_l2a_opcode, o_l2a_addr, o_l2a_source}
+  ));
+  c_hold_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_l2c_valid && !i_l2c_ready |=> o_l2c_valid && $stable(
+      {o_l2c_addr, o_l2c_source, o_l2c_beat, o_l2c_data}
+  ));
+  c_second_beat_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_l2c_valid && i_l2c_ready && !o_l2c_beat |=> o_l2c_valid && o_l2c_beat && $stable(
+      o_l2c_source
+  ));
+  d_beats_together_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_l2d_valid && d_mid_message_r |-> i_l2d_opcode == D_GRANT_DATA && i_l2d_beat
+      && i_l2d_source[MSHR_IDX_W-1:0] == d_mid_mshr_r);
+  d_first_beat_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_l2d_valid && !d_mid_message_r && i_l2d_opcode == D_GRANT_DATA |-> !i_l2d_beat);
+  d_grant_expected_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d_grant_data || d_grant |-> busy_r[d_mshr] && !send_r[d_mshr] && !fill_ready_r[d_mshr]);
+  d_grant_upgrade_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d_grant |-> opcode_r[d_mshr] == A_UPGRADE);
+  d_wb_ack_expected_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_wb_ack |-> $onehot(wb_acked));
+  alloc_free_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_free_count != '0);
+  wb_alloc_free_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_alloc_valid |-> o_wb_free);
+  wb_data_expected_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wb_data_valid |-> buf_valid_r[i_wb_data_buffer] && !buf_full_r[i_wb_data_buffer]);
+  fill_done_expected_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_done_valid |-> fill_inflight_r[i_fill_done_mshr]);
+  busy_is_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (busy_r & ~valid_r) == '0);
+
+  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_entry_checks
+    a_no_unacked_line_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(o_l2a_valid && wb_pending_r[mshr] && victim_line_r[mshr] == o_l2a_addr));
+    for (genvar other = mshr + 1; other < MSHRS; other++) begin : g_pair
+      one_mshr_per_line_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(busy_r[mshr] && busy_r[other] && line_r[mshr] == line_r[other]));
+    end
+  end
+
+endmodule
