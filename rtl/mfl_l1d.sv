@@ -113,7 +113,9 @@ module mfl_l1d
   logic  [ MSHR_CNT_W-1:0]            mshr_free_count;
   logic  [ MSHR_IDX_W-1:0]            mshr_free_mshr;
   logic                               wb_free;
+  logic                               wb_spare;
   logic  [   WB_IDX_W-1:0]            wb_free_buffer;
+  logic                               wbread_waiting;
   logic                               fill_req_valid;
   logic  [ MSHR_IDX_W-1:0]            fill_req_mshr;
   logic  [LINE_ADDR_W-1:0]            fill_req_line;
@@ -122,6 +124,7 @@ module mfl_l1d
   logic                               fill_req_tag_write;
   logic                               wbread_req_valid;
   logic  [ MSHR_IDX_W-1:0]            wbread_req_mshr;
+  logic                               wbread_req_prio;
   logic  [LINE_ADDR_W-1:0]            wbread_req_line;
   logic  [  WAY_IDX_W-1:0]            wbread_req_way;
   logic                               fill_wr_valid;
@@ -213,6 +216,7 @@ module mfl_l1d
   logic     [  WAY_IDX_W-1:0] c2_victim_way_r;
   mesi_e                      c2_victim_state_r;
   logic     [      TAG_W-1:0] c2_victim_tag_r;
+  logic                       c2_way_spare_r;
   logic                       c2_clean_valid_r;
   logic     [  WAY_IDX_W-1:0] c2_clean_way_r;
   mesi_e                      c2_clean_state_r;
@@ -222,7 +226,7 @@ module mfl_l1d
   logic     [   WB_IDX_W-1:0] c4_wb_buffer_r;
 
   // ARBITER
-  // Priority: fill completion, deferred victim read, the oldest load's miss,
+  // Priority: fill completion, the oldest load's miss, deferred victim read,
   // the store buffer write, then other misses. Probes will enter after fill
   // completion. An operation whose set is in C1 or C2 waits.
   logic     [  SET_IDX_W-1:0] fill_set;
@@ -234,6 +238,7 @@ module mfl_l1d
   logic                       miss_go;
   logic                       csb_go;
   logic                       pick_fill;
+  logic                       pick_oldest;
   logic                       pick_wbread;
   logic                       pick_miss;
   logic                       pick_csb;
@@ -265,19 +270,20 @@ module mfl_l1d
   );
 
   assign pick_fill = fill_go;
-  assign pick_wbread = wbread_go && !pick_fill;
-  assign pick_miss = miss_go && !fill_go && !wbread_go && (i_miss_req_oldest || !csb_go);
-  assign pick_csb = csb_go && !fill_go && !wbread_go && !(miss_go && i_miss_req_oldest);
+  assign pick_oldest = miss_go && i_miss_req_oldest && !fill_go;
+  assign pick_wbread = wbread_go && !fill_go && !pick_oldest;
+  assign pick_csb = csb_go && !fill_go && !pick_oldest && !wbread_go;
+  assign pick_miss = pick_oldest || (miss_go && !fill_go && !wbread_go && !csb_go);
   assign pick_any = fill_go || wbread_go || miss_go || csb_go;
 
   always_comb begin
     pick_set = csb_set;
     if (pick_fill) begin
       pick_set = fill_set;
-    end else if (pick_wbread) begin
-      pick_set = wbread_set;
     end else if (pick_miss) begin
       pick_set = miss_set;
+    end else if (pick_wbread) begin
+      pick_set = wbread_set;
     end
   end
 
@@ -301,11 +307,13 @@ module mfl_l1d
       c1_way_r            <= fill_req_way;
       c1_fill_state_r     <= fill_req_state;
       c1_fill_tag_write_r <= fill_req_tag_write;
+      c1_oldest_r         <= 1'b0;
     end else if (pick_wbread) begin
-      c1_op_r   <= OP_WBREAD;
-      c1_line_r <= wbread_req_line;
-      c1_mshr_r <= wbread_req_mshr;
-      c1_way_r  <= wbread_req_way;
+      c1_op_r     <= OP_WBREAD;
+      c1_line_r   <= wbread_req_line;
+      c1_mshr_r   <= wbread_req_mshr;
+      c1_way_r    <= wbread_req_way;
+      c1_oldest_r <= wbread_req_prio;
     end else if (pick_miss) begin
       c1_op_r      <= OP_MISS;
       c1_line_r    <= i_miss_req_line;
@@ -317,12 +325,16 @@ module mfl_l1d
       c1_req_idx_r  <= REQ_IDX_W'(i_csb_wr_entry);
       c1_csb_data_r <= i_csb_wr_data;
       c1_csb_mask_r <= i_csb_wr_mask;
+      c1_oldest_r   <= 1'b0;
     end
   end
 
   // C1 LOOKUP
   logic [ L1D_WAYS-1:0] c1_hit_ways;
   logic [WAY_IDX_W-1:0] c1_hit_way;
+  logic [ L1D_WAYS-1:0] c1_open_ways;
+
+  assign c1_open_ways = ~mshr_lookup_reserved;
 
   always_comb begin
     c1_hit_way = '0;
@@ -363,6 +375,7 @@ module mfl_l1d
     c2_victim_way_r     <= victim_way;
     c2_victim_state_r   <= lookup_state[victim_way];
     c2_victim_tag_r     <= ctrl_tags[victim_way];
+    c2_way_spare_r      <= |(c1_open_ways & (c1_open_ways - 1'b1));
     c2_clean_valid_r    <= clean_valid;
     c2_clean_way_r      <= clean_way;
     c2_clean_state_r    <= lookup_state[clean_way];
@@ -380,6 +393,10 @@ module mfl_l1d
   logic                             c2_fill;
   logic                             c2_wbread;
   logic                             take_ok;
+  logic                             way_ok;
+  logic                             wb_take_ok;
+  logic                             victim_ready;
+  logic                             promote_valid;
   logic                             store_hit;
   logic                             fill_collision;
   logic                             store_write;
@@ -426,6 +443,10 @@ module mfl_l1d
     end
   end
 
+  // Operations other than the oldest load's miss leave one way of the set
+  // unreserved, so that the oldest load always finds a victim.
+  assign way_ok = c2_oldest_r ? c2_victim_valid_r : c2_way_spare_r;
+
   // A fill beat always wins the write port of a data RAM. The store is
   // refused whole and the store buffer retries it.
   always_comb begin
@@ -434,15 +455,25 @@ module mfl_l1d
     fill_collision = fill_wr_valid && (fill_wr_way == c2_hit_way_r) && (|half_mask);
   end
 
-  assign store_hit   = c2_csb && c2_hit_r && (c2_hit_state_r == MESI_E || c2_hit_state_r == MESI_M);
+  assign store_hit = c2_csb && c2_hit_r && (c2_hit_state_r == MESI_E || c2_hit_state_r == MESI_M);
   assign store_write = store_hit && !fill_collision;
 
-  // Victim: a dirty one without a free writeback buffer gives way to a clean
-  // one in the set, or else stays in the RAM until a buffer frees.
-  assign use_clean   = (c2_victim_state_r == MESI_M) && !wb_free && c2_clean_valid_r;
-  assign evict_way   = use_clean ? c2_clean_way_r : c2_victim_way_r;
+  // Victim: the oldest load's miss may take the last free writeback buffer,
+  // and with none free it takes a clean victim if the set has one, or else
+  // leaves its dirty victim in the RAM until a buffer frees. Other operations
+  // leave the last buffer and queue behind victims that already wait for one.
+  // Only the oldest load falls back to a clean line, because a clean line is
+  // often one just filled for a load that has not replayed yet.
+  assign wb_take_ok = c2_oldest_r ? wb_free : (wb_spare && !wbread_waiting);
+  assign use_clean = c2_oldest_r && (c2_victim_state_r == MESI_M) && !wb_free && c2_clean_valid_r;
+  assign evict_way = use_clean ? c2_clean_way_r : c2_victim_way_r;
   assign evict_state = use_clean ? c2_clean_state_r : c2_victim_state_r;
-  assign evict_tag   = use_clean ? c2_clean_tag_r : c2_victim_tag_r;
+  assign evict_tag = use_clean ? c2_clean_tag_r : c2_victim_tag_r;
+
+  // Another load whose dirty victim finds no buffer is told MISS_FULL instead
+  // of waiting in an MSHR. It asks again, and once it is the oldest its
+  // request is served first, which it could not be while asleep on an MSHR.
+  assign victim_ready = c2_oldest_r || (evict_state != MESI_M) || wb_take_ok;
 
   always_comb begin
     alloc_valid      = 1'b0;
@@ -461,7 +492,7 @@ module mfl_l1d
       end else if (c2_mshr_hit_r) begin
         miss_resp_status = MISS_MSHR;
         miss_resp_mshr   = c2_mshr_hit_idx_r;
-      end else if (take_ok && c2_victim_valid_r) begin
+      end else if (take_ok && way_ok && victim_ready) begin
         alloc_valid      = 1'b1;
         miss_resp_status = MISS_MSHR;
       end
@@ -474,13 +505,13 @@ module mfl_l1d
         csb_resp_status = CSB_WR_MSHR;
         csb_resp_mshr   = c2_mshr_hit_idx_r;
       end else if (c2_hit_r) begin
-        if (take_ok) begin
+        if (take_ok && way_ok) begin
           alloc_valid     = 1'b1;
           alloc_opcode    = A_UPGRADE;
           alloc_way       = c2_hit_way_r;
           csb_resp_status = CSB_WR_MSHR;
         end
-      end else if (take_ok && c2_victim_valid_r) begin
+      end else if (take_ok && way_ok) begin
         alloc_valid     = 1'b1;
         alloc_opcode    = A_READ_UNIQUE;
         csb_resp_status = CSB_WR_MSHR;
@@ -492,11 +523,14 @@ module mfl_l1d
   logic evict;
   assign evict = alloc_valid && (alloc_opcode != A_UPGRADE) && (evict_state != MESI_I);
   assign evict_dirty = evict && (evict_state == MESI_M);
-  assign victim_buffered = evict_dirty && wb_free;
+  assign victim_buffered = evict_dirty && wb_take_ok;
 
-  assign wb_alloc_valid = victim_buffered || (c2_wbread && wb_free);
+  assign wb_alloc_valid = victim_buffered || (c2_wbread && (c2_oldest_r ? wb_free : wb_spare));
   assign wb_alloc_mshr = c2_wbread ? c2_mshr_r : mshr_free_mshr;
   assign wb_alloc_line = c2_wbread ? c2_line_r : {evict_tag, c2_set};
+
+  // The oldest load sleeping on another load's MSHR moves it to the front.
+  assign promote_valid = c2_miss && c2_oldest_r && !c2_hit_r && c2_mshr_hit_r;
 
   // State, PLRU and tag updates
   always_comb begin
@@ -550,6 +584,41 @@ module mfl_l1d
     o_csb_wr_resp_entry  <= CSB_IDX_W'(c2_req_idx_r);
     o_csb_wr_resp_status <= csb_resp_status;
     o_csb_wr_resp_mshr   <= csb_resp_mshr;
+  end
+
+  // STORES REFUSED FOR A FILL BEAT
+  // Such a store holds back read requests whose fill would use its way until it
+  // is answered otherwise. Only grants requested before its refusal can then
+  // meet it, so it is refused at most twice per request then outstanding. The
+  // hold relies on the store buffer sending a refused entry again.
+  logic [CSB_ENTRIES-1:0]                starved_r;
+  logic [CSB_ENTRIES-1:0][WAY_IDX_W-1:0] starved_way_r;
+  logic [   L1D_WAYS-1:0]                send_hold_ways;
+  logic [  CSB_IDX_W-1:0]                c2_csb_entry;
+
+  assign c2_csb_entry = CSB_IDX_W'(c2_req_idx_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      starved_r <= '0;
+    end else if (c2_csb) begin
+      starved_r[c2_csb_entry] <= store_hit && fill_collision;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c2_csb) begin
+      starved_way_r[c2_csb_entry] <= c2_hit_way_r;
+    end
+  end
+
+  always_comb begin
+    send_hold_ways = '0;
+    for (int entry = 0; entry < CSB_ENTRIES; entry++) begin
+      if (starved_r[entry]) begin
+        send_hold_ways[starved_way_r[entry]] = 1'b1;
+      end
+    end
   end
 
   // STATE, PLRU AND VICTIM CHOICE
@@ -639,14 +708,19 @@ module mfl_l1d
       .o_free_count        (mshr_free_count),
       .o_free_mshr         (mshr_free_mshr),
       .o_wb_free           (wb_free),
+      .o_wb_spare          (wb_spare),
       .o_wb_free_buffer    (wb_free_buffer),
+      .o_wbread_waiting    (wbread_waiting),
       .i_alloc_valid       (alloc_valid),
+      .i_alloc_oldest      (c2_oldest_r),
       .i_alloc_line        (c2_line_r),
       .i_alloc_opcode      (alloc_opcode),
       .i_alloc_way         (alloc_way),
       .i_alloc_wb_match    (c2_wb_match_r),
       .i_alloc_victim_dirty(evict_dirty),
       .i_alloc_victim_line ({evict_tag, c2_set}),
+      .i_promote_valid     (promote_valid),
+      .i_promote_mshr      (c2_mshr_hit_idx_r),
       .i_wb_alloc_valid    (wb_alloc_valid),
       .i_wb_alloc_mshr     (wb_alloc_mshr),
       .i_wb_alloc_line     (wb_alloc_line),
@@ -664,6 +738,7 @@ module mfl_l1d
       .i_fill_done_mshr    (c2_mshr_r),
       .o_wbread_req_valid  (wbread_req_valid),
       .o_wbread_req_mshr   (wbread_req_mshr),
+      .o_wbread_req_prio   (wbread_req_prio),
       .o_wbread_req_line   (wbread_req_line),
       .o_wbread_req_way    (wbread_req_way),
       .i_wbread_req_accept (pick_wbread),
@@ -675,6 +750,7 @@ module mfl_l1d
       .o_fill_wr_beat      (fill_wr_beat),
       .o_fill_wr_data      (fill_wr_data),
       .o_busy              (o_mshr_busy),
+      .i_send_hold_ways    (send_hold_ways),
       .o_l2a_valid         (o_l2a_valid),
       .i_l2a_ready         (i_l2a_ready),
       .o_l2a_opcode        (o_l2a_opcode),
@@ -718,6 +794,9 @@ module mfl_l1d
       c2_fill && !c2_fill_tag_write_r |-> c2_way_state_r == MESI_S);
   probes_refused_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_l2b_ready);
+  last_way_kept_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_valid && !c2_oldest_r |-> c2_way_spare_r);
 
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_grant_checks
     for (genvar other = pipe + 1; other < LOAD_PIPES; other++) begin : g_pair

@@ -9,6 +9,7 @@ module mfl_mshr
     localparam int MSHR_CNT_W  = $clog2(MSHRS + 1),
     localparam int WAY_IDX_W   = $clog2(L1D_WAYS),
     localparam int WB_IDX_W    = (WB_BUFFERS > 1) ? $clog2(WB_BUFFERS) : 1,
+    localparam int WB_CNT_W    = $clog2(WB_BUFFERS + 1),
     localparam int L2_SOURCE_W = (MSHRS > WB_BUFFERS) ? $clog2(MSHRS) : $clog2(WB_BUFFERS)
 ) (
     input logic i_clk,
@@ -25,16 +26,23 @@ module mfl_mshr
     output logic [MSHR_CNT_W-1:0] o_free_count,
     output logic [MSHR_IDX_W-1:0] o_free_mshr,
     output logic                  o_wb_free,
+    output logic                  o_wb_spare,
     output logic [  WB_IDX_W-1:0] o_wb_free_buffer,
+    output logic                  o_wbread_waiting,
 
     // ALLOCATION IN C2
     input logic                      i_alloc_valid,
+    input logic                      i_alloc_oldest,
     input logic    [LINE_ADDR_W-1:0] i_alloc_line,
     input l2a_op_e                   i_alloc_opcode,
     input logic    [  WAY_IDX_W-1:0] i_alloc_way,
     input logic    [      MSHRS-1:0] i_alloc_wb_match,
     input logic                      i_alloc_victim_dirty,
     input logic    [LINE_ADDR_W-1:0] i_alloc_victim_line,
+
+    // OLDEST LOAD MERGE IN C2
+    input logic                  i_promote_valid,
+    input logic [MSHR_IDX_W-1:0] i_promote_mshr,
 
     // WRITEBACK BUFFER ALLOCATION IN C2 AND DATA IN C4
     input logic                   i_wb_alloc_valid,
@@ -58,6 +66,7 @@ module mfl_mshr
     // DEFERRED VICTIM READ REQUEST
     output logic                   o_wbread_req_valid,
     output logic [ MSHR_IDX_W-1:0] o_wbread_req_mshr,
+    output logic                   o_wbread_req_prio,
     output logic [LINE_ADDR_W-1:0] o_wbread_req_line,
     output logic [  WAY_IDX_W-1:0] o_wbread_req_way,
     input  logic                   i_wbread_req_accept,
@@ -72,6 +81,9 @@ module mfl_mshr
     output logic [   BEAT_W-1:0] o_fill_wr_data,
 
     output logic [MSHRS-1:0] o_busy,
+
+    // WAYS WHOSE READ REQUESTS WAIT FOR A REFUSED STORE
+    input logic [L1D_WAYS-1:0] i_send_hold_ways,
 
     // L2 CHANNEL A
     output logic                      o_l2a_valid,
@@ -124,6 +136,8 @@ module mfl_mshr
   logic [MSHRS-1:0][MSHR_CNT_W-1:0] wb_rank_r;  // earlier WbAcks due on the buffer
   logic [MSHRS-1:0][LINE_ADDR_W-1:0] victim_line_r;
   logic [MSHRS-1:0] wbread_inflight_r;
+  logic [MSHRS-1:0] prio_r;  // named by the oldest load's request
+  logic [MSHRS-1:0][MSHRS-1:0] ahead_r;  // row served before column
 
   logic [MSHRS-1:0] valid_nxt;
   logic [MSHRS-1:0] busy_nxt;
@@ -138,6 +152,8 @@ module mfl_mshr
   logic [MSHRS-1:0][WB_IDX_W-1:0] wb_buffer_nxt;
   logic [MSHRS-1:0][MSHR_CNT_W-1:0] wb_rank_nxt;
   logic [MSHRS-1:0] wbread_inflight_nxt;
+  logic [MSHRS-1:0] prio_nxt;
+  logic [MSHRS-1:0][MSHRS-1:0] ahead_nxt;
 
   // WRITEBACK BUFFERS
   logic [WB_BUFFERS-1:0] buf_valid_r;
@@ -229,18 +245,84 @@ module mfl_mshr
     end
   end
 
+  logic [WB_CNT_W-1:0] wb_free_count;
+
   always_comb begin
     o_wb_free_buffer = '0;
+    wb_free_count    = '0;
     for (int buffer = WB_BUFFERS - 1; buffer >= 0; buffer--) begin
+      wb_free_count = wb_free_count + WB_CNT_W'(!buf_valid_r[buffer]);
       if (!buf_valid_r[buffer]) begin
         o_wb_free_buffer = WB_IDX_W'(buffer);
       end
     end
   end
 
-  assign o_wb_free = !(&buf_valid_r);
+  // The last free buffer is kept for the oldest load's MSHR, except while that
+  // MSHR waits for its grant and so needs none. With a single buffer nothing
+  // is kept.
+  logic prio_granting;
+
+  assign prio_granting = |(prio_r & busy_r & ~send_r & ~fill_ready_r);
+  assign o_wb_free = wb_free_count != '0;
+  assign o_wb_spare = (WB_BUFFERS > 1) ?
+      (wb_free_count > WB_CNT_W'(1) || (prio_granting && o_wb_free)) : o_wb_free;
+  assign o_wbread_waiting = |(wb_pending_r & ~wb_buffered_r);
+
+  // SERVICE ORDER
+  // Victim reads, requests and fill completions go in allocation order, except
+  // that an MSHR named by the oldest load's request moves to the front.
+  function automatic logic [MSHRS-1:0] first_of(input logic [MSHRS-1:0] candidates,
+                                                input logic [MSHRS-1:0][MSHRS-1:0] ahead);
+    logic [MSHRS-1:0] first;
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      first[mshr] = candidates[mshr];
+      for (int other = 0; other < MSHRS; other++) begin
+        if (other != mshr && candidates[other] && ahead[other][mshr]) begin
+          first[mshr] = 1'b0;
+        end
+      end
+    end
+    return first;
+  endfunction
+
+  function automatic logic [MSHR_IDX_W-1:0] index_of(input logic [MSHRS-1:0] onehot);
+    logic [MSHR_IDX_W-1:0] index;
+    index = '0;
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (onehot[mshr]) begin
+        index = index | MSHR_IDX_W'(mshr);
+      end
+    end
+    return index;
+  endfunction
+
+  always_comb begin
+    ahead_nxt = ahead_r;
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      for (int other = 0; other < MSHRS; other++) begin
+        if (other != mshr) begin
+          if (i_alloc_valid && o_free_mshr == MSHR_IDX_W'(mshr)) begin
+            ahead_nxt[mshr][other] = i_alloc_oldest;
+          end else if (i_alloc_valid && o_free_mshr == MSHR_IDX_W'(other)) begin
+            ahead_nxt[mshr][other] = !i_alloc_oldest;
+          end
+          if (i_promote_valid && i_promote_mshr == MSHR_IDX_W'(mshr)) begin
+            ahead_nxt[mshr][other] = 1'b1;
+          end else if (i_promote_valid && i_promote_mshr == MSHR_IDX_W'(other)) begin
+            ahead_nxt[mshr][other] = 1'b0;
+          end
+        end else begin
+          ahead_nxt[mshr][other] = 1'b0;
+        end
+      end
+    end
+  end
 
   // REQUEST PICKS
+  logic [     MSHRS-1:0] fill_cand;
+  logic [     MSHRS-1:0] wbread_cand;
+  logic [     MSHRS-1:0] send_cand;
   logic                  fill_any;
   logic [MSHR_IDX_W-1:0] fill_pick;
   logic                  wbread_any;
@@ -249,30 +331,22 @@ module mfl_mshr
   logic [MSHR_IDX_W-1:0] send_pick;
 
   always_comb begin
-    fill_any    = 1'b0;
-    fill_pick   = '0;
-    wbread_any  = 1'b0;
-    wbread_pick = '0;
-    send_any    = 1'b0;
-    send_pick   = '0;
-    for (int mshr = MSHRS - 1; mshr >= 0; mshr--) begin
-      if (fill_ready_r[mshr] && !fill_inflight_r[mshr]) begin
-        fill_any  = 1'b1;
-        fill_pick = MSHR_IDX_W'(mshr);
-      end
-      if (wb_pending_r[mshr] && !wb_buffered_r[mshr] && !wbread_inflight_r[mshr]) begin
-        wbread_any  = 1'b1;
-        wbread_pick = MSHR_IDX_W'(mshr);
-      end
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      fill_cand[mshr] = fill_ready_r[mshr] && !fill_inflight_r[mshr];
+      wbread_cand[mshr] = wb_pending_r[mshr] && !wb_buffered_r[mshr] && !wbread_inflight_r[mshr];
       // A dirty victim still in the data RAM holds the request back, because
       // the fill would overwrite it.
-      if (send_r[mshr] && (wait_r[mshr] == '0)
-          && !(wb_pending_r[mshr] && !wb_buffered_r[mshr])) begin
-        send_any  = 1'b1;
-        send_pick = MSHR_IDX_W'(mshr);
-      end
+      send_cand[mshr] = send_r[mshr] && (wait_r[mshr] == '0)
+          && !(wb_pending_r[mshr] && !wb_buffered_r[mshr]) && !i_send_hold_ways[way_r[mshr]];
     end
   end
+
+  assign fill_any             = |fill_cand;
+  assign fill_pick            = index_of(first_of(fill_cand, ahead_r));
+  assign wbread_any           = |wbread_cand;
+  assign wbread_pick          = index_of(first_of(wbread_cand, ahead_r));
+  assign send_any             = |send_cand;
+  assign send_pick            = index_of(first_of(send_cand, ahead_r));
 
   assign o_fill_req_valid     = fill_any;
   assign o_fill_req_mshr      = fill_pick;
@@ -281,8 +355,9 @@ module mfl_mshr
   assign o_fill_req_state     = fill_state_r[fill_pick];
   assign o_fill_req_tag_write = fill_tag_write_r[fill_pick];
 
-  assign o_wbread_req_valid   = wbread_any && o_wb_free;
+  assign o_wbread_req_valid   = wbread_any && (prio_r[wbread_pick] ? o_wb_free : o_wb_spare);
   assign o_wbread_req_mshr    = wbread_pick;
+  assign o_wbread_req_prio    = prio_r[wbread_pick];
   assign o_wbread_req_line    = victim_line_r[wbread_pick];
   assign o_wbread_req_way     = way_r[wbread_pick];
 
@@ -304,11 +379,13 @@ module mfl_mshr
     wb_buffer_nxt       = wb_buffer_r;
     wb_rank_nxt         = wb_rank_r;
     wbread_inflight_nxt = wbread_inflight_r;
+    prio_nxt            = prio_r;
 
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       // allocation
       if (i_alloc_valid && o_free_mshr == MSHR_IDX_W'(mshr)) begin
         valid_nxt[mshr]           = 1'b1;
+        prio_nxt[mshr]            = i_alloc_oldest;
         busy_nxt[mshr]            = 1'b1;
         send_nxt[mshr]            = 1'b1;
         wait_nxt[mshr]            = i_alloc_wb_match & wb_pending_r;
@@ -317,6 +394,9 @@ module mfl_mshr
         wb_pending_nxt[mshr]      = i_alloc_victim_dirty;
         wb_buffered_nxt[mshr]     = 1'b0;
         wbread_inflight_nxt[mshr] = 1'b0;
+      end
+      if (i_promote_valid && i_promote_mshr == MSHR_IDX_W'(mshr)) begin
+        prio_nxt[mshr] = 1'b1;
       end
       wait_nxt[mshr] = wait_nxt[mshr] & ~wb_acked;
 
@@ -385,6 +465,12 @@ module mfl_mshr
       wb_pending_r      <= '0;
       wb_buffered_r     <= '0;
       wbread_inflight_r <= '0;
+      prio_r            <= '0;
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        for (int other = 0; other < MSHRS; other++) begin
+          ahead_r[mshr][other] <= mshr < other;
+        end
+      end
     end else begin
       valid_r           <= valid_nxt;
       busy_r            <= busy_nxt;
@@ -395,6 +481,8 @@ module mfl_mshr
       wb_pending_r      <= wb_pending_nxt;
       wb_buffered_r     <= wb_buffered_nxt;
       wbread_inflight_r <= wbread_inflight_nxt;
+      prio_r            <= prio_nxt;
+      ahead_r           <= ahead_nxt;
     end
   end
 
@@ -438,7 +526,7 @@ module mfl_mshr
     end
 
     // A message's two beats leave back to back, and the buffer frees after
-    // the second one.
+    // the second one. A buffer can start in the cycle its data is written.
     if (c_busy_r) begin
       if (i_l2c_ready) begin
         if (c_beat_r) begin
@@ -450,7 +538,7 @@ module mfl_mshr
       end
     end else begin
       for (int buffer = WB_BUFFERS - 1; buffer >= 0; buffer--) begin
-        if (buf_full_r[buffer]) begin
+        if (buf_full_r[buffer] || (i_wb_data_valid && i_wb_data_buffer == WB_IDX_W'(buffer))) begin
           c_busy_nxt   = 1'b1;
           c_buffer_nxt = WB_IDX_W'(buffer);
           c_beat_nxt   = 1'b0;
@@ -627,6 +715,15 @@ module mfl_mshr
       i_fill_done_valid |-> fill_inflight_r[i_fill_done_mshr]);
   busy_is_valid_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (busy_r & ~valid_r) == '0);
+  alloc_promote_apart_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_valid && i_promote_valid));
+  promote_busy_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_promote_valid |-> busy_r[i_promote_mshr]);
+  wb_last_kept_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wb_alloc_valid && !(i_alloc_valid ? i_alloc_oldest : prio_r[i_wb_alloc_mshr])
+      |-> o_wb_spare);
 
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_entry_checks
     a_no_unacked_line_a :
@@ -636,6 +733,9 @@ module mfl_mshr
       one_mshr_per_line_a :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           !(busy_r[mshr] && busy_r[other] && line_r[mshr] == line_r[other]));
+      order_total_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          ahead_r[mshr][other] != ahead_r[other][mshr]);
     end
   end
 

@@ -312,6 +312,7 @@ class L1dEnv:
         self.csb_queue = []
         self.answers = []  # accepted requests awaiting their answer, in order
         self.stores_in_flight = []
+        self.csb_held = set()  # store buffer entries in use by a write or its retries
         self.mshr_line = {}  # MSHR -> line, as the testbench believes it busy
         self.expect_a = {}  # MSHR -> (line, allowed opcodes)
         self.granted_sources = set()  # MSHRs whose grant has been fully sent
@@ -354,6 +355,7 @@ class L1dEnv:
         self.csb_queue = []
         self.answers = []
         self.stores_in_flight = []
+        self.csb_held = set()
         self.mshr_line = {}
         self.expect_a = {}
         self.granted_sources = set()
@@ -401,11 +403,24 @@ class L1dEnv:
         return request
 
     def issue_csb(self, line, data, mask, entry=None):
+        """Queue a store buffer write.
+
+        Like the store buffer, a write takes an entry no other write holds,
+        and the entry stays held after a RETRY answer: the caller sends it
+        again with the same `entry`, or gives it up with release_csb.
+        """
         if entry is None:
-            entry = self.rng.randrange(self.cfg["csb"])
+            free = [index for index in range(self.cfg["csb"]) if index not in self.csb_held]
+            if not free:
+                raise TbError("every store buffer entry is held")
+            entry = self.rng.choice(free)
+        self.csb_held.add(entry)
         request = Request("csb", line, entry, data=bytes(data), mask=mask)
         self.csb_queue.append(request)
         return request
+
+    def release_csb(self, entry):
+        self.csb_held.discard(entry)
 
     async def finish_request(self, request, limit=400):
         await self.wait_until(lambda: request.done, limit, f"{request.kind} answer")
@@ -414,8 +429,8 @@ class L1dEnv:
     async def miss(self, line, oldest=False):
         return await self.finish_request(self.issue_miss(line, oldest))
 
-    async def csb(self, line, data, mask):
-        return await self.finish_request(self.issue_csb(line, data, mask))
+    async def csb(self, line, data, mask, entry=None):
+        return await self.finish_request(self.issue_csb(line, data, mask, entry))
 
     def mshr_busy(self, mshr):
         return (self.busy >> mshr) & 1
@@ -445,11 +460,13 @@ class L1dEnv:
                 await self.tick(4)
         raise TbError(f"watchdog: load {line:#x} never hit")
 
-    async def store(self, line, data, mask, limit=3000):
-        """Write through the store buffer port until DONE."""
+    async def store(self, line, data, mask, limit=3000, entry=None):
+        """Write through the store buffer port until DONE, resending a refused
+        entry as the store buffer does."""
         start = self.cycle
         while self.cycle - start < limit:
-            request = await self.csb(line, data, mask)
+            request = await self.csb(line, data, mask, entry)
+            entry = request.idx if request.status == CSB_WR_RETRY else None
             if request.status == CSB_WR_DONE:
                 return request
             if request.status == CSB_WR_MSHR:
@@ -631,6 +648,8 @@ class L1dEnv:
                 raise TbError(f"miss status {status} unknown")
         else:
             self.stores_in_flight.remove(request)
+            if status != CSB_WR_RETRY:
+                self.csb_held.discard(request.idx)
             if status == CSB_WR_DONE:
                 self.counts["done"] += 1
                 if held != "E":

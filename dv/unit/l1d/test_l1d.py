@@ -10,6 +10,7 @@ from l1d_env import (
     CSB_WR_DONE,
     CSB_WR_MSHR,
     CSB_WR_RETRY,
+    D_GRANT_DATA,
     LINE_BYTES,
     MISS_FULL,
     MISS_MSHR,
@@ -262,6 +263,49 @@ async def test_victim_without_free_buffer(dut):
     await finish(env)
 
 
+@cocotb.test()
+async def test_last_buffer_kept_for_oldest(dut):
+    env = await setup(dut, seed=25, latency=(2, 4))
+    ways = env.cfg["ways"]
+    sets = (54, 55, 56, 57)
+    for index, set_index in enumerate(sets):
+        await fill_set(env, set_index, ways, 0x1200 + 0x20 * index, dirty=True)
+    env.l2.c_ready_p = 0.0
+
+    # one Writeback stalled on channel C holds one of the two buffers
+    first = await env.miss(make_line(0x12F0, sets[0]))
+    if first.status != MISS_MSHR:
+        raise TbError(f"miss with both buffers free answered {first.status}")
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 50, "stalled Writeback")
+
+    younger = await env.miss(make_line(0x12F1, sets[1]))
+    if younger.status != MISS_FULL:
+        raise TbError(f"younger miss with a dirty victim took the last buffer: {younger.status}")
+    store_line = make_line(0x12F2, sets[2])
+    store = await env.csb(store_line, new_data(env), FULL_MASK)
+    if store.status != CSB_WR_MSHR:
+        raise TbError(f"store buffer miss answered {store.status}")
+
+    # the oldest load goes ahead of the store's victim, which waits for a buffer
+    oldest_line = make_line(0x12F3, sets[3])
+    oldest = await env.miss(oldest_line, oldest=True)
+    if oldest.status != MISS_MSHR:
+        raise TbError(f"oldest miss answered {oldest.status}")
+    sent = (await wait_for_a(env, oldest_line, limit=20))[0]
+    if sent - oldest.resp_cycle > 3:
+        raise TbError(f"oldest request left {sent - oldest.resp_cycle} cycles after its answer")
+    await env.tick(30)
+    if a_requests(env, store_line):
+        raise TbError("store buffer request sent while its dirty victim had no buffer")
+
+    env.l2.c_ready_p = 1.0
+    await wait_for_a(env, store_line, limit=200)
+    await env.quiesce()
+    await read_all_banks(env, oldest_line)
+    await env.load_until_hit(0, make_line(0x12F1, sets[1]), 2)
+    await finish(env)
+
+
 # MSHR SHARING AND RESERVATION
 
 
@@ -309,8 +353,10 @@ async def test_mshr_reservation(dut):
     if store.status != CSB_WR_MSHR or store.mshr in taken:
         raise TbError(f"store buffer could not take the MSHR kept for it: {store.status}")
     taken.add(store.mshr)
-    if (await env.csb(lines[mshrs], new_data(env), FULL_MASK)).status != CSB_WR_RETRY:
+    refused = await env.csb(lines[mshrs], new_data(env), FULL_MASK)
+    if refused.status != CSB_WR_RETRY:
         raise TbError("store buffer took the MSHR kept for the oldest load")
+    env.release_csb(refused.idx)
     if (await env.miss(lines[mshrs + 1])).status != MISS_FULL:
         raise TbError("a younger load took the last MSHR")
     oldest = await env.miss(lines[mshrs + 2], oldest=True)
@@ -326,6 +372,66 @@ async def test_mshr_reservation(dut):
         raise TbError(f"write to a line in flight with the file full answered {merged_store.status}")
     env.l2.hold = False
     env.l2.release()
+    await finish(env)
+
+
+@cocotb.test()
+async def test_last_way_kept_for_oldest(dut):
+    env = await setup(dut, seed=24, exclusive_p=0.0)
+    ways = env.cfg["ways"]
+    mshrs = env.cfg["mshrs"]
+    set_index = 44
+    resident = await fill_set(env, set_index, ways, 0x1100)
+    env.l2.hold = True
+    newcomers = [make_line(0x1180 + index, set_index) for index in range(ways + 1)]
+
+    # Every way but one reserved. Where the MSHR rule leaves younger loads
+    # fewer MSHRs than that, the oldest load reserves the rest.
+    younger = min(ways - 1, mshrs - 3)
+    for index, line in enumerate(newcomers[:ways - 1]):
+        request = await env.miss(line, oldest=index >= younger)
+        if request.status != MISS_MSHR:
+            raise TbError(f"miss {index} with a free way answered {request.status}")
+    mshrs_left = mshrs - (ways - 1)
+    if mshrs_left < 3:
+        env.dut._log.info("%s build: the MSHR rule alone already refuses the requests below",
+                          env.build)
+
+    refused = await env.miss(newcomers[ways - 1])
+    if refused.status != MISS_FULL:
+        raise TbError(f"younger miss took the last way: {refused.status}")
+    store = await env.csb(newcomers[ways], new_data(env), FULL_MASK)
+    if store.status != CSB_WR_RETRY:
+        raise TbError(f"store buffer miss took the last way: {store.status}")
+    env.release_csb(store.idx)
+    left = [line for line in resident if (await env.load(0, line, 0)).result == "hit"]
+    if len(left) != 1:
+        raise TbError(f"{len(left)} resident lines left with {ways - 1} ways reserved")
+    upgrade = await env.csb(left[0], new_data(env), 0xFF)
+    if upgrade.status != CSB_WR_RETRY:
+        raise TbError(f"Upgrade of the last unreserved way answered {upgrade.status}")
+    env.release_csb(upgrade.idx)
+    if mshrs_left >= 3:
+        elsewhere = await env.miss(make_line(0x1190, set_index + 1))
+        if elsewhere.status != MISS_MSHR:
+            raise TbError(f"younger miss in another set answered {elsewhere.status}")
+
+    # the oldest load finds the last way, and after that no way is left
+    oldest = await env.miss(newcomers[ways - 1], oldest=True)
+    if oldest.status != MISS_MSHR:
+        raise TbError(f"oldest miss found no victim: {oldest.status}")
+    await wait_for_a(env, newcomers[ways - 1])
+    if (await env.load(0, left[0], 0)).result != "miss":
+        raise TbError("the oldest miss did not take the last unreserved way")
+    none_left = await env.miss(newcomers[ways], oldest=True)
+    if none_left.status != MISS_FULL:
+        raise TbError(f"miss with every way reserved answered {none_left.status}")
+
+    env.l2.hold = False
+    env.l2.release()
+    await env.quiesce()
+    for line in newcomers[:ways]:
+        await read_all_banks(env, line)
     await finish(env)
 
 
@@ -426,7 +532,7 @@ async def test_fill_beat_store_collision(dut):
         await env.finish_request(write)
         if write.status == CSB_WR_RETRY:
             retries += 1
-            await env.store(target, data, FULL_MASK)
+            await env.store(target, data, FULL_MASK, entry=write.idx)
         elif write.status != CSB_WR_DONE:
             raise TbError(f"write to an Exclusive line answered {write.status}")
         env.l2.hold = False
@@ -441,6 +547,84 @@ async def test_fill_beat_store_collision(dut):
     if not retries:
         raise TbError("no write met a fill beat on its RAM across the sweep")
     env.dut._log.info("writes refused for a fill beat: %d", retries)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_refused_store_bounded(dut):
+    env = await setup(dut, seed=26, exclusive_p=1.0, latency=(2, 4), beat_gap=(0, 0))
+    target_set = 60
+    target = make_line(0x1300, target_set)
+    placed = await env.load_until_hit(0, target, 0)
+    way = placed.way
+    feed = [make_line(0x1340 + index, index) for index in range(64) if index != target_set]
+    done = []
+
+    # Misses to empty sets fill the lowest invalid way, so every fill below
+    # lands in the target's way and keeps its data RAMs busy.
+    async def feeder():
+        pending = list(feed)
+        asked = []
+        while (pending or asked) and not done:
+            for request in [request for request in asked if request.done]:
+                asked.remove(request)
+                if request.status != MISS_MSHR:
+                    pending.append(request.line)
+            if pending and not env.miss_queue:
+                asked.append(env.issue_miss(pending.pop(0), oldest=True))
+            await env.tick(3)
+
+    task = cocotb.start_soon(feeder())
+    await env.wait_until(lambda: any(entry[1] == D_GRANT_DATA for entry in env.l2.d_log), 100,
+                         "first fill")
+    first_refusal = None
+    refusals = 0
+    entry = None
+    start = env.cycle
+    while True:
+        write = await env.csb(target, new_data(env), FULL_MASK, entry)
+        if write.status == CSB_WR_DONE:
+            if first_refusal is not None:
+                break
+            entry = None
+            if env.cycle - start > 2000:
+                raise TbError("no write met a fill beat")
+            continue
+        if write.status != CSB_WR_RETRY:
+            raise TbError(f"write to an Exclusive line answered {write.status}")
+        entry = write.idx
+        refusals += 1
+        if first_refusal is None:
+            first_refusal = write.resp_cycle
+        if env.cycle - first_refusal > 1000:
+            raise TbError(f"write refused {refusals} times")
+    finished = write.resp_cycle
+    done.append(True)
+    await task
+
+    # Beats still to come at the first refusal, from requests already sent
+    beats = 0
+    for cycle, _op, _line, source in env.l2.a_log:
+        if cycle > first_refusal:
+            continue
+        grants = [entry for entry in env.l2.d_log
+                  if entry[2] == source and entry[0] > cycle and entry[1] == D_GRANT_DATA]
+        beats += sum(1 for entry in grants[:2] if entry[0] >= first_refusal - 1)
+    if refusals - 1 > beats:
+        raise TbError(f"write refused {refusals - 1} times after the first, with {beats} beats "
+                      f"of earlier requests to come")
+    await env.quiesce()
+    late = [line for cycle, _op, line, _source in env.l2.a_log
+            if first_refusal < cycle <= finished and line in feed]
+    for line in late:
+        op = await env.load(0, line, 0)
+        if op.result != "hit":
+            raise TbError(f"fed line {line:#x} gave {op.result}")
+        if op.way == way:
+            raise TbError(f"request for {line:#x}, bound for way {way}, sent while the write waited")
+    await read_all_banks(env, target)
+    env.dut._log.info("write refused %d times over %d cycles, %d beats then due",
+                      refusals, finished - first_refusal, beats)
     await finish(env)
 
 
@@ -594,7 +778,12 @@ class Traffic:
             if rng.random() < self.store_p:
                 line = rng.choice(self.lines)
                 mask = rng.choice([FULL_MASK, rng.getrandbits(64), 0xFF << 8 * rng.randrange(8)])
-                request = await env.csb(line, new_data(env), mask or 1)
+                data = new_data(env)
+                request = await env.csb(line, data, mask or 1)
+                # A refused entry is sent again, as the store buffer does.
+                while request.status == CSB_WR_RETRY:
+                    await env.tick(rng.randrange(3))
+                    request = await env.csb(line, data, mask or 1, request.idx)
                 if request.status == CSB_WR_MSHR:
                     mshr = request.mshr
                     await env.wait_until(lambda: not env.mshr_busy(mshr) or not self.running,
