@@ -45,4 +45,4 @@ synth:
 	  WORK_HOME=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) MFL_BUILD=$(SYNTH_BUILD) \
 	  MFL_SOURCES="$(SYNTH_SOURCES)" MFL_DEFINES="$(SYNTH_DEFINES)" \
 	  NUM_CORES=$(JOBS) synth
-	SYNTH_WORK=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) openroad -exit -no_init syn/timing.tcl | tee $(SYNTH_WORK)/timing.rpt
+	SYNTH_WORK=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) sta -exit syn/timing.tcl | tee $(SYNTH_WORK)/timing.rpt

@@ -11,7 +11,7 @@ foreach corner {WC BC} suffix {SS FF} {
   read_liberty -corner $corner $platform/lib/NLDM/fakeram7_256x32.lib
 }
 
-read_verilog [lindex [glob $work/results/asap7/*/*/1_synth.v] 0]
+read_verilog [lindex [glob $work/results/asap7/*/*/1_2_yosys.v] 0]
 link_design mfl_lsu
 read_sdc $::env(MFL_ROOT)/syn/constraint.sdc
 
