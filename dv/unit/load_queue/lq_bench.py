@@ -1,0 +1,566 @@
+"""Stimulus, neighbour stubs and per-cycle checking for the load queue."""
+
+import os
+import random
+from collections import deque
+from dataclasses import dataclass
+
+from cocotb.triggers import FallingEdge, Timer
+
+from lq_model import (ALLOC_LANES, CONFIGS, LD_DONE, LD_FAULT, LD_REPLAY, LD_SLEEP,
+                      MISS_FULL, MISS_MSHR, MISS_PRESENT, PPN_W, RETIRE_LANES, UOP_AMO,
+                      UOP_FENCE, UOP_LOAD, UOP_LR, UOP_SC, UOP_STA, UOP_STD, VA_W, WAIT_MISS,
+                      WAIT_MSHR, WAIT_MSHR_ANY, WAIT_SQ_DRAIN, WAIT_STD, WAIT_TLB, Inputs,
+                      LoadQueueModel, Search, Update, byte_mask, same_or_younger)
+
+BUILD = os.environ.get("MFL_BUILD", "large")
+CFG = CONFIGS[BUILD]
+
+
+@dataclass
+class Knobs:
+    alloc: float = 0.5
+    store_lane: float = 0.3
+    issue: float = 0.6
+    retire: float = 0.6
+    flush: float = 0.02
+    search: float = 0.4
+    miss_ready: float = 0.7
+    tlb_refill: float = 0.05
+    mshr_flip: float = 0.04
+    all_busy: float = 0.01
+    sq_drain: float = 0.3
+    std_data: float = 0.1
+    update_in_flush: float = 0.5
+    done: int = 4
+    fault: int = 1
+    replay: int = 2
+    sleep: int = 5
+    watchdog: int = 3000
+
+
+def quiet_knobs(**changes):
+    """Every source of random traffic off, for directed tests."""
+    knobs = Knobs(alloc=0, issue=0, retire=0, flush=0, search=0, miss_ready=0, tlb_refill=0,
+                  mshr_flip=0, all_busy=0, sq_drain=0, std_data=0, update_in_flush=0)
+    for name, value in changes.items():
+        setattr(knobs, name, value)
+    return knobs
+
+
+def pack(values, width):
+    word = 0
+    for lane, value in enumerate(values):
+        word |= (value & ((1 << width) - 1)) << (lane * width)
+    return word
+
+
+def unpack(word, width, count):
+    return [(word >> (lane * width)) & ((1 << width) - 1) for lane in range(count)]
+
+
+class Bench:
+    def __init__(self, dut, seed, knobs=None):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.k = knobs or Knobs()
+        self.cfg = CFG
+        self.model = LoadQueueModel(CFG)
+        self.cycle = 0
+        self.reset_left = 0
+        self.synced = False
+        self.pending = {}
+        self.script = {}
+        self.answer_plan = {}
+        self.answer_delay = None
+        self.obs = {}
+        self.inp = None
+        self.last_alloc = []
+        self.last_progress = 0
+        self.ppn_pool = [0x123_4567_89AB, 0x000_0000_0001, 0xFFF_FFFF_FFFF]
+        self.dword_pool = [0x000, 0x001, 0x0C8, 0x1FF]
+        self.reset_env()
+
+    # POINTER FORMS
+    def lq_ptr(self, pos):
+        return pos % (2 * self.cfg.lq)
+
+    def sq_ptr(self, pos):
+        return (((pos // self.cfg.sq) % 2) << self.cfg.sq_idx_w) | (pos % self.cfg.sq)
+
+    def rob(self, value):
+        return value % (1 << self.cfg.rob_w)
+
+    def reset_env(self):
+        cfg = self.cfg
+        self.rob_next = 0
+        self.info = {}
+        self.sq_head = 0
+        self.sq_tail = 0
+        self.sq_valid = [0] * cfg.sq
+        self.stages = [[None, None, None] for _ in range(cfg.pipes)]
+        self.issued = set()
+        self.answers = deque()
+        self.last_answer = -1
+        self.mshr_busy = 0
+        self.busy_phase = 0
+
+    # ONE CYCLE
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        self.obs = self.read_registered()
+        if self.synced:
+            self.check_registered()
+        inp = self.make_inputs()
+        self.inp = inp
+        self.drive(inp)
+        await Timer(1, unit="ns")
+        self.obs.update(self.read_comb())
+        if inp.rst_n:
+            self.check_comb(inp)
+        self.advance(inp)
+        self.cycle += 1
+        if self.model.occupancy == 0:
+            self.last_progress = self.cycle
+        if self.cycle - self.last_progress > self.k.watchdog:
+            self.fail(f"no load retired for {self.k.watchdog} cycles")
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def run_until(self, predicate, limit, what):
+        for _ in range(limit):
+            await self.step()
+            if predicate():
+                return
+        raise AssertionError(f"cycle {self.cycle}: {what} not seen within {limit} cycles")
+
+    async def reset(self, cycles=2):
+        self.reset_left = cycles
+        while self.reset_left:
+            await self.step()
+
+    # OBSERVATION
+    def read_registered(self):
+        dut, cfg = self.dut, self.cfg
+        return {
+            "tail": int(dut.o_tail_ptr.value),
+            "free": int(dut.o_free.value),
+            "hold": int(dut.o_hold.value),
+            "issue_ready": unpack(int(dut.o_issue_ready.value), 1, cfg.pipes),
+            "replay_valid": unpack(int(dut.o_replay_valid.value), 1, cfg.pipes),
+            "replay_idx": unpack(int(dut.o_replay_idx.value), cfg.lq_idx_w, cfg.pipes),
+        }
+
+    def read_comb(self):
+        dut, cfg = self.dut, self.cfg
+        pipes = cfg.pipes
+        rd = {
+            "rob_id": unpack(int(dut.o_rd_rob_id.value), cfg.rob_w, pipes),
+            "ptr": unpack(int(dut.o_rd_ptr.value), cfg.lq_idx_w + 1, pipes),
+            "sq_ptr": unpack(int(dut.o_rd_sq_ptr.value), cfg.sq_idx_w + 1, pipes),
+            "va": unpack(int(dut.o_rd_va.value), VA_W, pipes),
+            "size": unpack(int(dut.o_rd_size.value), 2, pipes),
+            "ext": unpack(int(dut.o_rd_ext.value), 2, pipes),
+            "dest": unpack(int(dut.o_rd_dest.value), cfg.preg_w, pipes),
+            "translated": unpack(int(dut.o_rd_translated.value), 1, pipes),
+            "ppn": unpack(int(dut.o_rd_ppn.value), PPN_W, pipes),
+        }
+        return {
+            "rd": rd,
+            "violation_valid": int(dut.o_violation_valid.value),
+            "violation_rob": int(dut.o_violation_rob_id.value),
+            "miss_valid": int(dut.o_miss_req_valid.value),
+            "miss_idx": int(dut.o_miss_req_idx.value),
+            "miss_line": int(dut.o_miss_req_line.value),
+            "miss_oldest": int(dut.o_miss_req_oldest.value),
+        }
+
+    def fail(self, text):
+        raise AssertionError(f"{BUILD} cycle {self.cycle}: {text}")
+
+    def check_registered(self):
+        exp = self.model.registered()
+        got = self.obs
+        for name in ("tail", "free", "hold", "issue_ready", "replay_valid"):
+            if got[name] != exp[name]:
+                self.fail(f"{name} is {got[name]}, model {exp[name]}")
+        for pipe in range(self.cfg.pipes):
+            if exp["replay_valid"][pipe] and got["replay_idx"][pipe] != exp["replay_idx"][pipe]:
+                self.fail(f"replay idx of pipe {pipe} is {got['replay_idx'][pipe]}, "
+                          f"model {exp['replay_idx'][pipe]}")
+
+    def check_comb(self, inp):
+        model, got = self.model, self.obs
+        for pipe in range(self.cfg.pipes):
+            exp = model.read_port(inp.rd_idx[pipe])
+            for name, value in exp.items():
+                if got["rd"][name][pipe] != value:
+                    self.fail(f"read port {pipe} {name} of entry {inp.rd_idx[pipe]} is "
+                              f"{got['rd'][name][pipe]:#x}, model {value:#x}")
+        valid, rob = model.violation(inp)
+        if got["violation_valid"] != valid or (valid and got["violation_rob"] != rob):
+            self.fail(f"violation {got['violation_valid']}/{got['violation_rob']:#x}, "
+                      f"model {valid}/{rob}")
+        miss = model.miss_request(inp)
+        if got["miss_valid"] != int(miss is not None):
+            self.fail(f"miss request valid {got['miss_valid']}, model {miss}")
+        if miss is not None:
+            for name in ("idx", "line", "oldest"):
+                if got[f"miss_{name}"] != miss[name]:
+                    self.fail(f"miss request {name} {got[f'miss_{name}']:#x}, "
+                              f"model {miss[name]:#x}")
+
+    # DRIVE
+    def drive(self, inp):
+        dut, cfg = self.dut, self.cfg
+        pipes = cfg.pipes
+        lq_ptr_w, sq_ptr_w = cfg.lq_idx_w + 1, cfg.sq_idx_w + 1
+        dut.i_rst_n.value = inp.rst_n
+        dut.i_alloc_valid.value = pack(inp.alloc_valid, 1)
+        dut.i_alloc_ptr.value = pack(inp.alloc_ptr, lq_ptr_w)
+        dut.i_alloc_sq_ptr.value = pack(inp.alloc_sq_ptr, sq_ptr_w)
+        dut.i_alloc_kind.value = pack(inp.alloc_kind, 3)
+        dut.i_alloc_rob_id.value = pack(inp.alloc_rob, cfg.rob_w)
+        dut.i_retire_valid.value = pack(inp.retire_valid, 1)
+        dut.i_retire_kind.value = pack(inp.retire_kind, 3)
+        dut.i_retire_rob_id.value = pack(inp.retire_rob, cfg.rob_w)
+        dut.i_flush_valid.value = inp.flush_valid
+        dut.i_flush_rob_id.value = inp.flush_rob
+        dut.i_rd_idx.value = pack(inp.rd_idx, cfg.lq_idx_w)
+        updates = [u if u is not None else Update(idx=0, outcome=0) for u in inp.updates]
+        dut.i_upd_valid.value = pack([int(u is not None) for u in inp.updates], 1)
+        dut.i_upd_idx.value = pack([u.idx for u in updates], cfg.lq_idx_w)
+        dut.i_upd_outcome.value = pack([u.outcome for u in updates], 2)
+        dut.i_upd_wait.value = pack([u.wait for u in updates], 3)
+        dut.i_upd_wait_sq_ptr.value = pack([u.wait_sq_ptr for u in updates], sq_ptr_w)
+        dut.i_upd_va.value = pack([u.va for u in updates], VA_W)
+        dut.i_upd_size.value = pack([u.size for u in updates], 2)
+        dut.i_upd_ext.value = pack([u.ext for u in updates], 2)
+        dut.i_upd_dest.value = pack([u.dest for u in updates], cfg.preg_w)
+        dut.i_upd_translated.value = pack([u.translated for u in updates], 1)
+        dut.i_upd_ppn.value = pack([u.ppn for u in updates], PPN_W)
+        dut.i_upd_mask.value = pack([u.mask for u in updates], 8)
+        dut.i_upd_fwd_valid.value = pack([u.fwd_valid for u in updates], 1)
+        dut.i_upd_fwd_sq_ptr.value = pack([u.fwd_sq_ptr for u in updates], sq_ptr_w)
+        search = inp.search or Search(dword=0, mask=0, sq_ptr=0, lq_ptr=0, rob=0)
+        dut.i_sta_search_valid.value = int(inp.search is not None)
+        dut.i_sta_search_dword.value = search.dword
+        dut.i_sta_search_mask.value = search.mask
+        dut.i_sta_search_sq_ptr.value = search.sq_ptr
+        dut.i_sta_search_lq_ptr.value = search.lq_ptr
+        dut.i_sta_search_rob_id.value = search.rob
+        dut.i_sq_data_valid.value = inp.sq_data_valid
+        dut.i_sq_head_ptr.value = inp.sq_head_ptr
+        dut.i_tlb_refill.value = inp.tlb_refill
+        dut.i_mshr_busy.value = inp.mshr_busy
+        dut.i_miss_req_ready.value = inp.miss_req_ready
+        resp = inp.miss_resp or (0, 0, 0)
+        dut.i_miss_resp_valid.value = int(inp.miss_resp is not None)
+        dut.i_miss_resp_idx.value = resp[0]
+        dut.i_miss_resp_status.value = resp[1]
+        dut.i_miss_resp_mshr.value = resp[2]
+
+    def junk_inputs(self, inp):
+        """Random values on every input while reset is asserted."""
+        rng, cfg = self.rng, self.cfg
+        bits = rng.getrandbits
+        inp.alloc_valid = [bits(1) for _ in range(ALLOC_LANES)]
+        inp.alloc_ptr = [bits(cfg.lq_idx_w + 1) for _ in range(ALLOC_LANES)]
+        inp.alloc_kind = [rng.randrange(7) for _ in range(ALLOC_LANES)]
+        inp.retire_valid = [bits(1) for _ in range(RETIRE_LANES)]
+        inp.retire_kind = [rng.randrange(7) for _ in range(RETIRE_LANES)]
+        inp.flush_valid = bits(1)
+        inp.flush_rob = bits(cfg.rob_w)
+        inp.updates = [Update(idx=rng.randrange(cfg.lq), outcome=bits(2), wait=bits(3),
+                              va=bits(VA_W), ppn=bits(PPN_W), mask=bits(8))
+                       if bits(1) else None for _ in range(cfg.pipes)]
+        inp.search = Search(dword=bits(53), mask=bits(8), sq_ptr=bits(cfg.sq_idx_w + 1),
+                            lq_ptr=bits(cfg.lq_idx_w + 1), rob=bits(cfg.rob_w))
+        inp.sq_data_valid = bits(cfg.sq)
+        inp.tlb_refill = bits(1)
+        inp.mshr_busy = bits(cfg.mshrs)
+        inp.miss_req_ready = bits(1)
+        inp.miss_resp = (rng.randrange(cfg.lq), rng.randrange(3), bits(cfg.mshr_idx_w))
+
+    # STIMULUS
+    def make_inputs(self):
+        cfg, k, rng, model = self.cfg, self.k, self.rng, self.model
+        inp = Inputs(cfg)
+        self.last_alloc = []
+        if self.reset_left:
+            self.junk_inputs(inp)
+            inp.rst_n = 0
+            return inp
+        plan, self.pending = self.pending, {}
+
+        inp.sq_head_ptr = self.sq_ptr(self.sq_head)
+        inp.sq_data_valid = pack(self.sq_valid, 1)
+        inp.tlb_refill = plan.get("tlb_refill", int(rng.random() < k.tlb_refill))
+        inp.mshr_busy = self.mshr_busy
+
+        live = model.age_order()
+        cut = len(live)
+        if "flush" in plan or rng.random() < k.flush:
+            if "flush" in plan:
+                flush_abs = plan["flush"]
+                cut = next((n for n, idx in enumerate(live)
+                            if self.info[idx]["rob"] >= flush_abs), len(live))
+            else:
+                cut = rng.randint(0, len(live))
+                if cut < len(live):
+                    flush_abs = self.info[live[cut]]["rob"] - rng.randint(0, 1)
+                else:
+                    flush_abs = self.rob_next
+            inp.flush_valid = 1
+            inp.flush_rob = self.rob(flush_abs)
+            self.flush_abs = flush_abs
+
+        self.make_retire(inp, plan, live[:cut])
+        if not inp.flush_valid:
+            self.make_alloc(inp, plan)
+        self.make_pipes(inp, plan)
+        self.make_search(inp, plan)
+
+        inp.miss_req_ready = plan.get("miss_ready", int(rng.random() < k.miss_ready))
+        if self.answers and self.answers[0][0] == self.cycle:
+            _, idx = self.answers.popleft()
+            status, mshr = self.answer_plan.pop(idx, (None, None))
+            if status is None:
+                status = rng.choice((MISS_PRESENT, MISS_MSHR, MISS_MSHR, MISS_FULL))
+                mshr = rng.randrange(cfg.mshrs)
+            inp.miss_resp = (idx, status, mshr)
+        return inp
+
+    def make_retire(self, inp, plan, candidates):
+        rng, model = self.rng, self.model
+        count = 0
+        for idx in candidates[:RETIRE_LANES]:
+            if model.entries[idx].state != "completed":
+                break
+            count += 1
+        if "retire" in plan:
+            count = min(count, plan["retire"])
+        elif rng.random() < self.k.retire:
+            count = rng.randint(0, count)
+        else:
+            count = 0
+        lanes = sorted(rng.sample(range(RETIRE_LANES), count))
+        for lane in range(RETIRE_LANES):
+            if lane in lanes:
+                entry = model.entries[candidates[lanes.index(lane)]]
+                inp.retire_valid[lane] = 1
+                inp.retire_kind[lane] = entry.kind
+                inp.retire_rob[lane] = entry.rob
+            else:
+                inp.retire_valid[lane] = int(rng.random() < 0.5)
+                kinds = (UOP_STA, UOP_STD, UOP_SC, UOP_AMO, UOP_FENCE)
+                if not inp.retire_valid[lane]:
+                    kinds += (UOP_LOAD, UOP_LR)
+                inp.retire_kind[lane] = rng.choice(kinds)
+                inp.retire_rob[lane] = rng.getrandbits(self.cfg.rob_w)
+
+    def make_alloc(self, inp, plan):
+        cfg, rng, model = self.cfg, self.rng, self.model
+        if "alloc" in plan:
+            layout = list(plan["alloc"])
+        elif rng.random() < self.k.alloc:
+            loads = rng.randint(0, min(ALLOC_LANES, model.free))
+            layout = ["load"] * loads + ["other"] * (ALLOC_LANES - loads)
+            rng.shuffle(layout)
+            layout = [("store" if rng.random() < self.k.store_lane else "other")
+                      if kind == "other" else kind for kind in layout]
+        else:
+            return
+        layout += ["other"] * (ALLOC_LANES - len(layout))
+        rank = 0
+        for lane, kind in enumerate(layout):
+            if kind in ("load", "lr"):
+                rob_abs = self.rob_next + rng.randint(1, 2)
+                self.rob_next = rob_abs + 1
+                ptr = self.lq_ptr(model.tail + rank)
+                inp.alloc_valid[lane] = 1
+                inp.alloc_ptr[lane] = ptr
+                inp.alloc_sq_ptr[lane] = self.sq_ptr(self.sq_tail)
+                inp.alloc_kind[lane] = UOP_LR if kind == "lr" or rng.random() < 0.1 else UOP_LOAD
+                inp.alloc_rob[lane] = self.rob(rob_abs)
+                idx = ptr % cfg.lq
+                self.info[idx] = {"rob": rob_abs, "snap": self.sq_tail}
+                self.issued.discard(idx)
+                self.script.pop(idx, None)
+                self.last_alloc.append((idx, rob_abs))
+                rank += 1
+            elif kind == "store" and self.sq_tail - self.sq_head < cfg.sq:
+                self.sq_valid[self.sq_tail % cfg.sq] = 0
+                self.sq_tail += 1
+                self.rob_next += 1
+                inp.alloc_kind[lane] = rng.choice((UOP_STA, UOP_AMO, UOP_SC))
+                inp.alloc_rob[lane] = self.rob(self.rob_next - 1)
+            else:
+                inp.alloc_kind[lane] = rng.choice((UOP_STD, UOP_FENCE, UOP_LOAD))
+                inp.alloc_rob[lane] = rng.getrandbits(self.cfg.rob_w)
+            if not inp.alloc_valid[lane]:
+                inp.alloc_ptr[lane] = rng.getrandbits(cfg.lq_idx_w + 1)
+
+    def make_pipes(self, inp, plan):
+        cfg, rng, model = self.cfg, self.rng, self.model
+        issue_plan = plan.get("issue", {})
+        taken = {stage[0] for pipe in self.stages for stage in pipe if stage is not None}
+        for pipe in range(cfg.pipes):
+            stages = self.stages[pipe]
+            if stages[2] is not None:
+                idx, rob = stages[2]
+                killed = inp.flush_valid and same_or_younger(rob, inp.flush_rob, cfg.rob_w)
+                if not killed or rng.random() < self.k.update_in_flush:
+                    inp.updates[pipe] = self.make_update(idx)
+            stages[0] = None
+            if model.replay[pipe] is not None:
+                idx = model.replay[pipe]
+                stages[0] = (idx, model.entries[idx].rob)
+            elif pipe in issue_plan:
+                idx = issue_plan[pipe]
+                stages[0] = (idx, model.entries[idx].rob)
+                self.issued.add(idx)
+            elif rng.random() < self.k.issue:
+                waiting = [idx for idx in model.age_order()
+                           if model.entries[idx].state == "unissued" and idx not in self.issued
+                           and idx not in taken and idx not in issue_plan.values()]
+                if waiting:
+                    idx = rng.choice(waiting[:4])
+                    stages[0] = (idx, model.entries[idx].rob)
+                    self.issued.add(idx)
+                    taken.add(idx)
+            inp.rd_idx[pipe] = stages[0][0] if stages[0] else rng.randrange(cfg.lq)
+
+    def make_update(self, idx):
+        cfg, rng, k = self.cfg, self.rng, self.k
+        info = self.info[idx]
+        steps = self.script.get(idx)
+        fields = dict(steps.pop(0)) if steps else {}
+        if "outcome" not in fields:
+            fields["outcome"] = rng.choices((LD_DONE, LD_FAULT, LD_REPLAY, LD_SLEEP),
+                                            (k.done, k.fault, k.replay, k.sleep))[0]
+        size = fields.setdefault("size", rng.randint(0, 3))
+        offset = fields.pop("offset", rng.randrange(0, 8, 1 << size))
+        if "va" not in fields:
+            dword = fields.pop("dword_in_page", rng.choice(self.dword_pool))
+            fields["va"] = (rng.getrandbits(52) << 12) | (dword << 3) | offset
+        fields.setdefault("mask", byte_mask(fields["va"] & 7, size))
+        fields.setdefault("ppn", rng.choice(self.ppn_pool))
+        fields.setdefault("ext", rng.randrange(3))
+        fields.setdefault("dest", rng.getrandbits(cfg.preg_w))
+        fields.setdefault("translated", 1 if fields["outcome"] == LD_DONE else rng.getrandbits(1))
+        older_stores = range(max(info["snap"] - cfg.sq, self.sq_head), info["snap"])
+        if "fwd_valid" not in fields:
+            fields["fwd_valid"] = int(fields["outcome"] == LD_DONE and len(older_stores) > 0
+                                      and rng.random() < 0.4)
+            fwd = rng.choice(older_stores) if fields["fwd_valid"] else rng.getrandbits(16)
+            fields["fwd_sq_ptr"] = self.sq_ptr(fwd)
+        if fields["outcome"] == LD_SLEEP and "wait" not in fields:
+            waits = rng.choice((WAIT_STD, WAIT_SQ_DRAIN, WAIT_TLB, WAIT_MISS, WAIT_MISS,
+                                WAIT_MSHR_ANY, WAIT_MSHR))
+            low = max(self.sq_head - 3, info["snap"] - cfg.sq, 0)
+            if waits in (WAIT_STD, WAIT_SQ_DRAIN):
+                if low >= info["snap"]:
+                    waits = WAIT_TLB
+                else:
+                    fields["wait_sq_ptr"] = self.sq_ptr(rng.randrange(low, info["snap"]))
+            fields["wait"] = waits
+        fields.setdefault("wait_sq_ptr", rng.getrandbits(cfg.sq_idx_w + 1))
+        return Update(idx=idx, **fields)
+
+    def make_search(self, inp, plan):
+        cfg, rng, model = self.cfg, self.rng, self.model
+        if "search" in plan:
+            inp.search = plan["search"]
+            return
+        if rng.random() >= self.k.search:
+            return
+        live = model.age_order()
+        pos = rng.randint(0, len(live))
+        if pos < len(live):
+            rob_abs = self.info[live[pos]]["rob"] - 1
+            snap = self.info[live[pos]]["snap"]
+        else:
+            rob_abs = self.rob_next
+            snap = self.sq_tail
+        stores = range(max(self.sq_head, snap - 2), snap)
+        if not stores:
+            return
+        targets = [model.entries[idx] for idx in live[pos:] if model.entries[idx].executed]
+        if targets and rng.random() < 0.8:
+            target = rng.choice(targets)
+            dword = target.dword
+            mask = rng.getrandbits(8) | (target.mask & -target.mask)
+            if rng.random() < 0.2:
+                mask = ~target.mask & 0xFF
+        else:
+            dword = (rng.choice(self.ppn_pool) << 9) | rng.choice(self.dword_pool)
+            mask = rng.getrandbits(8)
+        inp.search = Search(dword=dword, mask=mask, sq_ptr=self.sq_ptr(rng.choice(stores)),
+                            lq_ptr=self.lq_ptr(model.head + pos), rob=self.rob(rob_abs))
+
+    # NEIGHBOURS AFTER THE CLOCK EDGE
+    def advance(self, inp):
+        cfg, rng, k, model = self.cfg, self.rng, self.k, self.model
+        if not inp.rst_n:
+            model.clock(inp)
+            self.reset_env()
+            self.synced = True
+            self.reset_left -= 1
+            self.last_progress = self.cycle
+            return
+        miss = model.miss_request(inp)
+        retired_before = model.events["retire"]
+        model.clock(inp)
+        if model.events["retire"] != retired_before:
+            self.last_progress = self.cycle + 1
+
+        for pipe in range(cfg.pipes):
+            stages = self.stages[pipe]
+            if inp.flush_valid:
+                stages[:] = [s if s is None or not same_or_younger(s[1], inp.flush_rob, cfg.rob_w)
+                             else None for s in stages]
+            stages[:] = [None, stages[0], stages[1]]
+        self.issued = {idx for idx in self.issued if model.entries[idx] is not None}
+
+        if miss is not None and inp.miss_req_ready:
+            delay = self.answer_delay or rng.randint(1, 4)
+            self.answer_delay = None
+            due = max(self.cycle + delay, self.last_answer + 1)
+            self.answers.append((due, miss["idx"]))
+            self.last_answer = due
+        if inp.flush_valid:
+            self.rob_next = self.flush_abs
+
+        # Store queue: drain up to the oldest load's snapshot, data arrives at random
+        live = model.age_order()
+        limit = self.info[live[0]]["snap"] if live else self.sq_tail
+        limit = min(limit, self.sq_tail)
+        if self.sq_head < limit and rng.random() < k.sq_drain:
+            self.sq_valid[self.sq_head % cfg.sq] = rng.getrandbits(1)
+            self.sq_head += 1
+        for pos in range(self.sq_head, self.sq_tail):
+            if rng.random() < k.std_data:
+                self.sq_valid[pos % cfg.sq] = 1
+
+        # MSHR busy bits, with occasional phases in which every MSHR is busy
+        if self.busy_phase:
+            self.busy_phase -= 1
+            self.mshr_busy = (1 << cfg.mshrs) - 1
+        elif rng.random() < k.all_busy:
+            self.busy_phase = rng.randint(5, 40)
+        else:
+            for bit in range(cfg.mshrs):
+                if rng.random() < k.mshr_flip:
+                    self.mshr_busy ^= 1 << bit
+
+    # DIRECTED HELPERS
+    def entry_rob(self, idx):
+        return self.info[idx]["rob"]
+
+    def state(self, idx):
+        entry = self.model.entries[idx]
+        return None if entry is None else entry.state

@@ -1,0 +1,451 @@
+"""Cycle model of the load queue, written from the unit contract."""
+
+from collections import Counter
+from dataclasses import dataclass, field
+
+# Encodings of mfl_pkg
+UOP_LOAD, UOP_STA, UOP_STD, UOP_LR, UOP_SC, UOP_AMO, UOP_FENCE = range(7)
+LD_DONE, LD_FAULT, LD_SLEEP, LD_REPLAY = range(4)
+(WAIT_NONE, WAIT_STD, WAIT_SQ_DRAIN, WAIT_TLB, WAIT_MISS, WAIT_MSHR,
+ WAIT_MSHR_ANY, WAIT_BARRIER) = range(8)
+MISS_PRESENT, MISS_MSHR, MISS_FULL = range(3)
+
+ALLOC_LANES = 4
+RETIRE_LANES = 4
+VA_W = 64
+PPN_W = 44
+
+
+class ModelError(AssertionError):
+    """The stimulus broke a rule of the interface."""
+
+
+def clog2(value):
+    return (value - 1).bit_length()
+
+
+@dataclass(frozen=True)
+class Config:
+    pipes: int
+    lq: int
+    sq: int
+    mshrs: int
+    rob_w: int = 9
+    preg_w: int = 8
+
+    @property
+    def lq_idx_w(self):
+        return clog2(self.lq)
+
+    @property
+    def sq_idx_w(self):
+        return clog2(self.sq)
+
+    @property
+    def mshr_idx_w(self):
+        return clog2(self.mshrs)
+
+
+CONFIGS = {
+    "large": Config(pipes=2, lq=64, sq=48, mshrs=16),
+    "small": Config(pipes=1, lq=16, sq=12, mshrs=4),
+}
+
+
+def older(a, b, idx_w):
+    """Queue pointer a is older than b: {wrap, index} rule of the conventions."""
+    wrap_a, idx_a = a >> idx_w, a & ((1 << idx_w) - 1)
+    wrap_b, idx_b = b >> idx_w, b & ((1 << idx_w) - 1)
+    return idx_a < idx_b if wrap_a == wrap_b else idx_a > idx_b
+
+
+def same_or_younger(rob, flush, rob_w):
+    """ROB id rule of the conventions for a flush."""
+    idx_w = rob_w - 1
+    wrap_r, idx_r = rob >> idx_w, rob & ((1 << idx_w) - 1)
+    wrap_f, idx_f = flush >> idx_w, flush & ((1 << idx_w) - 1)
+    return idx_r >= idx_f if wrap_r == wrap_f else idx_r < idx_f
+
+
+def byte_mask(offset, size):
+    return ((1, 3, 0xF, 0xFF)[size] << offset) & 0xFF
+
+
+@dataclass
+class Entry:
+    rob: int
+    kind: int
+    ptr: int
+    sq_ptr: int
+    state: str = "unissued"
+    executed: bool = False
+    updated: bool = False
+    va: int = 0
+    size: int = 0
+    ext: int = 0
+    dest: int = 0
+    translated: int = 0
+    ppn: int = 0
+    mask: int = 0
+    fwd_valid: int = 0
+    fwd_sq_ptr: int = 0
+    wait: int = WAIT_NONE
+    wait_sq_ptr: int = 0
+    mshr: int = 0
+
+    @property
+    def dword(self):
+        return (self.ppn << 9) | ((self.va >> 3) & 0x1FF)
+
+    @property
+    def line(self):
+        return (self.ppn << 6) | ((self.va >> 6) & 0x3F)
+
+
+@dataclass
+class Update:
+    idx: int
+    outcome: int
+    wait: int = WAIT_NONE
+    wait_sq_ptr: int = 0
+    va: int = 0
+    size: int = 3
+    ext: int = 0
+    dest: int = 0
+    translated: int = 1
+    ppn: int = 0
+    mask: int = 0xFF
+    fwd_valid: int = 0
+    fwd_sq_ptr: int = 0
+
+
+@dataclass
+class Search:
+    dword: int
+    mask: int
+    sq_ptr: int
+    lq_ptr: int
+    rob: int
+
+
+@dataclass
+class Inputs:
+    """Everything the queue samples in one cycle."""
+    cfg: Config
+    rst_n: int = 1
+    alloc_valid: list = field(default_factory=lambda: [0] * ALLOC_LANES)
+    alloc_ptr: list = field(default_factory=lambda: [0] * ALLOC_LANES)
+    alloc_sq_ptr: list = field(default_factory=lambda: [0] * ALLOC_LANES)
+    alloc_kind: list = field(default_factory=lambda: [UOP_STD] * ALLOC_LANES)
+    alloc_rob: list = field(default_factory=lambda: [0] * ALLOC_LANES)
+    retire_valid: list = field(default_factory=lambda: [0] * RETIRE_LANES)
+    retire_kind: list = field(default_factory=lambda: [UOP_STD] * RETIRE_LANES)
+    retire_rob: list = field(default_factory=lambda: [0] * RETIRE_LANES)
+    flush_valid: int = 0
+    flush_rob: int = 0
+    rd_idx: list = None
+    updates: list = None
+    search: Search = None
+    sq_data_valid: int = 0
+    sq_head_ptr: int = 0
+    tlb_refill: int = 0
+    mshr_busy: int = 0
+    miss_req_ready: int = 0
+    miss_resp: tuple = None  # (idx, status, mshr)
+
+    def __post_init__(self):
+        if self.rd_idx is None:
+            self.rd_idx = [0] * self.cfg.pipes
+        if self.updates is None:
+            self.updates = [None] * self.cfg.pipes
+
+
+class LoadQueueModel:
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.events = Counter()
+        self.reset()
+
+    # STATE
+    def reset(self):
+        cfg = self.cfg
+        self.entries = [None] * cfg.lq
+        self.head = 0
+        self.tail = 0
+        self.free = cfg.lq
+        self.replay = [None] * cfg.pipes
+
+    @property
+    def ptr_mod(self):
+        return 2 * self.cfg.lq
+
+    @property
+    def occupancy(self):
+        return (self.tail - self.head) % self.ptr_mod
+
+    def age_order(self):
+        """Entry indices from the oldest to the youngest."""
+        return [(self.head + k) % self.cfg.lq for k in range(self.occupancy)]
+
+    def registered(self):
+        return {
+            "tail": self.tail,
+            "free": self.free,
+            "hold": 0,
+            "replay_valid": [int(r is not None) for r in self.replay],
+            "replay_idx": list(self.replay),
+            "issue_ready": [int(r is None) for r in self.replay],
+        }
+
+    def _killed(self, inp, rob):
+        return bool(inp.flush_valid) and same_or_younger(rob, inp.flush_rob, self.cfg.rob_w)
+
+    def _store_left(self, wait_ptr, head_ptr):
+        # The store has left when it is no longer at or after the head. When
+        # the head is exactly one SQ size past it, index and wrap alone would
+        # read as the same slot, and only this reading lets the load wake.
+        idx_w = self.cfg.sq_idx_w
+        at_or_after = wait_ptr == head_ptr or older(head_ptr, wait_ptr, idx_w)
+        return not at_or_after
+
+    def _sq_data_valid(self, inp, ptr):
+        idx = ptr & ((1 << self.cfg.sq_idx_w) - 1)
+        return idx < self.cfg.sq and (inp.sq_data_valid >> idx) & 1
+
+    # COMBINATIONAL OUTPUTS
+    def read_port(self, idx):
+        entry = self.entries[idx]
+        if entry is None:
+            return {}
+        out = {"rob_id": entry.rob, "ptr": entry.ptr, "sq_ptr": entry.sq_ptr}
+        if entry.updated:
+            out.update(va=entry.va, size=entry.size, ext=entry.ext, dest=entry.dest,
+                       translated=entry.translated, ppn=entry.ppn)
+        return out
+
+    def violation(self, inp):
+        search = inp.search
+        if search is None:
+            return 0, None
+        cfg = self.cfg
+        span = (search.lq_ptr - self.head) % self.ptr_mod
+        if span > self.occupancy:
+            raise ModelError(f"search LQ pointer {search.lq_ptr:#x} outside the queue")
+        younger = [(search.lq_ptr + k) % cfg.lq
+                   for k in range((self.tail - search.lq_ptr) % self.ptr_mod)]
+        found = None
+        for idx in younger:
+            entry = self.entries[idx]
+            if not entry.executed:
+                continue
+            if entry.dword != search.dword or not entry.mask & search.mask:
+                continue
+            if entry.fwd_valid and older(search.sq_ptr, entry.fwd_sq_ptr, cfg.sq_idx_w):
+                self.events["fwd_excluded"] += 1
+                continue
+            found = entry
+            break
+        if found is None:
+            return 0, None
+        if self._killed(inp, search.rob) or self._killed(inp, found.rob):
+            self.events["violation_dropped"] += 1
+            return 0, None
+        self.events["violation"] += 1
+        if found is not self.entries[younger[0]]:
+            self.events["violation_not_first"] += 1
+        return 1, found.rob
+
+    def miss_request(self, inp):
+        oldest = True
+        for idx in self.age_order():
+            entry = self.entries[idx]
+            if entry.state == "needs_request":
+                if self._killed(inp, entry.rob):
+                    return None
+                return {"idx": idx, "line": entry.line, "oldest": int(oldest)}
+            if entry.state != "completed":
+                oldest = False
+        return None
+
+    def replay_pick(self, inp):
+        picks = []
+        for idx in self.age_order():
+            entry = self.entries[idx]
+            if entry.state != "eligible":
+                continue
+            if self._killed(inp, entry.rob):
+                self.events["pick_skips_killed"] += 1
+                continue
+            picks.append(idx)
+            if len(picks) == self.cfg.pipes:
+                break
+        return picks
+
+    # CLOCK EDGE
+    def clock(self, inp):
+        if not inp.rst_n:
+            self.reset()
+            return
+        cfg = self.cfg
+        miss = self.miss_request(inp)
+        picks = self.replay_pick(inp)
+        killed = {idx for idx in self.age_order() if self._killed(inp, self.entries[idx].rob)}
+        start_state = {idx: self.entries[idx].state for idx in self.age_order()}
+
+        # Retire
+        rank = 0
+        for lane in range(RETIRE_LANES):
+            if not inp.retire_valid[lane] or inp.retire_kind[lane] not in (UOP_LOAD, UOP_LR):
+                continue
+            if rank >= self.occupancy:
+                raise ModelError("retire of an empty queue")
+            idx = (self.head + rank) % cfg.lq
+            entry = self.entries[idx]
+            if entry.state != "completed" or entry.rob != inp.retire_rob[lane] \
+                    or entry.kind != inp.retire_kind[lane] or idx in killed:
+                raise ModelError(f"retire lane {lane} does not match the head entry {idx}")
+            self.entries[idx] = None
+            rank += 1
+            self.events["retire"] += 1
+        self.head = (self.head + rank) % self.ptr_mod
+
+        # Flush: the removed entries form the young end of the queue
+        if inp.flush_valid:
+            order = self.age_order()
+            cut = next((k for k, idx in enumerate(order) if idx in killed), None)
+            if cut is not None:
+                if any(idx not in killed for idx in order[cut:]):
+                    raise ModelError("flush leaves a younger entry behind")
+                for idx in order[cut:]:
+                    self.entries[idx] = None
+                self.tail = (self.head + cut) % self.ptr_mod
+                self.events["flush_removes"] += 1
+
+        # Allocation
+        rank = 0
+        for lane in range(ALLOC_LANES):
+            if not inp.alloc_valid[lane]:
+                continue
+            if inp.flush_valid:
+                raise ModelError("allocation in a flush cycle")
+            ptr = (self.tail + rank) % self.ptr_mod
+            if inp.alloc_ptr[lane] != ptr or inp.alloc_kind[lane] not in (UOP_LOAD, UOP_LR):
+                raise ModelError(f"allocation lane {lane} is not the next tail entry")
+            idx = ptr % cfg.lq
+            if self.entries[idx] is not None:
+                raise ModelError("allocation into a valid entry")
+            self.entries[idx] = Entry(rob=inp.alloc_rob[lane], kind=inp.alloc_kind[lane],
+                                      ptr=ptr, sq_ptr=inp.alloc_sq_ptr[lane])
+            rank += 1
+        if rank > self.free:
+            raise ModelError("allocation past the free count")
+        self.tail = (self.tail + rank) % self.ptr_mod
+
+        # E2 updates
+        seen = set()
+        for upd in inp.updates:
+            if upd is None:
+                continue
+            if upd.idx in seen:
+                raise ModelError("two updates to one entry")
+            seen.add(upd.idx)
+            if upd.idx in killed:
+                self.events["update_killed"] += 1
+                continue
+            entry = self.entries[upd.idx]
+            if entry is None or start_state.get(upd.idx) not in ("unissued", "in_pipe"):
+                raise ModelError(f"update to entry {upd.idx} that is not in a pipe")
+            self._apply_update(inp, entry, upd)
+
+        # Miss answer
+        if inp.miss_resp is not None:
+            idx, status, mshr = inp.miss_resp
+            entry = self.entries[idx]
+            if entry is None or idx in killed or start_state.get(idx) != "awaiting_answer":
+                self.events["answer_ignored"] += 1
+                if entry is not None and idx not in killed:
+                    self.events["answer_to_reused_entry"] += 1
+            elif status == MISS_PRESENT:
+                entry.state = "eligible"
+                self.events["answer_present"] += 1
+            elif status == MISS_MSHR:
+                entry.state, entry.wait, entry.mshr = "sleeping", WAIT_MSHR, mshr
+                self.events["answer_mshr"] += 1
+            elif status == MISS_FULL:
+                entry.state, entry.wait = "sleeping", WAIT_MSHR_ANY
+                self.events["answer_full"] += 1
+            else:
+                raise ModelError("unknown miss status")
+
+        # Miss request handshake
+        if miss is not None and inp.miss_req_ready:
+            self.entries[miss["idx"]].state = "awaiting_answer"
+            self.events["miss_accept"] += 1
+            if miss["oldest"]:
+                self.events["miss_accept_oldest"] += 1
+
+        # Replay pick
+        for idx in picks:
+            self.entries[idx].state = "in_pipe"
+        self.replay = picks + [None] * (cfg.pipes - len(picks))
+        if len(picks) == 2:
+            self.events["two_picks"] += 1
+
+        # Wake levels of entries that slept through this cycle
+        for idx, state in start_state.items():
+            entry = self.entries[idx]
+            if state != "sleeping" or entry is None or entry.state != "sleeping":
+                continue
+            self._wake(inp, entry)
+
+        self.free = cfg.lq - self.occupancy
+        if not self.free:
+            self.events["full"] += 1
+
+    def _apply_update(self, inp, entry, upd):
+        entry.updated = True
+        entry.va, entry.size, entry.ext = upd.va, upd.size, upd.ext
+        entry.dest, entry.translated, entry.ppn = upd.dest, upd.translated, upd.ppn
+        entry.mask, entry.fwd_valid, entry.fwd_sq_ptr = upd.mask, upd.fwd_valid, upd.fwd_sq_ptr
+        entry.executed = upd.outcome == LD_DONE
+        if upd.outcome in (LD_DONE, LD_FAULT):
+            entry.state = "completed"
+        elif upd.outcome == LD_REPLAY:
+            entry.state = "eligible"
+        else:
+            entry.wait, entry.wait_sq_ptr = upd.wait, upd.wait_sq_ptr
+            if upd.wait == WAIT_TLB and inp.tlb_refill:
+                entry.state = "eligible"
+                self.events["tlb_refill_in_update_cycle"] += 1
+            elif upd.wait in (WAIT_MISS, WAIT_MSHR):
+                # An update names no MSHR, so a WAIT_MSHR load asks again.
+                entry.state = "needs_request"
+            elif upd.wait in (WAIT_STD, WAIT_SQ_DRAIN, WAIT_TLB, WAIT_MSHR_ANY):
+                entry.state = "sleeping"
+                if self._level(inp, entry):
+                    self.events["level_true_at_sleep"] += 1
+            else:
+                raise ModelError("sleep without a reason")
+
+    def _level(self, inp, entry):
+        gone = self._store_left(entry.wait_sq_ptr, inp.sq_head_ptr)
+        if entry.wait == WAIT_STD:
+            return gone or self._sq_data_valid(inp, entry.wait_sq_ptr)
+        if entry.wait == WAIT_SQ_DRAIN:
+            return gone
+        if entry.wait == WAIT_TLB:
+            return bool(inp.tlb_refill)
+        if entry.wait == WAIT_MSHR:
+            return not (inp.mshr_busy >> entry.mshr) & 1
+        if entry.wait == WAIT_MSHR_ANY:
+            return inp.mshr_busy != (1 << self.cfg.mshrs) - 1
+        raise ModelError("sleeping entry without a reason")
+
+    def _wake(self, inp, entry):
+        if not self._level(inp, entry):
+            return
+        self.events[f"wake_{entry.wait}"] += 1
+        if entry.wait == WAIT_MSHR_ANY:
+            entry.state = "needs_request"
+        else:
+            entry.state = "eligible"

@@ -1,0 +1,518 @@
+"""Directed and random tests of mfl_load_queue, checked against lq_model."""
+
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import cocotb  # noqa: E402
+from cocotb.clock import Clock  # noqa: E402
+
+from lq_bench import BUILD, CFG, Bench, Knobs, quiet_knobs  # noqa: E402
+from lq_model import (LD_DONE, LD_FAULT, LD_SLEEP, MISS_FULL, MISS_MSHR,  # noqa: E402
+                      MISS_PRESENT, WAIT_MISS, WAIT_MSHR, WAIT_MSHR_ANY, WAIT_SQ_DRAIN,
+                      WAIT_STD, WAIT_TLB, Search)
+
+TIMEOUT_MS = 2000
+ALL_BUSY = (1 << CFG.mshrs) - 1
+
+
+async def start(dut, seed, knobs=None):
+    dut.i_rst_n.value = 0
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    bench = Bench(dut, seed, knobs)
+    await bench.reset(3)
+    return bench
+
+
+async def alloc(bench, layout):
+    """Allocate one group and return the LQ indices of its loads."""
+    bench.pending["alloc"] = layout
+    await bench.step()
+    return [idx for idx, _ in bench.last_alloc]
+
+
+async def issue(bench, idx, steps, pipe=0):
+    """First issue of idx; its E2 update is presented in the last cycle stepped."""
+    bench.script[idx] = [dict(step) for step in steps]
+    bench.pending["issue"] = {pipe: idx}
+    await bench.step()
+    await bench.run(2)
+
+
+def replayed(bench, idx):
+    obs = bench.obs
+    return any(valid and got == idx for valid, got in zip(obs["replay_valid"], obs["replay_idx"]))
+
+
+async def expect_replay(bench, idx, cycles):
+    """idx is replayed in exactly the cycles-th cycle from now."""
+    for n in range(1, cycles + 1):
+        await bench.step()
+        if replayed(bench, idx) != (n == cycles):
+            bench.fail(f"entry {idx} replay seen={replayed(bench, idx)} in cycle {n} of {cycles}")
+
+
+async def expect_quiet(bench, idx, cycles):
+    """idx neither replays nor asks for an MSHR for some cycles."""
+    for _ in range(cycles):
+        await bench.step()
+        if replayed(bench, idx):
+            bench.fail(f"entry {idx} replayed while asleep")
+        if bench.obs["miss_valid"] and bench.obs["miss_idx"] == idx:
+            bench.fail(f"entry {idx} asked for an MSHR while asleep")
+
+
+async def drain(bench, limit=4000):
+    """Let every load complete and retire."""
+    bench.k = Knobs(alloc=0, flush=0, search=0.3, issue=1, retire=1, done=1, fault=0,
+                    replay=0, sleep=0, all_busy=0, mshr_flip=0.2)
+    bench.answer_plan.clear()
+    await bench.run_until(lambda: bench.model.occupancy == 0, limit, "an empty queue")
+    await bench.run(8)
+
+
+async def fill_and_retire(bench, count):
+    """Move the head forward by count loads."""
+    saved = bench.k
+    bench.k = quiet_knobs(issue=1, retire=1)
+    left = count
+    while left:
+        lanes = min(4, left, bench.model.free)
+        if lanes:
+            for idx in await alloc(bench, ["load"] * lanes):
+                bench.script[idx] = [dict(outcome=LD_DONE)]
+            left -= lanes
+        else:
+            await bench.step()
+    await bench.run_until(lambda: bench.model.occupancy == 0, 2000, "an empty queue")
+    bench.k = saved
+
+
+def address(ppn, dword_in_page, offset=0):
+    return ppn, (0x7F << 12) | (dword_in_page << 3) | offset
+
+
+def require_events(bench, names):
+    missing = [name for name in names if bench.model.events[name] == 0]
+    if missing:
+        bench.fail(f"stimulus never reached {missing}; events {dict(bench.model.events)}")
+
+
+# ALLOCATION, WRAP AND RETIRE
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_alloc_wrap_retire(dut):
+    bench = await start(dut, 101, quiet_knobs())
+    lq = CFG.lq
+    position = 0
+    for _ in range(3):
+        bench.k = quiet_knobs()
+        while bench.model.free:
+            lanes = min(bench.rng.randint(1, 4), bench.model.free)
+            await alloc(bench, ["load"] * lanes)
+            position += lanes
+            await bench.step()
+            if bench.obs["tail"] != position % (2 * lq):
+                bench.fail(f"tail {bench.obs['tail']} after {position} allocations")
+        if bench.obs["free"] != 0:
+            bench.fail("full queue reports free entries")
+        bench.k = quiet_knobs(issue=1, retire=1, done=1, fault=1, replay=0, sleep=0)
+        await bench.run_until(lambda: bench.model.occupancy == 0, 2000, "an empty queue")
+        await bench.step()
+        if bench.obs["free"] != lq or bench.obs["tail"] != position % (2 * lq):
+            bench.fail(f"free {bench.obs['free']} tail {bench.obs['tail']} after retiring all")
+
+
+# FLUSH AT RANDOM ROB IDS
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_flush_points(dut):
+    bench = await start(dut, 202, Knobs(flush=0, search=1.0, retire=0.3, sleep=2, replay=4))
+    model = bench.model
+    hits = {"update": 0, "pick": 0, "search": 0}
+    flushes = 0
+    while flushes < 60:
+        await bench.step()
+        live = model.age_order()
+        in_e2 = [stage[2] for stage in bench.stages if stage[2] is not None]
+        eligible = [idx for idx in live if model.entries[idx].state == "eligible"]
+        if not live or not (in_e2 or eligible) or bench.rng.random() < 0.5:
+            continue
+        victims = [idx for idx, _ in in_e2] + eligible + live
+        victim = bench.rng.choice(victims)
+        flush_abs = bench.info[victim]["rob"] - bench.rng.randint(0, 1)
+        cut = next(n for n, idx in enumerate(live) if bench.info[idx]["rob"] >= flush_abs)
+        expected_tail = model.entries[live[cut]].ptr
+        before = dict(model.events)
+        bench.pending["flush"] = flush_abs
+        await bench.step()
+        await bench.step()
+        if bench.obs["tail"] != expected_tail:
+            bench.fail(f"tail {bench.obs['tail']} after flush, expected {expected_tail}")
+        hits["update"] += model.events["update_killed"] > before.get("update_killed", 0)
+        hits["pick"] += model.events["pick_skips_killed"] > before.get("pick_skips_killed", 0)
+        hits["search"] += model.events["violation_dropped"] > before.get("violation_dropped", 0)
+        flushes += 1
+    if min(hits.values()) == 0:
+        bench.fail(f"flush never met every event: {hits}")
+    await drain(bench)
+
+
+# SLEEP REASONS AND WAKE CONDITIONS
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_sleep_wake(dut):
+    bench = await start(dut, 303, quiet_knobs())
+    done = dict(outcome=LD_DONE)
+
+    # Store data arrives
+    load, = await alloc(bench, ["store", "store", "load"])
+    await issue(bench, load, [dict(outcome=LD_SLEEP, wait=WAIT_STD,
+                                   wait_sq_ptr=bench.sq_ptr(1)), done])
+    await expect_quiet(bench, load, 4)
+    bench.sq_valid[1] = 1
+    await expect_replay(bench, load, 3)
+
+    # Store leaves the SQ without data
+    load, = await alloc(bench, ["load"])
+    await issue(bench, load, [dict(outcome=LD_SLEEP, wait=WAIT_STD,
+                                   wait_sq_ptr=bench.sq_ptr(0)), done])
+    await expect_quiet(bench, load, 3)
+    bench.sq_head = 1
+    await expect_replay(bench, load, 3)
+
+    # Drain wait ignores data and wakes on the head
+    load, = await alloc(bench, ["load"])
+    await issue(bench, load, [dict(outcome=LD_SLEEP, wait=WAIT_SQ_DRAIN,
+                                   wait_sq_ptr=bench.sq_ptr(1)), done])
+    await expect_quiet(bench, load, 3)
+    bench.sq_head = 2
+    await expect_replay(bench, load, 3)
+
+    # Data already valid when the sleep is written
+    load, = await alloc(bench, ["store", "load"])
+    bench.sq_valid[2] = 1
+    await issue(bench, load, [dict(outcome=LD_SLEEP, wait=WAIT_STD,
+                                   wait_sq_ptr=bench.sq_ptr(2)), done])
+    await expect_replay(bench, load, 3)
+
+    # Store already gone when the sleep is written
+    load, = await alloc(bench, ["load"])
+    bench.sq_head = 3
+    await issue(bench, load, [dict(outcome=LD_SLEEP, wait=WAIT_SQ_DRAIN,
+                                   wait_sq_ptr=bench.sq_ptr(2)), done])
+    await expect_replay(bench, load, 3)
+
+    # DTLB refill in a later cycle
+    load, = await alloc(bench, ["load"])
+    await issue(bench, load, [dict(outcome=LD_SLEEP, wait=WAIT_TLB), done])
+    await expect_quiet(bench, load, 5)
+    bench.pending["tlb_refill"] = 1
+    await expect_replay(bench, load, 3)
+
+    # DTLB refill in the update cycle
+    load, = await alloc(bench, ["load"])
+    bench.script[load] = [dict(outcome=LD_SLEEP, wait=WAIT_TLB), done]
+    bench.pending["issue"] = {0: load}
+    await bench.run(2)
+    bench.pending["tlb_refill"] = 1
+    await bench.step()
+    await expect_replay(bench, load, 2)
+
+    # Every MSHR busy, then one frees
+    bench.mshr_busy = ALL_BUSY
+    load, = await alloc(bench, ["load"])
+    await issue(bench, load, [dict(outcome=LD_SLEEP, wait=WAIT_MSHR_ANY)])
+    await expect_quiet(bench, load, 4)
+    bench.mshr_busy = ALL_BUSY & ~(1 << (CFG.mshrs - 1))
+    await bench.step()
+    await bench.step()
+    if not (bench.obs["miss_valid"] and bench.obs["miss_idx"] == load):
+        bench.fail("load woken from WAIT_MSHR_ANY did not ask for an MSHR")
+
+    # A free MSHR already when the sleep is written
+    other, = await alloc(bench, ["load"])
+    await issue(bench, other, [dict(outcome=LD_SLEEP, wait=WAIT_MSHR_ANY)])
+    await bench.step()
+    await bench.step()
+    if not bench.obs["miss_valid"] or bench.model.entries[other].state != "needs_request":
+        bench.fail("WAIT_MSHR_ANY with a free MSHR did not return to WAIT_MISS")
+
+    # An update that names WAIT_MSHR asks for an MSHR again
+    third, = await alloc(bench, ["load"])
+    await issue(bench, third, [dict(outcome=LD_SLEEP, wait=WAIT_MSHR)])
+    await bench.step()
+    if bench.model.entries[third].state != "needs_request":
+        bench.fail("WAIT_MSHR from an update did not become a miss request")
+
+    require_events(bench, ["level_true_at_sleep", "tlb_refill_in_update_cycle"])
+    await drain(bench)
+
+
+# MISS REQUESTS AND ANSWERS
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_miss_flow(dut):
+    bench = await start(dut, 404, quiet_knobs())
+    first, second, third, fourth = await alloc(bench, ["load"] * 4)
+    lines = {}
+    for n, idx in enumerate((first, second, third)):
+        ppn, va = address(0x800 + n, 0x40 * n + 3)
+        lines[idx] = (ppn << 6) | ((va >> 6) & 0x3F)
+        await issue(bench, idx, [dict(outcome=LD_SLEEP, wait=WAIT_MISS, ppn=ppn, va=va,
+                                      size=3, mask=0xFF), dict(outcome=LD_DONE)])
+
+    # Oldest first, held without ready
+    for _ in range(3):
+        await bench.step()
+        obs = bench.obs
+        if (obs["miss_valid"], obs["miss_idx"], obs["miss_line"], obs["miss_oldest"]) != \
+                (1, first, lines[first], 1):
+            bench.fail(f"miss request {obs} while the first load waits")
+
+    bench.mshr_busy = 1 << 3
+    bench.answer_plan[first] = (MISS_MSHR, 3)
+    bench.pending["miss_ready"] = 1
+    await bench.step()
+    bench.mshr_busy = ALL_BUSY
+    bench.answer_plan[second] = (MISS_FULL, 0)
+    bench.pending["miss_ready"] = 1
+    await bench.step()
+    if (bench.obs["miss_idx"], bench.obs["miss_oldest"]) != (second, 0):
+        bench.fail("second request is not the next load or claims to be the oldest")
+    bench.answer_plan[third] = (MISS_PRESENT, 0)
+    bench.pending["miss_ready"] = 1
+    await bench.step()
+    await bench.run(10)
+    states = [bench.state(idx) for idx in (first, second, third)]
+    if states != ["sleeping", "sleeping", "completed"] or bench.obs["miss_valid"]:
+        bench.fail(f"after the answers the loads are {states}")
+
+    # One MSHR frees: the MSHR sleeper replays, the full sleeper asks again
+    bench.mshr_busy = ALL_BUSY & ~(1 << 3)
+    await bench.step()
+    await bench.step()
+    if not (bench.obs["miss_valid"] and bench.obs["miss_idx"] == second):
+        bench.fail("WAIT_MSHR_ANY load did not ask again")
+    bench.answer_plan[second] = (MISS_PRESENT, 0)
+    bench.pending["miss_ready"] = 1
+    await bench.step()
+    if not replayed(bench, first):
+        bench.fail("WAIT_MSHR load did not replay two cycles after its MSHR freed")
+
+    # The answer for a flushed load is dropped
+    ignored = bench.model.events["answer_ignored"]
+    bench.pending["flush"] = bench.entry_rob(second)
+    await bench.step()
+    await bench.run(6)
+    if bench.model.events["answer_ignored"] != ignored + 1 or bench.state(second) is not None:
+        bench.fail("answer to a flushed load was not dropped")
+    if bench.state(fourth) is not None:
+        bench.fail("flush left a younger load")
+
+    # The answer lands after the flushed entry has been allocated again
+    late, = await alloc(bench, ["load"])
+    ppn, va = address(0x900, 0x77)
+    await issue(bench, late, [dict(outcome=LD_SLEEP, wait=WAIT_MISS, ppn=ppn, va=va)])
+    bench.answer_plan[late] = (MISS_PRESENT, 0)
+    bench.answer_delay = 4
+    bench.pending["miss_ready"] = 1
+    await bench.step()
+    if (bench.obs["miss_valid"], bench.obs["miss_idx"]) != (1, late):
+        bench.fail("late load did not ask for an MSHR")
+    bench.pending["flush"] = bench.entry_rob(late)
+    await bench.step()
+    if late not in await alloc(bench, ["load"] * 2):
+        bench.fail(f"flushed entry {late} was not allocated again")
+    reused_before = bench.model.events["answer_to_reused_entry"]
+    await bench.run(4)
+    if bench.model.events["answer_to_reused_entry"] != reused_before + 1 or \
+            bench.state(late) != "unissued":
+        bench.fail("answer to a reallocated entry was not dropped")
+    await drain(bench)
+
+
+# REPLAY PICK ORDER AND ISSUE CLAIM
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_replay_order(dut):
+    bench = await start(dut, 505, quiet_knobs())
+    await fill_and_retire(bench, CFG.lq - 3)
+    order = await alloc(bench, ["load"] * 4)
+    order += await alloc(bench, ["load"] * 2)
+    if order[3] != 0:
+        bench.fail(f"allocation did not wrap: {order}")
+    for idx in order:
+        bench.script[idx] = [dict(outcome=LD_SLEEP, wait=WAIT_TLB), dict(outcome=LD_DONE)]
+    bench.k = quiet_knobs(issue=1)
+    await bench.run_until(lambda: all(bench.state(idx) == "sleeping" for idx in order),
+                          100, "every load asleep")
+    bench.k = quiet_knobs()
+    await bench.run(3)
+    bench.pending["tlb_refill"] = 1
+    await bench.step()
+    await bench.step()
+    if any(bench.obs["replay_valid"]):
+        bench.fail("replay one cycle after the wake")
+    expected = list(order)
+    while expected:
+        await bench.step()
+        obs = bench.obs
+        want = expected[:CFG.pipes]
+        expected = expected[CFG.pipes:]
+        got = [idx for valid, idx in zip(obs["replay_valid"], obs["replay_idx"]) if valid]
+        if got != want:
+            bench.fail(f"replay pick {got}, expected {want}")
+        if obs["issue_ready"] != [1 - valid for valid in obs["replay_valid"]]:
+            bench.fail("issue ready is not the inverse of replay valid")
+    await bench.step()
+    if any(bench.obs["replay_valid"]) or not all(bench.obs["issue_ready"]):
+        bench.fail("replay slots still claimed")
+    await drain(bench)
+
+
+# STORE-RESOLVE VIOLATION SEARCH
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_violation(dut):
+    bench = await start(dut, 606, quiet_knobs())
+    ppn, va = address(0xABC, 0x10)
+    dword = (ppn << 9) | 0x10
+    load_a, load_b = await alloc(bench, ["store", "load", "store", "load"])
+    load_c, load_d, load_e = await alloc(bench, ["store", "load", "load", "load"])
+    base = dict(outcome=LD_DONE, ppn=ppn, va=va, size=3)
+    await issue(bench, load_a, [dict(base, mask=0x0F)])
+    await issue(bench, load_b, [dict(base, mask=0xF0)])
+    await issue(bench, load_c, [dict(base, mask=0xFF, fwd_valid=1, fwd_sq_ptr=bench.sq_ptr(2))])
+    await issue(bench, load_d, [dict(base, va=va ^ 0x8, mask=0xFF)])
+    await issue(bench, load_e, [dict(base, outcome=LD_FAULT, mask=0xFF)])
+
+    def search(store, load, mask):
+        return Search(dword=dword, mask=mask, sq_ptr=bench.sq_ptr(store),
+                      lq_ptr=bench.model.entries[load].ptr,
+                      rob=bench.rob(bench.entry_rob(load) - 1))
+
+    async def expect(store, load, mask, violator, flush=None):
+        bench.pending["search"] = search(store, load, mask)
+        if flush is not None:
+            bench.pending["flush"] = flush
+        await bench.step()
+        want = (0, None) if violator is None else (1, bench.rob(bench.entry_rob(violator)))
+        got = (bench.obs["violation_valid"],
+               bench.obs["violation_rob"] if bench.obs["violation_valid"] else None)
+        if got != want:
+            bench.fail(f"violation {got}, expected {want}")
+
+    await expect(1, load_b, 0xFF, load_b)  # oldest of B and C
+    await expect(1, load_b, 0x0F, None)  # B does not overlap, C forwarded from a younger store
+    await expect(2, load_c, 0xFF, load_c)  # C forwarded from the resolving store itself
+    await expect(0, load_a, 0x01, load_a)  # A is the oldest younger load
+    await expect(1, load_b, 0xFF, load_b, flush=bench.entry_rob(load_c))
+    await expect(1, load_b, 0xFF, None, flush=bench.entry_rob(load_b) - 1)
+    await expect(0, load_a, 0xFF, load_a)
+    await drain(bench)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_violation_full_queue(dut):
+    bench = await start(dut, 707, quiet_knobs())
+    lq = CFG.lq
+    await fill_and_retire(bench, lq // 2 + 3)
+    ppn, va = address(0x55, 0x22)
+    dword = (ppn << 9) | 0x22
+    await alloc(bench, ["store"])
+    bench.k = quiet_knobs(issue=1)
+    while bench.model.free:
+        for idx in await alloc(bench, ["load"] * min(4, bench.model.free)):
+            bench.script[idx] = [dict(outcome=LD_DONE, ppn=ppn, va=va, size=3, mask=0xFF)]
+    await bench.run_until(lambda: all(bench.state(idx) == "completed"
+                                      for idx in bench.model.age_order()), 400, "all executed")
+    await alloc(bench, ["store"])
+    bench.k = quiet_knobs()
+    model = bench.model
+    head_idx = model.age_order()[0]
+
+    bench.pending["search"] = Search(dword=dword, mask=0xFF, sq_ptr=bench.sq_ptr(1),
+                                     lq_ptr=model.tail, rob=bench.rob(bench.rob_next))
+    await bench.step()
+    if bench.obs["violation_valid"]:
+        bench.fail("store allocated after a full queue flags the head load")
+    bench.pending["search"] = Search(dword=dword, mask=0xFF, sq_ptr=bench.sq_ptr(0),
+                                     lq_ptr=model.head,
+                                     rob=bench.rob(bench.entry_rob(head_idx) - 1))
+    await bench.step()
+    if (bench.obs["violation_valid"], bench.obs["violation_rob"]) != \
+            (1, bench.rob(bench.entry_rob(head_idx))):
+        bench.fail("store older than a full queue does not flag the head load")
+    await drain(bench)
+
+
+# STORE EXACTLY ONE SQ SIZE BEHIND THE HEAD
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_drain_wait_full_sq(dut):
+    bench = await start(dut, 808, quiet_knobs())
+    for _ in range(CFG.sq // 4):
+        await alloc(bench, ["store"] * 4)
+    load, = await alloc(bench, ["load"])
+    await issue(bench, load, [dict(outcome=LD_SLEEP, wait=WAIT_SQ_DRAIN,
+                                   wait_sq_ptr=bench.sq_ptr(0)), dict(outcome=LD_DONE)])
+    await expect_quiet(bench, load, 3)
+    bench.sq_head = CFG.sq
+    await expect_replay(bench, load, 3)
+    await drain(bench)
+
+
+# RESET IN MID-TRAFFIC
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_reset_mid_traffic(dut):
+    bench = await start(dut, 909, Knobs(alloc=0.7, retire=0.4))
+    for _ in range(5):
+        await bench.run(bench.rng.randint(100, 400))
+        await bench.reset(bench.rng.randint(1, 3))
+        bench.pending["alloc"] = ["load"] * 4
+        bench.pending["search"] = Search(dword=0, mask=0xFF, sq_ptr=0, lq_ptr=0, rob=0)
+        await bench.step()
+        obs = bench.obs
+        if obs["free"] != CFG.lq or obs["tail"] != 0 or any(obs["replay_valid"]) or \
+                obs["miss_valid"] or obs["violation_valid"]:
+            bench.fail(f"state after reset {obs}")
+        await bench.step()
+        if bench.obs["tail"] != 4:
+            bench.fail("allocation in the first cycle after reset was lost")
+    await drain(bench)
+
+
+# RANDOM TRAFFIC
+RANDOM_EVENTS = ["violation", "violation_dropped", "fwd_excluded", "update_killed",
+                 "answer_ignored", "answer_present", "answer_mshr", "answer_full",
+                 "miss_accept_oldest", "flush_removes", "retire", "level_true_at_sleep",
+                 f"wake_{WAIT_STD}", f"wake_{WAIT_SQ_DRAIN}", f"wake_{WAIT_TLB}",
+                 f"wake_{WAIT_MSHR}", f"wake_{WAIT_MSHR_ANY}"]
+
+
+async def random_run(dut, seed, cycles, knobs, events):
+    bench = await start(dut, seed, knobs)
+    await bench.run(cycles)
+    await drain(bench)
+    need = events + (["two_picks"] if CFG.pipes > 1 else [])
+    require_events(bench, need)
+    dut._log.info("%s seed %d events %s", BUILD, seed, dict(bench.model.events))
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_mixed(dut):
+    for seed in (11, 12):
+        await random_run(dut, seed, 3000, Knobs(), RANDOM_EVENTS)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_flush_heavy(dut):
+    await random_run(dut, 21, 3000, Knobs(flush=0.1, alloc=0.8), RANDOM_EVENTS)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_full_queue(dut):
+    knobs = Knobs(alloc=0.9, retire=0.15, flush=0.005, sleep=8, all_busy=0.03)
+    await random_run(dut, 31, 3000, knobs, ["violation", "retire", "flush_removes", "full"])
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_replay_heavy(dut):
+    knobs = Knobs(replay=8, sleep=8, done=2, tlb_refill=0.2, miss_ready=0.4)
+    await random_run(dut, 41, 3000, knobs, ["two_picks"] if CFG.pipes > 1 else ["retire"])
+

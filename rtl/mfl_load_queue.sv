@@ -1,0 +1,725 @@
+// Load queue: entry state, sleep and wake, replay pick and store-resolve violation search.
+module mfl_load_queue
+  import mfl_pkg::*;
+#(
+    parameter int LOAD_PIPES = BUILD_CFG.load_pipes,
+    parameter int LQ_ENTRIES = BUILD_CFG.lq_entries,
+    parameter int SQ_ENTRIES = BUILD_CFG.sq_entries,
+    parameter int MSHRS = BUILD_CFG.mshrs,
+    parameter int ROB_ID_W = ROB_ID_W_DEFAULT,
+    parameter int PREG_W = PREG_W_DEFAULT,
+    localparam int LQ_IDX_W = $clog2(LQ_ENTRIES),
+    localparam int LQ_PTR_W = LQ_IDX_W + 1,
+    localparam int LQ_CNT_W = $clog2(LQ_ENTRIES + 1),
+    localparam int SQ_IDX_W = $clog2(SQ_ENTRIES),
+    localparam int SQ_PTR_W = SQ_IDX_W + 1,
+    localparam int MSHR_IDX_W = $clog2(MSHRS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ALLOCATION
+    input  logic      [ALLOC_LANES-1:0]               i_alloc_valid,
+    input  logic      [ALLOC_LANES-1:0][LQ_PTR_W-1:0] i_alloc_ptr,
+    input  logic      [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_alloc_sq_ptr,
+    input  uop_kind_e [ALLOC_LANES-1:0]               i_alloc_kind,
+    input  logic      [ALLOC_LANES-1:0][ROB_ID_W-1:0] i_alloc_rob_id,
+    output logic      [   LQ_PTR_W-1:0]               o_tail_ptr,
+    output logic      [   LQ_CNT_W-1:0]               o_free,
+    output logic      [ LQ_ENTRIES-1:0]               o_hold,
+
+    // RETIRE AND FLUSH
+    input logic      [RETIRE_LANES-1:0]               i_retire_valid,
+    input uop_kind_e [RETIRE_LANES-1:0]               i_retire_kind,
+    input logic      [RETIRE_LANES-1:0][ROB_ID_W-1:0] i_retire_rob_id,
+    input logic                                       i_flush_valid,
+    input logic      [    ROB_ID_W-1:0]               i_flush_rob_id,
+
+    // ISSUE CLAIM AND REPLAY
+    output logic [LOAD_PIPES-1:0]               o_issue_ready,
+    output logic [LOAD_PIPES-1:0]               o_replay_valid,
+    output logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] o_replay_idx,
+
+    // READ PORTS
+    input  logic      [LOAD_PIPES-1:0][LQ_IDX_W-1:0] i_rd_idx,
+    output logic      [LOAD_PIPES-1:0][ROB_ID_W-1:0] o_rd_rob_id,
+    output logic      [LOAD_PIPES-1:0][LQ_PTR_W-1:0] o_rd_ptr,
+    output logic      [LOAD_PIPES-1:0][SQ_PTR_W-1:0] o_rd_sq_ptr,
+    output logic      [LOAD_PIPES-1:0][    VA_W-1:0] o_rd_va,
+    output mem_size_e [LOAD_PIPES-1:0]               o_rd_size,
+    output load_ext_e [LOAD_PIPES-1:0]               o_rd_ext,
+    output logic      [LOAD_PIPES-1:0][  PREG_W-1:0] o_rd_dest,
+    output logic      [LOAD_PIPES-1:0]               o_rd_translated,
+    output logic      [LOAD_PIPES-1:0][   PPN_W-1:0] o_rd_ppn,
+
+    // E2 UPDATES
+    input logic        [LOAD_PIPES-1:0]                  i_upd_valid,
+    input logic        [LOAD_PIPES-1:0][   LQ_IDX_W-1:0] i_upd_idx,
+    input ld_outcome_e [LOAD_PIPES-1:0]                  i_upd_outcome,
+    input ld_wait_e    [LOAD_PIPES-1:0]                  i_upd_wait,
+    input logic        [LOAD_PIPES-1:0][   SQ_PTR_W-1:0] i_upd_wait_sq_ptr,
+    input logic        [LOAD_PIPES-1:0][       VA_W-1:0] i_upd_va,
+    input mem_size_e   [LOAD_PIPES-1:0]                  i_upd_size,
+    input load_ext_e   [LOAD_PIPES-1:0]                  i_upd_ext,
+    input logic        [LOAD_PIPES-1:0][     PREG_W-1:0] i_upd_dest,
+    input logic        [LOAD_PIPES-1:0]                  i_upd_translated,
+    input logic        [LOAD_PIPES-1:0][      PPN_W-1:0] i_upd_ppn,
+    input logic        [LOAD_PIPES-1:0][DWORD_BYTES-1:0] i_upd_mask,
+    input logic        [LOAD_PIPES-1:0]                  i_upd_fwd_valid,
+    input logic        [LOAD_PIPES-1:0][   SQ_PTR_W-1:0] i_upd_fwd_sq_ptr,
+
+    // STORE-RESOLVE SEARCH
+    input  logic                    i_sta_search_valid,
+    input  logic [DWORD_ADDR_W-1:0] i_sta_search_dword,
+    input  logic [ DWORD_BYTES-1:0] i_sta_search_mask,
+    input  logic [    SQ_PTR_W-1:0] i_sta_search_sq_ptr,
+    input  logic [    LQ_PTR_W-1:0] i_sta_search_lq_ptr,
+    input  logic [    ROB_ID_W-1:0] i_sta_search_rob_id,
+    output logic                    o_violation_valid,
+    output logic [    ROB_ID_W-1:0] o_violation_rob_id,
+
+    // WAKE SOURCES
+    input logic [SQ_ENTRIES-1:0] i_sq_data_valid,
+    input logic [  SQ_PTR_W-1:0] i_sq_head_ptr,
+    input logic                  i_tlb_refill,
+    input logic [     MSHRS-1:0] i_mshr_busy,
+
+    // MISS REQUESTS
+    output logic                           o_miss_req_valid,
+    input  logic                           i_miss_req_ready,
+    output logic         [   LQ_IDX_W-1:0] o_miss_req_idx,
+    output logic         [LINE_ADDR_W-1:0] o_miss_req_line,
+    output logic                           o_miss_req_oldest,
+    input  logic                           i_miss_resp_valid,
+    input  logic         [   LQ_IDX_W-1:0] i_miss_resp_idx,
+    input  miss_status_e                   i_miss_resp_status,
+    input  logic         [ MSHR_IDX_W-1:0] i_miss_resp_mshr
+);
+
+  localparam int SQ_SLOTS = 2 ** SQ_IDX_W;
+  localparam int LANE_IDX_W = $clog2(ALLOC_LANES);
+  localparam int LANE_CNT_W = $clog2(ALLOC_LANES + 1);
+  localparam int RETIRE_CNT_W = $clog2(RETIRE_LANES + 1);
+  localparam int PIPE_IDX_W = (LOAD_PIPES > 1) ? $clog2(LOAD_PIPES) : 1;
+
+  if (LQ_ENTRIES != 2 ** LQ_IDX_W) begin : g_bad_lq_size
+    $error("mfl_load_queue: LQ_ENTRIES must be a power of two");
+  end
+  if (LOAD_PIPES < 1 || LOAD_PIPES > 2) begin : g_bad_pipes
+    $error("mfl_load_queue: one or two load pipes");
+  end
+
+  // ENTRY STATES
+  typedef enum logic [2:0] {
+    ENTRY_FREE      = 3'd0,
+    ENTRY_ISSUE     = 3'd1,  // allocated, first pass not yet back
+    ENTRY_PIPE      = 3'd2,  // replay picked, in a pipe until its E2 update
+    ENTRY_READY     = 3'd3,  // eligible for replay
+    ENTRY_SLEEP     = 3'd4,  // waiting on wait_r
+    ENTRY_MISS      = 3'd5,  // needs an MSHR request
+    ENTRY_MISS_WAIT = 3'd6,  // request accepted, answer pending
+    ENTRY_DONE      = 3'd7
+  } entry_state_e;
+
+  // AGE HELPERS
+  function automatic logic rob_same_or_younger(input logic [ROB_ID_W-1:0] id,
+                                               input logic [ROB_ID_W-1:0] flush_id);
+    if (id[ROB_ID_W-1] == flush_id[ROB_ID_W-1]) return id[ROB_ID_W-2:0] >= flush_id[ROB_ID_W-2:0];
+    return id[ROB_ID_W-2:0] < flush_id[ROB_ID_W-2:0];
+  endfunction
+
+  function automatic logic lq_older(input logic [LQ_PTR_W-1:0] a, input logic [LQ_PTR_W-1:0] b);
+    if (a[LQ_IDX_W] == b[LQ_IDX_W]) return a[LQ_IDX_W-1:0] < b[LQ_IDX_W-1:0];
+    return a[LQ_IDX_W-1:0] > b[LQ_IDX_W-1:0];
+  endfunction
+
+  function automatic logic sq_older(input logic [SQ_PTR_W-1:0] a, input logic [SQ_PTR_W-1:0] b);
+    if (a[SQ_IDX_W] == b[SQ_IDX_W]) return a[SQ_IDX_W-1:0] < b[SQ_IDX_W-1:0];
+    return a[SQ_IDX_W-1:0] > b[SQ_IDX_W-1:0];
+  endfunction
+
+  // QUEUE POINTERS
+  logic         [   LQ_PTR_W-1:0]               head_r;
+  logic         [   LQ_PTR_W-1:0]               head_nxt;
+  logic         [   LQ_PTR_W-1:0]               tail_r;
+  logic         [   LQ_PTR_W-1:0]               tail_nxt;
+  logic         [   LQ_CNT_W-1:0]               free_r;
+  logic         [   LQ_CNT_W-1:0]               free_nxt;
+  logic         [   LQ_IDX_W-1:0]               head_idx;
+
+  // ENTRY CONTROL
+  entry_state_e                                 state_r        [LQ_ENTRIES];
+  entry_state_e                                 state_nxt      [LQ_ENTRIES];
+  logic         [ LQ_ENTRIES-1:0]               executed_r;
+  logic         [ LQ_ENTRIES-1:0]               executed_nxt;
+  ld_wait_e                                     wait_r         [LQ_ENTRIES];
+  ld_wait_e                                     wait_nxt       [LQ_ENTRIES];
+  logic         [ MSHR_IDX_W-1:0]               mshr_r         [LQ_ENTRIES];
+  logic         [ MSHR_IDX_W-1:0]               mshr_nxt       [LQ_ENTRIES];
+
+  // ENTRY DATA
+  logic         [ LQ_ENTRIES-1:0]               wrap_r;
+  logic         [   ROB_ID_W-1:0]               rob_id_r       [LQ_ENTRIES];
+  uop_kind_e                                    kind_r         [LQ_ENTRIES];
+  logic         [   SQ_PTR_W-1:0]               sq_ptr_r       [LQ_ENTRIES];
+  logic         [       VA_W-1:0]               va_r           [LQ_ENTRIES];
+  mem_size_e                                    size_r         [LQ_ENTRIES];
+  load_ext_e                                    ext_r          [LQ_ENTRIES];
+  logic         [     PREG_W-1:0]               dest_r         [LQ_ENTRIES];
+  logic         [ LQ_ENTRIES-1:0]               translated_r;
+  logic         [      PPN_W-1:0]               ppn_r          [LQ_ENTRIES];
+  logic         [DWORD_BYTES-1:0]               mask_r         [LQ_ENTRIES];
+  logic         [ LQ_ENTRIES-1:0]               fwd_valid_r;
+  logic         [   SQ_PTR_W-1:0]               fwd_sq_ptr_r   [LQ_ENTRIES];
+  logic         [   SQ_PTR_W-1:0]               wait_sq_ptr_r  [LQ_ENTRIES];
+
+  // REPLAY AND HOLD REGISTERS
+  logic         [ LOAD_PIPES-1:0]               replay_valid_r;
+  logic         [ LOAD_PIPES-1:0][LQ_IDX_W-1:0] replay_idx_r;
+  logic         [ LOAD_PIPES-1:0]               issue_ready_r;
+  logic         [ LQ_ENTRIES-1:0]               hold_r;
+
+  // PER-ENTRY TERMS
+  logic         [ LQ_ENTRIES-1:0]               entry_valid;
+  logic         [ LQ_ENTRIES-1:0]               kill;
+  logic         [ LQ_ENTRIES-1:0]               retire_free;
+  logic         [ LQ_ENTRIES-1:0]               alloc_hit;
+  logic         [ LANE_IDX_W-1:0]               alloc_lane     [LQ_ENTRIES];
+  logic         [ LQ_ENTRIES-1:0]               upd_hit;
+  logic         [ PIPE_IDX_W-1:0]               upd_pipe       [LQ_ENTRIES];
+  logic         [ LQ_ENTRIES-1:0]               answer_hit;
+  logic         [ LQ_ENTRIES-1:0]               wake_ready;
+  logic         [ LQ_ENTRIES-1:0]               wake_miss;
+  logic         [ LQ_ENTRIES-1:0]               store_gone;
+
+  // ALLOCATION
+  logic         [ LANE_CNT_W-1:0]               alloc_count;
+
+  always_comb begin
+    alloc_count = '0;
+    for (int lane = 0; lane < ALLOC_LANES; lane++) begin
+      alloc_count = alloc_count + LANE_CNT_W'(i_alloc_valid[lane]);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      alloc_hit[i]  = 1'b0;
+      alloc_lane[i] = '0;
+      for (int lane = 0; lane < ALLOC_LANES; lane++) begin
+        if (i_alloc_valid[lane] && i_alloc_ptr[lane][LQ_IDX_W-1:0] == LQ_IDX_W'(i)) begin
+          alloc_hit[i]  = 1'b1;
+          alloc_lane[i] = LANE_IDX_W'(lane);
+        end
+      end
+    end
+  end
+
+  // RETIRE
+  logic [RETIRE_LANES-1:0]                   retire_load;
+  logic [RETIRE_LANES-1:0][RETIRE_CNT_W-1:0] retire_rank;
+  logic [RETIRE_CNT_W-1:0]                   retire_count;
+
+  assign head_idx = head_r[LQ_IDX_W-1:0];
+
+  always_comb begin
+    retire_count = '0;
+    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+      retire_load[lane] = i_retire_valid[lane] &&
+          (i_retire_kind[lane] == UOP_LOAD || i_retire_kind[lane] == UOP_LR);
+      retire_rank[lane] = retire_count;
+      retire_count = retire_count + RETIRE_CNT_W'(retire_load[lane]);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      retire_free[i] = LQ_PTR_W'(LQ_IDX_W'(LQ_IDX_W'(i) - head_idx)) < LQ_PTR_W'(retire_count);
+    end
+  end
+
+  // FLUSH
+  // Flushed entries are the young end of the queue, so the oldest of them
+  // becomes the new tail.
+  logic [LQ_ENTRIES-1:0][LQ_PTR_W-1:0] entry_ptr;
+  logic                                cut_found;
+  logic [  LQ_PTR_W-1:0]               cut_ptr;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      entry_valid[i] = state_r[i] != ENTRY_FREE;
+      entry_ptr[i] = {wrap_r[i], LQ_IDX_W'(i)};
+      kill[i] = i_flush_valid && entry_valid[i] && rob_same_or_younger(rob_id_r[i], i_flush_rob_id);
+    end
+  end
+
+  mfl_lq_age_pick #(
+      .ENTRIES(LQ_ENTRIES),
+      .PICKS  (1),
+      .DATA_W (LQ_PTR_W)
+  ) u_flush_cut (
+      .i_data (entry_ptr),
+      .i_valid(kill),
+      .i_start(head_idx),
+      .o_valid(cut_found),
+      .o_data (cut_ptr)
+  );
+
+  // HEAD, TAIL AND FREE COUNT
+  always_comb begin
+    head_nxt = head_r + LQ_PTR_W'(retire_count);
+    tail_nxt = cut_found ? cut_ptr : tail_r + LQ_PTR_W'(alloc_count);
+    free_nxt = LQ_CNT_W'(LQ_ENTRIES) - LQ_CNT_W'(LQ_PTR_W'(tail_nxt - head_nxt));
+  end
+
+  // E2 UPDATE DECODE
+  entry_state_e [LOAD_PIPES-1:0] upd_state;
+
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      unique case (i_upd_outcome[p])
+        LD_DONE, LD_FAULT: upd_state[p] = ENTRY_DONE;
+        LD_REPLAY:         upd_state[p] = ENTRY_READY;
+        default: begin
+          unique case (i_upd_wait[p])
+            WAIT_STD, WAIT_SQ_DRAIN, WAIT_MSHR_ANY: upd_state[p] = ENTRY_SLEEP;
+            WAIT_TLB: upd_state[p] = i_tlb_refill ? ENTRY_READY : ENTRY_SLEEP;
+            // An update carries no MSHR number, so WAIT_MSHR asks for one again.
+            WAIT_MISS, WAIT_MSHR: upd_state[p] = ENTRY_MISS;
+            default: upd_state[p] = ENTRY_READY;
+          endcase
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      upd_hit[i]  = 1'b0;
+      upd_pipe[i] = '0;
+      for (int p = LOAD_PIPES - 1; p >= 0; p--) begin
+        if (i_upd_valid[p] && i_upd_idx[p] == LQ_IDX_W'(i)) begin
+          upd_hit[i]  = 1'b1;
+          upd_pipe[i] = PIPE_IDX_W'(p);
+        end
+      end
+    end
+  end
+
+  // MISS ANSWER DECODE
+  entry_state_e answer_state;
+  ld_wait_e     answer_wait;
+
+  always_comb begin
+    answer_wait = WAIT_MSHR;
+    unique case (i_miss_resp_status)
+      MISS_PRESENT: answer_state = ENTRY_READY;
+      MISS_MSHR:    answer_state = ENTRY_SLEEP;
+      MISS_FULL: begin
+        answer_state = ENTRY_SLEEP;
+        answer_wait  = WAIT_MSHR_ANY;
+      end
+      default:      answer_state = ENTRY_MISS;
+    endcase
+  end
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      answer_hit[i] = i_miss_resp_valid && i_miss_resp_idx == LQ_IDX_W'(i);
+    end
+  end
+
+  // WAKE LEVELS
+  // A store has left the SQ once it is no longer at or after the head. This also
+  // covers a head exactly SQ_ENTRIES past the store, which the plain older test
+  // reads as the same slot.
+  logic [SQ_SLOTS-1:0] sq_data_valid_slots;
+  logic                mshr_any_free;
+
+  always_comb begin
+    sq_data_valid_slots = '0;
+    sq_data_valid_slots[SQ_ENTRIES-1:0] = i_sq_data_valid;
+  end
+
+  assign mshr_any_free = !(&i_mshr_busy);
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      store_gone[i] =
+          !(wait_sq_ptr_r[i] == i_sq_head_ptr || sq_older(i_sq_head_ptr, wait_sq_ptr_r[i]));
+      wake_ready[i] = 1'b0;
+      wake_miss[i] = 1'b0;
+      unique case (wait_r[i])
+        WAIT_STD:
+        wake_ready[i] = sq_data_valid_slots[wait_sq_ptr_r[i][SQ_IDX_W-1:0]] || store_gone[i];
+        WAIT_SQ_DRAIN: wake_ready[i] = store_gone[i];
+        WAIT_TLB: wake_ready[i] = i_tlb_refill;
+        WAIT_MSHR: wake_ready[i] = !i_mshr_busy[mshr_r[i]];
+        WAIT_MSHR_ANY: wake_miss[i] = mshr_any_free;
+        default: wake_ready[i] = 1'b1;
+      endcase
+    end
+  end
+
+  // REPLAY PICK
+  // The flush kill travels with each candidate and drops the pick afterwards,
+  // which keeps the late flush input out of the select tree. A flushed pick
+  // means every younger candidate is flushed too.
+  logic [LQ_ENTRIES-1:0]               replay_cand;
+  logic [LQ_ENTRIES-1:0][  LQ_IDX_W:0] kill_and_idx;
+  logic [LOAD_PIPES-1:0]               replay_found;
+  logic [LOAD_PIPES-1:0][  LQ_IDX_W:0] replay_choice;
+  logic [LOAD_PIPES-1:0]               pick_valid;
+  logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] pick_idx;
+  logic [LQ_ENTRIES-1:0]               picked;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      replay_cand[i]  = state_r[i] == ENTRY_READY;
+      kill_and_idx[i] = {kill[i], LQ_IDX_W'(i)};
+    end
+  end
+
+  mfl_lq_age_pick #(
+      .ENTRIES(LQ_ENTRIES),
+      .PICKS  (LOAD_PIPES),
+      .DATA_W (LQ_IDX_W + 1)
+  ) u_replay_pick (
+      .i_data (kill_and_idx),
+      .i_valid(replay_cand),
+      .i_start(head_idx),
+      .o_valid(replay_found),
+      .o_data (replay_choice)
+  );
+
+  always_comb begin
+    picked = '0;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      pick_valid[p] = replay_found[p] && !replay_choice[p][LQ_IDX_W];
+      pick_idx[p]   = replay_choice[p][LQ_IDX_W-1:0];
+      for (int i = 0; i < LQ_ENTRIES; i++) begin
+        if (replay_found[p] && pick_idx[p] == LQ_IDX_W'(i)) picked[i] = 1'b1;
+      end
+    end
+  end
+
+  // MISS REQUEST
+  logic [ LQ_ENTRIES-1:0]               miss_cand;
+  logic                                 miss_found;
+  logic [     LQ_IDX_W:0]               miss_choice;
+  logic [ LQ_ENTRIES-1:0]               open_entry;
+  logic [ LQ_ENTRIES-1:0][LQ_IDX_W-1:0] entry_idx;
+  logic                                 open_found;
+  logic [   LQ_IDX_W-1:0]               oldest_open_idx;
+  logic [LINE_ADDR_W-1:0]               miss_line;
+  logic                                 miss_accept;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      miss_cand[i]  = state_r[i] == ENTRY_MISS;
+      open_entry[i] = entry_valid[i] && state_r[i] != ENTRY_DONE;
+      entry_idx[i]  = LQ_IDX_W'(i);
+    end
+  end
+
+  mfl_lq_age_pick #(
+      .ENTRIES(LQ_ENTRIES),
+      .PICKS  (1),
+      .DATA_W (LQ_IDX_W + 1)
+  ) u_miss_pick (
+      .i_data (kill_and_idx),
+      .i_valid(miss_cand),
+      .i_start(head_idx),
+      .o_valid(miss_found),
+      .o_data (miss_choice)
+  );
+
+  mfl_lq_age_pick #(
+      .ENTRIES(LQ_ENTRIES),
+      .PICKS  (1),
+      .DATA_W (LQ_IDX_W)
+  ) u_oldest_open (
+      .i_data (entry_idx),
+      .i_valid(open_entry),
+      .i_start(head_idx),
+      .o_valid(open_found),
+      .o_data (oldest_open_idx)
+  );
+
+  always_comb begin
+    miss_line = '0;
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      if (miss_choice[LQ_IDX_W-1:0] == LQ_IDX_W'(i)) begin
+        miss_line = miss_line | {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:LINE_OFFSET_W]};
+      end
+    end
+  end
+
+  assign o_miss_req_valid  = miss_found && !miss_choice[LQ_IDX_W];
+  assign o_miss_req_idx    = miss_choice[LQ_IDX_W-1:0];
+  assign o_miss_req_line   = miss_line;
+  assign o_miss_req_oldest = open_found && oldest_open_idx == o_miss_req_idx;
+  assign miss_accept       = o_miss_req_valid && i_miss_req_ready;
+
+  // VIOLATION SEARCH
+  // A flush that removes the store also removes every load younger than it, so
+  // dropping a flushed violator covers both cases and the store's ROB id is
+  // only checked by an assertion.
+  logic [LQ_ENTRIES-1:0]             violator;
+  logic [LQ_ENTRIES-1:0][ROB_ID_W:0] kill_and_rob;
+  logic                              violator_found;
+  logic [    ROB_ID_W:0]             violator_choice;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic after_store;
+      logic same_dword;
+      logic covered;
+      after_store = entry_ptr[i] == i_sta_search_lq_ptr ||
+          lq_older(i_sta_search_lq_ptr, entry_ptr[i]);
+      same_dword = {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:DWORD_OFFSET_W]} == i_sta_search_dword;
+      covered = fwd_valid_r[i] && sq_older(i_sta_search_sq_ptr, fwd_sq_ptr_r[i]);
+      violator[i] = entry_valid[i] && executed_r[i] && after_store && same_dword &&
+          |(mask_r[i] & i_sta_search_mask) && !covered;
+      kill_and_rob[i] = {kill[i], rob_id_r[i]};
+    end
+  end
+
+  mfl_lq_age_pick #(
+      .ENTRIES(LQ_ENTRIES),
+      .PICKS  (1),
+      .DATA_W (ROB_ID_W + 1)
+  ) u_violation_pick (
+      .i_data (kill_and_rob),
+      .i_valid(violator),
+      .i_start(i_sta_search_lq_ptr[LQ_IDX_W-1:0]),
+      .o_valid(violator_found),
+      .o_data (violator_choice)
+  );
+
+  assign o_violation_valid  = i_sta_search_valid && violator_found && !violator_choice[ROB_ID_W];
+  assign o_violation_rob_id = violator_choice[ROB_ID_W-1:0];
+
+  // ENTRY NEXT STATE
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      state_nxt[i]    = state_r[i];
+      executed_nxt[i] = executed_r[i];
+      wait_nxt[i]     = wait_r[i];
+      mshr_nxt[i]     = mshr_r[i];
+      if (kill[i] || retire_free[i]) begin
+        state_nxt[i] = ENTRY_FREE;
+      end else if (alloc_hit[i]) begin
+        state_nxt[i]    = ENTRY_ISSUE;
+        executed_nxt[i] = 1'b0;
+      end else if (upd_hit[i]) begin
+        state_nxt[i]    = upd_state[upd_pipe[i]];
+        executed_nxt[i] = i_upd_outcome[upd_pipe[i]] == LD_DONE;
+        wait_nxt[i]     = i_upd_wait[upd_pipe[i]];
+      end else begin
+        unique case (state_r[i])
+          ENTRY_READY: begin
+            if (picked[i]) state_nxt[i] = ENTRY_PIPE;
+          end
+          ENTRY_SLEEP: begin
+            if (wake_ready[i]) state_nxt[i] = ENTRY_READY;
+            else if (wake_miss[i]) state_nxt[i] = ENTRY_MISS;
+          end
+          ENTRY_MISS: begin
+            if (miss_accept && o_miss_req_idx == LQ_IDX_W'(i)) state_nxt[i] = ENTRY_MISS_WAIT;
+          end
+          ENTRY_MISS_WAIT: begin
+            // Answers for flushed or reallocated entries find no waiting entry
+            // here and are dropped.
+            if (answer_hit[i]) begin
+              state_nxt[i] = answer_state;
+              wait_nxt[i]  = answer_wait;
+              mshr_nxt[i]  = i_miss_resp_mshr;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // CONTROL REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r         <= '0;
+      tail_r         <= '0;
+      free_r         <= LQ_CNT_W'(LQ_ENTRIES);
+      replay_valid_r <= '0;
+      replay_idx_r   <= '0;
+      issue_ready_r  <= '1;
+      hold_r         <= '0;
+      executed_r     <= '0;
+      for (int i = 0; i < LQ_ENTRIES; i++) begin
+        state_r[i] <= ENTRY_FREE;
+        wait_r[i]  <= WAIT_NONE;
+        mshr_r[i]  <= '0;
+      end
+    end else begin
+      head_r         <= head_nxt;
+      tail_r         <= tail_nxt;
+      free_r         <= free_nxt;
+      replay_valid_r <= pick_valid;
+      replay_idx_r   <= pick_idx;
+      issue_ready_r  <= ~pick_valid;
+      hold_r         <= '0;
+      executed_r     <= executed_nxt;
+      for (int i = 0; i < LQ_ENTRIES; i++) begin
+        state_r[i] <= state_nxt[i];
+        wait_r[i]  <= wait_nxt[i];
+        mshr_r[i]  <= mshr_nxt[i];
+      end
+    end
+  end
+
+  // ENTRY DATA REGISTERS
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      if (alloc_hit[i]) begin
+        wrap_r[i]   <= i_alloc_ptr[alloc_lane[i]][LQ_IDX_W];
+        rob_id_r[i] <= i_alloc_rob_id[alloc_lane[i]];
+        kind_r[i]   <= i_alloc_kind[alloc_lane[i]];
+        sq_ptr_r[i] <= i_alloc_sq_ptr[alloc_lane[i]];
+      end
+      if (upd_hit[i]) begin
+        va_r[i]          <= i_upd_va[upd_pipe[i]];
+        size_r[i]        <= i_upd_size[upd_pipe[i]];
+        ext_r[i]         <= i_upd_ext[upd_pipe[i]];
+        dest_r[i]        <= i_upd_dest[upd_pipe[i]];
+        translated_r[i]  <= i_upd_translated[upd_pipe[i]];
+        ppn_r[i]         <= i_upd_ppn[upd_pipe[i]];
+        mask_r[i]        <= i_upd_mask[upd_pipe[i]];
+        fwd_valid_r[i]   <= i_upd_fwd_valid[upd_pipe[i]];
+        fwd_sq_ptr_r[i]  <= i_upd_fwd_sq_ptr[upd_pipe[i]];
+        wait_sq_ptr_r[i] <= i_upd_wait_sq_ptr[upd_pipe[i]];
+      end
+    end
+  end
+
+  // READ PORTS
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      o_rd_rob_id[p]     = rob_id_r[i_rd_idx[p]];
+      o_rd_ptr[p]        = {wrap_r[i_rd_idx[p]], i_rd_idx[p]};
+      o_rd_sq_ptr[p]     = sq_ptr_r[i_rd_idx[p]];
+      o_rd_va[p]         = va_r[i_rd_idx[p]];
+      o_rd_size[p]       = size_r[i_rd_idx[p]];
+      o_rd_ext[p]        = ext_r[i_rd_idx[p]];
+      o_rd_dest[p]       = dest_r[i_rd_idx[p]];
+      o_rd_translated[p] = translated_r[i_rd_idx[p]];
+      o_rd_ppn[p]        = ppn_r[i_rd_idx[p]];
+    end
+  end
+
+  // OUTPUTS
+  assign o_tail_ptr     = tail_r;
+  assign o_free         = free_r;
+  assign o_hold         = hold_r;
+  assign o_issue_ready  = issue_ready_r;
+  assign o_replay_valid = replay_valid_r;
+  assign o_replay_idx   = replay_idx_r;
+
+  // ASSERTIONS
+  logic [ ALLOC_LANES-1:0] alloc_ptr_ok;
+  logic [RETIRE_LANES-1:0] retire_ok;
+  logic [    LQ_PTR_W-1:0] occupancy;
+  logic [  LQ_ENTRIES-1:0] in_window;
+  logic [  LOAD_PIPES-1:0] upd_target_ok;
+  logic [  LOAD_PIPES-1:0] replay_target_ok;
+  logic                    store_flushed;
+
+  always_comb begin
+    logic [LANE_CNT_W-1:0] rank;
+    rank = '0;
+    for (int lane = 0; lane < ALLOC_LANES; lane++) begin
+      alloc_ptr_ok[lane] = !i_alloc_valid[lane] ||
+          (i_alloc_ptr[lane] == tail_r + LQ_PTR_W'(rank) &&
+           (i_alloc_kind[lane] == UOP_LOAD || i_alloc_kind[lane] == UOP_LR) &&
+           state_r[i_alloc_ptr[lane][LQ_IDX_W-1:0]] == ENTRY_FREE);
+      rank = rank + LANE_CNT_W'(i_alloc_valid[lane]);
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+      logic [LQ_IDX_W-1:0] idx;
+      idx = head_idx + LQ_IDX_W'(retire_rank[lane]);
+      retire_ok[lane] = !retire_load[lane] ||
+          (state_r[idx] == ENTRY_DONE && rob_id_r[idx] == i_retire_rob_id[lane] &&
+           kind_r[idx] == i_retire_kind[lane] && !kill[idx]);
+    end
+  end
+
+  assign occupancy = tail_r - head_r;
+  assign store_flushed = i_flush_valid && rob_same_or_younger(i_sta_search_rob_id, i_flush_rob_id);
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      in_window[i] = LQ_PTR_W'(LQ_IDX_W'(LQ_IDX_W'(i) - head_idx)) < occupancy;
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      replay_target_ok[p] = !replay_valid_r[p] || state_r[replay_idx_r[p]] == ENTRY_PIPE;
+      upd_target_ok[p] = !i_upd_valid[p] ||
+          ((state_r[i_upd_idx[p]] == ENTRY_ISSUE || state_r[i_upd_idx[p]] == ENTRY_PIPE) &&
+           (i_upd_outcome[p] != LD_SLEEP ||
+            (i_upd_wait[p] != WAIT_NONE && i_upd_wait[p] != WAIT_BARRIER)));
+    end
+  end
+
+  a_alloc_within_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) LQ_CNT_W'(alloc_count) <= free_r);
+
+  a_alloc_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &alloc_ptr_ok);
+
+  a_no_alloc_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_flush_valid && |i_alloc_valid));
+
+  a_retire_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &retire_ok);
+
+  a_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      occupancy <= LQ_PTR_W'(LQ_ENTRIES) &&
+      free_r == LQ_CNT_W'(LQ_ENTRIES) - LQ_CNT_W'(occupancy));
+
+  a_valid_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_valid == in_window);
+
+  a_update_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &upd_target_ok);
+
+  a_ready_is_not_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_ready_r == ~replay_valid_r);
+
+  a_hold_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r == '0);
+
+  a_flushed_store_finds_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_violation_valid && store_flushed));
+
+  a_miss_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_miss_resp_valid || i_miss_resp_status inside {MISS_PRESENT, MISS_MSHR, MISS_FULL});
+
+  a_replay_in_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &replay_target_ok);
+
+  if (LOAD_PIPES > 1) begin : g_pair_asserts
+    a_distinct_updates :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(&i_upd_valid) || i_upd_idx[0] != i_upd_idx[1]);
+
+    a_distinct_replays :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(&replay_valid_r) || replay_idx_r[0] != replay_idx_r[1]);
+
+    a_pick_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !pick_valid[1] || pick_valid[0]);
+  end
+
+endmodule
