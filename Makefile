@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module mfl_lsu lint/verilator.vlt
 
-.PHONY: lint elab test model synth clean
+.PHONY: lint elab test model synth mutants clean
 
 lint:
 	@set -e; for build in $(BUILDS); do \
@@ -46,3 +46,10 @@ synth:
 	  MFL_SOURCES="$(SYNTH_SOURCES)" MFL_DEFINES="$(SYNTH_DEFINES)" \
 	  NUM_CORES=$(JOBS) synth
 	SYNTH_WORK=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) sta -exit syn/timing.tcl | tee $(SYNTH_WORK)/timing.rpt
+
+# Deliberate one-line faults, each applied to a copy of rtl/ and run against
+# its test. MUTANT_UNITS limits the run to some units.
+MUTANT_UNITS ?=
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)

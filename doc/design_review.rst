@@ -172,8 +172,14 @@ Second review
        dirty line the oldest load then needs, and the oldest load takes two L2
        round trips.
      - medium
-     - See the README's known issues for what is built.
-     - ``dv/top/test_perf.py::oldest_load_latency``
+     - Non-oldest misses and CSB writes leave one way of each set unreserved,
+       and the oldest load's MSHR is served first for writeback buffers,
+       victim reads and channel A. The second half (a read for a line whose
+       Writeback is not yet acknowledged) still waits for the WbAck, which is
+       listed in the README's known issues.
+     - ``dv/unit/l1d::test_last_way_kept_for_oldest``,
+       ``dv/unit/l1d::test_last_buffer_kept_for_oldest``,
+       ``dv/top/test_perf.py::oldest_load_latency``
    * - 6
      - With one LFST entry per store set, a load waits only for the last store
        of its set, and alternating store latencies flush every second

@@ -18,15 +18,21 @@ Unit                    Holds and does
                         ordering-flush request register.
 ``mfl_load_queue``      LQ entries and pointers, sleep and wake, replay pick, miss
                         requests, store-resolve violation search, hold bits.
+``mfl_lq_age_pick``     Oldest-first pick over the LQ, used by the replay and miss
+                        request picks.
 ``mfl_load_pipe``       One per load pipe: AGU, DTLB request, SQ and CSB searches,
                         tag compare, data read, merge, extension, wakeup and result.
 ``mfl_store_pipe``      STA pipe (AGU, DTLB, SQ address write, LQ search, completion)
                         and the STD port.
+``mfl_store_forward``   One per load pipe: the youngest-older select in E1 and the
+                        forwarded data in E2.
 ``mfl_store_queue``     SQ entries and pointers, STA/STD fill, retire and commit,
                         youngest-older select per load pipe, DTLB-miss replay, drain.
 ``mfl_store_buffer``    Eight 64-byte write-combining entries written to the L1.
 ``mfl_l1d``             Controller pipeline, MESI state, PLRU, read arbitration of the
                         arrays, and the instances of the arrays and MSHR file.
+``mfl_l1d_state``       MESI state, dirty and PLRU flops, the way-valid bits of the
+                        load pipes and the victim choice.
 ``mfl_l1d_arrays``      Tag and data RAMs behind the RAM wrappers.
 ``mfl_mshr``            MSHRs, writeback buffers and the five L2 channels.
 ``mfl_ram_1r1w``,       RAM wrappers: behavioural models in simulation, ASAP7 macros
@@ -184,11 +190,30 @@ data RAM's write port in a beat cycle waits, so no byte of either is lost.
 
 Misses allocate an MSHR, choose and evict the victim at once (dirty data to a
 writeback buffer, sent as two beats on channel C), and reserve the way for the
-fill. An Upgrade reserves its Shared line's way in the same way. The last free
-MSHR is kept for the oldest load and the one before it for the CSB. The fill
+fill. An Upgrade reserves its Shared line's way in the same way. The fill
 writes the beats, then the tag and state, and clears the MSHR's busy bit once
 loads can see the state, which wakes the loads sleeping on it. CompAck is sent
 at fill completion in this release.
+
+The oldest unfinished load's miss must be served within the L2 latency plus
+24 cycles, so it is put first wherever misses compete:
+
+* The last free MSHR is kept for the oldest load and the one before it for
+  the CSB.
+* A miss that is not the oldest load's, and every CSB write, must leave one
+  way of its set unreserved, or it is answered MISS_FULL (CSB_WR_RETRY).
+* The last free writeback buffer is kept for the oldest load's MSHR. A younger
+  load whose dirty victim finds no buffer is answered MISS_FULL and asks
+  again, instead of holding an MSHR. Only the oldest load falls back to a
+  clean victim.
+* Victim reads, channel A requests and fill completions are served in
+  allocation order, with the oldest load's MSHR moved to the front, and its
+  miss request comes right after fill completions at the arbiter.
+
+A CSB write that meets a fill beat on one data RAM is answered CSB_WR_RETRY.
+Until that entry gets another answer, no new read request is sent for the same
+way, so a store is refused at most twice for each read already outstanding on
+its way.
 
 Decisions that differ from the plan
 -----------------------------------

@@ -8,6 +8,7 @@ a kill. These faults are deliberate test bugs and never enter the product.
 """
 
 import argparse
+import concurrent.futures
 import csv
 import hashlib
 import os
@@ -44,13 +45,15 @@ CONTROL = re.compile(
     r"count|free|full|empty|hit|commit|retire|older|younger|stall|sel")
 SKIP = re.compile(
     r"^\s*(//|logic\b|localparam|parameter|input|output|typedef|import|module|"
-    r"endmodule|assert|assume|cover|property|endproperty|\$)|\|->|\|=>|disable iff")
+    r"endmodule|assert|assume|cover|property|endproperty|\$)|\|->|\|=>|disable iff|"
+    r"begin\s*:\s*g_|\$error")
 
+TOP_TESTS = "dv/top/test_top.py dv/top/test_top_directed.py::test_directed"
 UNITS = {
-    "mfl_alloc.sv": ("alloc", "dv/top"),
-    "mfl_store_pipe.sv": ("store_pipe", "dv/top"),
-    "mfl_load_pipe.sv": ("load_pipe", "dv/top"),
-    "mfl_store_buffer.sv": ("store_buffer", "dv/top"),
+    "mfl_alloc.sv": ("alloc", TOP_TESTS),
+    "mfl_store_pipe.sv": ("store_pipe", TOP_TESTS),
+    "mfl_load_pipe.sv": ("load_pipe", TOP_TESTS),
+    "mfl_store_buffer.sv": ("store_buffer", TOP_TESTS),
     "mfl_store_queue.sv": ("store_queue", "dv/unit/store_queue"),
     "mfl_load_queue.sv": ("load_queue", "dv/unit/load_queue"),
     "mfl_l1d.sv": ("l1d", "dv/unit/l1d"),
@@ -132,39 +135,47 @@ def draw(args):
     print(f"{len(picked)} rows added, {len(rows)} in the table")
 
 
+def run_one(row):
+    work = ROOT / "build" / "mutants" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(hits) != 1:
+        return "line gone"
+    indent = lines[hits[0]][:len(lines[hits[0]]) - len(lines[hits[0]].lstrip())]
+    lines[hits[0]] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    env = dict(os.environ, MFL_RTL_ROOT=str(work / "rtl"), MFL_BUILD_ROOT=str(work / "build"))
+    try:
+        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+                                 "-k", "large", *row["test"].split()],
+                                cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return "timed out"
+    (work / "pytest.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0:
+        return "survived"
+    build_logs = list((work / "build").rglob("build.log"))
+    if any("%Error" in log.read_text() for log in build_logs):
+        return "build error"
+    return "killed"
+
+
 def run(args):
     rows = [r for r in load() if not args.units or r["unit"] in args.units]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(run_one, rows))
     survivors = 0
-    for row in rows:
-        work = ROOT / "build" / "mutants" / row["id"]
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(ROOT / "rtl", work / "rtl")
-        target = work / row["file"]
-        lines = target.read_text().splitlines(keepends=True)
-        hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(hits) != 1:
-            print(f"{row['id']} line gone")
-            continue
-        indent = lines[hits[0]][:len(lines[hits[0]]) - len(lines[hits[0]].lstrip())]
-        lines[hits[0]] = indent + row["new"] + "\n"
-        target.write_text("".join(lines))
-        env = dict(os.environ, MFL_RTL_ROOT=str(work / "rtl"),
-                   MFL_BUILD_ROOT=str(work / "build"))
-        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-k", "large",
-                                 row["test"]], cwd=ROOT, env=env, capture_output=True,
-                                text=True)
-        log = result.stdout + result.stderr
-        (work / "pytest.log").write_text(log)
-        if result.returncode == 0:
-            verdict = "survived"
-            survivors += 1
-        elif "build.log" in log and "Error" in log and "%Error" in log:
-            verdict = "build error"
-        else:
-            verdict = "killed"
-        print(f"{row['id']} {row['unit']} {verdict}")
-    if survivors:
-        sys.exit(f"{survivors} mutants survived")
+    for row, verdict in zip(rows, verdicts):
+        print(f"{row['id']} {row['unit']:12} {row['class']:7} {verdict}")
+        survivors += verdict == "survived"
+    print(f"{len(rows)} mutants, {verdicts.count('killed')} killed, {survivors} survived, "
+          f"{verdicts.count('build error')} build errors, {verdicts.count('line gone')} lines gone, "
+          f"{verdicts.count('timed out')} timed out")
+    if survivors or verdicts.count("timed out") or len(rows) == 0:
+        sys.exit(f"{survivors} mutants survived of {len(rows)}")
 
 
 def main():
@@ -175,6 +186,7 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=1)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("units", nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
     {"draw": draw, "run": run}[args.command](args)
 
