@@ -20,7 +20,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "mutants" / "table.csv"
-FIELDS = ["id", "unit", "file", "class", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "class", "old", "new", "test", "survivor"]
 
 # Fixed operator list, tried in this order on a drawn line.
 OPERATORS = [
@@ -125,7 +125,7 @@ def draw(args):
     next_id = len(rows) + 1
     for unit, file, kind, old, new, test in picked:
         rows.append(dict(id=f"M{next_id:02d}", unit=unit, file=file, old=old.strip(),
-                         new=new.strip(), test=test, **{"class": kind}))
+                         new=new.strip(), test=test, survivor="", **{"class": kind}))
         next_id += 1
     TABLE.parent.mkdir(exist_ok=True)
     with TABLE.open("w", newline="") as handle:
@@ -164,18 +164,30 @@ def run_one(row):
 
 
 def run(args):
+    """Run the rows; a survivor fails unless its row records it (waived or open)."""
     rows = [r for r in load() if not args.units or r["unit"] in args.units]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(run_one, rows))
-    survivors = 0
+    unexpected = 0
     for row, verdict in zip(rows, verdicts):
-        print(f"{row['id']} {row['unit']:12} {row['class']:7} {verdict}")
-        survivors += verdict == "survived"
-    print(f"{len(rows)} mutants, {verdicts.count('killed')} killed, {survivors} survived, "
-          f"{verdicts.count('build error')} build errors, {verdicts.count('line gone')} lines gone, "
-          f"{verdicts.count('timed out')} timed out")
-    if survivors or verdicts.count("timed out") or len(rows) == 0:
-        sys.exit(f"{survivors} mutants survived of {len(rows)}")
+        recorded = row.get("survivor") or ""
+        flag = ""
+        if verdict == "survived" and not recorded:
+            flag = "  <- new survivor"
+            unexpected += 1
+        elif verdict != "survived" and recorded:
+            flag = "  <- recorded as a survivor"
+            unexpected += 1
+        elif verdict == "timed out":
+            flag = "  <- timed out"
+            unexpected += 1
+        print(f"{row['id']} {row['unit']:12} {row['class']:7} {verdict}{flag}"
+              + (f" ({recorded})" if recorded else ""))
+    print(f"{len(rows)} mutants, {verdicts.count('killed')} killed, "
+          f"{verdicts.count('survived')} survived, {verdicts.count('build error')} build errors, "
+          f"{verdicts.count('line gone')} lines gone, {verdicts.count('timed out')} timed out")
+    if unexpected or not rows:
+        sys.exit(f"{unexpected} unexpected mutant results")
 
 
 def main():
