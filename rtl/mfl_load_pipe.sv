@@ -375,9 +375,12 @@ module mfl_load_pipe
       e2_outcome = LD_SLEEP;
       e2_wait    = WAIT_TLB;
     end else if (i_sq_fwd_hit) begin
-      // A store on another page may hide an older one on this page, so it is
-      // handled as a partial overlap.
-      if (!sq_page_match || !i_sq_fwd_cover) begin
+      // A store on another page may hide an older one on this page. The load
+      // replays at once, and the LQ searches again below that store.
+      if (!sq_page_match) begin
+        e2_outcome = LD_REPLAY;
+        e2_wait    = WAIT_SQ_DRAIN;
+      end else if (!i_sq_fwd_cover) begin
         e2_outcome = LD_SLEEP;
         e2_wait    = WAIT_SQ_DRAIN;
       end else if (!i_sq_fwd_data_valid) begin
@@ -553,7 +556,8 @@ module mfl_load_pipe
 
   a_sleep_has_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_lq_upd_valid |-> (o_lq_upd_outcome == LD_SLEEP) == (o_lq_upd_wait != WAIT_NONE))
+      o_lq_upd_valid |-> (o_lq_upd_outcome == LD_SLEEP) == (o_lq_upd_wait != WAIT_NONE) ||
+      (o_lq_upd_outcome == LD_REPLAY && o_lq_upd_wait == WAIT_SQ_DRAIN))
   else $error("sleep outcome and wait reason disagree");
 
   a_forward_is_done :
@@ -568,8 +572,15 @@ module mfl_load_pipe
 
   a_replay_on_refused_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_lq_upd_valid && o_lq_upd_outcome == LD_REPLAY |-> o_data_rd_valid && !i_data_rd_grant)
+      o_lq_upd_valid && o_lq_upd_outcome == LD_REPLAY && o_lq_upd_wait == WAIT_NONE
+      |-> o_data_rd_valid && !i_data_rd_grant)
   else $error("replay without a refused data read");
+
+  a_page_replay_on_other_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lq_upd_valid && o_lq_upd_outcome == LD_REPLAY && o_lq_upd_wait == WAIT_SQ_DRAIN
+      |-> i_sq_fwd_hit && !sq_page_match && o_lq_upd_wait_sq_ptr == i_sq_fwd_sq_ptr)
+  else $error("page replay without a selected store on another page");
 
   a_done_has_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -156,6 +156,10 @@ module mfl_load_queue
   ld_wait_e                                     wait_nxt       [LQ_ENTRIES];
   logic         [ MSHR_IDX_W-1:0]               mshr_r         [LQ_ENTRIES];
   logic         [ MSHR_IDX_W-1:0]               mshr_nxt       [LQ_ENTRIES];
+  logic         [ LQ_ENTRIES-1:0]               narrowed_r;
+  logic         [ LQ_ENTRIES-1:0]               narrowed_nxt;
+  logic         [ LQ_ENTRIES-1:0]               recheck_r;
+  logic         [ LQ_ENTRIES-1:0]               recheck_nxt;
 
   // ENTRY DATA
   logic         [ LQ_ENTRIES-1:0]               wrap_r;
@@ -172,6 +176,7 @@ module mfl_load_queue
   logic         [ LQ_ENTRIES-1:0]               fwd_valid_r;
   logic         [   SQ_PTR_W-1:0]               fwd_sq_ptr_r   [LQ_ENTRIES];
   logic         [   SQ_PTR_W-1:0]               wait_sq_ptr_r  [LQ_ENTRIES];
+  logic         [   SQ_PTR_W-1:0]               bound_r        [LQ_ENTRIES];
 
   // REPLAY AND HOLD REGISTERS
   logic         [ LOAD_PIPES-1:0]               replay_valid_r;
@@ -191,6 +196,7 @@ module mfl_load_queue
   logic         [ LQ_ENTRIES-1:0]               wake_ready;
   logic         [ LQ_ENTRIES-1:0]               wake_miss;
   logic         [ LQ_ENTRIES-1:0]               store_gone;
+  logic         [ LQ_ENTRIES-1:0]               search_older;
 
   // ALLOCATION
   logic         [ LANE_CNT_W-1:0]               alloc_count;
@@ -272,6 +278,84 @@ module mfl_load_queue
     free_nxt = LQ_CNT_W'(LQ_ENTRIES) - LQ_CNT_W'(LQ_PTR_W'(tail_nxt - head_nxt));
   end
 
+  // RESOLVED STORES
+  // A load whose selected store is on another page replays with the search
+  // bound moved down to that store. This skips the stores between the two, so
+  // it is allowed only if each of them had its address at the select, and they
+  // are then known not to overlap the load. The queue keeps a bit per SQ slot,
+  // set by the store-resolve search and cleared when the head passes the slot.
+  // After a flush, only the slots older than the youngest surviving load keep
+  // their bits. That clear may come a cycle late, because no load allocated
+  // after the flush has reached its E2 update by then.
+  logic [SQ_ENTRIES-1:0]               search_slot;
+  logic [SQ_ENTRIES-1:0]               resolved_r;
+  logic [SQ_ENTRIES-1:0]               resolved_now;
+  logic [SQ_ENTRIES-1:0]               resolved_nxt;
+  logic [SQ_ENTRIES-1:0]               drained;
+  logic [SQ_ENTRIES-1:0]               kept;
+  logic [  SQ_PTR_W-1:0]               sq_head_prev_r;
+  logic                                flush_prev_r;
+  logic [  LQ_IDX_W-1:0]               youngest_idx;
+  logic [SQ_ENTRIES-1:0]               slot_range     [LOAD_PIPES];
+  logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] upd_snapshot;
+  logic [LOAD_PIPES-1:0]               narrow_ok;
+  logic [LOAD_PIPES-1:0]               page_replay;
+
+  // Slot strictly between two pointers, and slot in [first, last)
+  function automatic logic slot_between(input logic [SQ_IDX_W-1:0] slot,
+                                        input logic [SQ_PTR_W-1:0] low,
+                                        input logic [SQ_PTR_W-1:0] high);
+    if (low[SQ_IDX_W] == high[SQ_IDX_W]) begin
+      return slot > low[SQ_IDX_W-1:0] && slot < high[SQ_IDX_W-1:0];
+    end
+    return slot > low[SQ_IDX_W-1:0] || slot < high[SQ_IDX_W-1:0];
+  endfunction
+
+  function automatic logic slot_from(input logic [SQ_IDX_W-1:0] slot,
+                                     input logic [SQ_PTR_W-1:0] first,
+                                     input logic [SQ_PTR_W-1:0] last);
+    return first != last && (slot == first[SQ_IDX_W-1:0] || slot_between(slot, first, last));
+  endfunction
+
+  assign youngest_idx = tail_r[LQ_IDX_W-1:0] - LQ_IDX_W'(1);
+
+  always_comb begin
+    for (int slot = 0; slot < SQ_ENTRIES; slot++) begin
+      search_slot[slot] = i_sta_search_valid &&
+          i_sta_search_sq_ptr[SQ_IDX_W-1:0] == SQ_IDX_W'(slot);
+      resolved_now[slot] = resolved_r[slot] || search_slot[slot];
+      drained[slot] = slot_from(SQ_IDX_W'(slot), sq_head_prev_r, i_sq_head_ptr);
+      kept[slot] = tail_r != head_r &&
+          slot_from(SQ_IDX_W'(slot), i_sq_head_ptr, sq_ptr_r[youngest_idx]);
+      resolved_nxt[slot] = search_slot[slot] ||
+          (resolved_r[slot] && !drained[slot] && !(flush_prev_r && !kept[slot]));
+    end
+  end
+
+  // The bound must stay at or after the SQ head up to the load's E1, so a
+  // store at the head is waited for instead.
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      upd_snapshot[p] = sq_ptr_r[i_upd_idx[p]];
+      for (int slot = 0; slot < SQ_ENTRIES; slot++) begin
+        slot_range[p][slot] = slot_between(SQ_IDX_W'(slot), i_upd_wait_sq_ptr[p], upd_snapshot[p]);
+      end
+      narrow_ok[p] = sq_older(i_sq_head_ptr, i_upd_wait_sq_ptr[p]) &&
+          !(|(slot_range[p] & ~resolved_now));
+      page_replay[p] = i_upd_outcome[p] == LD_REPLAY && i_upd_wait[p] == WAIT_SQ_DRAIN;
+    end
+  end
+
+  // MSHR RELEASE
+  // A MISS_FULL answer means the controller had work in flight, which ends
+  // with a busy bit falling. Loads told MISS_FULL ask again on such a fall, or
+  // when no MSHR is busy, and not merely while some MSHR is idle, which would
+  // send them to the controller every few cycles.
+  logic [MSHRS-1:0] mshr_busy_r;
+  logic             mshr_released;
+
+  assign mshr_released = |(mshr_busy_r & ~i_mshr_busy) || !(|i_mshr_busy);
+
   // E2 UPDATE DECODE
   entry_state_e [LOAD_PIPES-1:0] upd_state;
 
@@ -279,10 +363,11 @@ module mfl_load_queue
     for (int p = 0; p < LOAD_PIPES; p++) begin
       unique case (i_upd_outcome[p])
         LD_DONE, LD_FAULT: upd_state[p] = ENTRY_DONE;
-        LD_REPLAY:         upd_state[p] = ENTRY_READY;
+        LD_REPLAY: upd_state[p] = page_replay[p] && !narrow_ok[p] ? ENTRY_SLEEP : ENTRY_READY;
         default: begin
           unique case (i_upd_wait[p])
-            WAIT_STD, WAIT_SQ_DRAIN, WAIT_MSHR_ANY: upd_state[p] = ENTRY_SLEEP;
+            WAIT_STD, WAIT_SQ_DRAIN: upd_state[p] = ENTRY_SLEEP;
+            WAIT_MSHR_ANY: upd_state[p] = mshr_released ? ENTRY_MISS : ENTRY_SLEEP;
             WAIT_TLB: upd_state[p] = i_tlb_refill ? ENTRY_READY : ENTRY_SLEEP;
             // An update carries no MSHR number, so WAIT_MSHR asks for one again.
             WAIT_MISS, WAIT_MSHR: upd_state[p] = ENTRY_MISS;
@@ -316,7 +401,7 @@ module mfl_load_queue
       MISS_PRESENT: answer_state = ENTRY_READY;
       MISS_MSHR:    answer_state = ENTRY_SLEEP;
       MISS_FULL: begin
-        answer_state = ENTRY_SLEEP;
+        answer_state = mshr_released ? ENTRY_MISS : ENTRY_SLEEP;
         answer_wait  = WAIT_MSHR_ANY;
       end
       default:      answer_state = ENTRY_MISS;
@@ -334,17 +419,20 @@ module mfl_load_queue
   // covers a head exactly SQ_ENTRIES past the store, which the plain older test
   // reads as the same slot.
   logic [SQ_SLOTS-1:0] sq_data_valid_slots;
-  logic                mshr_any_free;
 
   always_comb begin
     sq_data_valid_slots = '0;
     sq_data_valid_slots[SQ_ENTRIES-1:0] = i_sq_data_valid;
   end
 
-  assign mshr_any_free = !(&i_mshr_busy);
+  // A load refused a narrower bound tries again when a store between its
+  // selected store and itself resolves.
+  logic [LQ_ENTRIES-1:0] resolve_skipped;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
+      resolve_skipped[i] = i_sta_search_valid && search_older[i] &&
+          sq_older(wait_sq_ptr_r[i], i_sta_search_sq_ptr);
       store_gone[i] =
           !(wait_sq_ptr_r[i] == i_sq_head_ptr || sq_older(i_sq_head_ptr, wait_sq_ptr_r[i]));
       wake_ready[i] = 1'b0;
@@ -352,10 +440,10 @@ module mfl_load_queue
       unique case (wait_r[i])
         WAIT_STD:
         wake_ready[i] = sq_data_valid_slots[wait_sq_ptr_r[i][SQ_IDX_W-1:0]] || store_gone[i];
-        WAIT_SQ_DRAIN: wake_ready[i] = store_gone[i];
+        WAIT_SQ_DRAIN: wake_ready[i] = store_gone[i] || (recheck_r[i] && resolve_skipped[i]);
         WAIT_TLB: wake_ready[i] = i_tlb_refill;
         WAIT_MSHR: wake_ready[i] = !i_mshr_busy[mshr_r[i]];
-        WAIT_MSHR_ANY: wake_miss[i] = mshr_any_free;
+        WAIT_MSHR_ANY: wake_miss[i] = mshr_released;
         default: wake_ready[i] = 1'b1;
       endcase
     end
@@ -404,15 +492,29 @@ module mfl_load_queue
   end
 
   // MISS REQUEST
+  // The request is picked a cycle ahead and driven from flops, so the flush
+  // input reaches the controller's arbiter through no logic. A killed entry is
+  // left out of the next pick, but a request registered before the flush still
+  // goes out, and its answer finds no waiting entry. The second oldest
+  // candidate stands in when the first is accepted in this cycle.
+  logic                                 miss_req_valid_r;
+  logic [   LQ_IDX_W-1:0]               miss_req_idx_r;
+  logic [LINE_ADDR_W-1:0]               miss_req_line_r;
+  logic                                 miss_req_oldest_r;
   logic [ LQ_ENTRIES-1:0]               miss_cand;
-  logic                                 miss_found;
-  logic [     LQ_IDX_W:0]               miss_choice;
+  logic [            1:0]               miss_found;
+  logic [            1:0][  LQ_IDX_W:0] miss_choice;
+  logic                                 miss_accept;
+  logic                                 first_accepted;
+  logic                                 next_found;
+  logic [     LQ_IDX_W:0]               next_choice;
+  logic                                 miss_req_valid_nxt;
+  logic [   LQ_IDX_W-1:0]               miss_req_idx_nxt;
+  logic [LINE_ADDR_W-1:0]               miss_req_line_nxt;
   logic [ LQ_ENTRIES-1:0]               open_entry;
   logic [ LQ_ENTRIES-1:0][LQ_IDX_W-1:0] entry_idx;
   logic                                 open_found;
   logic [   LQ_IDX_W-1:0]               oldest_open_idx;
-  logic [LINE_ADDR_W-1:0]               miss_line;
-  logic                                 miss_accept;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
@@ -424,7 +526,7 @@ module mfl_load_queue
 
   mfl_lq_age_pick #(
       .ENTRIES(LQ_ENTRIES),
-      .PICKS  (1),
+      .PICKS  (2),
       .DATA_W (LQ_IDX_W + 1)
   ) u_miss_pick (
       .i_data (kill_and_idx),
@@ -446,20 +548,42 @@ module mfl_load_queue
       .o_data (oldest_open_idx)
   );
 
+  assign miss_accept = miss_req_valid_r && i_miss_req_ready;
+  assign first_accepted = miss_accept && miss_choice[0][LQ_IDX_W-1:0] == miss_req_idx_r;
+  assign next_found = first_accepted ? miss_found[1] : miss_found[0];
+  assign next_choice = first_accepted ? miss_choice[1] : miss_choice[0];
+  assign miss_req_valid_nxt = next_found && !next_choice[LQ_IDX_W];
+  assign miss_req_idx_nxt = next_choice[LQ_IDX_W-1:0];
+
   always_comb begin
-    miss_line = '0;
+    miss_req_line_nxt = '0;
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      if (miss_choice[LQ_IDX_W-1:0] == LQ_IDX_W'(i)) begin
-        miss_line = miss_line | {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:LINE_OFFSET_W]};
+      if (miss_req_idx_nxt == LQ_IDX_W'(i)) begin
+        miss_req_line_nxt = miss_req_line_nxt | {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:LINE_OFFSET_W]};
       end
     end
   end
 
-  assign o_miss_req_valid  = miss_found && !miss_choice[LQ_IDX_W];
-  assign o_miss_req_idx    = miss_choice[LQ_IDX_W-1:0];
-  assign o_miss_req_line   = miss_line;
-  assign o_miss_req_oldest = open_found && oldest_open_idx == o_miss_req_idx;
-  assign miss_accept       = o_miss_req_valid && i_miss_req_ready;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      miss_req_valid_r <= 1'b0;
+    end else begin
+      miss_req_valid_r <= miss_req_valid_nxt;
+    end
+  end
+
+  // The oldest flag is taken from this cycle's states, so a load that becomes
+  // the oldest in this cycle is flagged from its next request on.
+  always_ff @(posedge i_clk) begin
+    miss_req_idx_r    <= miss_req_idx_nxt;
+    miss_req_line_r   <= miss_req_line_nxt;
+    miss_req_oldest_r <= open_found && oldest_open_idx == miss_req_idx_nxt;
+  end
+
+  assign o_miss_req_valid  = miss_req_valid_r;
+  assign o_miss_req_idx    = miss_req_idx_r;
+  assign o_miss_req_line   = miss_req_line_r;
+  assign o_miss_req_oldest = miss_req_oldest_r;
 
   // VIOLATION SEARCH
   // A flush that removes the store also removes every load younger than it, so
@@ -472,14 +596,13 @@ module mfl_load_queue
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      logic after_store;
       logic same_dword;
       logic covered;
-      after_store = entry_ptr[i] == i_sta_search_lq_ptr ||
+      search_older[i] = entry_ptr[i] == i_sta_search_lq_ptr ||
           lq_older(i_sta_search_lq_ptr, entry_ptr[i]);
       same_dword = {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:DWORD_OFFSET_W]} == i_sta_search_dword;
       covered = fwd_valid_r[i] && sq_older(i_sta_search_sq_ptr, fwd_sq_ptr_r[i]);
-      violator[i] = entry_valid[i] && executed_r[i] && after_store && same_dword &&
+      violator[i] = entry_valid[i] && executed_r[i] && search_older[i] && same_dword &&
           |(mask_r[i] & i_sta_search_mask) && !covered;
       kill_and_rob[i] = {kill[i], rob_id_r[i]};
     end
@@ -507,15 +630,21 @@ module mfl_load_queue
       executed_nxt[i] = executed_r[i];
       wait_nxt[i]     = wait_r[i];
       mshr_nxt[i]     = mshr_r[i];
+      narrowed_nxt[i] = narrowed_r[i];
+      recheck_nxt[i]  = recheck_r[i];
       if (kill[i] || retire_free[i]) begin
         state_nxt[i] = ENTRY_FREE;
       end else if (alloc_hit[i]) begin
         state_nxt[i]    = ENTRY_ISSUE;
         executed_nxt[i] = 1'b0;
+        narrowed_nxt[i] = 1'b0;
+        recheck_nxt[i]  = 1'b0;
       end else if (upd_hit[i]) begin
         state_nxt[i]    = upd_state[upd_pipe[i]];
         executed_nxt[i] = i_upd_outcome[upd_pipe[i]] == LD_DONE;
         wait_nxt[i]     = i_upd_wait[upd_pipe[i]];
+        narrowed_nxt[i] = narrowed_r[i] || (page_replay[upd_pipe[i]] && narrow_ok[upd_pipe[i]]);
+        recheck_nxt[i]  = page_replay[upd_pipe[i]] && !narrow_ok[upd_pipe[i]];
       end else begin
         unique case (state_r[i])
           ENTRY_READY: begin
@@ -526,7 +655,7 @@ module mfl_load_queue
             else if (wake_miss[i]) state_nxt[i] = ENTRY_MISS;
           end
           ENTRY_MISS: begin
-            if (miss_accept && o_miss_req_idx == LQ_IDX_W'(i)) state_nxt[i] = ENTRY_MISS_WAIT;
+            if (miss_accept && miss_req_idx_r == LQ_IDX_W'(i)) state_nxt[i] = ENTRY_MISS_WAIT;
           end
           ENTRY_MISS_WAIT: begin
             // Answers for flushed or reallocated entries find no waiting entry
@@ -554,6 +683,12 @@ module mfl_load_queue
       issue_ready_r  <= '1;
       hold_r         <= '0;
       executed_r     <= '0;
+      narrowed_r     <= '0;
+      recheck_r      <= '0;
+      resolved_r     <= '0;
+      sq_head_prev_r <= '0;
+      flush_prev_r   <= 1'b0;
+      mshr_busy_r    <= '0;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
         state_r[i] <= ENTRY_FREE;
         wait_r[i]  <= WAIT_NONE;
@@ -568,6 +703,12 @@ module mfl_load_queue
       issue_ready_r  <= ~pick_valid;
       hold_r         <= '0;
       executed_r     <= executed_nxt;
+      narrowed_r     <= narrowed_nxt;
+      recheck_r      <= recheck_nxt;
+      resolved_r     <= resolved_nxt;
+      sq_head_prev_r <= i_sq_head_ptr;
+      flush_prev_r   <= i_flush_valid;
+      mshr_busy_r    <= i_mshr_busy;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
         state_r[i] <= state_nxt[i];
         wait_r[i]  <= wait_nxt[i];
@@ -597,15 +738,23 @@ module mfl_load_queue
         fwd_sq_ptr_r[i]  <= i_upd_fwd_sq_ptr[upd_pipe[i]];
         wait_sq_ptr_r[i] <= i_upd_wait_sq_ptr[upd_pipe[i]];
       end
+      if (upd_hit[i] && page_replay[upd_pipe[i]] && narrow_ok[upd_pipe[i]]) begin
+        bound_r[i] <= i_upd_wait_sq_ptr[upd_pipe[i]];
+      end
     end
   end
 
   // READ PORTS
+  // A narrowed bound that has reached the SQ head is dropped for the load's
+  // own snapshot, which then finds no store older than the bound.
+  logic [LOAD_PIPES-1:0] use_bound;
+
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
+      use_bound[p]       = narrowed_r[i_rd_idx[p]] && sq_older(i_sq_head_ptr, bound_r[i_rd_idx[p]]);
       o_rd_rob_id[p]     = rob_id_r[i_rd_idx[p]];
       o_rd_ptr[p]        = {wrap_r[i_rd_idx[p]], i_rd_idx[p]};
-      o_rd_sq_ptr[p]     = sq_ptr_r[i_rd_idx[p]];
+      o_rd_sq_ptr[p]     = use_bound[p] ? bound_r[i_rd_idx[p]] : sq_ptr_r[i_rd_idx[p]];
       o_rd_va[p]         = va_r[i_rd_idx[p]];
       o_rd_size[p]       = size_r[i_rd_idx[p]];
       o_rd_ext[p]        = ext_r[i_rd_idx[p]];
@@ -631,6 +780,8 @@ module mfl_load_queue
   logic [  LOAD_PIPES-1:0] upd_target_ok;
   logic [  LOAD_PIPES-1:0] replay_target_ok;
   logic                    store_flushed;
+  logic                    miss_target_ok;
+  logic [  LQ_ENTRIES-1:0] bound_ok;
 
   always_comb begin
     logic [LANE_CNT_W-1:0] rank;
@@ -655,11 +806,13 @@ module mfl_load_queue
   end
 
   assign occupancy = tail_r - head_r;
+  assign miss_target_ok = !miss_req_valid_r || state_r[miss_req_idx_r] == ENTRY_MISS;
   assign store_flushed = i_flush_valid && rob_same_or_younger(i_sta_search_rob_id, i_flush_rob_id);
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       in_window[i] = LQ_PTR_W'(LQ_IDX_W'(LQ_IDX_W'(i) - head_idx)) < occupancy;
+      bound_ok[i]  = !(entry_valid[i] && narrowed_r[i]) || sq_older(bound_r[i], sq_ptr_r[i]);
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin
       replay_target_ok[p] = !replay_valid_r[p] || state_r[replay_idx_r[p]] == ENTRY_PIPE;
@@ -705,6 +858,16 @@ module mfl_load_queue
   a_miss_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_miss_resp_valid || i_miss_resp_status inside {MISS_PRESENT, MISS_MSHR, MISS_FULL});
+
+  a_bound_below_snapshot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &bound_ok);
+
+  a_search_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_sta_search_valid || i_sta_search_sq_ptr[SQ_IDX_W-1:0] < SQ_IDX_W'(SQ_ENTRIES));
+
+  a_miss_request_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_target_ok);
 
   a_replay_in_pipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &replay_target_ok);

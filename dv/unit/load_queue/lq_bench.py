@@ -36,6 +36,8 @@ class Knobs:
     fault: int = 1
     replay: int = 2
     sleep: int = 5
+    page_replay: float = 0.5
+    search_reach: int = 6
     watchdog: int = 3000
 
 
@@ -152,6 +154,10 @@ class Bench:
             "issue_ready": unpack(int(dut.o_issue_ready.value), 1, cfg.pipes),
             "replay_valid": unpack(int(dut.o_replay_valid.value), 1, cfg.pipes),
             "replay_idx": unpack(int(dut.o_replay_idx.value), cfg.lq_idx_w, cfg.pipes),
+            "miss_valid": int(dut.o_miss_req_valid.value),
+            "miss_idx": int(dut.o_miss_req_idx.value),
+            "miss_line": int(dut.o_miss_req_line.value),
+            "miss_oldest": int(dut.o_miss_req_oldest.value),
         }
 
     def read_comb(self):
@@ -172,10 +178,6 @@ class Bench:
             "rd": rd,
             "violation_valid": int(dut.o_violation_valid.value),
             "violation_rob": int(dut.o_violation_rob_id.value),
-            "miss_valid": int(dut.o_miss_req_valid.value),
-            "miss_idx": int(dut.o_miss_req_idx.value),
-            "miss_line": int(dut.o_miss_req_line.value),
-            "miss_oldest": int(dut.o_miss_req_oldest.value),
         }
 
     def fail(self, text):
@@ -191,11 +193,19 @@ class Bench:
             if exp["replay_valid"][pipe] and got["replay_idx"][pipe] != exp["replay_idx"][pipe]:
                 self.fail(f"replay idx of pipe {pipe} is {got['replay_idx'][pipe]}, "
                           f"model {exp['replay_idx'][pipe]}")
+        miss = exp["miss"]
+        if got["miss_valid"] != int(miss is not None):
+            self.fail(f"miss request valid {got['miss_valid']}, model {miss}")
+        if miss is not None:
+            for name in ("idx", "line", "oldest"):
+                if got[f"miss_{name}"] != miss[name]:
+                    self.fail(f"miss request {name} {got[f'miss_{name}']:#x}, "
+                              f"model {miss[name]:#x}")
 
     def check_comb(self, inp):
         model, got = self.model, self.obs
         for pipe in range(self.cfg.pipes):
-            exp = model.read_port(inp.rd_idx[pipe])
+            exp = model.read_port(inp, inp.rd_idx[pipe])
             for name, value in exp.items():
                 if got["rd"][name][pipe] != value:
                     self.fail(f"read port {pipe} {name} of entry {inp.rd_idx[pipe]} is "
@@ -204,14 +214,6 @@ class Bench:
         if got["violation_valid"] != valid or (valid and got["violation_rob"] != rob):
             self.fail(f"violation {got['violation_valid']}/{got['violation_rob']:#x}, "
                       f"model {valid}/{rob}")
-        miss = model.miss_request(inp)
-        if got["miss_valid"] != int(miss is not None):
-            self.fail(f"miss request valid {got['miss_valid']}, model {miss}")
-        if miss is not None:
-            for name in ("idx", "line", "oldest"):
-                if got[f"miss_{name}"] != miss[name]:
-                    self.fail(f"miss request {name} {got[f'miss_{name}']:#x}, "
-                              f"model {miss[name]:#x}")
 
     # DRIVE
     def drive(self, inp):
@@ -458,6 +460,13 @@ class Bench:
                                       and rng.random() < 0.4)
             fwd = rng.choice(older_stores) if fields["fwd_valid"] else rng.getrandbits(16)
             fields["fwd_sq_ptr"] = self.sq_ptr(fwd)
+        if fields["outcome"] == LD_REPLAY and "wait" not in fields \
+                and rng.random() < k.page_replay:
+            # Selected store on another page, possibly already at the head or drained
+            low = max(self.sq_head - 1, info["snap"] - cfg.sq, 0)
+            if low < info["snap"]:
+                fields["wait"] = WAIT_SQ_DRAIN
+                fields["wait_sq_ptr"] = self.sq_ptr(rng.randrange(low, info["snap"]))
         if fields["outcome"] == LD_SLEEP and "wait" not in fields:
             waits = rng.choice((WAIT_STD, WAIT_SQ_DRAIN, WAIT_TLB, WAIT_MISS, WAIT_MISS,
                                 WAIT_MSHR_ANY, WAIT_MSHR))
@@ -486,7 +495,7 @@ class Bench:
         else:
             rob_abs = self.rob_next
             snap = self.sq_tail
-        stores = range(max(self.sq_head, snap - 2), snap)
+        stores = range(max(self.sq_head, snap - self.k.search_reach), snap)
         if not stores:
             return
         targets = [model.entries[idx] for idx in live[pos:] if model.entries[idx].executed]
@@ -512,7 +521,7 @@ class Bench:
             self.reset_left -= 1
             self.last_progress = self.cycle
             return
-        miss = model.miss_request(inp)
+        miss = model.miss_req
         retired_before = model.events["retire"]
         model.clock(inp)
         if model.events["retire"] != retired_before:

@@ -92,6 +92,9 @@ class Entry:
     wait: int = WAIT_NONE
     wait_sq_ptr: int = 0
     mshr: int = 0
+    narrowed: bool = False
+    bound: int = 0
+    recheck: bool = False
 
     @property
     def dword(self):
@@ -174,6 +177,11 @@ class LoadQueueModel:
         self.tail = 0
         self.free = cfg.lq
         self.replay = [None] * cfg.pipes
+        self.miss_req = None
+        self.resolved = [False] * cfg.sq
+        self.sq_head_prev = 0
+        self.flush_prev = False
+        self.mshr_busy_prev = 0
 
     @property
     def ptr_mod(self):
@@ -195,6 +203,7 @@ class LoadQueueModel:
             "replay_valid": [int(r is not None) for r in self.replay],
             "replay_idx": list(self.replay),
             "issue_ready": [int(r is None) for r in self.replay],
+            "miss": self.miss_req,
         }
 
     def _killed(self, inp, rob):
@@ -212,12 +221,54 @@ class LoadQueueModel:
         idx = ptr & ((1 << self.cfg.sq_idx_w) - 1)
         return idx < self.cfg.sq and (inp.sq_data_valid >> idx) & 1
 
+    # SQ SLOTS
+    def _sq_idx(self, ptr):
+        return ptr & ((1 << self.cfg.sq_idx_w) - 1)
+
+    def _sq_pos(self, ptr):
+        """Position of a pointer on the doubled SQ ring, 0 .. 2 * SQ - 1."""
+        return (ptr >> self.cfg.sq_idx_w) * self.cfg.sq + self._sq_idx(ptr)
+
+    def _sq_span(self, first, last):
+        return (self._sq_pos(last) - self._sq_pos(first)) % (2 * self.cfg.sq)
+
+    def _slots_from(self, first, last):
+        """SQ slots of the positions first .. last - 1."""
+        return [(self._sq_idx(first) + k) % self.cfg.sq for k in range(self._sq_span(first, last))]
+
+    def _slots_between(self, low, high):
+        """SQ slots of the positions strictly between low and high."""
+        return self._slots_from(low, high)[1:]
+
+    def _search_older(self, search, entry):
+        """The resolving store is older than the load."""
+        return entry.ptr == search.lq_ptr or older(search.lq_ptr, entry.ptr, self.cfg.lq_idx_w)
+
+    def _narrow_ok(self, inp, entry, bound):
+        """A bound below the store on another page skips only stores known not to overlap."""
+        if not older(inp.sq_head_ptr, bound, self.cfg.sq_idx_w):
+            self.events["narrow_refused_head"] += 1
+            return False
+        search_slot = self._sq_idx(inp.search.sq_ptr) if inp.search is not None else None
+        for slot in self._slots_between(bound, entry.sq_ptr):
+            if not self.resolved[slot] and slot != search_slot:
+                self.events["narrow_refused_unresolved"] += 1
+                return False
+        return True
+
     # COMBINATIONAL OUTPUTS
-    def read_port(self, idx):
+    def read_port(self, inp, idx):
         entry = self.entries[idx]
         if entry is None:
             return {}
-        out = {"rob_id": entry.rob, "ptr": entry.ptr, "sq_ptr": entry.sq_ptr}
+        sq_ptr = entry.sq_ptr
+        if entry.narrowed:
+            if older(inp.sq_head_ptr, entry.bound, self.cfg.sq_idx_w):
+                sq_ptr = entry.bound
+                self.events["bound_read"] += 1
+            else:
+                self.events["bound_dropped_at_head"] += 1
+        out = {"rob_id": entry.rob, "ptr": entry.ptr, "sq_ptr": sq_ptr}
         if entry.updated:
             out.update(va=entry.va, size=entry.size, ext=entry.ext, dest=entry.dest,
                        translated=entry.translated, ppn=entry.ppn)
@@ -255,17 +306,29 @@ class LoadQueueModel:
             self.events["violation_not_first"] += 1
         return 1, found.rob
 
-    def miss_request(self, inp):
-        oldest = True
-        for idx in self.age_order():
-            entry = self.entries[idx]
-            if entry.state == "needs_request":
-                if self._killed(inp, entry.rob):
-                    return None
-                return {"idx": idx, "line": entry.line, "oldest": int(oldest)}
-            if entry.state != "completed":
-                oldest = False
-        return None
+    def next_miss_request(self, inp):
+        """The request registered for the next cycle, from this cycle's entries.
+
+        The entry accepted in this cycle is skipped, a killed pick leaves the
+        register empty, and the oldest flag compares with this cycle's oldest
+        unfinished load.
+        """
+        accepted = self.miss_req["idx"] if self.miss_req and inp.miss_req_ready else None
+        order = self.age_order()
+        open_entries = [idx for idx in order if self.entries[idx].state != "completed"]
+        waiting = [idx for idx in order if self.entries[idx].state == "needs_request"]
+        if waiting and waiting[0] == accepted:
+            waiting = waiting[1:]
+            if waiting:
+                self.events["miss_second_pick"] += 1
+        if not waiting:
+            return None
+        idx = waiting[0]
+        entry = self.entries[idx]
+        if self._killed(inp, entry.rob):
+            self.events["miss_pick_killed"] += 1
+            return None
+        return {"idx": idx, "line": entry.line, "oldest": int(idx == open_entries[0])}
 
     def replay_pick(self, inp):
         picks = []
@@ -287,10 +350,11 @@ class LoadQueueModel:
             self.reset()
             return
         cfg = self.cfg
-        miss = self.miss_request(inp)
+        miss_next = self.next_miss_request(inp)
         picks = self.replay_pick(inp)
         killed = {idx for idx in self.age_order() if self._killed(inp, self.entries[idx].rob)}
         start_state = {idx: self.entries[idx].state for idx in self.age_order()}
+        youngest = self.entries[self.age_order()[-1]] if self.occupancy else None
 
         # Retire
         rank = 0
@@ -372,17 +436,26 @@ class LoadQueueModel:
                 entry.state, entry.wait, entry.mshr = "sleeping", WAIT_MSHR, mshr
                 self.events["answer_mshr"] += 1
             elif status == MISS_FULL:
-                entry.state, entry.wait = "sleeping", WAIT_MSHR_ANY
+                entry.wait = WAIT_MSHR_ANY
+                entry.state = "needs_request" if self._mshr_released(inp) else "sleeping"
                 self.events["answer_full"] += 1
+                if entry.state == "needs_request":
+                    self.events["answer_full_released"] += 1
             else:
                 raise ModelError("unknown miss status")
 
-        # Miss request handshake
+        # Miss request handshake: a request for an entry killed in this
+        # cycle still goes out, and its answer is dropped later
+        miss = self.miss_req
         if miss is not None and inp.miss_req_ready:
-            self.entries[miss["idx"]].state = "awaiting_answer"
             self.events["miss_accept"] += 1
             if miss["oldest"]:
                 self.events["miss_accept_oldest"] += 1
+            if miss["idx"] in killed:
+                self.events["miss_accept_killed"] += 1
+            else:
+                self.entries[miss["idx"]].state = "awaiting_answer"
+        self.miss_req = miss_next
 
         # Replay pick
         for idx in picks:
@@ -398,9 +471,30 @@ class LoadQueueModel:
                 continue
             self._wake(inp, entry)
 
+        self._track_resolved(inp, youngest)
+        self.mshr_busy_prev = inp.mshr_busy
+
         self.free = cfg.lq - self.occupancy
         if not self.free:
             self.events["full"] += 1
+
+    def _track_resolved(self, inp, youngest):
+        """Resolved bits per SQ slot: set by a search, cleared when the head
+        passes the slot, and a cycle after a flush cleared for every slot that
+        is not older than the youngest load left in the queue."""
+        drained = set(self._slots_from(self.sq_head_prev, inp.sq_head_ptr))
+        kept = set()
+        if youngest is not None:
+            kept = set(self._slots_from(inp.sq_head_ptr, youngest.sq_ptr))
+        for slot in range(self.cfg.sq):
+            if slot in drained or (self.flush_prev and slot not in kept):
+                if self.resolved[slot] and self.flush_prev and slot not in kept:
+                    self.events["resolved_flush_clear"] += 1
+                self.resolved[slot] = False
+        if inp.search is not None:
+            self.resolved[self._sq_idx(inp.search.sq_ptr)] = True
+        self.sq_head_prev = inp.sq_head_ptr
+        self.flush_prev = bool(inp.flush_valid)
 
     def _apply_update(self, inp, entry, upd):
         entry.updated = True
@@ -408,8 +502,19 @@ class LoadQueueModel:
         entry.dest, entry.translated, entry.ppn = upd.dest, upd.translated, upd.ppn
         entry.mask, entry.fwd_valid, entry.fwd_sq_ptr = upd.mask, upd.fwd_valid, upd.fwd_sq_ptr
         entry.executed = upd.outcome == LD_DONE
+        entry.recheck = False
         if upd.outcome in (LD_DONE, LD_FAULT):
             entry.state = "completed"
+        elif upd.outcome == LD_REPLAY and upd.wait == WAIT_SQ_DRAIN:
+            # Selected store on another page
+            if self._narrow_ok(inp, entry, upd.wait_sq_ptr):
+                entry.state, entry.narrowed, entry.bound = "eligible", True, upd.wait_sq_ptr
+                self.events["narrowed"] += 1
+            else:
+                entry.state, entry.recheck = "sleeping", True
+                entry.wait, entry.wait_sq_ptr = WAIT_SQ_DRAIN, upd.wait_sq_ptr
+                if self._level(inp, entry):
+                    self.events["level_true_at_sleep"] += 1
         elif upd.outcome == LD_REPLAY:
             entry.state = "eligible"
         else:
@@ -420,6 +525,9 @@ class LoadQueueModel:
             elif upd.wait in (WAIT_MISS, WAIT_MSHR):
                 # An update names no MSHR, so a WAIT_MSHR load asks again.
                 entry.state = "needs_request"
+            elif upd.wait == WAIT_MSHR_ANY and self._mshr_released(inp):
+                entry.state = "needs_request"
+                self.events["mshr_release_in_update_cycle"] += 1
             elif upd.wait in (WAIT_STD, WAIT_SQ_DRAIN, WAIT_TLB, WAIT_MSHR_ANY):
                 entry.state = "sleeping"
                 if self._level(inp, entry):
@@ -432,14 +540,23 @@ class LoadQueueModel:
         if entry.wait == WAIT_STD:
             return gone or self._sq_data_valid(inp, entry.wait_sq_ptr)
         if entry.wait == WAIT_SQ_DRAIN:
-            return gone
+            search = inp.search
+            skipped = (entry.recheck and search is not None and self._search_older(search, entry)
+                       and older(entry.wait_sq_ptr, search.sq_ptr, self.cfg.sq_idx_w))
+            if skipped and not gone:
+                self.events["wake_recheck"] += 1
+            return gone or skipped
         if entry.wait == WAIT_TLB:
             return bool(inp.tlb_refill)
         if entry.wait == WAIT_MSHR:
             return not (inp.mshr_busy >> entry.mshr) & 1
         if entry.wait == WAIT_MSHR_ANY:
-            return inp.mshr_busy != (1 << self.cfg.mshrs) - 1
+            return self._mshr_released(inp)
         raise ModelError("sleeping entry without a reason")
+
+    def _mshr_released(self, inp):
+        """Some MSHR's busy bit falls in this cycle, or no MSHR is busy."""
+        return bool(self.mshr_busy_prev & ~inp.mshr_busy) or inp.mshr_busy == 0
 
     def _wake(self, inp, entry):
         if not self._level(inp, entry):

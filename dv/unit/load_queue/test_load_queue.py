@@ -9,7 +9,7 @@ import cocotb  # noqa: E402
 from cocotb.clock import Clock  # noqa: E402
 
 from lq_bench import BUILD, CFG, Bench, Knobs, quiet_knobs  # noqa: E402
-from lq_model import (LD_DONE, LD_FAULT, LD_SLEEP, MISS_FULL, MISS_MSHR,  # noqa: E402
+from lq_model import (LD_DONE, LD_FAULT, LD_REPLAY, LD_SLEEP, MISS_FULL, MISS_MSHR,  # noqa: E402
                       MISS_PRESENT, WAIT_MISS, WAIT_MSHR, WAIT_MSHR_ANY, WAIT_SQ_DRAIN,
                       WAIT_STD, WAIT_TLB, Search)
 
@@ -51,6 +51,15 @@ async def expect_replay(bench, idx, cycles):
         await bench.step()
         if replayed(bench, idx) != (n == cycles):
             bench.fail(f"entry {idx} replay seen={replayed(bench, idx)} in cycle {n} of {cycles}")
+
+
+async def expect_request(bench, idx, cycles):
+    """idx is first presented as the miss request in the cycles-th cycle from now."""
+    for n in range(1, cycles + 1):
+        await bench.step()
+        asked = bool(bench.obs["miss_valid"]) and bench.obs["miss_idx"] == idx
+        if asked != (n == cycles):
+            bench.fail(f"entry {idx} miss request seen={asked} in cycle {n} of {cycles}")
 
 
 async def expect_quiet(bench, idx, cycles):
@@ -217,24 +226,40 @@ async def test_sleep_wake(dut):
     await bench.step()
     await expect_replay(bench, load, 2)
 
+    async def answer_present(idx):
+        bench.answer_plan[idx] = (MISS_PRESENT, 0)
+        bench.pending["miss_ready"] = 1
+        await bench.step()
+        await bench.run(8)
+
     # Every MSHR busy, then one frees
     bench.mshr_busy = ALL_BUSY
     load, = await alloc(bench, ["load"])
-    await issue(bench, load, [dict(outcome=LD_SLEEP, wait=WAIT_MSHR_ANY)])
+    await issue(bench, load, [dict(outcome=LD_SLEEP, wait=WAIT_MSHR_ANY), done])
     await expect_quiet(bench, load, 4)
     bench.mshr_busy = ALL_BUSY & ~(1 << (CFG.mshrs - 1))
-    await bench.step()
-    await bench.step()
-    if not (bench.obs["miss_valid"] and bench.obs["miss_idx"] == load):
-        bench.fail("load woken from WAIT_MSHR_ANY did not ask for an MSHR")
+    await expect_request(bench, load, 3)
+    await answer_present(load)
 
-    # A free MSHR already when the sleep is written
+    # An idle MSHR whose busy bit is not falling wakes nothing, and every MSHR
+    # idle wakes the load
     other, = await alloc(bench, ["load"])
-    await issue(bench, other, [dict(outcome=LD_SLEEP, wait=WAIT_MSHR_ANY)])
+    await issue(bench, other, [dict(outcome=LD_SLEEP, wait=WAIT_MSHR_ANY), done])
+    await expect_quiet(bench, other, 6)
+    bench.mshr_busy = 0
+    await expect_request(bench, other, 3)
+    await answer_present(other)
+
+    # A busy bit that falls in the cycle of the sleep write is not lost
+    bench.mshr_busy = ALL_BUSY
+    fall, = await alloc(bench, ["load"])
+    bench.script[fall] = [dict(outcome=LD_SLEEP, wait=WAIT_MSHR_ANY), done]
+    bench.pending["issue"] = {0: fall}
+    await bench.run(2)
+    bench.mshr_busy = ALL_BUSY & ~1
     await bench.step()
-    await bench.step()
-    if not bench.obs["miss_valid"] or bench.model.entries[other].state != "needs_request":
-        bench.fail("WAIT_MSHR_ANY with a free MSHR did not return to WAIT_MISS")
+    await expect_request(bench, fall, 2)
+    await answer_present(fall)
 
     # An update that names WAIT_MSHR asks for an MSHR again
     third, = await alloc(bench, ["load"])
@@ -287,13 +312,12 @@ async def test_miss_flow(dut):
 
     # One MSHR frees: the MSHR sleeper replays, the full sleeper asks again
     bench.mshr_busy = ALL_BUSY & ~(1 << 3)
-    await bench.step()
-    await bench.step()
-    if not (bench.obs["miss_valid"] and bench.obs["miss_idx"] == second):
-        bench.fail("WAIT_MSHR_ANY load did not ask again")
+    await bench.run(2)
     bench.answer_plan[second] = (MISS_PRESENT, 0)
     bench.pending["miss_ready"] = 1
     await bench.step()
+    if not (bench.obs["miss_valid"] and bench.obs["miss_idx"] == second):
+        bench.fail("WAIT_MSHR_ANY load did not ask again two cycles after the MSHR freed")
     if not replayed(bench, first):
         bench.fail("WAIT_MSHR load did not replay two cycles after its MSHR freed")
 
@@ -311,6 +335,7 @@ async def test_miss_flow(dut):
     late, = await alloc(bench, ["load"])
     ppn, va = address(0x900, 0x77)
     await issue(bench, late, [dict(outcome=LD_SLEEP, wait=WAIT_MISS, ppn=ppn, va=va)])
+    await bench.step()
     bench.answer_plan[late] = (MISS_PRESENT, 0)
     bench.answer_delay = 4
     bench.pending["miss_ready"] = 1
@@ -442,6 +467,106 @@ async def test_violation_full_queue(dut):
     await drain(bench)
 
 
+# SELECTED STORE ON ANOTHER PAGE
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_page_replay(dut):
+    bench = await start(dut, 1010, quiet_knobs())
+    done = dict(outcome=LD_DONE)
+
+    def page_replay(store):
+        return dict(outcome=LD_REPLAY, wait=WAIT_SQ_DRAIN, wait_sq_ptr=bench.sq_ptr(store))
+
+    async def resolve(store, load):
+        bench.pending["search"] = Search(dword=0, mask=0, sq_ptr=bench.sq_ptr(store),
+                                         lq_ptr=bench.model.entries[load].ptr,
+                                         rob=bench.rob(bench.entry_rob(load) - 1))
+        await bench.step()
+
+    def expect_bound(load, store, what):
+        pipe = bench.obs["replay_idx"].index(load)
+        if bench.obs["rd"]["sq_ptr"][pipe] != bench.sq_ptr(store):
+            bench.fail(f"{what}: replay of entry {load} searches below "
+                       f"{bench.obs['rd']['sq_ptr'][pipe]:#x}, expected {bench.sq_ptr(store):#x}")
+
+    # Every store between the selected one and the load has its address: the
+    # load replays at once and searches below the selected store
+    first, = await alloc(bench, ["store", "store", "store", "load"])
+    await resolve(1, first)
+    await resolve(2, first)
+    await issue(bench, first, [page_replay(1), done])
+    await expect_replay(bench, first, 2)
+    expect_bound(first, 1, "narrowed bound")
+
+    # A store in between has no address yet: the load sleeps until it resolves
+    # or the selected store leaves. A store older than the selected one does
+    # not wake it.
+    second, = await alloc(bench, ["store", "store", "load"])
+    await resolve(4, second)
+    await issue(bench, second, [page_replay(2), page_replay(2), done])
+    await expect_quiet(bench, second, 3)
+    await resolve(1, first)
+    await expect_quiet(bench, second, 3)
+    bench.pending["search"] = Search(dword=0, mask=0, sq_ptr=bench.sq_ptr(3),
+                                     lq_ptr=bench.model.entries[second].ptr,
+                                     rob=bench.rob(bench.entry_rob(second) - 1))
+    await expect_replay(bench, second, 3)
+    await bench.run(2)
+    await expect_replay(bench, second, 2)
+    expect_bound(second, 2, "bound after the recheck")
+
+    # The selected store is at the SQ head: the load waits for it to leave
+    bench.sq_head = 2
+    third, = await alloc(bench, ["store", "load"])
+    await issue(bench, third, [page_replay(2), done])
+    await expect_quiet(bench, third, 4)
+    bench.sq_head = 3
+    await expect_replay(bench, third, 3)
+
+    # A bound that the head has reached is dropped for the load's snapshot
+    fourth, = await alloc(bench, ["store", "load"])
+    await resolve(5, fourth)
+    await resolve(6, fourth)
+    await issue(bench, fourth, [page_replay(4),
+                                dict(outcome=LD_SLEEP, wait=WAIT_STD, wait_sq_ptr=bench.sq_ptr(3)),
+                                done])
+    await expect_replay(bench, fourth, 2)
+    expect_bound(fourth, 4, "narrowed bound")
+    await bench.run(2)
+    await expect_quiet(bench, fourth, 3)
+    bench.sq_head = 4
+    await expect_replay(bench, fourth, 3)
+    expect_bound(fourth, 7, "bound at the head")
+
+    # After a flush, slots younger than the youngest surviving load lose their
+    # resolved bits, so a later load may not skip them
+    survivor, = await alloc(bench, ["load"])
+    flushed, = await alloc(bench, ["store", "store", "load"])
+    await resolve(7, flushed)
+    await resolve(8, flushed)
+    cleared = bench.model.events["resolved_flush_clear"]
+    bench.pending["flush"] = bench.entry_rob(flushed)
+    await bench.run(3)
+    if bench.model.events["resolved_flush_clear"] != cleared + 2:
+        bench.fail("flush did not clear the resolved bits of the two younger stores")
+    late, = await alloc(bench, ["load"])
+    await issue(bench, late, [page_replay(6), page_replay(6), done])
+    await expect_quiet(bench, late, 3)
+    await resolve(7, late)
+    await resolve(8, late)
+    await bench.step()
+    if not replayed(bench, late):
+        bench.fail("load did not replay after the stores in between resolved")
+    await bench.run(2)
+    await expect_replay(bench, late, 2)
+    expect_bound(late, 6, "bound after the stores resolved again")
+    if bench.state(survivor) != "unissued":
+        bench.fail("flush removed the older load")
+
+    require_events(bench, ["narrowed", "narrow_refused_head", "narrow_refused_unresolved",
+                           "wake_recheck", "bound_read", "bound_dropped_at_head"])
+    await drain(bench)
+
+
 # STORE EXACTLY ONE SQ SIZE BEHIND THE HEAD
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_drain_wait_full_sq(dut):
@@ -480,9 +605,12 @@ async def test_reset_mid_traffic(dut):
 # RANDOM TRAFFIC
 RANDOM_EVENTS = ["violation", "violation_dropped", "fwd_excluded", "update_killed",
                  "answer_ignored", "answer_present", "answer_mshr", "answer_full",
-                 "miss_accept_oldest", "flush_removes", "retire", "level_true_at_sleep",
+                 "miss_accept_oldest", "miss_second_pick", "miss_pick_killed",
+                 "flush_removes", "retire", "level_true_at_sleep",
                  f"wake_{WAIT_STD}", f"wake_{WAIT_SQ_DRAIN}", f"wake_{WAIT_TLB}",
-                 f"wake_{WAIT_MSHR}", f"wake_{WAIT_MSHR_ANY}"]
+                 f"wake_{WAIT_MSHR}", f"wake_{WAIT_MSHR_ANY}", "narrowed", "narrow_refused_head",
+                 "narrow_refused_unresolved", "wake_recheck", "bound_read", "resolved_flush_clear",
+                 "answer_full_released", "mshr_release_in_update_cycle"]
 
 
 async def random_run(dut, seed, cycles, knobs, events):
@@ -502,7 +630,8 @@ async def test_random_mixed(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_random_flush_heavy(dut):
-    await random_run(dut, 21, 3000, Knobs(flush=0.1, alloc=0.8), RANDOM_EVENTS)
+    await random_run(dut, 21, 3000, Knobs(flush=0.1, alloc=0.8),
+                     RANDOM_EVENTS + ["miss_accept_killed"])
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
