@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module mfl_lsu lint/verilator.vlt
 
-.PHONY: lint elab test model synth mutants clean
+.PHONY: lint elab test model synth mutants ci clean
 
 lint:
 	@set -e; for build in $(BUILDS); do \
@@ -53,3 +53,10 @@ MUTANT_UNITS ?=
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
+
+# What CI runs: the checks and tests, and the mutants of the units that have a
+# testbench of their own.
+CI_MUTANT_UNITS := store_queue load_queue l1d
+
+ci: lint elab test
+	$(MAKE) mutants MUTANT_UNITS="$(CI_MUTANT_UNITS)"

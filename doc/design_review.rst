@@ -27,7 +27,8 @@ First review
      - high
      - The youngest-older select moves to E1 on page offset and byte mask and
        includes the address being written in that cycle. E2 compares the one
-       selected store's page number; a mismatch counts as a partial overlap.
+       selected store's page number. A mismatch replays the load with its
+       search narrowed to stores older than the mismatched one.
      - ``dv/top/test_directed.py::sta_load_distance`` (distance -3 to +3 on
        every load pipe, both builds); ``dv/unit/store_queue::sta_to_load_distance``
    * - 2

@@ -72,11 +72,21 @@ E4     Data, destination and completion from flops.
 
 The outcome in E2 is, in priority order: a fault completes the load; a DTLB
 miss sleeps it until a refill; a selected older store whose page number
-differs or which covers only part of the load sleeps it until that store
-leaves the SQ; a covering store without data sleeps it until the STD; a
+differs replays it at once with its search narrowed (below); a selected store
+that covers only part of the load sleeps it until that store leaves the SQ; a
+covering store without data sleeps it until the STD; a
 covering store with data forwards; otherwise an L1 hit whose data read is
 granted completes, a lost grant replays at once, and a miss sleeps until an
 MSHR has the line.
+
+The E1 select compares only the page offset, so it can pick a store in
+another page. On a page-number mismatch in E2 the LQ replaces the load's
+search bound with that store's pointer and replays the load at once, and the
+next pass selects only among stores older than it. Stores younger than the
+bound that had an address at the first select did not match the page offset
+and cannot change, and a store younger than the bound that resolves later runs
+the store-load violation search, which sees the load once it has executed. The
+load therefore never waits for an unrelated store to drain.
 
 Only the hit way's data RAM is read, after the tag compare, so two loads meet
 only on one bank and way in different sets. The controller's reads come
@@ -221,6 +231,14 @@ Decisions that differ from the plan
 * The LQ and SQ own their pointers instead of ``mfl_alloc``, so a flush needs
   no count of surviving entries across units.
 * The hold bits are driven by the LQ, which owns the entries they describe.
+* A page-number mismatch in E2 narrows the load's search and replays it,
+  instead of counting as a partial overlap that waits for the store to drain.
+  The plan's rule held loads of one page behind unrelated stores to another
+  page at the same offset, which cost the large build about 0.2 loads a
+  cycle on the throughput stream.
+* The miss request from the LQ comes from flops and is not withdrawn by a
+  flush in its cycle, which keeps the flush input out of the controller's
+  arbiter. The answer for a removed load is ignored.
 * The CSB search is made whole in E2, with the DTLB's page number, instead of
   an E1 page-offset part and an E2 page part. Eight entries fit in E2.
 * Misses request an MSHR from the LQ, after the load has gone to sleep, instead

@@ -20,4 +20,33 @@ random and directed tests.
 Results
 -------
 
-RESULTS
+``make mutants`` on the committed tree, large build, each row against the
+test in its row:
+
+======================  =====  ======  ========  ======
+Unit                    Rows   Killed  Survived  Result
+======================  =====  ======  ========  ======
+store queue             3      2       1         M07 open
+load queue              4      4       0
+L1 (controller, state,  14     12      2         M19, M26 waived
+arrays, MSHRs)
+store pipe              4      4       0
+store buffer            3      3       0
+allocation              1      1       0
+load pipe               1      1       0
+======================  =====  ======  ========  ======
+
+The survivors are recorded in the table's last column, which the run compares
+against, so a new survivor, or a recorded one that is now killed, fails it:
+
+* M19 (PLRU reset value) is waived. It changes only which valid way is
+  evicted, and no rule of the specification fixes that choice.
+* M26 (``>`` for ``>=`` in the age compare of the data-read grant) is waived.
+  Two live loads never share an LQ index, so the two compares agree on every
+  reachable input.
+* M07 (reset value of a free SQ entry's address-valid bit) is open. The bit is
+  never read while its entry is free, but no equivalence proof has been run,
+  so it is listed in the README's known issues.
+
+CI runs the rows of the store queue, the load queue and the L1, whose own
+testbenches pass. The other rows run only in ``make mutants`` for now.

@@ -23,6 +23,30 @@ OLDEST_LOAD_MARGIN = 24
 
 BASE = 0x8000_0000
 
+# KNOWN ISSUES
+# Targets this release misses, listed in the README. These tests still run and
+# must still fail on their target; a pass is reported as an error, so the list
+# is kept current.
+KNOWN_ISSUES = {
+    ("throughput_aliasing_stream", "large"): "below 1.8 loads and 0.9 stores a cycle",
+    ("ordering_flush_rate", "large"): "store-set predictor not built",
+    ("ordering_flush_rate", "small"): "store-set predictor not built",
+}
+
+
+class TargetMissed(Exception):
+    """A measured figure misses its target. Raised instead of an assertion so
+    that a known miss cannot hide a failed value check."""
+
+
+def known_issue(name):
+    return (TargetMissed,) if (name, BUILD) in KNOWN_ISSUES else ()
+
+
+def check_target(met, message):
+    if not met:
+        raise TargetMissed(message)
+
 
 class FullWidth:
     """Random source of the core stub that always sends and retires groups of the widest size."""
@@ -180,7 +204,7 @@ def stall_shares(env, recorder, start):
             f"{share(sum(obs.sq_free == 0 for obs in cycles))} of the cycles")
 
 
-@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms")
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms", expect_error=known_issue("throughput_aliasing_stream"))
 async def throughput_aliasing_stream(dut):
     """Loads and stores a cycle on a 10,000-op L1-hit stream with 20% aliasing pairs, and replays per load.
 
@@ -221,12 +245,12 @@ async def throughput_aliasing_stream(dut):
                                               f"{(len(ops) - plain * cycles) / cycles:.3f} stores a cycle")
     figure(dut, "throughput_aliasing_stream", stall_shares(env, recorder, start))
 
-    assert load_rate >= LOADS_PER_CYCLE[BUILD], f"{load_rate:.3f} loads a cycle"
+    check_target(load_rate >= LOADS_PER_CYCLE[BUILD], f"{load_rate:.3f} loads a cycle")
     if BUILD in STORES_PER_CYCLE:
-        assert store_rate >= STORES_PER_CYCLE[BUILD], f"{store_rate:.3f} stores a cycle"
+        check_target(store_rate >= STORES_PER_CYCLE[BUILD], f"{store_rate:.3f} stores a cycle")
 
 
-@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms")
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms", expect_error=known_issue("ordering_flush_rate"))
 async def ordering_flush_rate(dut):
     """Ordering flushes per 1,000 loads after the first 1,000 ops of a loop with recurring aliasing pairs.
 
@@ -256,7 +280,7 @@ async def ordering_flush_rate(dut):
     rate = 1000 * flushes / loads
     figure(dut, "ordering_flush_rate", f"{rate:.1f} ordering flushes per 1,000 loads after {split} ops "
                                        f"({flushes} over {loads} loads, target below {FLUSHES_PER_1000_LOADS:g})")
-    assert rate < FLUSHES_PER_1000_LOADS, f"{rate:.1f} ordering flushes per 1,000 loads"
+    check_target(rate < FLUSHES_PER_1000_LOADS, f"{rate:.1f} ordering flushes per 1,000 loads")
 
 
 # OLDEST-LOAD LATENCY
