@@ -224,3 +224,42 @@ What is not checked here
   aliasing throughput are measured without it.
 * Internal timing that the ports do not show, such as the cycle of a
   store-buffer write, is covered by sweeps and not observed directly.
+
+Planned tests
+-------------
+
+These cases from the reviews need parts that are not built yet. Each is to be
+written with the part it needs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Case
+     - Test
+     - Needs
+   * - Deferred CompAck and a contended line (first review, finding 4)
+     - A second agent writes the CSB head's line every few cycles. CSB drain,
+       FENCE and AMO completion must stay within a bound.
+     - Probes, second agent, sequencer
+   * - CSBs of two cores holding two lines in opposite order (second review,
+       case 1)
+     - Two lines owned alternately by the L1 and the second agent, each with
+       stores queued in opposite order. Both CSBs must drain.
+     - Probes, second agent
+   * - LR spin loop against a waiting probe (second review, case 2)
+     - A loop of LR to a line that the second agent then writes. The probe is
+       answered within 64 cycles of its arrival and the loop ends.
+     - LR, SC, probes
+   * - Interrupt flush at the ROB head during an AMO (second review, case 3)
+     - A flush from the AMO's id in each cycle around ``o_seq_perform_valid``.
+       Memory changes exactly once.
+     - Sequencer
+   * - Stores of one store set resolving out of order (second review, case 6)
+     - A loop storing a[i] and loading a[i-1], with every second store's
+       address late. Below one flush per 1,000 loads after training.
+     - Store-set predictor
+   * - Oldest load needing a line just written back (second review, case 5)
+     - A younger miss evicts dirty line X just before the oldest load misses
+       on X. L2 latency plus 24 cycles.
+     - Read after an accepted Writeback
