@@ -80,13 +80,17 @@ granted completes, a lost grant replays at once, and a miss sleeps until an
 MSHR has the line.
 
 The E1 select compares only the page offset, so it can pick a store in
-another page. On a page-number mismatch in E2 the LQ replaces the load's
-search bound with that store's pointer and replays the load at once, and the
-next pass selects only among stores older than it. Stores younger than the
-bound that had an address at the first select did not match the page offset
-and cannot change, and a store younger than the bound that resolves later runs
-the store-load violation search, which sees the load once it has executed. The
-load therefore never waits for an unrelated store to drain.
+another page. On a page-number mismatch in E2 the load replays at once with
+its search bound moved to that store's pointer, so the next pass selects only
+among older stores. This is allowed only when every store between the
+mismatched one and the load has its address (the LQ keeps a resolved bit per
+SQ slot, set by the store-resolve search and cleared when the head passes the
+slot) and the mismatched store is not at the SQ head. A store in that range
+that resolved earlier did not match the page offset and cannot change, and
+one that resolves later runs the violation search, which sees the load once
+it has executed. Otherwise the load sleeps until the mismatched store leaves
+the SQ or a store in the range resolves, and then runs with its own bound.
+The original bound returns once the SQ head reaches the narrowed one.
 
 Only the hit way's data RAM is read, after the tag compare, so two loads meet
 only on one bank and way in different sets. The controller's reads come

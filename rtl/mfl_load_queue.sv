@@ -347,10 +347,9 @@ module mfl_load_queue
   end
 
   // MSHR RELEASE
-  // A MISS_FULL answer means the controller had work in flight, which ends
-  // with a busy bit falling. Loads told MISS_FULL ask again on such a fall, or
-  // when no MSHR is busy, and not merely while some MSHR is idle, which would
-  // send them to the controller every few cycles.
+  // Loads told MISS_FULL ask again when a busy bit falls or no MSHR is busy,
+  // not while any MSHR is idle, so they do not spin on the miss port. The
+  // answer means the controller had work in flight, so a fall will come.
   logic [MSHRS-1:0] mshr_busy_r;
   logic             mshr_released;
 

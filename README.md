@@ -104,15 +104,14 @@ Every test of `make test` runs on both builds.
 | The same stream without aliasing (reported by the same test) | 1.71 loads, 0.85 stores | 0.99 loads | none |
 | Ordering flushes per 1,000 loads after 1,000 ops of recurring aliasing pairs (`make test`, `ordering_flush_rate`) | 215 | 222 | below 1 |
 | Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 50 cycles | 50 cycles | 54 |
-| Cells and area after synthesis, ASAP7 (`make synth`) | 324,891 cells, 59,504 um2, 88 macros | not run | none |
-| Worst setup and hold slack before placement, slow and fast corners, 2.5 ns (`make synth`) | -81 ps setup, +19 ps hold | not run | no negative slack |
+| Cells and area after synthesis, ASAP7 (`make synth`) | 342,537 cells, 61,365 um2, 88 macros | not run | none |
+| Worst setup and hold slack before placement, slow and fast corners, 2.5 ns, ideal clocks (`make synth`) | +95 ps setup, +19 ps hold | not run | no negative slack |
 | Protocol models (`make model`) | channels: 4,880,221 states, no error, 142 s; controller: 3,529,419 states, no error, 119 s | | under 5 minutes each |
 | Mutants (`make mutants`) | 30 drawn: 27 killed, 2 waived, 1 open | | every survivor tested, proved or waived (at most two) |
 
-The synthesis figures were measured before the miss request of the load
-queue was registered, which is the change made for the failing path (from
-the flush input through the load queue into the controller's arbiter). They
-have not been measured again.
+The timing figures come from the synthesized netlist without placement or
+wires, so they are optimistic. The worst path runs from the flush input
+through the load pipe's kill to the DTLB request output.
 
 ## Known issues
 
@@ -123,14 +122,15 @@ so this list stays current); any failed value check in them still fails.
 - `throughput_aliasing_stream`, large build: 1.53 loads and 0.79 stores a
   cycle against 1.8 and 0.9. Without aliasing the block reaches 1.71 and
   0.85. The aliasing loads issue before their stores resolve and cause 97
-  ordering flushes, which the store-set predictor is meant to prevent. The
-  remaining gap without aliasing comes from replays after bank collisions
-  between the two pipes and from replay claims of the issue slots.
+  ordering flushes, which the store-set predictor is meant to prevent.
+  Without aliasing the SQ is the next limit: the allocation falls short
+  mostly in cycles with at most one free SQ entry, while stores wait to drain
+  into the store buffer.
 - `ordering_flush_rate`, both builds: 215 and 222 flushes per 1,000 loads
   against below one, because the store-set predictor is not built.
-- Timing before placement: -81 ps of setup slack on the path above, measured
-  before the fix. Layout (`make pnr`) is not set up, and the full design, at
-  about 325,000 cells, is well past the size that routes whole.
+- Layout (`make pnr`) is not set up, so there is no timing after placement
+  and routing. The full design, at about 340,000 cells, is well past the size
+  that routes whole, so layout must go unit by unit or at reduced sizes.
 
 Features not built yet:
 
@@ -158,6 +158,9 @@ Weaknesses found and left open:
 - Misses of the large build with dirty victims run slower than before the
   oldest-load rules, because a younger load whose dirty victim finds no
   writeback buffer is refused and asks again.
+- The page-mismatch narrowing of the load's SQ search changes the plan's
+  fix for design-review finding 1. Its review is recorded in
+  `doc/design_review.rst`.
 - The unit testbenches of the SQ and LQ use models written by the same
   engineers as the RTL. The top-level model and tests were written from the
   specification alone.
