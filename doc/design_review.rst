@@ -190,3 +190,42 @@ Second review
        older SQ entry with its id lacks an address, as well as while its
        predicted store lacks data.
      - Not written yet: the store-set predictor is not built.
+
+Review of a later change
+------------------------
+
+The rule for a page-number mismatch was changed after the RTL was written,
+from a wait for the store's drain to a replay with a narrowed search (see the
+microarchitecture notes). A reviewer who had no part in the change worked
+eleven cases through the rule as written in the notes, reading no RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - The selected store drains in the load's E1 cycle. In E2 it is no longer
+       at the head, so a rule that only excludes the head store takes a bound
+       behind the head. A younger store reusing that slot is then selected and
+       forwarded to the load, and no flush is raised.
+     - high
+     - The notes now state what the RTL does: narrow only while the selected
+       store is younger than the SQ head when the outcome is written, and use
+       the bound only while the head is older than it.
+     - ``dv/unit/load_queue::test_page_replay`` (the drained case, the store
+       at the head, and a bound reached by the head)
+
+The other ten cases (a store in the range resolving around the decision, a
+late resolve against a forwarded narrowed pass, two mismatches in a row, a
+flush between the decision and the narrowed pass, the head reaching the bound
+in flight, a faulted or DTLB-missed STA in the range, AMO and SC entries, and
+hangs) gave the program-order value or an ordering flush in the review. AMO
+and SC entries are not built, so their case was checked only as far as the
+rule goes: such entries never set the resolved bit, so the rule refuses to
+narrow past them.
+

@@ -85,12 +85,15 @@ its search bound moved to that store's pointer, so the next pass selects only
 among older stores. This is allowed only when every store between the
 mismatched one and the load has its address (the LQ keeps a resolved bit per
 SQ slot, set by the store-resolve search and cleared when the head passes the
-slot) and the mismatched store is not at the SQ head. A store in that range
+slot) and the mismatched store is still in the SQ and younger than its head
+when the outcome is written. A store that drained in the load's E1 cycle has
+left by then, so its load runs again with its own bound. A store in that range
 that resolved earlier did not match the page offset and cannot change, and
 one that resolves later runs the violation search, which sees the load once
 it has executed. Otherwise the load sleeps until the mismatched store leaves
 the SQ or a store in the range resolves, and then runs with its own bound.
-The original bound returns once the SQ head reaches the narrowed one.
+The original bound returns as soon as the SQ head is at or past the narrowed
+one, by an age compare made at each read.
 
 Only the hit way's data RAM is read, after the tag compare, so two loads meet
 only on one bank and way in different sets. The controller's reads come

@@ -522,6 +522,22 @@ async def test_page_replay(dut):
     bench.sq_head = 3
     await expect_replay(bench, third, 3)
 
+    # The selected store drained in the load's E1 cycle and the head has passed
+    # it by E2: no bound behind the head is taken, and the load runs again
+    # with its own snapshot
+    left, = await alloc(bench, ["load"])
+    await issue(bench, left, [page_replay(2), done])
+    for _ in range(6):
+        await bench.step()
+        if replayed(bench, left):
+            break
+    else:
+        bench.fail(f"entry {left} not replayed after its selected store left the SQ")
+    pipe = bench.obs["replay_idx"].index(left)
+    if bench.obs["rd"]["sq_ptr"][pipe] != bench.model.entries[left].sq_ptr:
+        bench.fail(f"entry {left} searches below {bench.obs['rd']['sq_ptr'][pipe]:#x} "
+                   f"after its selected store left, expected its own snapshot")
+
     # A bound that the head has reached is dropped for the load's snapshot
     fourth, = await alloc(bench, ["store", "load"])
     await resolve(5, fourth)
