@@ -252,3 +252,28 @@ Decisions that differ from the plan
   of from the pipe. The controller's answer names the MSHR, and allocation
   re-checks the line.
 * CSB writes may complete out of allocation order across lines, as above.
+
+Rules for parts not built yet
+-----------------------------
+
+These rules were settled by the design reviews and the protocol models, and
+the parts that carry them must follow them.
+
+* CompAck. With probes, the MSHR of the CSB head, of the sequencer and of the
+  oldest load sends its CompAck after that requester's next attempt on the
+  line, whether or not the attempt used it. Every other MSHR sends it at fill
+  completion. Holding every CompAck until its line is used deadlocks two cores
+  whose CSBs hold two lines in opposite order.
+* LR window. An LR neither starts nor extends its 64-cycle window while a probe
+  to its line is waiting, and the waiting probe is served when the window
+  ends. Otherwise a loop spinning on LR holds off the probe that would release
+  the lock.
+* Atomics at the ROB head. The sequencer announces a write on
+  ``o_seq_perform_valid`` one cycle ahead, as the interface states.
+* Store sets. Each SQ entry keeps its store-set id, and a load is held while
+  any older SQ entry of its set lacks an address, as well as while its
+  predicted store lacks data. A single last-store entry per set lets a load
+  pass an older store of its set whose address comes late.
+* Read after a Writeback. The oldest load may need a line that a younger miss
+  has just written back. Its read still waits for the WbAck in this release,
+  which can cost a second L2 round trip.
