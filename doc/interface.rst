@@ -93,8 +93,23 @@ from the next cycle. A group allocated in a cycle with ``i_flush_valid`` high
 is dropped whole, and rename must send it again after the flush if it still
 wants it.
 
-The scheduler must not select a load whose hold bit is set. No hold source is
-built in this release (see Not built), so the hold bits stay clear.
+The scheduler must not select a load whose hold bit is set. A set bit means
+that the load is known to wait, so issuing it would only spend a pipe slot.
+The bits come from flops and describe the entries of the previous cycle's
+allocation too, so a load allocated in cycle t may be held from t+1. A load
+is held while:
+
+* its PC has a valid store-set entry and its prediction has not yet been
+  written, which takes two cycles after allocation;
+* its predicted store (the last store of its set allocated before it) is
+  still in the SQ and lacks its data, or lacks its address, or an older store
+  of the same set still in the SQ lacks its address.
+
+The bit of a free entry carries no meaning. The LSU's own replays obey the
+same bits. A hold never changes a value returned, only when the load runs.
+
+The predictor learns from ordering flushes. Training may take the allocation
+port for up to three cycles, during which both free counts read zero.
 
 Load issue and results
 ----------------------
@@ -307,7 +322,7 @@ Port                Dir  Width              Meaning
 ``o_l2a_addr``      out  50                 line address PA[55:6]
 ``o_l2a_source``    out  ``L2_SOURCE_W``    MSHR index
 ``i_l2b_valid``     in   1
-``o_l2b_ready``     out  1                  low in this release
+``o_l2b_ready``     out  1
 ``i_l2b_opcode``    in   1
 ``i_l2b_addr``      in   50
 ``o_l2c_valid``     out  1
@@ -343,17 +358,71 @@ Port                Dir  Width              Meaning
   then 1 and ``o_l2c_source`` naming the writeback buffer. The L2 answers with
   WbAck to that source. A writeback buffer can send its next Writeback before
   the WbAck of the previous one, and the L2 answers one buffer's Writebacks in
-  order. The L1 sends no read for a line whose Writeback is not yet
-  acknowledged. Clean lines are dropped silently, so the L2's directory can
+  order. The L1 sends no read for a line whose Writeback has not yet been
+  accepted on C. Clean lines are dropped silently, so the L2's directory can
   show a copy that the L1 no longer holds.
 * The L2 must take C and E and answer A whatever it is waiting for on B.
 
-Probe rules, which take effect when probes are built: a probe to a line with a
-read outstanding finds it Invalid and is answered ProbeAck; a probe to a line
-in a writeback buffer is answered ProbeAck, after the Writeback on C;
-ProbeShared on a dirty line is answered ProbeAckData and leaves it Shared; a
-ProbeInvalidate to a line with an Upgrade outstanding invalidates the Shared
-copy, and the L2 then answers the Upgrade with GrantData.
+Probes
+~~~~~~
+
+The L2 sends ProbeInvalidate or ProbeShared on B to take a line away or to
+make it Shared. Every probe is answered by exactly one ProbeAck or
+ProbeAckData on C with the probe's address, in the order the probes were
+accepted. ProbeAckData carries the line's two beats and is sent only for a
+dirty line.
+
+=====================  =====================  ===============  ===============
+Line in the L1         Probe                  Answer           Line after
+=====================  =====================  ===============  ===============
+Modified               ProbeInvalidate        ProbeAckData     Invalid
+Modified               ProbeShared            ProbeAckData     Shared, clean
+Exclusive              ProbeInvalidate        ProbeAck         Invalid
+Exclusive              ProbeShared            ProbeAck         Shared
+Shared                 ProbeInvalidate        ProbeAck         Invalid
+Shared                 ProbeShared            ProbeAck         Shared
+Invalid                either                 ProbeAck         Invalid
+=====================  =====================  ===============  ===============
+
+The L2 keeps each line to one transaction with this L1 at a time. It sends no
+probe for a line between a grant for it and the CompAck, and it sends no grant
+for a line while a probe for that line to this L1 is unanswered (from B valid
+until the answer's last beat). A probe to a line with a read outstanding
+therefore finds it Invalid and is answered ProbeAck, and the read is granted
+after the answer.
+
+* A line held in a writeback buffer is answered ProbeAck without data. If its
+  Writeback has not left yet, the ProbeAck follows it on C, so the L2 has the
+  data first.
+* A ProbeInvalidate to a line with an Upgrade outstanding invalidates the
+  Shared copy and is answered ProbeAck. The L2 then answers the Upgrade with
+  GrantData, which fills the way the Upgrade reserved. A dataless Grant after
+  the copy was taken is a protocol error.
+* A probe is accepted at most one a cycle and runs through the controller
+  like any other operation. The time it waits for ``o_l2b_ready`` is bounded
+  while C and E are accepted; the bound is given in the microarchitecture
+  notes and checked by an assertion.
+* Loads that returned data of a line that is then invalidated are checked
+  against older loads to the same line, so two loads to one address never
+  see new data and then old.
+
+Read after a Writeback
+~~~~~~~~~~~~~~~~~~~~~~
+
+The L1 may send a read for a line once that line's Writeback has been
+accepted on C, before the WbAck. The L2 must process a Writeback before any
+A request for the same line accepted after it, so the read returns the
+written data.
+
+CompAck timing
+~~~~~~~~~~~~~~
+
+A grant requested for the oldest store-buffer entry or for the oldest
+unfinished load is acknowledged after that requester's next attempt on the
+line, whether the attempt used it or not, or once that load has left the LQ.
+Every other grant is acknowledged when the fill completes. The CompAck
+follows the grant's last beat by a bounded number of cycles in both cases, so
+the L2 can always count on it.
 
 Where requests meet
 -------------------
@@ -391,7 +460,18 @@ RAM                                            lost.
 Two stores to one line in the store buffer     Merged in program order into one entry.
 Stores to different lines                      May reach the L1 out of program order, which RVWMO
                                                allows; a FENCE (not built) will wait for all.
-Probe and MSHR, probe and writeback            Probes are not built in this release.
+Probe and a line in the array, an MSHR or a    As in the probe table and rules above.
+writeback buffer
+Probe and a store-buffer entry for the line    The entry closes and loses its permission. A write
+                                               answered before the probe is in the probe's data;
+                                               a later write asks for ownership again. No store is
+                                               lost or written twice.
+Probe and a load that read the line            A ProbeInvalidate marks the load. If an older load
+                                               to the same line then runs, the marked load is
+                                               flushed (ordering flush) and runs again.
+Probe and a grant for the same line            Never together: the L2 keeps one transaction per
+                                               line with this L1. A probe between a grant and its
+                                               CompAck is a protocol violation.
 =============================================  ======================================================
 
 Reset
@@ -417,7 +497,4 @@ Not built
 
 * FENCE, AMO, LR and SC sequencing, so ``o_seq_cmpl_valid`` stays low and
   rename must not allocate those kinds.
-* The store-set predictor and barrier holds, so the hold bits stay clear and
-  an aliasing load that issues early is caught by the ordering flush.
-* Probes, so ``o_l2b_ready`` stays low, and the load-load ordering check that
-  goes with them.
+* Barrier holds, which come with the sequencer.

@@ -232,6 +232,58 @@ Until that entry gets another answer, no new read request is sent for the same
 way, so a store is refused at most twice for each read already outstanding on
 its way.
 
+Signals between units
+---------------------
+
+The signals below connect the predictor, the probe path and the load-load
+check to the units around them. Pointers are ``{wrap, index}``, and one
+pointer is older than another by the usual wrap rule.
+
+=================================  ==========================  ===========================================
+Signal (source to destinations)    Width                       Meaning
+=================================  ==========================  ===========================================
+``ss_alloc_hold``                  ``ALLOC_LANES``             allocation cycle, combinational: the lane's
+(store set to LQ)                                              PC has a valid SSIT entry, so the load is
+                                                               held until its prediction is written
+``ss_alloc_block``                 1                           flop: training owns the SSIT port, so both
+(store set to top)                                             free counts read zero this cycle
+``ss_ld_pred_valid``               ``ALLOC_LANES``             two cycles after allocation: prediction for
+``ss_ld_pred_lq_ptr``              x ``LQ_PTR_W``              the load at this LQ pointer
+``ss_ld_pred_store_valid``                                     a store of its set is predicted
+``ss_ld_pred_sq_ptr``              x ``SQ_PTR_W``              that store (last of the set before the load)
+(store set to LQ)
+``ss_st_link_valid``               ``ALLOC_LANES``             two cycles after allocation: the store at
+``ss_st_link_sq_ptr``              x ``SQ_PTR_W``              this SQ pointer
+``ss_st_link_prev_valid``                                      has an older store of its set
+``ss_st_link_prev_sq_ptr``         x ``SQ_PTR_W``              at this SQ pointer
+(store set to SQ)
+``sq_st_ready``                    ``SQ_ENTRIES``              flop per SQ entry: the store has its data,
+(SQ to LQ)                                                     its address (or a fault), and every older
+                                                               linked store of its set has an address
+``sq_sta_ssit_idx`` (SQ to store   ``SSIT_IDX_W``              SSIT index of the store in S2, carried to
+pipe), ``lq_search_ssit_idx``                                  the LQ's violation search with S3
+(store pipe to LQ)
+``violation_train``                1, ``SSIT_IDX_W`` x 2       the violation came from a store's search;
+``violation_load_ssit_idx``                                    SSIT indices of the load and the store,
+``violation_store_ssit_idx``                                   in the cycle of ``violation_valid``
+(LQ to store set)
+``line_event_valid``               1                           the controller changes a line's state in
+``line_event_line``                ``LINE_ADDR_W``             this cycle by a probe or an eviction
+``line_event_invalid``             1                           1: the line becomes Invalid (probe or
+(L1 to LQ and CSB)                                             eviction); 0: it becomes Shared
+``lq_oldest_valid``                1                           flop: the LQ holds an unfinished load
+``lq_oldest_ptr``                  ``LQ_PTR_W``                the oldest one
+(LQ to L1)
+``csb_wr_head``                    1                           with ``csb_wr_valid``: the write comes from
+(CSB to L1)                                                    the oldest entry of the store buffer
+=================================  ==========================  ===========================================
+
+The store-set index of a PC is ``ssit_index`` in the package, and the LQ and
+SQ compute it from ``i_alloc_pc`` at allocation for their own entries. A
+flush drops every prediction still in the predictor's pipeline, and the LQ
+clears the pending mark of every entry in a flush cycle, so those loads run
+without a prediction.
+
 Decisions that differ from the plan
 -----------------------------------
 

@@ -44,9 +44,17 @@ module mfl_l1d
     output miss_status_e                   o_miss_resp_status,
     output logic         [ MSHR_IDX_W-1:0] o_miss_resp_mshr,
     output logic         [      MSHRS-1:0] o_mshr_busy,
+    input  logic                           i_oldest_valid,
+    input  logic         [   LQ_PTR_W-1:0] i_oldest_lq_ptr,
+
+    // LINE EVENTS
+    output logic                   o_line_event_valid,
+    output logic [LINE_ADDR_W-1:0] o_line_event_line,
+    output logic                   o_line_event_invalid,
 
     // STORE BUFFER WRITES
     input  logic                             i_csb_wr_valid,
+    input  logic                             i_csb_wr_head,
     output logic                             o_csb_wr_ready,
     input  logic           [  CSB_IDX_W-1:0] i_csb_wr_entry,
     input  logic           [LINE_ADDR_W-1:0] i_csb_wr_line,
@@ -92,6 +100,11 @@ module mfl_l1d
     output logic [LINE_ADDR_W-1:0] o_l2e_addr,
     output logic [L2_SOURCE_W-1:0] o_l2e_source
 );
+
+  // PORTS NOT YET USED
+  assign o_line_event_valid   = 1'b0;
+  assign o_line_event_line    = '0;
+  assign o_line_event_invalid = 1'b0;
 
   localparam int MSHR_CNT_W = $clog2(MSHRS + 1);
   localparam int WB_IDX_W = (WB_BUFFERS > 1) ? $clog2(WB_BUFFERS) : 1;

@@ -24,6 +24,15 @@ module mfl_load_queue
     input  logic      [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_alloc_sq_ptr,
     input  uop_kind_e [ALLOC_LANES-1:0]               i_alloc_kind,
     input  logic      [ALLOC_LANES-1:0][ROB_ID_W-1:0] i_alloc_rob_id,
+    input  logic      [ALLOC_LANES-1:0][    VA_W-1:0] i_alloc_pc,
+    input  logic      [ALLOC_LANES-1:0]               i_alloc_hold,
+
+    // STORE-SET PREDICTIONS
+    input  logic [ALLOC_LANES-1:0]               i_pred_valid,
+    input  logic [ALLOC_LANES-1:0][LQ_PTR_W-1:0] i_pred_lq_ptr,
+    input  logic [ALLOC_LANES-1:0]               i_pred_store_valid,
+    input  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_pred_sq_ptr,
+    input  logic [ SQ_ENTRIES-1:0]               i_sq_st_ready,
     output logic      [   LQ_PTR_W-1:0]               o_tail_ptr,
     output logic      [   LQ_CNT_W-1:0]               o_free,
     output logic      [ LQ_ENTRIES-1:0]               o_hold,
@@ -75,8 +84,19 @@ module mfl_load_queue
     input  logic [    SQ_PTR_W-1:0] i_sta_search_sq_ptr,
     input  logic [    LQ_PTR_W-1:0] i_sta_search_lq_ptr,
     input  logic [    ROB_ID_W-1:0] i_sta_search_rob_id,
+    input  logic [  SSIT_IDX_W-1:0] i_sta_search_ssit_idx,
     output logic                    o_violation_valid,
     output logic [    ROB_ID_W-1:0] o_violation_rob_id,
+    output logic                    o_violation_train,
+    output logic [  SSIT_IDX_W-1:0] o_violation_load_ssit_idx,
+    output logic [  SSIT_IDX_W-1:0] o_violation_store_ssit_idx,
+
+    // LINE EVENTS FROM THE L1 AND THE OLDEST LOAD
+    input  logic                    i_line_event_valid,
+    input  logic [ LINE_ADDR_W-1:0] i_line_event_line,
+    input  logic                    i_line_event_invalid,
+    output logic                    o_oldest_valid,
+    output logic [    LQ_PTR_W-1:0] o_oldest_ptr,
 
     // WAKE SOURCES
     input logic [SQ_ENTRIES-1:0] i_sq_data_valid,
@@ -95,6 +115,13 @@ module mfl_load_queue
     input  miss_status_e                   i_miss_resp_status,
     input  logic         [ MSHR_IDX_W-1:0] i_miss_resp_mshr
 );
+
+  // PORTS NOT YET USED
+  assign o_violation_train          = 1'b0;
+  assign o_violation_load_ssit_idx  = '0;
+  assign o_violation_store_ssit_idx = '0;
+  assign o_oldest_valid             = 1'b0;
+  assign o_oldest_ptr               = '0;
 
   localparam int SQ_SLOTS = 2 ** SQ_IDX_W;
   localparam int LANE_IDX_W = $clog2(ALLOC_LANES);

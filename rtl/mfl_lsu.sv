@@ -168,8 +168,31 @@ module mfl_lsu
   logic [   SQ_PTR_W-1:0]               sq_tail_ptr;
 
   // ORDERING VIOLATION
-  logic                violation_valid;
-  logic [ROB_ID_W-1:0] violation_rob_id;
+  logic                  violation_valid;
+  logic [  ROB_ID_W-1:0] violation_rob_id;
+  logic                  violation_train;
+  logic [SSIT_IDX_W-1:0] violation_load_ssit_idx;
+  logic [SSIT_IDX_W-1:0] violation_store_ssit_idx;
+
+  // STORE-SET PREDICTION
+  logic [ALLOC_LANES-1:0]               ss_alloc_hold;
+  logic                                 ss_alloc_block;
+  logic [ALLOC_LANES-1:0]               ss_ld_pred_valid;
+  logic [ALLOC_LANES-1:0][LQ_PTR_W-1:0] ss_ld_pred_lq_ptr;
+  logic [ALLOC_LANES-1:0]               ss_ld_pred_store_valid;
+  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] ss_ld_pred_sq_ptr;
+  logic [ALLOC_LANES-1:0]               ss_st_link_valid;
+  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] ss_st_link_sq_ptr;
+  logic [ALLOC_LANES-1:0]               ss_st_link_prev_valid;
+  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] ss_st_link_prev_sq_ptr;
+  logic [ SQ_ENTRIES-1:0]               sq_st_ready;
+
+  // LINE EVENTS AND THE OLDEST LOAD
+  logic                   line_event_valid;
+  logic [LINE_ADDR_W-1:0] line_event_line;
+  logic                   line_event_invalid;
+  logic                   lq_oldest_valid;
+  logic [   LQ_PTR_W-1:0] lq_oldest_ptr;
 
   // LOAD QUEUE AND LOAD PIPES
   logic      [LOAD_PIPES-1:0]                      lq_issue_ready;
@@ -247,6 +270,7 @@ module mfl_lsu
   logic        [DWORD_BYTES-1:0]  sq_sta_mask;
   logic        [LQ_PTR_W-1:0]   sq_sta_lq_ptr;
   logic        [SQ_PTR_W-1:0]   sq_sta_ptr;
+  logic        [SSIT_IDX_W-1:0] sq_sta_ssit_idx;
   logic                         sq_std_valid;
   logic        [SQ_IDX_W-1:0]   sq_std_idx;
   logic        [    XLEN-1:0]   sq_std_data;
@@ -256,6 +280,7 @@ module mfl_lsu
   logic        [SQ_PTR_W-1:0]   lq_search_sq_ptr;
   logic        [LQ_PTR_W-1:0]   lq_search_lq_ptr;
   logic        [ROB_ID_W-1:0]   lq_search_rob_id;
+  logic        [SSIT_IDX_W-1:0] lq_search_ssit_idx;
 
   // STORE QUEUE STATUS AND DRAIN
   logic [SQ_ENTRIES-1:0]   sq_data_valid;
@@ -269,6 +294,7 @@ module mfl_lsu
 
   // STORE BUFFER WRITES
   logic                   csb_wr_valid;
+  logic                   csb_wr_head;
   logic                   csb_wr_ready;
   logic [  CSB_IDX_W-1:0] csb_wr_entry;
   logic [LINE_ADDR_W-1:0] csb_wr_line;
@@ -340,6 +366,37 @@ module mfl_lsu
       .o_order_flush_rob_id  (o_order_flush_rob_id)
   );
 
+  // STORE-SET PREDICTOR
+  mfl_store_set #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_store_set (
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_alloc_kind            (i_alloc_kind),
+      .i_alloc_pc              (i_alloc_pc),
+      .i_lq_alloc_valid        (lq_alloc_valid),
+      .i_lq_alloc_ptr          (lq_alloc_ptr),
+      .i_sq_alloc_valid        (sq_alloc_valid),
+      .i_sq_alloc_ptr          (sq_alloc_ptr),
+      .i_flush_valid           (i_flush_valid),
+      .i_sq_head_ptr           (sq_head_ptr),
+      .i_sq_tail_ptr           (sq_tail_ptr),
+      .i_train_valid           (violation_valid & violation_train),
+      .i_train_load_ssit_idx   (violation_load_ssit_idx),
+      .i_train_store_ssit_idx  (violation_store_ssit_idx),
+      .o_alloc_hold            (ss_alloc_hold),
+      .o_alloc_block           (ss_alloc_block),
+      .o_ld_pred_valid         (ss_ld_pred_valid),
+      .o_ld_pred_lq_ptr        (ss_ld_pred_lq_ptr),
+      .o_ld_pred_store_valid   (ss_ld_pred_store_valid),
+      .o_ld_pred_sq_ptr        (ss_ld_pred_sq_ptr),
+      .o_st_link_valid         (ss_st_link_valid),
+      .o_st_link_sq_ptr        (ss_st_link_sq_ptr),
+      .o_st_link_prev_valid    (ss_st_link_prev_valid),
+      .o_st_link_prev_sq_ptr   (ss_st_link_prev_sq_ptr)
+  );
+
   // LOAD QUEUE
   mfl_load_queue #(
       .LOAD_PIPES(LOAD_PIPES),
@@ -356,6 +413,13 @@ module mfl_lsu
       .i_alloc_sq_ptr        (lq_alloc_sq_ptr),
       .i_alloc_kind          (i_alloc_kind),
       .i_alloc_rob_id        (i_alloc_rob_id),
+      .i_alloc_pc            (i_alloc_pc),
+      .i_alloc_hold          (ss_alloc_hold),
+      .i_pred_valid          (ss_ld_pred_valid),
+      .i_pred_lq_ptr         (ss_ld_pred_lq_ptr),
+      .i_pred_store_valid    (ss_ld_pred_store_valid),
+      .i_pred_sq_ptr         (ss_ld_pred_sq_ptr),
+      .i_sq_st_ready         (sq_st_ready),
       .o_tail_ptr            (lq_tail_ptr),
       .o_free                (lq_free),
       .o_hold                (o_lq_hold),
@@ -397,8 +461,17 @@ module mfl_lsu
       .i_sta_search_sq_ptr   (lq_search_sq_ptr),
       .i_sta_search_lq_ptr   (lq_search_lq_ptr),
       .i_sta_search_rob_id   (lq_search_rob_id),
+      .i_sta_search_ssit_idx (lq_search_ssit_idx),
       .o_violation_valid     (violation_valid),
       .o_violation_rob_id    (violation_rob_id),
+      .o_violation_train     (violation_train),
+      .o_violation_load_ssit_idx (violation_load_ssit_idx),
+      .o_violation_store_ssit_idx(violation_store_ssit_idx),
+      .i_line_event_valid    (line_event_valid),
+      .i_line_event_line     (line_event_line),
+      .i_line_event_invalid  (line_event_invalid),
+      .o_oldest_valid        (lq_oldest_valid),
+      .o_oldest_ptr          (lq_oldest_ptr),
       .i_sq_data_valid       (sq_data_valid),
       .i_sq_head_ptr         (sq_head_ptr),
       .i_tlb_refill          (i_tlb_refill),
@@ -548,6 +621,7 @@ module mfl_lsu
       .o_sq_sta_mask          (sq_sta_mask),
       .i_sq_sta_lq_ptr        (sq_sta_lq_ptr),
       .i_sq_sta_ptr           (sq_sta_ptr),
+      .i_sq_sta_ssit_idx      (sq_sta_ssit_idx),
       .o_sq_std_valid         (sq_std_valid),
       .o_sq_std_idx           (sq_std_idx),
       .o_sq_std_data          (sq_std_data),
@@ -557,6 +631,7 @@ module mfl_lsu
       .o_lq_search_sq_ptr     (lq_search_sq_ptr),
       .o_lq_search_lq_ptr     (lq_search_lq_ptr),
       .o_lq_search_rob_id     (lq_search_rob_id),
+      .o_lq_search_ssit_idx   (lq_search_ssit_idx),
       .o_sta_cmpl_valid       (sta_cmpl_valid),
       .o_sta_cmpl_rob_id      (o_sta_cmpl_rob_id),
       .o_sta_cmpl_exc         (o_sta_cmpl_exc),
@@ -581,7 +656,13 @@ module mfl_lsu
       .i_alloc_lq_ptr     (sq_alloc_lq_ptr),
       .i_alloc_kind       (i_alloc_kind),
       .i_alloc_rob_id     (i_alloc_rob_id),
+      .i_alloc_pc         (i_alloc_pc),
       .i_std_alloc_valid  (std_alloc_valid),
+      .i_link_valid       (ss_st_link_valid),
+      .i_link_sq_ptr      (ss_st_link_sq_ptr),
+      .i_link_prev_valid  (ss_st_link_prev_valid),
+      .i_link_prev_sq_ptr (ss_st_link_prev_sq_ptr),
+      .o_st_ready         (sq_st_ready),
       .i_std_alloc_ptr    (std_alloc_ptr),
       .o_tail_ptr         (sq_tail_ptr),
       .o_free             (sq_free),
@@ -599,6 +680,7 @@ module mfl_lsu
       .i_sta_mask         (sq_sta_mask),
       .o_sta_lq_ptr       (sq_sta_lq_ptr),
       .o_sta_ptr          (sq_sta_ptr),
+      .o_sta_ssit_idx     (sq_sta_ssit_idx),
       .i_tlb_refill       (i_tlb_refill),
       .o_sta_issue_ready  (sta_issue_ready),
       .o_sta_replay_valid (sta_replay_valid),
@@ -647,6 +729,7 @@ module mfl_lsu
       .o_fwd_mask         (csb_fwd_mask),
       .o_fwd_data         (csb_fwd_data),
       .o_wr_valid         (csb_wr_valid),
+      .o_wr_head          (csb_wr_head),
       .i_wr_ready         (csb_wr_ready),
       .o_wr_entry         (csb_wr_entry),
       .o_wr_line          (csb_wr_line),
@@ -657,6 +740,8 @@ module mfl_lsu
       .i_wr_resp_status   (csb_wr_resp_status),
       .i_wr_resp_mshr     (csb_wr_resp_mshr),
       .i_mshr_busy        (mshr_busy),
+      .i_line_event_valid (line_event_valid),
+      .i_line_event_line  (line_event_line),
       .o_empty            (csb_empty)
   );
 
@@ -692,7 +777,13 @@ module mfl_lsu
       .o_miss_resp_status (miss_resp_status),
       .o_miss_resp_mshr   (miss_resp_mshr),
       .o_mshr_busy        (mshr_busy),
+      .i_oldest_valid     (lq_oldest_valid),
+      .i_oldest_lq_ptr    (lq_oldest_ptr),
+      .o_line_event_valid (line_event_valid),
+      .o_line_event_line  (line_event_line),
+      .o_line_event_invalid(line_event_invalid),
       .i_csb_wr_valid     (csb_wr_valid),
+      .i_csb_wr_head      (csb_wr_head),
       .o_csb_wr_ready     (csb_wr_ready),
       .i_csb_wr_entry     (csb_wr_entry),
       .i_csb_wr_line      (csb_wr_line),
@@ -742,8 +833,8 @@ module mfl_lsu
   // RESET GATING OF HANDSHAKE OUTPUTS
   // Every ready and valid output is held low while i_rst_n is low, including
   // the first reset cycle, in which the flops behind them still hold old state.
-  assign o_lq_free           = lq_free & {LQ_CNT_W{i_rst_n}};
-  assign o_sq_free           = sq_free & {SQ_CNT_W{i_rst_n}};
+  assign o_lq_free           = lq_free & {LQ_CNT_W{i_rst_n && !ss_alloc_block}};
+  assign o_sq_free           = sq_free & {SQ_CNT_W{i_rst_n && !ss_alloc_block}};
   assign o_ld_issue_ready    = lq_issue_ready & {LOAD_PIPES{i_rst_n}};
   assign o_sta_issue_ready   = sta_issue_ready & i_rst_n;
   assign o_std_issue_ready   = std_issue_ready & i_rst_n;

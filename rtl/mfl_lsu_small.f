@@ -3,6 +3,7 @@ rtl/mfl_pkg.sv
 rtl/mfl_ram_1r1w.sv
 rtl/mfl_ram_1rw.sv
 rtl/mfl_alloc.sv
+rtl/mfl_store_set.sv
 rtl/mfl_lq_age_pick.sv
 rtl/mfl_load_queue.sv
 rtl/mfl_load_pipe.sv

@@ -66,6 +66,13 @@ package mfl_pkg;
   localparam int IMM_W = 12;
   localparam int CAUSE_W = 5;
 
+  // STORE-SET PREDICTOR
+  localparam int SSIT_ENTRIES = 1024;
+  localparam int SSIT_IDX_W = 10;
+  localparam int SSID_W = 6;
+  localparam int LFST_ENTRIES = 64;
+  localparam int SSIT_CLEAR_PERIOD_W = 20;  // valid bits cleared every 2^20 cycles
+
   // MICRO-OP KINDS
   typedef enum logic [2:0] {
     UOP_LOAD  = 3'd0,
@@ -192,6 +199,11 @@ package mfl_pkg;
   } csb_wr_status_e;
 
   // HELPERS
+  // PC[0] is always zero and PC[1] is set only by compressed instructions.
+  function automatic logic [SSIT_IDX_W-1:0] ssit_index(input logic [VA_W-1:0] pc);
+    return pc[SSIT_IDX_W:1] ^ pc[2*SSIT_IDX_W:SSIT_IDX_W+1];
+  endfunction
+
   function automatic logic [DWORD_BYTES-1:0] byte_mask(input logic [DWORD_OFFSET_W-1:0] offset,
                                                        input mem_size_e size);
     logic [DWORD_BYTES-1:0] base;

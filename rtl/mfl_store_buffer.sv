@@ -26,6 +26,7 @@ module mfl_store_buffer
 
     // WRITES TO THE L1
     output logic                   o_wr_valid,
+    output logic                   o_wr_head,
     input  logic                   i_wr_ready,
     output logic [  CSB_IDX_W-1:0] o_wr_entry,
     output logic [LINE_ADDR_W-1:0] o_wr_line,
@@ -39,8 +40,15 @@ module mfl_store_buffer
     input logic           [MSHR_IDX_W-1:0] i_wr_resp_mshr,
     input logic           [     MSHRS-1:0] i_mshr_busy,
 
+    // LINE EVENTS FROM THE L1
+    input logic                   i_line_event_valid,
+    input logic [LINE_ADDR_W-1:0] i_line_event_line,
+
     output logic o_empty
 );
+
+  // PORTS NOT YET USED
+  assign o_wr_head = 1'b0;
 
   localparam int DWORD_IN_LINE_W = LINE_OFFSET_W - DWORD_OFFSET_W;
   localparam int DWORDS_PER_LINE = LINE_BYTES / DWORD_BYTES;

@@ -55,6 +55,7 @@ module mfl_store_pipe
     output logic        [ DWORD_BYTES-1:0] o_sq_sta_mask,
     input  logic        [    LQ_PTR_W-1:0] i_sq_sta_lq_ptr,
     input  logic        [    SQ_PTR_W-1:0] i_sq_sta_ptr,
+    input  logic        [  SSIT_IDX_W-1:0] i_sq_sta_ssit_idx,
 
     // SQ DATA WRITE
     output logic                o_sq_std_valid,
@@ -68,6 +69,7 @@ module mfl_store_pipe
     output logic [    SQ_PTR_W-1:0] o_lq_search_sq_ptr,
     output logic [    LQ_PTR_W-1:0] o_lq_search_lq_ptr,
     output logic [    ROB_ID_W-1:0] o_lq_search_rob_id,
+    output logic [  SSIT_IDX_W-1:0] o_lq_search_ssit_idx,
 
     // COMPLETION
     output logic                      o_sta_cmpl_valid,
@@ -78,6 +80,9 @@ module mfl_store_pipe
     output logic                      o_std_cmpl_valid,
     output logic       [ROB_ID_W-1:0] o_std_cmpl_rob_id
 );
+
+  // PORTS NOT YET USED
+  assign o_lq_search_ssit_idx = '0;
 
   localparam int ROB_IDX_W = ROB_ID_W - 1;
   localparam logic [SQ_IDX_W:0] SQ_DEPTH = (SQ_IDX_W + 1)'(SQ_ENTRIES);

@@ -22,6 +22,14 @@ module mfl_store_queue
     input  logic      [ALLOC_LANES-1:0][LQ_PTR_W-1:0] i_alloc_lq_ptr,
     input  uop_kind_e [ALLOC_LANES-1:0]               i_alloc_kind,
     input  logic      [ALLOC_LANES-1:0][ROB_ID_W-1:0] i_alloc_rob_id,
+    input  logic      [ALLOC_LANES-1:0][    VA_W-1:0] i_alloc_pc,
+
+    // STORE-SET LINKS AND READINESS
+    input  logic [ALLOC_LANES-1:0]               i_link_valid,
+    input  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_link_sq_ptr,
+    input  logic [ALLOC_LANES-1:0]               i_link_prev_valid,
+    input  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_link_prev_sq_ptr,
+    output logic [ SQ_ENTRIES-1:0]               o_st_ready,
     input  logic      [ALLOC_LANES-1:0]               i_std_alloc_valid,
     input  logic      [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_std_alloc_ptr,
     output logic      [   SQ_PTR_W-1:0]               o_tail_ptr,
@@ -44,6 +52,7 @@ module mfl_store_queue
     input  logic        [ DWORD_BYTES-1:0] i_sta_mask,
     output logic        [    LQ_PTR_W-1:0] o_sta_lq_ptr,
     output logic        [    SQ_PTR_W-1:0] o_sta_ptr,
+    output logic        [  SSIT_IDX_W-1:0] o_sta_ssit_idx,
 
     // DTLB MISS REPLAY
     input  logic                     i_tlb_refill,
@@ -83,6 +92,10 @@ module mfl_store_queue
     output logic [        XLEN-1:0] o_drain_data,
     input  logic                    i_drain_ready
 );
+
+  // PORTS NOT YET USED
+  assign o_st_ready     = '1;
+  assign o_sta_ssit_idx = '0;
 
   localparam int LANE_CNT_W = $clog2(ALLOC_LANES + 1);
   localparam int SQ_SUM_W = SQ_IDX_W + 1;
