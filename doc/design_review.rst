@@ -229,3 +229,56 @@ and SC entries are not built, so their case was checked only as far as the
 rule goes: such entries never set the resolved bit, so the rule refuses to
 narrow past them.
 
+
+Review of the store-buffer change
+---------------------------------
+
+To remove the drain stall behind a closed store-buffer entry, a line may now
+have two CSB entries, an older closed one and a younger open one behind it.
+Before the change was built, a reviewer who had no part in it worked
+same-address cases through the rule as first written, reading the
+requirements and the specification only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - The younger entry of a line is chosen to close (16 cycles open, more
+       than half in use, a probe, an eviction or a barrier) while the older
+       one waits for its MSHR. The next store to the line takes a third
+       entry, a load can take a byte from the wrong one, and the two younger
+       entries can reach the L1 in either order.
+     - high
+     - A younger entry stays open while its line's older entry is present.
+       A probe or eviction clears the permission of both and closes only the
+       older one. A line has at most two entries and at most one open, and
+       both are asserted.
+     - Pending
+   * - 2
+     - A store takes a younger entry in the cycle its older entry is answered
+       done. If the younger entry waits for the done answer as an event, it
+       never sees it and is never sent, so the CSB never empties.
+     - medium
+     - The wait is a level, recomputed every cycle from the valid entries, and
+       the free of the older entry also clears it for an entry allocated in
+       the same cycle.
+     - Pending
+
+Two other points were raised. A load that matches both entries of a line
+takes its bytes in E2, before either entry can be freed, so it needs no
+replay (see the microarchitecture notes, forwarding and the store path). The
+interface and microarchitecture documents had to be reworded for two entries.
+Fourteen further cases held in the review, among them stores to one byte in
+both entries, the older entry refused while the younger fills, a full buffer,
+a barrier drain, the head's deferred CompAck and reset.
+
+The review also found a case outside the change. If the oldest load is partly
+covered by the store at the SQ head, and the CSB is full of entries that wait
+for their MSHRs, the load waits one L2 round trip for the store to drain and
+may miss again, which breaks the oldest-load latency bound.
