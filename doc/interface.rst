@@ -397,7 +397,8 @@ after the answer.
 * A ProbeInvalidate to a line with an Upgrade outstanding invalidates the
   Shared copy and is answered ProbeAck. The L2 then answers the Upgrade with
   GrantData, which fills the way the Upgrade reserved. A dataless Grant after
-  the copy was taken is a protocol error.
+  the copy was taken is a protocol error. If the copy is taken before the
+  Upgrade has left on A, the L1 sends a ReadUnique instead.
 * A probe is accepted at most one a cycle and runs through the controller
   like any other operation. The time it waits for ``o_l2b_ready`` is bounded
   while C and E are accepted; the bound is given in the microarchitecture
@@ -409,10 +410,11 @@ after the answer.
 Read after a Writeback
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The L1 may send a read for a line once that line's Writeback has been
-accepted on C, before the WbAck. The L2 must process a Writeback before any
-A request for the same line accepted after it, so the read returns the
-written data.
+The L1 may send a read for a line once the last beat of that line's
+Writeback has been accepted on C, before the WbAck. The L2 must process a
+Writeback before any A request for the same line accepted after it, so the
+read returns the written data, and it must send the Writeback's WbAck before
+the grant of that read.
 
 CompAck timing
 ~~~~~~~~~~~~~~
@@ -420,7 +422,8 @@ CompAck timing
 A grant requested for the oldest store-buffer entry or for the oldest
 unfinished load is acknowledged after that requester's next attempt on the
 line, whether the attempt used it or not, or once that load has left the LQ.
-Every other grant is acknowledged when the fill completes. The CompAck
+Which grants wait is decided when the request is allocated an MSHR. Every
+other grant is acknowledged when the fill completes. The CompAck
 follows the grant's last beat by a bounded number of cycles in both cases, so
 the L2 can always count on it.
 
