@@ -255,20 +255,21 @@ requirements and the specification only.
        entry, a load can take a byte from the wrong one, and the two younger
        entries can reach the L1 in either order.
      - high
-     - A younger entry stays open while its line's older entry is present.
-       A probe or eviction clears the permission of both and closes only the
-       older one. A line has at most two entries and at most one open, and
-       both are asserted.
-     - Pending
+     - A younger entry is never closed lazily while its line's older entry
+       is present. A probe or eviction may still close it, and a store to a
+       line whose two entries are both closed waits. At most two entries per
+       line, at most one open, is asserted in the RTL.
+     - ``dv/unit/store_buffer::random_few_lines`` (line events among stores
+       to four lines), ``probe_between_stores_of_a_line``
    * - 2
      - A store takes a younger entry in the cycle its older entry is answered
        done. If the younger entry waits for the done answer as an event, it
        never sees it and is never sent, so the CSB never empties.
      - medium
-     - The wait is a level, recomputed every cycle from the valid entries, and
-       the free of the older entry also clears it for an entry allocated in
-       the same cycle.
-     - Pending
+     - A store that drains in the cycle its line's older entry is answered
+       done takes an entry that is not behind it. An entry behind another
+       is released by that entry's done answer.
+     - ``dv/unit/store_buffer::random_few_lines``, ``hit_stream_rate``
 
 Two other points were raised. A load that matches both entries of a line
 takes its bytes in E2, before either entry can be freed, so it needs no
