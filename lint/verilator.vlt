@@ -18,3 +18,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/mfl_lsu.sv" -match "*'i_rob_head_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*/mfl_lsu.sv" -match "*'i_rob_head_rob_id'*"
 lint_off -rule UNUSEDSIGNAL -file "*/mfl_lsu.sv" -match "*'sq_committed_empty'*"
 lint_off -rule UNUSEDSIGNAL -file "*/mfl_lsu.sv" -match "*'csb_empty'*"
+
+// The store-set hash folds PC[20:1]. PC[0] is always zero and the bits above
+// 20 are left out of the index on purpose.
+lint_off -rule UNUSEDSIGNAL -file "*/mfl_pkg.sv" -match "*'pc'*"

@@ -4,6 +4,7 @@ module mfl_store_set
 #(
     parameter int LQ_ENTRIES = BUILD_CFG.lq_entries,
     parameter int SQ_ENTRIES = BUILD_CFG.sq_entries,
+    parameter int CLEAR_PERIOD_W = SSIT_CLEAR_PERIOD_W,
     localparam int LQ_PTR_W = $clog2(LQ_ENTRIES) + 1,
     localparam int SQ_PTR_W = $clog2(SQ_ENTRIES) + 1
 ) (
@@ -43,15 +44,377 @@ module mfl_store_set
     output logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] o_st_link_prev_sq_ptr
 );
 
-  assign o_alloc_hold          = '0;
-  assign o_alloc_block         = 1'b0;
-  assign o_ld_pred_valid       = '0;
-  assign o_ld_pred_lq_ptr      = '0;
-  assign o_ld_pred_store_valid = '0;
-  assign o_ld_pred_sq_ptr      = '0;
-  assign o_st_link_valid       = '0;
-  assign o_st_link_sq_ptr      = '0;
-  assign o_st_link_prev_valid  = '0;
-  assign o_st_link_prev_sq_ptr = '0;
+  localparam int SQ_IDX_W = SQ_PTR_W - 1;
+  localparam int ROW_SLOTS = 4;
+  localparam int SLOT_W = $clog2(ROW_SLOTS);
+  localparam int SSIT_ROWS = SSIT_ENTRIES / ROW_SLOTS;
+  localparam int ROW_ADDR_W = SSIT_IDX_W - SLOT_W;
+  localparam int ROW_W = ROW_SLOTS * SSID_W;
+
+  // HELPERS
+  function automatic logic older(input logic [SQ_PTR_W-1:0] a, input logic [SQ_PTR_W-1:0] b);
+    if (a[SQ_IDX_W] == b[SQ_IDX_W]) begin
+      return a[SQ_IDX_W-1:0] < b[SQ_IDX_W-1:0];
+    end
+    return a[SQ_IDX_W-1:0] > b[SQ_IDX_W-1:0];
+  endfunction
+
+  // A pointer with the other wrap bit and the same index is a whole queue
+  // behind, which only the head of a full queue can be.
+  function automatic logic same_or_younger(input logic [SQ_PTR_W-1:0] a,
+                                           input logic [SQ_PTR_W-1:0] b);
+    if (a[SQ_IDX_W] == b[SQ_IDX_W]) begin
+      return a[SQ_IDX_W-1:0] >= b[SQ_IDX_W-1:0];
+    end
+    return a[SQ_IDX_W-1:0] < b[SQ_IDX_W-1:0];
+  endfunction
+
+  function automatic logic [SSID_W-1:0] slot_id(input logic [ROW_W-1:0] row,
+                                                input logic [SLOT_W-1:0] slot);
+    return row[slot*SSID_W+:SSID_W];
+  endfunction
+
+  // LANE DECODE
+  logic [ ALLOC_LANES-1:0]                 lane_load;
+  logic [ ALLOC_LANES-1:0]                 lane_store;
+  logic [ ALLOC_LANES-1:0][SSIT_IDX_W-1:0] lane_ssit_idx;
+  logic [ ALLOC_LANES-1:0]                 lane_known;
+  logic [SSIT_ENTRIES-1:0]                 ssit_valid_r;
+
+  always_comb begin
+    for (int lane = 0; lane < ALLOC_LANES; lane++) begin
+      lane_load[lane]     = i_lq_alloc_valid[lane] && i_alloc_kind[lane] == UOP_LOAD;
+      lane_store[lane]    = i_sq_alloc_valid[lane] && i_alloc_kind[lane] == UOP_STA;
+      lane_ssit_idx[lane] = ssit_index(i_alloc_pc[lane]);
+      lane_known[lane]    = ssit_valid_r[lane_ssit_idx[lane]];
+    end
+  end
+
+  assign o_alloc_hold = lane_load & lane_known;
+
+  // TRAINING SEQUENCE
+  typedef enum logic [1:0] {
+    TRAIN_IDLE        = 2'd0,
+    TRAIN_READ        = 2'd1,  // both rows read, load row from copy 0, store row from copy 1
+    TRAIN_WRITE_LOAD  = 2'd2,  // merged id written to the load row of every copy
+    TRAIN_WRITE_STORE = 2'd3   // store row written when it differs
+  } train_state_e;
+
+  train_state_e                              train_state_r;
+  train_state_e                              train_state_nxt;
+  logic                                      block_r;
+  logic         [ SSIT_IDX_W-1:0]            train_load_idx_r;
+  logic         [ SSIT_IDX_W-1:0]            train_store_idx_r;
+  logic         [      ROW_W-1:0]            train_store_row_r;
+  logic                                      train_same_row;
+  logic                                      train_start;
+  logic                                      train_merge;
+
+  logic         [ALLOC_LANES-1:0][ROW_W-1:0] ram_rd_data;
+
+  assign train_same_row = train_load_idx_r[SSIT_IDX_W-1:SLOT_W] ==
+      train_store_idx_r[SSIT_IDX_W-1:SLOT_W];
+  assign train_start = i_train_valid && train_state_r == TRAIN_IDLE;
+  assign train_merge = train_state_r == TRAIN_WRITE_LOAD;
+
+  always_comb begin
+    unique case (train_state_r)
+      TRAIN_IDLE:       train_state_nxt = i_train_valid ? TRAIN_READ : TRAIN_IDLE;
+      TRAIN_READ:       train_state_nxt = TRAIN_WRITE_LOAD;
+      TRAIN_WRITE_LOAD: train_state_nxt = train_same_row ? TRAIN_IDLE : TRAIN_WRITE_STORE;
+      default:          train_state_nxt = TRAIN_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      train_state_r <= TRAIN_IDLE;
+      block_r       <= 1'b0;
+    end else begin
+      train_state_r <= train_state_nxt;
+      block_r       <= train_state_nxt != TRAIN_IDLE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (train_start) begin
+      train_load_idx_r  <= i_train_load_ssit_idx;
+      train_store_idx_r <= i_train_store_ssit_idx;
+    end
+  end
+
+  assign o_alloc_block = block_r;
+
+  // MERGE
+  // Both entries take one id: the existing one, the smaller of two, or a new
+  // one made from the store's index.
+  logic [SLOT_W-1:0] load_slot;
+  logic [SLOT_W-1:0] store_slot;
+  logic [SSID_W-1:0] load_id;
+  logic [SSID_W-1:0] store_id;
+  logic              load_known;
+  logic              store_known;
+  logic [SSID_W-1:0] merged_id;
+  logic [ ROW_W-1:0] load_row_nxt;
+  logic [ ROW_W-1:0] store_row_nxt;
+
+  assign load_slot   = train_load_idx_r[SLOT_W-1:0];
+  assign store_slot  = train_store_idx_r[SLOT_W-1:0];
+  assign load_id     = slot_id(ram_rd_data[0], load_slot);
+  assign store_id    = slot_id(ram_rd_data[1], store_slot);
+  assign load_known  = ssit_valid_r[train_load_idx_r];
+  assign store_known = ssit_valid_r[train_store_idx_r];
+
+  always_comb begin
+    unique case ({
+      load_known, store_known
+    })
+      2'b11:   merged_id = load_id < store_id ? load_id : store_id;
+      2'b10:   merged_id = load_id;
+      2'b01:   merged_id = store_id;
+      default: merged_id = train_store_idx_r[SSID_W-1:0];
+    endcase
+  end
+
+  always_comb begin
+    load_row_nxt = ram_rd_data[0];
+    store_row_nxt = ram_rd_data[1];
+    load_row_nxt[load_slot*SSID_W+:SSID_W] = merged_id;
+    if (train_same_row) begin
+      load_row_nxt[store_slot*SSID_W+:SSID_W] = merged_id;
+    end
+    store_row_nxt[store_slot*SSID_W+:SSID_W] = merged_id;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (train_merge) begin
+      train_store_row_r <= store_row_nxt;
+    end
+  end
+
+  // SSIT VALID BITS
+  logic [CLEAR_PERIOD_W-1:0] clear_count_r;
+  logic                      clear_now;
+
+  assign clear_now = &clear_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_count_r <= '0;
+      ssit_valid_r  <= '0;
+    end else begin
+      clear_count_r <= clear_count_r + 1'b1;
+      for (int entry = 0; entry < SSIT_ENTRIES; entry++) begin
+        if (train_merge && (train_load_idx_r == SSIT_IDX_W'(entry) ||
+                            train_store_idx_r == SSIT_IDX_W'(entry))) begin
+          ssit_valid_r[entry] <= 1'b1;
+        end else if (clear_now) begin
+          ssit_valid_r[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // SSIT RAM COPIES
+  // Lane c reads copy c at allocation. Training reads the load row from copy 0
+  // and the store row from copy 1 in one cycle, then writes every copy.
+  logic [ALLOC_LANES-1:0]                 ram_en;
+  logic                                   ram_we;
+  logic [ALLOC_LANES-1:0][ROW_ADDR_W-1:0] ram_addr;
+  logic [      ROW_W-1:0]                 ram_wr_data;
+
+  assign ram_we = train_state_r == TRAIN_WRITE_LOAD || train_state_r == TRAIN_WRITE_STORE;
+  assign ram_wr_data = train_state_r == TRAIN_WRITE_LOAD ? load_row_nxt : train_store_row_r;
+
+  always_comb begin
+    for (int copy = 0; copy < ALLOC_LANES; copy++) begin
+      ram_en[copy]   = lane_load[copy] || lane_store[copy];
+      ram_addr[copy] = lane_ssit_idx[copy][SSIT_IDX_W-1:SLOT_W];
+      unique case (train_state_r)
+        TRAIN_READ: begin
+          ram_en[copy] = copy < 2;
+          ram_addr[copy] = copy == 0 ? train_load_idx_r[SSIT_IDX_W-1:SLOT_W] :
+              train_store_idx_r[SSIT_IDX_W-1:SLOT_W];
+        end
+        TRAIN_WRITE_LOAD: begin
+          ram_en[copy]   = 1'b1;
+          ram_addr[copy] = train_load_idx_r[SSIT_IDX_W-1:SLOT_W];
+        end
+        TRAIN_WRITE_STORE: begin
+          ram_en[copy]   = 1'b1;
+          ram_addr[copy] = train_store_idx_r[SSIT_IDX_W-1:SLOT_W];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  for (genvar copy = 0; copy < ALLOC_LANES; copy++) begin : g_ssit
+    mfl_ram_1rw #(
+        .DEPTH(SSIT_ROWS),
+        .WIDTH(ROW_W)
+    ) u_ssit (
+        .i_clk    (i_clk),
+        .i_en     (ram_en[copy]),
+        .i_we     (ram_we),
+        .i_addr   (ram_addr[copy]),
+        .i_wr_data(ram_wr_data),
+        .o_rd_data(ram_rd_data[copy])
+    );
+  end
+
+  // LOOKUP STAGE
+  // The lanes read in the allocation cycle arrive here with their RAM data.
+  // A flush in this cycle drops the whole group.
+  logic [ALLOC_LANES-1:0]               s1_load_r;
+  logic [ALLOC_LANES-1:0]               s1_store_r;
+  logic [ALLOC_LANES-1:0][  SLOT_W-1:0] s1_slot_r;
+  logic [ALLOC_LANES-1:0][LQ_PTR_W-1:0] s1_lq_ptr_r;
+  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] s1_sq_ptr_r;
+  logic                                 flush_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_load_r  <= '0;
+      s1_store_r <= '0;
+      flush_r    <= 1'b0;
+    end else begin
+      s1_load_r  <= lane_load & lane_known;
+      s1_store_r <= lane_store & lane_known;
+      flush_r    <= i_flush_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < ALLOC_LANES; lane++) begin
+      s1_slot_r[lane] <= lane_ssit_idx[lane][SLOT_W-1:0];
+    end
+    s1_lq_ptr_r <= i_lq_alloc_ptr;
+    s1_sq_ptr_r <= i_sq_alloc_ptr;
+  end
+
+  logic [ALLOC_LANES-1:0]               s1_load;
+  logic [ALLOC_LANES-1:0]               s1_store;
+  logic [ALLOC_LANES-1:0][  SSID_W-1:0] s1_id;
+  logic [ALLOC_LANES-1:0]               seen_valid;
+  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] seen_ptr;
+
+  assign s1_load  = s1_load_r & {ALLOC_LANES{!i_flush_valid}};
+  assign s1_store = s1_store_r & {ALLOC_LANES{!i_flush_valid}};
+
+  // LFST
+  logic [LFST_ENTRIES-1:0]               lfst_valid_r;
+  logic [LFST_ENTRIES-1:0][SQ_PTR_W-1:0] lfst_ptr_r;
+  logic [LFST_ENTRIES-1:0]               lfst_valid_nxt;
+  logic [LFST_ENTRIES-1:0][SQ_PTR_W-1:0] lfst_ptr_nxt;
+
+  always_comb begin
+    for (int lane = 0; lane < ALLOC_LANES; lane++) begin
+      s1_id[lane]      = slot_id(ram_rd_data[lane], s1_slot_r[lane]);
+      seen_valid[lane] = lfst_valid_r[s1_id[lane]];
+      seen_ptr[lane]   = lfst_ptr_r[s1_id[lane]];
+      for (int earlier = 0; earlier < lane; earlier++) begin
+        if (s1_store[earlier] && s1_id[earlier] == s1_id[lane]) begin
+          seen_valid[lane] = 1'b1;
+          seen_ptr[lane]   = s1_sq_ptr_r[earlier];
+        end
+      end
+    end
+  end
+
+  // An entry is dropped once its store has left the SQ, or in the cycle after
+  // a flush if its store was removed.
+  always_comb begin
+    for (int set = 0; set < LFST_ENTRIES; set++) begin
+      lfst_valid_nxt[set] = lfst_valid_r[set] && !older(lfst_ptr_r[set], i_sq_head_ptr) &&
+          !(flush_r && same_or_younger(lfst_ptr_r[set], i_sq_tail_ptr));
+      lfst_ptr_nxt[set] = lfst_ptr_r[set];
+      for (int lane = 0; lane < ALLOC_LANES; lane++) begin
+        if (s1_store[lane] && s1_id[lane] == SSID_W'(set)) begin
+          lfst_valid_nxt[set] = 1'b1;
+          lfst_ptr_nxt[set]   = s1_sq_ptr_r[lane];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lfst_valid_r <= '0;
+    end else begin
+      lfst_valid_r <= lfst_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lfst_ptr_r <= lfst_ptr_nxt;
+  end
+
+  // OUTPUT REGISTERS
+  logic [ALLOC_LANES-1:0]               pred_valid_r;
+  logic [ALLOC_LANES-1:0][LQ_PTR_W-1:0] pred_lq_ptr_r;
+  logic [ALLOC_LANES-1:0]               pred_store_valid_r;
+  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] pred_sq_ptr_r;
+  logic [ALLOC_LANES-1:0]               link_valid_r;
+  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] link_sq_ptr_r;
+  logic [ALLOC_LANES-1:0]               link_prev_valid_r;
+  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] link_prev_sq_ptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pred_valid_r <= '0;
+      link_valid_r <= '0;
+    end else begin
+      pred_valid_r <= s1_load;
+      link_valid_r <= s1_store;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pred_lq_ptr_r      <= s1_lq_ptr_r;
+    pred_store_valid_r <= seen_valid;
+    pred_sq_ptr_r      <= seen_ptr;
+    link_sq_ptr_r      <= s1_sq_ptr_r;
+    link_prev_valid_r  <= seen_valid;
+    link_prev_sq_ptr_r <= seen_ptr;
+  end
+
+  assign o_ld_pred_valid       = pred_valid_r;
+  assign o_ld_pred_lq_ptr      = pred_lq_ptr_r;
+  assign o_ld_pred_store_valid = pred_store_valid_r;
+  assign o_ld_pred_sq_ptr      = pred_sq_ptr_r;
+  assign o_st_link_valid       = link_valid_r;
+  assign o_st_link_sq_ptr      = link_sq_ptr_r;
+  assign o_st_link_prev_valid  = link_prev_valid_r;
+  assign o_st_link_prev_sq_ptr = link_prev_sq_ptr_r;
+
+  // ASSERTIONS
+  a_no_alloc_while_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      block_r |-> !(|i_lq_alloc_valid) && !(|i_sq_alloc_valid))
+  else $error("allocation while training owns the SSIT port");
+
+  a_block_matches_training :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_r == (train_state_r != TRAIN_IDLE))
+  else $error("allocation block disagrees with the training state");
+
+  a_block_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      train_start |=> block_r ##1 block_r ##1 (block_r == !train_same_row))
+  else $error("training blocked allocation for the wrong number of cycles");
+
+  for (genvar lane = 0; lane < ALLOC_LANES; lane++) begin : g_lane_assert
+    a_pred_only_for_held_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ld_pred_valid[lane] |-> $past(
+        o_alloc_hold[lane], 2
+    ))
+    else $error("prediction on lane %0d for a load that was not held", lane);
+
+    a_link_older :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_st_link_valid[lane] && o_st_link_prev_valid[lane] |->
+        o_st_link_prev_sq_ptr[lane] != o_st_link_sq_ptr[lane])
+    else $error("store on lane %0d linked to itself", lane);
+  end
 
 endmodule
