@@ -17,12 +17,12 @@ module mfl_store_queue
     input logic i_rst_n,
 
     // ALLOCATION
-    input  logic      [ALLOC_LANES-1:0]               i_alloc_valid,
-    input  logic      [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_alloc_ptr,
-    input  logic      [ALLOC_LANES-1:0][LQ_PTR_W-1:0] i_alloc_lq_ptr,
-    input  uop_kind_e [ALLOC_LANES-1:0]               i_alloc_kind,
-    input  logic      [ALLOC_LANES-1:0][ROB_ID_W-1:0] i_alloc_rob_id,
-    input  logic      [ALLOC_LANES-1:0][    VA_W-1:0] i_alloc_pc,
+    input logic      [ALLOC_LANES-1:0]               i_alloc_valid,
+    input logic      [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_alloc_ptr,
+    input logic      [ALLOC_LANES-1:0][LQ_PTR_W-1:0] i_alloc_lq_ptr,
+    input uop_kind_e [ALLOC_LANES-1:0]               i_alloc_kind,
+    input logic      [ALLOC_LANES-1:0][ROB_ID_W-1:0] i_alloc_rob_id,
+    input logic      [ALLOC_LANES-1:0][    VA_W-1:0] i_alloc_pc,
 
     // STORE-SET LINKS AND READINESS
     input  logic [ALLOC_LANES-1:0]               i_link_valid,
@@ -30,10 +30,10 @@ module mfl_store_queue
     input  logic [ALLOC_LANES-1:0]               i_link_prev_valid,
     input  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_link_prev_sq_ptr,
     output logic [ SQ_ENTRIES-1:0]               o_st_ready,
-    input  logic      [ALLOC_LANES-1:0]               i_std_alloc_valid,
-    input  logic      [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_std_alloc_ptr,
-    output logic      [   SQ_PTR_W-1:0]               o_tail_ptr,
-    output logic      [   SQ_CNT_W-1:0]               o_free,
+    input  logic [ALLOC_LANES-1:0]               i_std_alloc_valid,
+    input  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_std_alloc_ptr,
+    output logic [   SQ_PTR_W-1:0]               o_tail_ptr,
+    output logic [   SQ_CNT_W-1:0]               o_free,
 
     // RETIRE AND FLUSH
     input logic      [RETIRE_LANES-1:0]               i_retire_valid,
@@ -93,10 +93,6 @@ module mfl_store_queue
     input  logic                    i_drain_ready
 );
 
-  // PORTS NOT YET USED
-  assign o_st_ready     = '1;
-  assign o_sta_ssit_idx = '0;
-
   localparam int LANE_CNT_W = $clog2(ALLOC_LANES + 1);
   localparam int SQ_SUM_W = SQ_IDX_W + 1;
 
@@ -126,6 +122,13 @@ module mfl_store_queue
       return rob_id[ROB_ID_W-2:0] >= flush_rob_id[ROB_ID_W-2:0];
     end
     return rob_id[ROB_ID_W-2:0] < flush_rob_id[ROB_ID_W-2:0];
+  endfunction
+
+  function automatic logic older(input logic [SQ_PTR_W-1:0] a, input logic [SQ_PTR_W-1:0] b);
+    if (a[SQ_IDX_W] == b[SQ_IDX_W]) begin
+      return a[SQ_IDX_W-1:0] < b[SQ_IDX_W-1:0];
+    end
+    return a[SQ_IDX_W-1:0] > b[SQ_IDX_W-1:0];
   endfunction
 
   function automatic logic [SQ_ENTRIES-1:0] oldest(input logic [SQ_ENTRIES-1:0] request);
@@ -177,6 +180,11 @@ module mfl_store_queue
   logic [SQ_ENTRIES-1:0][DWORD_OFFSET_W-1:0] byte_offset_r;
   logic [SQ_ENTRIES-1:0] data_valid_r;
   logic [SQ_ENTRIES-1:0][XLEN-1:0] data_r;
+  logic [SQ_ENTRIES-1:0][SSIT_IDX_W-1:0] ssit_idx_r;
+  logic [SQ_ENTRIES-1:0] link_valid_r;  // an older store of the set was named at allocation
+  logic [SQ_ENTRIES-1:0][SQ_PTR_W-1:0] link_ptr_r;
+  logic [SQ_ENTRIES-1:0] addr_chain_r;  // own address and every linked older one
+  logic [SQ_ENTRIES-1:0] st_ready_r;
 
   // QUEUE POINTERS
   logic [SQ_PTR_W-1:0] head_r;
@@ -196,6 +204,7 @@ module mfl_store_queue
   logic      [ SQ_ENTRIES-1:0]                 alloc_wrap;
   logic      [ SQ_ENTRIES-1:0][  ROB_ID_W-1:0] alloc_rob_id;
   logic      [ SQ_ENTRIES-1:0][  LQ_PTR_W-1:0] alloc_lq_ptr;
+  logic      [ SQ_ENTRIES-1:0][SSIT_IDX_W-1:0] alloc_ssit_idx;
   logic      [ SQ_ENTRIES-1:0]                 std_alloc_write;
   logic      [ SQ_ENTRIES-1:0][  ROB_ID_W-1:0] std_alloc_rob_id;
 
@@ -213,16 +222,18 @@ module mfl_store_queue
     alloc_wrap       = wrap_r;
     alloc_rob_id     = sta_rob_id_r;
     alloc_lq_ptr     = lq_ptr_r;
+    alloc_ssit_idx   = ssit_idx_r;
     std_alloc_write  = '0;
     std_alloc_rob_id = std_rob_id_r;
     for (int lane = 0; lane < ALLOC_LANES; lane++) begin
       for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
         if (i_alloc_valid[lane] && i_alloc_ptr[lane][SQ_IDX_W-1:0] == SQ_IDX_W'(entry)) begin
-          alloc_write[entry]  = 1'b1;
-          alloc_kind[entry]   = i_alloc_kind[lane];
-          alloc_wrap[entry]   = i_alloc_ptr[lane][SQ_IDX_W];
+          alloc_write[entry] = 1'b1;
+          alloc_kind[entry] = i_alloc_kind[lane];
+          alloc_wrap[entry] = i_alloc_ptr[lane][SQ_IDX_W];
           alloc_rob_id[entry] = i_alloc_rob_id[lane];
           alloc_lq_ptr[entry] = i_alloc_lq_ptr[lane];
+          alloc_ssit_idx[entry] = ssit_index(i_alloc_pc[lane]);
         end
         if (i_std_alloc_valid[lane] &&
             i_std_alloc_ptr[lane][SQ_IDX_W-1:0] == SQ_IDX_W'(entry)) begin
@@ -316,6 +327,7 @@ module mfl_store_queue
 
   assign o_sta_lq_ptr = lq_ptr_r[i_sta_idx];
   assign o_sta_ptr    = {wrap_r[i_sta_idx], i_sta_idx};
+  assign o_sta_ssit_idx = ssit_idx_r[i_sta_idx];
 
   // DRAIN
   logic                  head_committed;
@@ -465,6 +477,7 @@ module mfl_store_queue
       wrap_r[entry]       <= alloc_wrap[entry];
       sta_rob_id_r[entry] <= alloc_rob_id[entry];
       lq_ptr_r[entry]     <= alloc_lq_ptr[entry];
+      ssit_idx_r[entry]   <= alloc_ssit_idx[entry];
       std_rob_id_r[entry] <= std_alloc_rob_id[entry];
       if (sta_write[entry] && sta_ok) begin
         addr_r[entry]        <= VA_W'(i_sta_dword);
@@ -479,6 +492,75 @@ module mfl_store_queue
       end
     end
   end
+
+  // STORE-SET LINKS AND READINESS
+  // A store is ready once it has data and an address, and its linked older
+  // store of the set has left the SQ or is ready in address itself. The
+  // chain therefore resolves one link a cycle.
+  logic [SQ_ENTRIES-1:0]               link_write;
+  logic [SQ_ENTRIES-1:0]               link_prev_valid;
+  logic [SQ_ENTRIES-1:0][SQ_PTR_W-1:0] link_prev_ptr;
+  logic [SQ_ENTRIES-1:0]               addr_now;
+  logic [SQ_ENTRIES-1:0]               data_now;
+  logic [SQ_ENTRIES-1:0]               link_resolved;
+  logic [SQ_ENTRIES-1:0]               addr_chain_nxt;
+  logic [SQ_ENTRIES-1:0]               st_ready_nxt;
+
+  always_comb begin
+    link_write      = '0;
+    link_prev_valid = link_valid_r;
+    link_prev_ptr   = link_ptr_r;
+    for (int lane = 0; lane < ALLOC_LANES; lane++) begin
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        if (i_link_valid[lane] && i_link_sq_ptr[lane][SQ_IDX_W-1:0] == SQ_IDX_W'(entry)) begin
+          link_write[entry]      = 1'b1;
+          link_prev_valid[entry] = i_link_prev_valid[lane];
+          link_prev_ptr[entry]   = i_link_prev_sq_ptr[lane];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      addr_now[entry] = addr_valid_r[entry] || fault_r[entry] ||
+          (sta_write[entry] && (sta_ok || sta_fault));
+      data_now[entry] = data_valid_r[entry] || std_write[entry];
+      link_resolved[entry] = !link_valid_r[entry] || older(link_ptr_r[entry], head_r) ||
+          addr_chain_r[link_ptr_r[entry][SQ_IDX_W-1:0]];
+      addr_chain_nxt[entry] = !alloc_write[entry] && addr_now[entry] && link_resolved[entry];
+      st_ready_nxt[entry] = !alloc_write[entry] && (!valid_r[entry] || flush_remove[entry] ||
+          head_leave_write[entry] || (addr_chain_nxt[entry] && data_now[entry]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_valid_r <= '0;
+      addr_chain_r <= '0;
+      st_ready_r   <= '1;
+    end else begin
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        if (alloc_write[entry]) begin
+          link_valid_r[entry] <= 1'b0;
+        end else if (link_write[entry]) begin
+          link_valid_r[entry] <= link_prev_valid[entry];
+        end
+      end
+      addr_chain_r <= addr_chain_nxt;
+      st_ready_r   <= st_ready_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      if (link_write[entry]) begin
+        link_ptr_r[entry] <= link_prev_ptr[entry];
+      end
+    end
+  end
+
+  assign o_st_ready = st_ready_r;
 
   // POINTER UPDATE
   logic [SQ_PTR_W-1:0] head_nxt;
@@ -691,6 +773,22 @@ module mfl_store_queue
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_std_alloc_valid[lane] |-> std_alloc_lane_ok[lane])
     else $error("STD allocation lane %0d does not name an older STA", lane);
+  end
+
+  for (genvar lane = 0; lane < ALLOC_LANES; lane++) begin : g_link_assert
+    a_link_target :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_link_valid[lane] |-> valid_r[i_link_sq_ptr[lane][SQ_IDX_W-1:0]] &&
+        wrap_r[i_link_sq_ptr[lane][SQ_IDX_W-1:0]] == i_link_sq_ptr[lane][SQ_IDX_W] &&
+        kind_r[i_link_sq_ptr[lane][SQ_IDX_W-1:0]] == UOP_STA)
+    else $error("link on lane %0d names no STA in the queue", lane);
+
+    a_link_older :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_link_valid[lane] && i_link_prev_valid[lane] |-> older(
+        i_link_prev_sq_ptr[lane], i_link_sq_ptr[lane]
+    ))
+    else $error("link on lane %0d names a store that is not older", lane);
   end
 
   for (genvar lane = 0; lane < RETIRE_LANES; lane++) begin : g_retire_assert

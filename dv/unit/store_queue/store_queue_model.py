@@ -8,6 +8,12 @@ ALLOC_LANES = 4
 RETIRE_LANES = 4
 MASK64 = (1 << 64) - 1
 PAGE_DWORD_BITS = 9
+SSIT_ENTRIES = 1024
+
+
+def ssit_index(pc):
+    """PC[10:1] xor PC[20:11], the store-set hash of the package."""
+    return ((pc >> 1) ^ (pc >> 11)) & (SSIT_ENTRIES - 1)
 
 
 class ModelError(AssertionError):
@@ -22,8 +28,13 @@ def idle_inputs(pipes):
         "alloc_lq_ptr": [0] * ALLOC_LANES,
         "alloc_kind": [LOAD] * ALLOC_LANES,
         "alloc_rob_id": [0] * ALLOC_LANES,
+        "alloc_pc": [0] * ALLOC_LANES,
         "std_alloc_valid": [0] * ALLOC_LANES,
         "std_alloc_ptr": [0] * ALLOC_LANES,
+        "link_valid": [0] * ALLOC_LANES,
+        "link_sq_ptr": [0] * ALLOC_LANES,
+        "link_prev_valid": [0] * ALLOC_LANES,
+        "link_prev_sq_ptr": [0] * ALLOC_LANES,
         "retire_valid": [0] * RETIRE_LANES,
         "retire_kind": [LOAD] * RETIRE_LANES,
         "retire_rob_id": [0] * RETIRE_LANES,
@@ -70,6 +81,10 @@ class Slot:
     size: int = 0
     data_valid: bool = False
     data: int = 0
+    ssit_idx: int = 0
+    link: int = None  # position of the older store of the set
+    addr_chain: bool = False  # own address and every linked older one
+    ready: bool = True
 
 
 @dataclass
@@ -115,6 +130,9 @@ class StoreQueueModel:
             slot.tlb = "none"
             slot.data_valid = False
             slot.std_rob_id = None
+            slot.link = None
+            slot.addr_chain = False
+            slot.ready = True
         self.forward = [None] * self.pipes
         self.replay = None
 
@@ -133,6 +151,15 @@ class StoreQueueModel:
         if pos < self.head:
             pos += 2 * self.n
         return pos
+
+    def pos_before(self, ptr, pos):
+        """Nearest position older than pos that the pointer names."""
+        lin = ((ptr >> self.idx_w) & 1) * self.n + (ptr & ((1 << self.idx_w) - 1))
+        here = ((pos // self.n) & 1) * self.n + pos % self.n
+        distance = (here - lin) % (2 * self.n)
+        if distance == 0:
+            raise ModelError(f"link pointer {ptr:#x} names the linking store itself")
+        return pos - distance
 
     def slot_at(self, pos):
         return self.slots[pos % self.n]
@@ -183,6 +210,7 @@ class StoreQueueModel:
             "free": self.free,
             "head_ptr": self.ptr(self.head),
             "data_valid": sum(int(s.data_valid) << i for i, s in enumerate(self.slots)),
+            "st_ready": sum(int(s.ready) << i for i, s in enumerate(self.slots)),
         }
         slot = self.head_slot()
         committed = slot is not None and self.committed(self.head)
@@ -205,9 +233,11 @@ class StoreQueueModel:
             sta_slot = self.slots[inputs["sta_idx"]]
             out["sta_lq_ptr"] = sta_slot.lq_ptr
             out["sta_ptr"] = self.ptr(sta_slot.pos)
+            out["sta_ssit_idx"] = sta_slot.ssit_idx
         else:
             out["sta_lq_ptr"] = None
             out["sta_ptr"] = None
+            out["sta_ssit_idx"] = None
 
         for name in ("fwd_hit", "fwd_sq_ptr", "fwd_cover", "fwd_data_valid", "fwd_ppn",
                      "fwd_data"):
@@ -280,6 +310,20 @@ class StoreQueueModel:
                     raise ModelError(f"flush removes the STD of position {pos} but keeps its STA")
         self.removed = removed
 
+        # Readiness from the state before this cycle and this cycle's writes. A
+        # link resolves once its store has left or is ready in address.
+        head_before = self.head
+        chain_next = {}
+        for pos in self.in_queue():
+            slot = self.slot_at(pos)
+            sta_here = inputs["sta_valid"] and inputs["sta_idx"] == pos % n
+            addr = slot.addr_valid or slot.fault or (
+                sta_here and inputs["sta_status"] in (STA_OK, STA_FAULT))
+            data = slot.data_valid or (inputs["std_valid"] and inputs["std_idx"] == pos % n)
+            linked = (slot.link is None or slot.link < head_before
+                      or self.slot_at(slot.link).addr_chain)
+            chain_next[pos] = (addr and linked, addr and linked and data)
+
         # Replay pick from the state before this cycle.
         replay = None
         ready = [pos for pos in self.in_queue() if self.slot_at(pos).tlb == "ready"]
@@ -348,11 +392,34 @@ class StoreQueueModel:
             slot.data_valid = True
             slot.data = inputs["std_data"]
 
+        # Links arrive for stores allocated two cycles ago.
+        links = []
+        for lane in range(ALLOC_LANES):
+            if not inputs["link_valid"][lane]:
+                continue
+            pos = self.pos_of_ptr(inputs["link_sq_ptr"][lane])
+            if not self.head <= pos < self.tail or self.slot_at(pos).kind != STA:
+                raise ModelError(f"link lane {lane} names no STA in the queue")
+            prev = None
+            if inputs["link_prev_valid"][lane]:
+                prev = self.pos_before(inputs["link_prev_sq_ptr"][lane], pos)
+            links.append((pos, prev))
+
         # Flush moves the tail back; the head entry is committed and stays.
         if removed:
             self.tail = removed[0]
             for pos in removed:
                 self.slot_at(pos).tlb = "none"
+
+        for pos, prev in links:
+            self.slot_at(pos).link = prev
+        for slot in self.slots:
+            slot.addr_chain = False
+            slot.ready = True
+        for pos, (chain, ready) in chain_next.items():
+            if pos != self.left and pos not in removed:
+                self.slot_at(pos).addr_chain = chain
+                self.slot_at(pos).ready = ready
 
         # Allocation.
         if self.left is not None:
@@ -375,6 +442,9 @@ class StoreQueueModel:
             slot.sta_retired = slot.std_retired = False
             slot.addr_valid = slot.fault = slot.data_valid = False
             slot.tlb = "none"
+            slot.ssit_idx = ssit_index(inputs["alloc_pc"][lane])
+            slot.link = None
+            slot.addr_chain = slot.ready = False
             count += 1
         self.tail += count
         for lane in range(ALLOC_LANES):

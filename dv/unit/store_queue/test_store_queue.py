@@ -34,6 +34,11 @@ INPUT_LANES = {
     "alloc_rob_id": (ROB_ID_W, ALLOC_LANES),
     "std_alloc_valid": (1, ALLOC_LANES),
     "std_alloc_ptr": (SQ_PTR_W, ALLOC_LANES),
+    "alloc_pc": (64, ALLOC_LANES),
+    "link_valid": (1, ALLOC_LANES),
+    "link_sq_ptr": (SQ_PTR_W, ALLOC_LANES),
+    "link_prev_valid": (1, ALLOC_LANES),
+    "link_prev_sq_ptr": (SQ_PTR_W, ALLOC_LANES),
     "retire_valid": (1, RETIRE_LANES),
     "retire_kind": (3, RETIRE_LANES),
     "retire_rob_id": (ROB_ID_W, RETIRE_LANES),
@@ -55,11 +60,11 @@ OUTPUT_SCALARS = (
     "tail_ptr", "free", "head_ptr", "data_valid", "committed_empty", "drain_valid",
     "drain_dword", "drain_mask", "drain_data", "sta_replay_valid", "sta_issue_ready",
     "sta_replay_idx", "sta_replay_va", "sta_replay_size", "sta_replay_rob_id", "sta_lq_ptr",
-    "sta_ptr",
+    "sta_ptr", "sta_ssit_idx", "st_ready",
 )
 RESET_VALUES = {
     "tail_ptr": 0, "free": N, "head_ptr": 0, "data_valid": 0, "committed_empty": 1,
-    "drain_valid": 0, "sta_replay_valid": 0, "sta_issue_ready": 1,
+    "drain_valid": 0, "sta_replay_valid": 0, "sta_issue_ready": 1, "st_ready": (1 << N) - 1,
 }
 
 
@@ -198,6 +203,17 @@ class Harness:
             self.cover["STA write in a flush cycle"] += 1
         if model.free == 0:
             self.cover["queue full"] += 1
+        for pos in model.in_queue():
+            slot = model.slot_at(pos)
+            if slot.link is not None and slot.link < model.head \
+                    and model.slot_at(slot.link).pos != slot.link:
+                self.cover["link to a store whose entry was reused"] += 1
+            if slot.link is None or slot.link < model.head:
+                continue
+            if slot.ready:
+                self.cover["linked store ready"] += 1
+            elif slot.addr_valid and slot.data_valid:
+                self.cover["linked store waits on its chain"] += 1
         if model.tail // N != model.head // N and model.tail % N:
             self.cover["queue across the wrap"] += 1
 
@@ -259,7 +275,7 @@ class Script:
     def rob(self, seq):
         return seq % ROB_IDS
 
-    def alloc(self, inputs, kinds):
+    def alloc(self, inputs, kinds, pcs=None):
         """Allocate one group. Returns per lane a dict with seq, kind, pos
         (SQ position of the store the lane belongs to) and snapshot."""
         model = self.h.model
@@ -270,6 +286,8 @@ class Script:
             rec = {"seq": self.seq, "kind": kind, "rob": self.rob(self.seq)}
             inputs["alloc_kind"][lane] = kind
             inputs["alloc_rob_id"][lane] = rec["rob"]
+            if pcs is not None:
+                inputs["alloc_pc"][lane] = pcs[lane]
             if kind in (STA, AMO, SC):
                 rec["pos"] = model.tail + used
                 inputs["alloc_valid"][lane] = 1
@@ -303,6 +321,14 @@ class Script:
         if refill:
             inputs["tlb_refill"] = 1
         return va
+
+    def link(self, inputs, lane, pos, prev=None):
+        """Store-set link of the store at pos to the older store at prev."""
+        model = self.h.model
+        inputs["link_valid"][lane] = 1
+        inputs["link_sq_ptr"][lane] = model.ptr(pos)
+        inputs["link_prev_valid"][lane] = int(prev is not None)
+        inputs["link_prev_sq_ptr"][lane] = model.ptr(prev) if prev is not None else 0
 
     def std(self, inputs, pos, data):
         inputs["std_valid"] = 1
@@ -818,6 +844,83 @@ async def tlb_miss_replay(dut):
 
 # RANDOM TRAFFIC
 
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def store_set_chain(dut):
+    """Three stores of one set linked A <- B <- C. A store is ready only when
+    it has data and an address and every older linked store has an address,
+    which resolves one link a cycle. A fault counts as an address."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    pcs = [0x8000_1234, 0, 0x8000_5678, 0, 0x8000_9ABC, 0]
+    inputs = h.idle()
+    a, a_std, b, b_std = s.alloc(inputs, [STA, STD, STA, STD], pcs=pcs)
+    await h.cycle(inputs)
+    inputs = h.idle()
+    c, c_std = s.alloc(inputs, [STA, STD], pcs=pcs[4:])
+    got = await h.cycle(inputs)
+    expect(not (got["st_ready"] >> (a["pos"] % N)) & 1, "new store reads ready")
+    inputs = h.idle()
+    s.link(inputs, 0, a["pos"])
+    s.link(inputs, 1, b["pos"], a["pos"])
+    await h.cycle(inputs)
+    inputs = h.idle()
+    s.link(inputs, 0, c["pos"], b["pos"])
+    await h.cycle(inputs)
+
+    def ready(got, record):
+        return (got["st_ready"] >> (record["pos"] % N)) & 1
+
+    # C and B complete while A has no address.
+    inputs = h.idle()
+    s.sta(inputs, c["pos"], dword_in_page=3)
+    s.std(inputs, c["pos"], 0xC)
+    got = await h.cycle(inputs)
+    expect(got["sta_ssit_idx"] == ((pcs[4] >> 1) ^ (pcs[4] >> 11)) & 0x3FF,
+           "SSIT index of the STA write is wrong")
+    inputs = h.idle()
+    s.sta(inputs, b["pos"], dword_in_page=2)
+    s.std(inputs, b["pos"], 0xB)
+    await h.cycle(inputs)
+    for _ in range(3):
+        got = await h.cycle()
+        expect(not ready(got, b) and not ready(got, c), "store ready before A has an address")
+    # A gets its address: B is ready two cycles later, C one after that.
+    inputs = h.idle()
+    s.sta(inputs, a["pos"], dword_in_page=1)
+    got = await h.cycle(inputs)
+    got = await h.cycle()
+    expect(not ready(got, b) and not ready(got, a), "B ready one cycle after A's address")
+    got = await h.cycle()
+    expect(ready(got, b) and not ready(got, c), "B not ready two cycles after A's address")
+    got = await h.cycle()
+    expect(ready(got, c) and not ready(got, a), "C not ready, or A ready without data")
+    inputs = h.idle()
+    s.std(inputs, a["pos"], 0xA)
+    got = await h.cycle(inputs)
+    got = await h.cycle()
+    expect(ready(got, a), "A not ready with address and data")
+
+    # A fault counts as an address.
+    inputs = h.idle()
+    d, d_std, e, e_std = s.alloc(inputs, [STA, STD, STA, STD], pcs=pcs)
+    await h.cycle(inputs)
+    await h.cycle()
+    inputs = h.idle()
+    s.link(inputs, 1, e["pos"], d["pos"])
+    s.sta(inputs, e["pos"], dword_in_page=9)
+    s.std(inputs, e["pos"], 0xE)
+    await h.cycle(inputs)
+    inputs = h.idle()
+    s.sta(inputs, d["pos"], status=STA_FAULT)
+    await h.cycle(inputs)
+    await h.cycle()
+    got = await h.cycle()
+    expect(ready(got, e), "store behind a faulted STA not ready")
+
+    h.finish(200)
+
+
 class Store:
     def __init__(self, pos, kind, sta_seq):
         self.pos = pos
@@ -850,6 +953,10 @@ class Core:
         self.knobs = knobs
         self.offsets = [rng.randrange(512) for _ in range(knobs.get("offsets", 3))]
         self.ppns = [rng.getrandbits(44) for _ in range(2)]
+        # Store-set stimulus draws from its own generator, so the rest of the
+        # stream does not change with it.
+        self.set_rng = random.Random(rng.getstate()[1][1])
+        self.pcs = [self.set_rng.getrandbits(40) << 1 for _ in range(6)]
         self.restart()
 
     def restart(self):
@@ -862,6 +969,8 @@ class Core:
         self.drain_mode = "open"
         self.last_progress = self.h.cycle_count
         self.expected_drains = []
+        self.links = {}  # delivery cycle: [(store position, older position or None)]
+        self.last_in_set = {}
 
     def rob_id(self, seq):
         return seq % ROB_IDS
@@ -916,6 +1025,13 @@ class Core:
             action["flush"] = flush
         killed = (lambda seq: flush is not None and seq >= flush)
 
+        # Store-set links, two cycles after allocation.
+        for lane, (pos, prev) in enumerate(self.links.pop(now, [])):
+            inputs["link_valid"][lane] = 1
+            inputs["link_sq_ptr"][lane] = model.ptr(pos)
+            inputs["link_prev_valid"][lane] = int(prev is not None)
+            inputs["link_prev_sq_ptr"][lane] = model.ptr(prev) if prev is not None else 0
+
         # Allocation.
         if flush is None and knobs.get("only_std") and self.pending_std is not None:
             seq = self.seq
@@ -945,8 +1061,11 @@ class Core:
                 seq = self.seq + lane
                 inputs["alloc_kind"][lane] = kind
                 inputs["alloc_rob_id"][lane] = self.rob_id(seq)
+                inputs["alloc_pc"][lane] = self.set_rng.choice(self.pcs)
                 if kind in (STA, AMO, SC):
                     store = Store(model.tail + used, kind, seq)
+                    if kind == STA and self.set_rng.random() < 0.8:
+                        self.plan_link(store.pos, self.set_rng.randrange(3))
                     inputs["alloc_valid"][lane] = 1
                     inputs["alloc_ptr"][lane] = model.ptr(store.pos)
                     inputs["alloc_lq_ptr"][lane] = self.lq_count % (2 * LQ_N)
@@ -1030,6 +1149,17 @@ class Core:
                                     or (self.drain_mode == "half" and rng.random() < 0.5))
         return inputs, action
 
+    def plan_link(self, pos, store_set):
+        """Link as the predictor would: to the last store of the set if it is
+        in the SQ in the allocation cycle. It may leave before the link
+        arrives."""
+        model = self.h.model
+        prev = self.last_in_set.get(store_set)
+        if prev is not None and prev < model.head:
+            prev = None
+        self.links.setdefault(self.h.cycle_count + 2, []).append((pos, prev))
+        self.last_in_set[store_set] = pos
+
     def position_of_index(self, idx):
         for pos in self.stores:
             if pos % N == idx:
@@ -1111,6 +1241,10 @@ class Core:
                 self.pending_std = None
             self.seq = flush
             self.last_progress = now
+            # The predictor drops the group in its lookup cycle and forgets
+            # removed stores.
+            self.links.pop(now, None)
+            self.last_in_set = {k: v for k, v in self.last_in_set.items() if v < model.tail}
 
         # Allocation.
         for uop in action["alloc"]:
@@ -1192,7 +1326,8 @@ async def random_run(dut, seed, knobs, reset_rate=0.0, cycles=RANDOM_CYCLES):
 REQUIRED_COVER = ("forward hit", "forward cover", "forward partial", "forward with data",
                   "forward without data", "forward from the S2 write", "drain",
                   "drain backpressure", "replay", "flush removal", "search in a flush cycle",
-                  "atomic freed at the head", "queue across the wrap")
+                  "atomic freed at the head", "queue across the wrap", "linked store ready",
+                  "linked store waits on its chain", "link to a store whose entry was reused")
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
