@@ -220,7 +220,6 @@ module mfl_store_pipe
   logic        [ DWORD_BYTES-1:0] s3_mask_r;
   logic        [    SQ_PTR_W-1:0] s3_sq_ptr_r;
   logic        [    LQ_PTR_W-1:0] s3_lq_ptr_r;
-  logic        [  SSIT_IDX_W-1:0] s3_ssit_idx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -232,26 +231,25 @@ module mfl_store_pipe
 
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
-      s3_status_r   <= s2_status;
-      s3_cause_r    <= s2_cause;
-      s3_rob_id_r   <= s2_rob_id_r;
-      s3_va_r       <= s2_va_r;
-      s3_dword_r    <= o_sq_sta_dword;
-      s3_mask_r     <= o_sq_sta_mask;
-      s3_sq_ptr_r   <= i_sq_sta_ptr;
-      s3_lq_ptr_r   <= i_sq_sta_lq_ptr;
-      s3_ssit_idx_r <= i_sq_sta_ssit_idx;
+      s3_status_r          <= s2_status;
+      s3_cause_r           <= s2_cause;
+      s3_rob_id_r          <= s2_rob_id_r;
+      s3_va_r              <= s2_va_r;
+      s3_dword_r           <= o_sq_sta_dword;
+      s3_mask_r            <= o_sq_sta_mask;
+      s3_sq_ptr_r          <= i_sq_sta_ptr;
+      s3_lq_ptr_r          <= i_sq_sta_lq_ptr;
+      o_lq_search_ssit_idx <= i_sq_sta_ssit_idx;
     end
   end
 
-  assign s3_kill              = flushed(s3_rob_id_r, i_flush_valid, i_flush_rob_id);
-  assign o_lq_search_valid    = s3_valid_r && !s3_kill && (s3_status_r == STA_OK);
-  assign o_lq_search_dword    = s3_dword_r;
-  assign o_lq_search_mask     = s3_mask_r;
-  assign o_lq_search_sq_ptr   = s3_sq_ptr_r;
-  assign o_lq_search_lq_ptr   = s3_lq_ptr_r;
-  assign o_lq_search_rob_id   = s3_rob_id_r;
-  assign o_lq_search_ssit_idx = s3_ssit_idx_r;
+  assign s3_kill            = flushed(s3_rob_id_r, i_flush_valid, i_flush_rob_id);
+  assign o_lq_search_valid  = s3_valid_r && !s3_kill && (s3_status_r == STA_OK);
+  assign o_lq_search_dword  = s3_dword_r;
+  assign o_lq_search_mask   = s3_mask_r;
+  assign o_lq_search_sq_ptr = s3_sq_ptr_r;
+  assign o_lq_search_lq_ptr = s3_lq_ptr_r;
+  assign o_lq_search_rob_id = s3_rob_id_r;
 
   // S4 COMPLETION
   // A DTLB miss completes nothing here. The STA sleeps in the SQ and completes
