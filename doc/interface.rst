@@ -109,7 +109,8 @@ The bit of a free entry carries no meaning. The LSU's own replays obey the
 same bits. A hold never changes a value returned, only when the load runs.
 
 The predictor learns from ordering flushes. Training may take the allocation
-port for up to three cycles, during which both free counts read zero.
+port for up to three cycles, during which both free counts read zero. An
+ordering flush requested while training runs is not learned.
 
 Load issue and results
 ----------------------

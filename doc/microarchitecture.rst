@@ -27,7 +27,10 @@ Unit                    Holds and does
 ``mfl_store_forward``   One per load pipe: the youngest-older select in E1 and the
                         forwarded data in E2.
 ``mfl_store_queue``     SQ entries and pointers, STA/STD fill, retire and commit,
-                        youngest-older select per load pipe, DTLB-miss replay, drain.
+                        youngest-older select per load pipe, DTLB-miss replay, drain,
+                        store-set links and per-entry readiness.
+``mfl_store_set``       SSIT and LFST, lookup at allocation, training on ordering
+                        violations, periodic clear of the SSIT.
 ``mfl_store_buffer``    Eight 64-byte write-combining entries written to the L1.
 ``mfl_l1d``             Controller pipeline, MESI state, PLRU, read arbitration of the
                         arrays, and the instances of the arrays and MSHR file.
@@ -164,6 +167,119 @@ a store to a line whose entry has closed waits until that write is done.
 Several writes can be in flight and lines can reach the L1 out of allocation
 order. RVWMO allows this for stores to different addresses, and a FENCE will
 wait for an empty CSB.
+
+Store-set predictor
+-------------------
+
+The predictor holds a load back until the stores it has collided with
+before have resolved. The SSIT maps ``ssit_index(pc)`` to a 6-bit store-set
+id, and the LFST maps each of the 64 ids to the SQ pointer of the last store
+of the set allocated so far. Only LOAD and STA lanes take part. LR, AMO and SC
+are never predicted or linked, and an STD lane carries no PC of its own.
+
+===========  ==============================================  ==========================
+Table        Organization                                    Storage
+===========  ==============================================  ==========================
+SSIT ids     four copies, one per allocation lane, 256 rows   ``mfl_ram_1rw``, one
+             of four 6-bit ids (24 of 32 bits)                fakeram7_256x32 per copy
+SSIT valid   1,024 bits                                       flops
+LFST         64 x {valid, SQ pointer}                         flops
+===========  ==============================================  ==========================
+
+The ids need no valid bit of their own in the RAM, because the valid bits sit
+in flops so that the periodic clear takes one cycle. They are cleared at the
+end of every 2^20-th cycle after reset (``SSIT_CLEAR_PERIOD_W``), and the
+RAM contents stay as they are.
+
+Lookup
+~~~~~~
+
+=====  =====================================================================
+Cycle  Work
+=====  =====================================================================
+A      Lane c drives the row of its PC into copy c. ``o_alloc_hold`` is the
+       valid bit of each LOAD lane's PC, combinationally, so a load without
+       a store set is never held.
+A+1    The id is read out of the row. The LFST is read and written in lane
+       order, so a load after a store of its set in the same group sees that
+       store. A store writes its own pointer into its set's entry.
+A+2    Predictions (``o_ld_pred_*``) and store links (``o_st_link_*``) leave
+       from flops.
+=====  =====================================================================
+
+A load gets a prediction exactly when it was held at allocation. The
+prediction names the LFST entry of its set, if that entry is valid. A store
+with a valid SSIT entry gets a link, which names the previous LFST entry of
+its set, so the SQ knows the older store of the same set.
+
+An LFST entry is dropped in the cycle after its store has left the SQ (its
+pointer is older than the SQ head), so a stored pointer is never a full queue
+behind and never aliases a younger store. A resolving STA does not clear its
+entry, because the SQ chain below needs the link. A load predicted on a store
+that already has its address and data is not held by the LQ.
+
+A flush drops the group in its A+1 cycle, so nothing allocated before the
+flush leaves the predictor afterwards. Predictions and links already on the
+outputs in the flush cycle are valid for the entries that survive it. In the
+cycle after the flush, every LFST entry that points at or beyond the new SQ
+tail is cleared. The entry of a set whose last store was removed is cleared
+rather than rolled back, so the set loses its older stores until the next
+store of the set is allocated.
+
+Training
+~~~~~~~~
+
+Every violation found by a store's LQ search trains the pair of SSIT indices
+of the load and the store. Both get one id:
+
+* a new one, the store's index modulo 64, if neither has a valid entry;
+* the existing one if exactly one has;
+* the smaller of the two if both have.
+
+Training reads both rows, merges and writes every copy, which may change two
+rows of a one-port RAM. It runs as a short sequence that owns the RAM port,
+and ``o_alloc_block`` is a flop that is high in exactly those cycles. The top
+forces both free counts to zero while it is high, so no allocation reads the
+SSIT then, and an assertion checks it.
+
+=====  ============  ===============================================================
+Cycle  Block         Work
+=====  ============  ===============================================================
+T      low           Request registered. Allocation in this cycle proceeds.
+T+1    high          Load row read from copy 0, store row from copy 1.
+T+2    high          Id merged with the valid bits of this cycle. Load row (with the
+                     store's slot too, when both share a row) written to every
+                     copy. Both valid bits set, which wins over a clear at the same
+                     edge.
+T+3    high if the   Store row written to every copy.
+       rows differ
+=====  ============  ===============================================================
+
+A request that arrives while training runs is dropped and not queued. The
+flush it causes makes the pair run again, so a dropped pair trains on a later
+violation.
+
+Store-set links in the SQ
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each SQ entry keeps the SSIT index of its PC. The STA's S2 write reads it out
+on ``o_sta_ssit_idx``, and the store pipe carries it with the S3 search to the
+LQ, where it goes with a violation to training.
+
+A link arriving two cycles after allocation records the older store of the
+set in the entry. Each entry has two readiness flops, updated every cycle
+from this cycle's STA and STD writes as well as the stored bits:
+
+* address chain: the entry has its address or a fault, and its linked store
+  has left the SQ or has its own address chain set;
+* ``o_st_ready``: the address chain and the data.
+
+The chain therefore resolves one link a cycle, and a store is ready only when
+every older store of its set still in the SQ has an address (second-review
+case 6). A free entry, or one leaving or removed in this cycle, reads ready.
+An allocation clears both flops and the link, and an AMO or SC entry is never
+linked. The linked pointer is always fewer than ``SQ_ENTRIES`` positions older
+than its store, because the LFST drops a store once it has left.
 
 Sleep, wake and replay
 ----------------------
@@ -304,6 +420,10 @@ Decisions that differ from the plan
   of from the pipe. The controller's answer names the MSHR, and allocation
   re-checks the line.
 * CSB writes may complete out of allocation order across lines, as above.
+* A resolving STA leaves its LFST entry in place, and the entry is dropped
+  when the store leaves the SQ instead. The SQ chain needs the link.
+* The SSIT RAM rows hold 6-bit ids, because the valid bits are flops.
+* A training request that arrives during training is dropped.
 
 Rules for parts not built yet
 -----------------------------
