@@ -8,10 +8,9 @@ lint_off -rule UNUSEDPARAM -file "*/mfl_pkg.sv"
 // ready is held low and the probe fields are left unread.
 lint_off -rule UNUSEDSIGNAL -file "*/mfl_l1d.sv" -match "*i_l2b_*"
 
-// Top-level inputs and status of features not built yet: the store-set
-// predictor (PC), the FENCE, AMO, LR and SC sequencer (AMO function and
-// destination, ROB head, committed-empty and store-buffer-empty status).
-lint_off -rule UNUSEDSIGNAL -file "*/mfl_lsu.sv" -match "*'i_alloc_pc'*"
+// Top-level inputs and status of features not built yet: the FENCE, AMO, LR
+// and SC sequencer (AMO function and destination, ROB head, committed-empty
+// and store-buffer-empty status).
 lint_off -rule UNUSEDSIGNAL -file "*/mfl_lsu.sv" -match "*'i_sta_issue_amo_func'*"
 lint_off -rule UNUSEDSIGNAL -file "*/mfl_lsu.sv" -match "*'i_sta_issue_dest'*"
 lint_off -rule UNUSEDSIGNAL -file "*/mfl_lsu.sv" -match "*'i_rob_head_valid'*"
