@@ -81,9 +81,6 @@ module mfl_store_pipe
     output logic       [ROB_ID_W-1:0] o_std_cmpl_rob_id
 );
 
-  // PORTS NOT YET USED
-  assign o_lq_search_ssit_idx = '0;
-
   localparam int ROB_IDX_W = ROB_ID_W - 1;
   localparam logic [SQ_IDX_W:0] SQ_DEPTH = (SQ_IDX_W + 1)'(SQ_ENTRIES);
 
@@ -234,14 +231,15 @@ module mfl_store_pipe
 
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
-      s3_status_r <= s2_status;
-      s3_cause_r  <= s2_cause;
-      s3_rob_id_r <= s2_rob_id_r;
-      s3_va_r     <= s2_va_r;
-      s3_dword_r  <= o_sq_sta_dword;
-      s3_mask_r   <= o_sq_sta_mask;
-      s3_sq_ptr_r <= i_sq_sta_ptr;
-      s3_lq_ptr_r <= i_sq_sta_lq_ptr;
+      s3_status_r          <= s2_status;
+      s3_cause_r           <= s2_cause;
+      s3_rob_id_r          <= s2_rob_id_r;
+      s3_va_r              <= s2_va_r;
+      s3_dword_r           <= o_sq_sta_dword;
+      s3_mask_r            <= o_sq_sta_mask;
+      s3_sq_ptr_r          <= i_sq_sta_ptr;
+      s3_lq_ptr_r          <= i_sq_sta_lq_ptr;
+      o_lq_search_ssit_idx <= i_sq_sta_ssit_idx;
     end
   end
 
