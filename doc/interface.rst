@@ -457,15 +457,18 @@ Fill and a load to the line it replaces        The load never pairs a stale tag 
                                                fill is complete.
 Fill beat and a committed store on one data    The fill beat is written first; no byte of either is
 RAM                                            lost.
-Two stores to one line in the store buffer     Merged in program order into one entry.
+Two stores to one line in the store buffer     Merged in program order. A line has at most two
+                                               entries, and the younger is written to the L1 only
+                                               after the older, so the stores reach the L1 in
+                                               program order.
 Stores to different lines                      May reach the L1 out of program order, which RVWMO
                                                allows; a FENCE (not built) will wait for all.
 Probe and a line in the array, an MSHR or a    As in the probe table and rules above.
 writeback buffer
-Probe and a store-buffer entry for the line    The entry closes and loses its permission. A write
-                                               answered before the probe is in the probe's data;
-                                               a later write asks for ownership again. No store is
-                                               lost or written twice.
+Probe and a store-buffer entry for the line    The open entry of the line closes. A write that
+                                               reached the controller's decision before the probe
+                                               is in the probe's data, and a later write asks for
+                                               ownership again. No store is lost or written twice.
 Probe and a load that read the line            A ProbeInvalidate marks the load. If an older load
                                                to the same line then runs, the marked load is
                                                flushed (ordering flush) and runs again.

@@ -157,13 +157,70 @@ three:
 The SQ search and the CSB search therefore need no replay for a drain that
 lands while a load is in flight (design-review finding 2).
 
-The CSB merges a store into the open entry for its line, so one line has at
-most one entry. The oldest entry is chosen to write when it is full, when more
-than half the entries are in use or when it has been open for 16 cycles, and
-a store to a line whose entry has closed waits until that write is done.
-Several writes can be in flight and lines can reach the L1 out of allocation
-order. RVWMO allows this for stores to different addresses, and a FENCE will
-wait for an empty CSB.
+Committed store buffer
+----------------------
+
+The CSB holds eight 64-byte entries, each with a line address, data, a byte
+mask, a state and its age relative to the other entries. A store from the SQ
+head merges into the open entry of its line. If the line has only a closed
+entry, the store takes a new entry placed behind it, so a line has at most two
+entries and the older one is never open. The drain waits only when no entry
+is free, or when the younger entry of its line has closed as well. An entry
+answered done can be taken again in the answer cycle, because its bytes are
+in the array from the next cycle on.
+
+=================  ======================================  ===============================
+State              Entry                                   Leaves when
+=================  ======================================  ===============================
+``CSB_OPEN``       takes merges from the SQ                it closes (below)
+``CSB_CLOSED``     waits to send its write                 its write is accepted
+``CSB_SENT``       write accepted, answer pending          answered: done frees the entry,
+                                                           ``CSB_WR_MSHR`` waits for the
+                                                           MSHR, ``CSB_WR_RETRY`` closes
+``CSB_WAIT_MSHR``  waits for the MSHR named in the answer  that MSHR's busy bit is clear,
+                                                           then it closes and asks again
+=================  ======================================  ===============================
+
+The oldest open entry that is not behind another one closes when it is full,
+when more than half the entries are in use, or when it has been open for 16
+cycles (design-review finding 9). An entry behind an older one stays open and
+merges until the older write is done, because it could not be sent before
+then anyway. A line event from the controller closes every open entry of that
+line one cycle after the event.
+
+The write request is registered one cycle ahead and held until accepted. It
+names the oldest closed entry that is not behind another one. The younger
+entry of a line is therefore sent no earlier than the cycle after the older
+write is answered done, and the stores to one line reach the array in program
+order. Writes to different lines can complete out of allocation order, which
+RVWMO allows for stores to different addresses, and a FENCE will wait for an
+empty CSB. ``csb_wr_head`` is set when the request comes from the oldest entry
+in the CSB. It can rise while a refused request waits, when the entry ahead of
+it leaves.
+
+A load's CSB search in E2 compares the line of every entry and takes each byte
+from the younger entry of the line where its mask has the byte, and from the
+older entry otherwise. The merge adds one byte select after the two
+AND-OR selects of the entries.
+
+No entry keeps a permission for its line. Every write asks the controller,
+which decides from the line state in its own C2, and every answer other than
+done sends the write again. A probe or an eviction therefore needs the CSB
+only to stop merging into the open entry and write it soon. The outcome
+depends on where the entry is when its line becomes Invalid or Shared:
+
+* Open: it closes, and its write is answered ``CSB_WR_MSHR`` and asks again
+  once the MSHR has the line. Stores drained after the close take an entry
+  behind it.
+* Closed and not yet accepted: the same, as its write sees the new state.
+* Accepted: the set-busy rule keeps the probe out of C1 and C2 while the write
+  is there. A write that reached C2 first is done, and its bytes are in the
+  probe's data. A write accepted after the probe sees the new state.
+* Waiting for its MSHR: it asks again once the MSHR is no longer busy, so a
+  probe between the fill and that write makes it request ownership again.
+
+No store is lost or written twice, because an entry is freed only by a done
+answer to its own write, and a line's younger entry waits for that answer.
 
 Sleep, wake and replay
 ----------------------
@@ -304,6 +361,14 @@ Decisions that differ from the plan
   of from the pipe. The controller's answer names the MSHR, and allocation
   re-checks the line.
 * CSB writes may complete out of allocation order across lines, as above.
+* A line can have two CSB entries, a closed one and an open one behind it,
+  where the plan allowed one. With one entry a store to a line whose entry had
+  closed held the SQ head until that write was done, and the SQ then often had
+  too few free entries for a full allocation group. On the throughput stream
+  without aliasing (``throughput_aliasing_stream`` in ``make test``) the large
+  build went from 1.71 loads and 0.85 stores a cycle to 1.83 and 0.91.
+* CSB entries hold no permission. Every write asks the controller, so a probe
+  or an eviction only closes the open entry of its line.
 
 Rules for parts not built yet
 -----------------------------

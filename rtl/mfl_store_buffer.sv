@@ -304,6 +304,10 @@ module mfl_store_buffer
         behind_nxt[i] = 1'b0;
       end
 
+      // Taken before the new-entry update, which never makes an entry
+      // sendable, so that the drain match stays out of the send select.
+      sendable_nxt[i] = valid_nxt[i] && (state_nxt[i] == CSB_CLOSED) && !behind_nxt[i];
+
       // New entry
       if (alloc_en[i]) begin
         valid_nxt[i]       = 1'b1;
@@ -336,9 +340,6 @@ module mfl_store_buffer
   // entry behind an older one of its line is sent only after the cycle in
   // which the older write was answered done.
   always_comb begin
-    for (int i = 0; i < CSB_ENTRIES; i++) begin
-      sendable_nxt[i] = valid_nxt[i] && (state_nxt[i] == CSB_CLOSED) && !behind_nxt[i];
-    end
     if (o_wr_valid && !i_wr_ready) begin
       send_sel_nxt = send_sel_r;
     end else begin
