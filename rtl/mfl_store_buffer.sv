@@ -375,14 +375,12 @@ module mfl_store_buffer
   // and from the older entry otherwise.
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      logic [DWORD_BYTES-1:0] older_mask;
-      logic [       XLEN-1:0] older_data;
       logic [DWORD_BYTES-1:0] younger_mask;
       logic [       XLEN-1:0] younger_data;
-      older_mask   = '0;
-      older_data   = '0;
-      younger_mask = '0;
-      younger_data = '0;
+      fwd_mask_nxt[p] = '0;
+      fwd_data_nxt[p] = '0;
+      younger_mask    = '0;
+      younger_data    = '0;
       for (int i = 0; i < CSB_ENTRIES; i++) begin
         if (i_search_valid[p] && valid_r[i] &&
             (line_r[i] == i_search_dword[p][DWORD_ADDR_W-1:DWORD_IN_LINE_W])) begin
@@ -392,16 +390,20 @@ module mfl_store_buffer
             younger_data = younger_data |
                 data_r[i][XLEN*i_search_dword[p][DWORD_IN_LINE_W-1:0]+:XLEN];
           end else begin
-            older_mask = older_mask |
+            fwd_mask_nxt[p] = fwd_mask_nxt[p] |
                 mask_r[i][DWORD_BYTES*i_search_dword[p][DWORD_IN_LINE_W-1:0]+:DWORD_BYTES];
-            older_data = older_data | data_r[i][XLEN*i_search_dword[p][DWORD_IN_LINE_W-1:0]+:XLEN];
+            fwd_data_nxt[p] = fwd_data_nxt[p] |
+                data_r[i][XLEN*i_search_dword[p][DWORD_IN_LINE_W-1:0]+:XLEN];
           end
         end
       end
-      fwd_mask_nxt[p] = older_mask | younger_mask;
-      fwd_data_nxt[p] = '0;
+
+      // Younger bytes over the older entry
+      fwd_mask_nxt[p] = fwd_mask_nxt[p] | younger_mask;
       for (int b = 0; b < DWORD_BYTES; b++) begin
-        fwd_data_nxt[p][8*b+:8] = younger_mask[b] ? younger_data[8*b+:8] : older_data[8*b+:8];
+        if (younger_mask[b]) begin
+          fwd_data_nxt[p][8*b+:8] = younger_data[8*b+:8];
+        end
       end
     end
   end
