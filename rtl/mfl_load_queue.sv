@@ -19,13 +19,13 @@ module mfl_load_queue
     input logic i_rst_n,
 
     // ALLOCATION
-    input  logic      [ALLOC_LANES-1:0]               i_alloc_valid,
-    input  logic      [ALLOC_LANES-1:0][LQ_PTR_W-1:0] i_alloc_ptr,
-    input  logic      [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_alloc_sq_ptr,
-    input  uop_kind_e [ALLOC_LANES-1:0]               i_alloc_kind,
-    input  logic      [ALLOC_LANES-1:0][ROB_ID_W-1:0] i_alloc_rob_id,
-    input  logic      [ALLOC_LANES-1:0][    VA_W-1:0] i_alloc_pc,
-    input  logic      [ALLOC_LANES-1:0]               i_alloc_hold,
+    input logic      [ALLOC_LANES-1:0]               i_alloc_valid,
+    input logic      [ALLOC_LANES-1:0][LQ_PTR_W-1:0] i_alloc_ptr,
+    input logic      [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_alloc_sq_ptr,
+    input uop_kind_e [ALLOC_LANES-1:0]               i_alloc_kind,
+    input logic      [ALLOC_LANES-1:0][ROB_ID_W-1:0] i_alloc_rob_id,
+    input logic      [ALLOC_LANES-1:0][    VA_W-1:0] i_alloc_pc,
+    input logic      [ALLOC_LANES-1:0]               i_alloc_hold,
 
     // STORE-SET PREDICTIONS
     input  logic [ALLOC_LANES-1:0]               i_pred_valid,
@@ -33,9 +33,9 @@ module mfl_load_queue
     input  logic [ALLOC_LANES-1:0]               i_pred_store_valid,
     input  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_pred_sq_ptr,
     input  logic [ SQ_ENTRIES-1:0]               i_sq_st_ready,
-    output logic      [   LQ_PTR_W-1:0]               o_tail_ptr,
-    output logic      [   LQ_CNT_W-1:0]               o_free,
-    output logic      [ LQ_ENTRIES-1:0]               o_hold,
+    output logic [   LQ_PTR_W-1:0]               o_tail_ptr,
+    output logic [   LQ_CNT_W-1:0]               o_free,
+    output logic [ LQ_ENTRIES-1:0]               o_hold,
 
     // RETIRE AND FLUSH
     input logic      [RETIRE_LANES-1:0]               i_retire_valid,
@@ -92,11 +92,11 @@ module mfl_load_queue
     output logic [  SSIT_IDX_W-1:0] o_violation_store_ssit_idx,
 
     // LINE EVENTS FROM THE L1 AND THE OLDEST LOAD
-    input  logic                    i_line_event_valid,
-    input  logic [ LINE_ADDR_W-1:0] i_line_event_line,
-    input  logic                    i_line_event_invalid,
-    output logic                    o_oldest_valid,
-    output logic [    LQ_PTR_W-1:0] o_oldest_ptr,
+    input  logic                   i_line_event_valid,
+    input  logic [LINE_ADDR_W-1:0] i_line_event_line,
+    input  logic                   i_line_event_invalid,
+    output logic                   o_oldest_valid,
+    output logic [   LQ_PTR_W-1:0] o_oldest_ptr,
 
     // WAKE SOURCES
     input logic [SQ_ENTRIES-1:0] i_sq_data_valid,
@@ -115,13 +115,6 @@ module mfl_load_queue
     input  miss_status_e                   i_miss_resp_status,
     input  logic         [ MSHR_IDX_W-1:0] i_miss_resp_mshr
 );
-
-  // PORTS NOT YET USED
-  assign o_violation_train          = 1'b0;
-  assign o_violation_load_ssit_idx  = '0;
-  assign o_violation_store_ssit_idx = '0;
-  assign o_oldest_valid             = 1'b0;
-  assign o_oldest_ptr               = '0;
 
   localparam int SQ_SLOTS = 2 ** SQ_IDX_W;
   localparam int LANE_IDX_W = $clog2(ALLOC_LANES);
@@ -166,67 +159,67 @@ module mfl_load_queue
   endfunction
 
   // QUEUE POINTERS
-  logic         [   LQ_PTR_W-1:0]               head_r;
-  logic         [   LQ_PTR_W-1:0]               head_nxt;
-  logic         [   LQ_PTR_W-1:0]               tail_r;
-  logic         [   LQ_PTR_W-1:0]               tail_nxt;
-  logic         [   LQ_CNT_W-1:0]               free_r;
-  logic         [   LQ_CNT_W-1:0]               free_nxt;
-  logic         [   LQ_IDX_W-1:0]               head_idx;
+  logic         [  LQ_PTR_W-1:0]                  head_r;
+  logic         [  LQ_PTR_W-1:0]                  head_nxt;
+  logic         [  LQ_PTR_W-1:0]                  tail_r;
+  logic         [  LQ_PTR_W-1:0]                  tail_nxt;
+  logic         [  LQ_CNT_W-1:0]                  free_r;
+  logic         [  LQ_CNT_W-1:0]                  free_nxt;
+  logic         [  LQ_IDX_W-1:0]                  head_idx;
 
   // ENTRY CONTROL
-  entry_state_e                                 state_r        [LQ_ENTRIES];
-  entry_state_e                                 state_nxt      [LQ_ENTRIES];
-  logic         [ LQ_ENTRIES-1:0]               executed_r;
-  logic         [ LQ_ENTRIES-1:0]               executed_nxt;
-  ld_wait_e                                     wait_r         [LQ_ENTRIES];
-  ld_wait_e                                     wait_nxt       [LQ_ENTRIES];
-  logic         [ MSHR_IDX_W-1:0]               mshr_r         [LQ_ENTRIES];
-  logic         [ MSHR_IDX_W-1:0]               mshr_nxt       [LQ_ENTRIES];
-  logic         [ LQ_ENTRIES-1:0]               narrowed_r;
-  logic         [ LQ_ENTRIES-1:0]               narrowed_nxt;
-  logic         [ LQ_ENTRIES-1:0]               recheck_r;
-  logic         [ LQ_ENTRIES-1:0]               recheck_nxt;
+  entry_state_e                                   state_r        [LQ_ENTRIES];
+  entry_state_e                                   state_nxt      [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0]                  executed_r;
+  logic         [LQ_ENTRIES-1:0]                  executed_nxt;
+  ld_wait_e                                       wait_r         [LQ_ENTRIES];
+  ld_wait_e                                       wait_nxt       [LQ_ENTRIES];
+  logic         [MSHR_IDX_W-1:0]                  mshr_r         [LQ_ENTRIES];
+  logic         [MSHR_IDX_W-1:0]                  mshr_nxt       [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0]                  narrowed_r;
+  logic         [LQ_ENTRIES-1:0]                  narrowed_nxt;
+  logic         [LQ_ENTRIES-1:0]                  recheck_r;
+  logic         [LQ_ENTRIES-1:0]                  recheck_nxt;
 
   // ENTRY DATA
-  logic         [ LQ_ENTRIES-1:0]               wrap_r;
-  logic         [   ROB_ID_W-1:0]               rob_id_r       [LQ_ENTRIES];
-  uop_kind_e                                    kind_r         [LQ_ENTRIES];
-  logic         [   SQ_PTR_W-1:0]               sq_ptr_r       [LQ_ENTRIES];
-  logic         [       VA_W-1:0]               va_r           [LQ_ENTRIES];
-  mem_size_e                                    size_r         [LQ_ENTRIES];
-  load_ext_e                                    ext_r          [LQ_ENTRIES];
-  logic         [     PREG_W-1:0]               dest_r         [LQ_ENTRIES];
-  logic         [ LQ_ENTRIES-1:0]               translated_r;
-  logic         [      PPN_W-1:0]               ppn_r          [LQ_ENTRIES];
-  logic         [DWORD_BYTES-1:0]               mask_r         [LQ_ENTRIES];
-  logic         [ LQ_ENTRIES-1:0]               fwd_valid_r;
-  logic         [   SQ_PTR_W-1:0]               fwd_sq_ptr_r   [LQ_ENTRIES];
-  logic         [   SQ_PTR_W-1:0]               wait_sq_ptr_r  [LQ_ENTRIES];
-  logic         [   SQ_PTR_W-1:0]               bound_r        [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0]                  wrap_r;
+  logic         [LQ_ENTRIES-1:0][   ROB_ID_W-1:0] rob_id_r;
+  uop_kind_e                                      kind_r         [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0][   SQ_PTR_W-1:0] sq_ptr_r;
+  logic         [LQ_ENTRIES-1:0][ SSIT_IDX_W-1:0] ssit_r;
+  logic         [      VA_W-1:0]                  va_r           [LQ_ENTRIES];
+  mem_size_e                                      size_r         [LQ_ENTRIES];
+  load_ext_e                                      ext_r          [LQ_ENTRIES];
+  logic         [    PREG_W-1:0]                  dest_r         [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0]                  translated_r;
+  logic         [     PPN_W-1:0]                  ppn_r          [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0][DWORD_BYTES-1:0] mask_r;
+  logic         [LQ_ENTRIES-1:0]                  fwd_valid_r;
+  logic         [LQ_ENTRIES-1:0][   SQ_PTR_W-1:0] fwd_sq_ptr_r;
+  logic         [  SQ_PTR_W-1:0]                  wait_sq_ptr_r  [LQ_ENTRIES];
+  logic         [  SQ_PTR_W-1:0]                  bound_r        [LQ_ENTRIES];
 
-  // REPLAY AND HOLD REGISTERS
-  logic         [ LOAD_PIPES-1:0]               replay_valid_r;
-  logic         [ LOAD_PIPES-1:0][LQ_IDX_W-1:0] replay_idx_r;
-  logic         [ LOAD_PIPES-1:0]               issue_ready_r;
-  logic         [ LQ_ENTRIES-1:0]               hold_r;
+  // REPLAY REGISTERS
+  logic         [LOAD_PIPES-1:0]                  replay_valid_r;
+  logic         [LOAD_PIPES-1:0][   LQ_IDX_W-1:0] replay_idx_r;
+  logic         [LOAD_PIPES-1:0]                  issue_ready_r;
 
   // PER-ENTRY TERMS
-  logic         [ LQ_ENTRIES-1:0]               entry_valid;
-  logic         [ LQ_ENTRIES-1:0]               kill;
-  logic         [ LQ_ENTRIES-1:0]               retire_free;
-  logic         [ LQ_ENTRIES-1:0]               alloc_hit;
-  logic         [ LANE_IDX_W-1:0]               alloc_lane     [LQ_ENTRIES];
-  logic         [ LQ_ENTRIES-1:0]               upd_hit;
-  logic         [ PIPE_IDX_W-1:0]               upd_pipe       [LQ_ENTRIES];
-  logic         [ LQ_ENTRIES-1:0]               answer_hit;
-  logic         [ LQ_ENTRIES-1:0]               wake_ready;
-  logic         [ LQ_ENTRIES-1:0]               wake_miss;
-  logic         [ LQ_ENTRIES-1:0]               store_gone;
-  logic         [ LQ_ENTRIES-1:0]               search_older;
+  logic         [LQ_ENTRIES-1:0]                  entry_valid;
+  logic         [LQ_ENTRIES-1:0]                  kill;
+  logic         [LQ_ENTRIES-1:0]                  retire_free;
+  logic         [LQ_ENTRIES-1:0]                  alloc_hit;
+  logic         [LANE_IDX_W-1:0]                  alloc_lane     [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0]                  upd_hit;
+  logic         [PIPE_IDX_W-1:0]                  upd_pipe       [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0]                  answer_hit;
+  logic         [LQ_ENTRIES-1:0]                  wake_ready;
+  logic         [LQ_ENTRIES-1:0]                  wake_miss;
+  logic         [LQ_ENTRIES-1:0]                  store_gone;
+  logic         [LQ_ENTRIES-1:0]                  search_older;
 
   // ALLOCATION
-  logic         [ LANE_CNT_W-1:0]               alloc_count;
+  logic         [LANE_CNT_W-1:0]                  alloc_count;
 
   always_comb begin
     alloc_count = '0;
@@ -475,6 +468,37 @@ module mfl_load_queue
     end
   end
 
+  // HOLD BITS
+  logic [LQ_ENTRIES-1:0] hold;
+  logic [LQ_ENTRIES-1:0] alloc_hold;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      alloc_hold[i] = i_alloc_hold[alloc_lane[i]];
+    end
+  end
+
+  mfl_lq_hold #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_hold (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_entry_valid     (entry_valid),
+      .i_entry_ptr       (entry_ptr),
+      .i_entry_sq_ptr    (sq_ptr_r),
+      .i_alloc_hit       (alloc_hit),
+      .i_alloc_hold      (alloc_hold),
+      .i_flush_valid     (i_flush_valid),
+      .i_pred_valid      (i_pred_valid),
+      .i_pred_lq_ptr     (i_pred_lq_ptr),
+      .i_pred_store_valid(i_pred_store_valid),
+      .i_pred_sq_ptr     (i_pred_sq_ptr),
+      .i_sq_st_ready     (i_sq_st_ready),
+      .i_sq_head_ptr     (i_sq_head_ptr),
+      .o_hold            (hold)
+  );
+
   // REPLAY PICK
   // The flush kill travels with each candidate and drops the pick afterwards,
   // which keeps the late flush input out of the select tree. A flushed pick
@@ -489,7 +513,7 @@ module mfl_load_queue
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      replay_cand[i]  = state_r[i] == ENTRY_READY;
+      replay_cand[i]  = state_r[i] == ENTRY_READY && !hold[i];
       kill_and_idx[i] = {kill[i], LQ_IDX_W'(i)};
     end
   end
@@ -611,43 +635,80 @@ module mfl_load_queue
   assign o_miss_req_line   = miss_req_line_r;
   assign o_miss_req_oldest = miss_req_oldest_r;
 
-  // VIOLATION SEARCH
-  // A flush that removes the store also removes every load younger than it, so
-  // dropping a flushed violator covers both cases and the store's ROB id is
-  // only checked by an assertion.
-  logic [LQ_ENTRIES-1:0]             violator;
-  logic [LQ_ENTRIES-1:0][ROB_ID_W:0] kill_and_rob;
-  logic                              violator_found;
-  logic [    ROB_ID_W:0]             violator_choice;
+  // ORDERING CHECKS
+  logic [LQ_ENTRIES-1:0][DWORD_ADDR_W-1:0] entry_dword;
+  logic [LOAD_PIPES-1:0][ LINE_ADDR_W-1:0] upd_line;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      logic same_dword;
-      logic covered;
       search_older[i] = entry_ptr[i] == i_sta_search_lq_ptr ||
           lq_older(i_sta_search_lq_ptr, entry_ptr[i]);
-      same_dword = {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:DWORD_OFFSET_W]} == i_sta_search_dword;
-      covered = fwd_valid_r[i] && sq_older(i_sta_search_sq_ptr, fwd_sq_ptr_r[i]);
-      violator[i] = entry_valid[i] && executed_r[i] && search_older[i] && same_dword &&
-          |(mask_r[i] & i_sta_search_mask) && !covered;
-      kill_and_rob[i] = {kill[i], rob_id_r[i]};
+      entry_dword[i] = {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:DWORD_OFFSET_W]};
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      upd_line[p] = {i_upd_ppn[p], i_upd_va[p][PAGE_OFFSET_W-1:LINE_OFFSET_W]};
     end
   end
 
-  mfl_lq_age_pick #(
-      .ENTRIES(LQ_ENTRIES),
-      .PICKS  (1),
-      .DATA_W (ROB_ID_W + 1)
-  ) u_violation_pick (
-      .i_data (kill_and_rob),
-      .i_valid(violator),
-      .i_start(i_sta_search_lq_ptr[LQ_IDX_W-1:0]),
-      .o_valid(violator_found),
-      .o_data (violator_choice)
+  mfl_lq_order #(
+      .LOAD_PIPES(LOAD_PIPES),
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .ROB_ID_W  (ROB_ID_W)
+  ) u_order (
+      .i_clk                     (i_clk),
+      .i_rst_n                   (i_rst_n),
+      .i_entry_valid             (entry_valid),
+      .i_executed                (executed_r),
+      .i_alloc_hit               (alloc_hit),
+      .i_kill                    (kill),
+      .i_entry_ptr               (entry_ptr),
+      .i_rob_id                  (rob_id_r),
+      .i_ssit_idx                (ssit_r),
+      .i_dword                   (entry_dword),
+      .i_mask                    (mask_r),
+      .i_fwd_valid               (fwd_valid_r),
+      .i_fwd_sq_ptr              (fwd_sq_ptr_r),
+      .i_head_idx                (head_idx),
+      .i_flush_valid             (i_flush_valid),
+      .i_flush_rob_id            (i_flush_rob_id),
+      .i_upd_valid               (i_upd_valid),
+      .i_upd_idx                 (i_upd_idx),
+      .i_upd_outcome             (i_upd_outcome),
+      .i_upd_line                (upd_line),
+      .i_sta_search_valid        (i_sta_search_valid),
+      .i_sta_search_dword        (i_sta_search_dword),
+      .i_sta_search_mask         (i_sta_search_mask),
+      .i_sta_search_sq_ptr       (i_sta_search_sq_ptr),
+      .i_sta_search_lq_idx       (i_sta_search_lq_ptr[LQ_IDX_W-1:0]),
+      .i_sta_search_rob_id       (i_sta_search_rob_id),
+      .i_sta_search_ssit_idx     (i_sta_search_ssit_idx),
+      .i_search_older            (search_older),
+      .i_line_event_valid        (i_line_event_valid),
+      .i_line_event_line         (i_line_event_line),
+      .i_line_event_invalid      (i_line_event_invalid),
+      .o_violation_valid         (o_violation_valid),
+      .o_violation_rob_id        (o_violation_rob_id),
+      .o_violation_train         (o_violation_train),
+      .o_violation_load_ssit_idx (o_violation_load_ssit_idx),
+      .o_violation_store_ssit_idx(o_violation_store_ssit_idx)
   );
 
-  assign o_violation_valid  = i_sta_search_valid && violator_found && !violator_choice[ROB_ID_W];
-  assign o_violation_rob_id = violator_choice[ROB_ID_W-1:0];
+  // OLDEST UNFINISHED LOAD
+  logic                oldest_valid_r;
+  logic [LQ_PTR_W-1:0] oldest_ptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oldest_valid_r <= 1'b0;
+    end else begin
+      oldest_valid_r <= open_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    oldest_ptr_r <= entry_ptr[oldest_open_idx];
+  end
 
   // ENTRY NEXT STATE
   always_comb begin
@@ -707,7 +768,6 @@ module mfl_load_queue
       replay_valid_r <= '0;
       replay_idx_r   <= '0;
       issue_ready_r  <= '1;
-      hold_r         <= '0;
       executed_r     <= '0;
       narrowed_r     <= '0;
       recheck_r      <= '0;
@@ -727,7 +787,6 @@ module mfl_load_queue
       replay_valid_r <= pick_valid;
       replay_idx_r   <= pick_idx;
       issue_ready_r  <= ~pick_valid;
-      hold_r         <= '0;
       executed_r     <= executed_nxt;
       narrowed_r     <= narrowed_nxt;
       recheck_r      <= recheck_nxt;
@@ -751,6 +810,7 @@ module mfl_load_queue
         rob_id_r[i] <= i_alloc_rob_id[alloc_lane[i]];
         kind_r[i]   <= i_alloc_kind[alloc_lane[i]];
         sq_ptr_r[i] <= i_alloc_sq_ptr[alloc_lane[i]];
+        ssit_r[i]   <= ssit_index(i_alloc_pc[alloc_lane[i]]);
       end
       if (upd_hit[i]) begin
         va_r[i]          <= i_upd_va[upd_pipe[i]];
@@ -793,10 +853,12 @@ module mfl_load_queue
   // OUTPUTS
   assign o_tail_ptr     = tail_r;
   assign o_free         = free_r;
-  assign o_hold         = hold_r;
+  assign o_hold         = hold;
   assign o_issue_ready  = issue_ready_r;
   assign o_replay_valid = replay_valid_r;
   assign o_replay_idx   = replay_idx_r;
+  assign o_oldest_valid = oldest_valid_r;
+  assign o_oldest_ptr   = oldest_ptr_r;
 
   // ASSERTIONS
   logic [ ALLOC_LANES-1:0] alloc_ptr_ok;
@@ -805,7 +867,9 @@ module mfl_load_queue
   logic [  LQ_ENTRIES-1:0] in_window;
   logic [  LOAD_PIPES-1:0] upd_target_ok;
   logic [  LOAD_PIPES-1:0] replay_target_ok;
-  logic                    store_flushed;
+  logic [  LOAD_PIPES-1:0] issue_not_held;
+  logic [  LQ_ENTRIES-1:0] hold_e1_r;
+  logic [  LQ_ENTRIES-1:0] hold_e2_r;
   logic                    miss_target_ok;
   logic [  LQ_ENTRIES-1:0] bound_ok;
 
@@ -833,7 +897,13 @@ module mfl_load_queue
 
   assign occupancy = tail_r - head_r;
   assign miss_target_ok = !miss_req_valid_r || state_r[miss_req_idx_r] == ENTRY_MISS;
-  assign store_flushed = i_flush_valid && rob_same_or_younger(i_sta_search_rob_id, i_flush_rob_id);
+
+  // A first pass reaches its E2 update two cycles after its issue, so the
+  // hold bits are delayed to meet it.
+  always_ff @(posedge i_clk) begin
+    hold_e1_r <= hold;
+    hold_e2_r <= hold_e1_r;
+  end
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
@@ -842,6 +912,8 @@ module mfl_load_queue
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin
       replay_target_ok[p] = !replay_valid_r[p] || state_r[replay_idx_r[p]] == ENTRY_PIPE;
+      issue_not_held[p] = !i_upd_valid[p] || state_r[i_upd_idx[p]] != ENTRY_ISSUE ||
+          !hold_e2_r[i_upd_idx[p]];
       upd_target_ok[p] = !i_upd_valid[p] ||
           ((state_r[i_upd_idx[p]] == ENTRY_ISSUE || state_r[i_upd_idx[p]] == ENTRY_PIPE) &&
            (i_upd_outcome[p] != LD_SLEEP ||
@@ -875,11 +947,8 @@ module mfl_load_queue
   a_ready_is_not_replay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_ready_r == ~replay_valid_r);
 
-  a_hold_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r == '0);
-
-  a_flushed_store_finds_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_violation_valid && store_flushed));
+  a_held_load_not_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &issue_not_held);
 
   a_miss_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,6 +4,8 @@ rtl/mfl_ram_1rw.sv
 rtl/mfl_alloc.sv
 rtl/mfl_store_set.sv
 rtl/mfl_lq_age_pick.sv
+rtl/mfl_lq_hold.sv
+rtl/mfl_lq_order.sv
 rtl/mfl_load_queue.sv
 rtl/mfl_load_pipe.sv
 rtl/mfl_store_pipe.sv

@@ -11,7 +11,7 @@ from lq_model import (ALLOC_LANES, CONFIGS, LD_DONE, LD_FAULT, LD_REPLAY, LD_SLE
                       MISS_FULL, MISS_MSHR, MISS_PRESENT, PPN_W, RETIRE_LANES, UOP_AMO,
                       UOP_FENCE, UOP_LOAD, UOP_LR, UOP_SC, UOP_STA, UOP_STD, VA_W, WAIT_MISS,
                       WAIT_MSHR, WAIT_MSHR_ANY, WAIT_SQ_DRAIN, WAIT_STD, WAIT_TLB, Inputs,
-                      LoadQueueModel, Search, Update, byte_mask, same_or_younger)
+                      LoadQueueModel, Prediction, Search, Update, byte_mask, same_or_younger)
 
 BUILD = os.environ.get("MFL_BUILD", "large")
 CFG = CONFIGS[BUILD]
@@ -38,13 +38,21 @@ class Knobs:
     sleep: int = 5
     page_replay: float = 0.5
     search_reach: int = 6
+    hold: float = 0.3
+    pred_store: float = 0.7
+    pred_stray: float = 0.02
+    pred_keep_in_flush: float = 0.5
+    st_ready: float = 0.1
+    line_event: float = 0.05
+    event_invalid: float = 0.8
     watchdog: int = 3000
 
 
 def quiet_knobs(**changes):
     """Every source of random traffic off, for directed tests."""
     knobs = Knobs(alloc=0, issue=0, retire=0, flush=0, search=0, miss_ready=0, tlb_refill=0,
-                  mshr_flip=0, all_busy=0, sq_drain=0, std_data=0, update_in_flush=0)
+                  mshr_flip=0, all_busy=0, sq_drain=0, std_data=0, update_in_flush=0, hold=0,
+                  pred_stray=0, st_ready=0, line_event=0)
     for name, value in changes.items():
         setattr(knobs, name, value)
     return knobs
@@ -81,6 +89,8 @@ class Bench:
         self.last_progress = 0
         self.ppn_pool = [0x123_4567_89AB, 0x000_0000_0001, 0xFFF_FFFF_FFFF]
         self.dword_pool = [0x000, 0x001, 0x0C8, 0x1FF]
+        self.pred_script = deque()
+        self.last_violation = None
         self.reset_env()
 
     # POINTER FORMS
@@ -100,6 +110,8 @@ class Bench:
         self.sq_head = 0
         self.sq_tail = 0
         self.sq_valid = [0] * cfg.sq
+        self.sq_ready = [0] * cfg.sq
+        self.preds = {}
         self.stages = [[None, None, None] for _ in range(cfg.pipes)]
         self.issued = set()
         self.answers = deque()
@@ -158,6 +170,8 @@ class Bench:
             "miss_idx": int(dut.o_miss_req_idx.value),
             "miss_line": int(dut.o_miss_req_line.value),
             "miss_oldest": int(dut.o_miss_req_oldest.value),
+            "oldest_valid": int(dut.o_oldest_valid.value),
+            "oldest_ptr": int(dut.o_oldest_ptr.value),
         }
 
     def read_comb(self):
@@ -178,6 +192,9 @@ class Bench:
             "rd": rd,
             "violation_valid": int(dut.o_violation_valid.value),
             "violation_rob": int(dut.o_violation_rob_id.value),
+            "violation_train": int(dut.o_violation_train.value),
+            "violation_load_ssit": int(dut.o_violation_load_ssit_idx.value),
+            "violation_store_ssit": int(dut.o_violation_store_ssit_idx.value),
         }
 
     def fail(self, text):
@@ -186,9 +203,17 @@ class Bench:
     def check_registered(self):
         exp = self.model.registered()
         got = self.obs
-        for name in ("tail", "free", "hold", "issue_ready", "replay_valid"):
+        for name in ("tail", "free", "issue_ready", "replay_valid"):
             if got[name] != exp[name]:
                 self.fail(f"{name} is {got[name]}, model {exp[name]}")
+        # The bit of a free entry carries no meaning.
+        live = sum(1 << idx for idx in self.model.age_order())
+        if got["hold"] & live != exp["hold"]:
+            self.fail(f"hold bits {got['hold'] & live:#x}, model {exp['hold']:#x}")
+        if got["oldest_valid"] != int(exp["oldest"] is not None) or \
+                (exp["oldest"] is not None and got["oldest_ptr"] != exp["oldest"]):
+            self.fail(f"oldest {got['oldest_valid']}/{got['oldest_ptr']:#x}, "
+                      f"model {exp['oldest']}")
         for pipe in range(self.cfg.pipes):
             if exp["replay_valid"][pipe] and got["replay_idx"][pipe] != exp["replay_idx"][pipe]:
                 self.fail(f"replay idx of pipe {pipe} is {got['replay_idx'][pipe]}, "
@@ -210,10 +235,16 @@ class Bench:
                 if got["rd"][name][pipe] != value:
                     self.fail(f"read port {pipe} {name} of entry {inp.rd_idx[pipe]} is "
                               f"{got['rd'][name][pipe]:#x}, model {value:#x}")
-        valid, rob = model.violation(inp)
-        if got["violation_valid"] != valid or (valid and got["violation_rob"] != rob):
-            self.fail(f"violation {got['violation_valid']}/{got['violation_rob']:#x}, "
-                      f"model {valid}/{rob}")
+        exp = model.violation(inp)
+        self.last_violation = exp
+        if got["violation_valid"] != exp["valid"] or got["violation_train"] != exp["train"] or \
+                (exp["valid"] and got["violation_rob"] != exp["rob"]):
+            self.fail(f"violation {got['violation_valid']}/{got['violation_rob']:#x} "
+                      f"train {got['violation_train']}, model {exp}")
+        if exp["train"] and (got["violation_load_ssit"] != exp["load_ssit"] or
+                             got["violation_store_ssit"] != exp["store_ssit"]):
+            self.fail(f"training indices {got['violation_load_ssit']:#x}/"
+                      f"{got['violation_store_ssit']:#x}, model {exp}")
 
     # DRIVE
     def drive(self, inp):
@@ -226,6 +257,18 @@ class Bench:
         dut.i_alloc_sq_ptr.value = pack(inp.alloc_sq_ptr, sq_ptr_w)
         dut.i_alloc_kind.value = pack(inp.alloc_kind, 3)
         dut.i_alloc_rob_id.value = pack(inp.alloc_rob, cfg.rob_w)
+        dut.i_alloc_pc.value = pack(inp.alloc_pc, VA_W)
+        dut.i_alloc_hold.value = pack(inp.alloc_hold, 1)
+        preds = [p or Prediction(lq_ptr=0) for p in inp.preds]
+        dut.i_pred_valid.value = pack([int(p is not None) for p in inp.preds], 1)
+        dut.i_pred_lq_ptr.value = pack([p.lq_ptr for p in preds], lq_ptr_w)
+        dut.i_pred_store_valid.value = pack([p.store_valid for p in preds], 1)
+        dut.i_pred_sq_ptr.value = pack([p.sq_ptr for p in preds], sq_ptr_w)
+        dut.i_sq_st_ready.value = inp.sq_st_ready
+        event = inp.line_event or (0, 0)
+        dut.i_line_event_valid.value = int(inp.line_event is not None)
+        dut.i_line_event_line.value = event[0]
+        dut.i_line_event_invalid.value = event[1]
         dut.i_retire_valid.value = pack(inp.retire_valid, 1)
         dut.i_retire_kind.value = pack(inp.retire_kind, 3)
         dut.i_retire_rob_id.value = pack(inp.retire_rob, cfg.rob_w)
@@ -254,6 +297,7 @@ class Bench:
         dut.i_sta_search_sq_ptr.value = search.sq_ptr
         dut.i_sta_search_lq_ptr.value = search.lq_ptr
         dut.i_sta_search_rob_id.value = search.rob
+        dut.i_sta_search_ssit_idx.value = search.ssit
         dut.i_sq_data_valid.value = inp.sq_data_valid
         dut.i_sq_head_ptr.value = inp.sq_head_ptr
         dut.i_tlb_refill.value = inp.tlb_refill
@@ -286,6 +330,13 @@ class Bench:
         inp.mshr_busy = bits(cfg.mshrs)
         inp.miss_req_ready = bits(1)
         inp.miss_resp = (rng.randrange(cfg.lq), rng.randrange(3), bits(cfg.mshr_idx_w))
+        inp.alloc_pc = [bits(VA_W) for _ in range(ALLOC_LANES)]
+        inp.alloc_hold = [bits(1) for _ in range(ALLOC_LANES)]
+        inp.preds = [Prediction(lq_ptr=bits(cfg.lq_idx_w + 1), store_valid=bits(1),
+                                sq_ptr=bits(cfg.sq_idx_w + 1)) if bits(1) else None
+                     for _ in range(ALLOC_LANES)]
+        inp.sq_st_ready = bits(cfg.sq)
+        inp.line_event = (bits(50), bits(1)) if bits(1) else None
 
     # STIMULUS
     def make_inputs(self):
@@ -300,6 +351,7 @@ class Bench:
 
         inp.sq_head_ptr = self.sq_ptr(self.sq_head)
         inp.sq_data_valid = pack(self.sq_valid, 1)
+        inp.sq_st_ready = pack(self.sq_ready, 1)
         inp.tlb_refill = plan.get("tlb_refill", int(rng.random() < k.tlb_refill))
         inp.mshr_busy = self.mshr_busy
 
@@ -325,6 +377,8 @@ class Bench:
             self.make_alloc(inp, plan)
         self.make_pipes(inp, plan)
         self.make_search(inp, plan)
+        self.make_predictions(inp, plan)
+        self.make_line_event(inp, plan)
 
         inp.miss_req_ready = plan.get("miss_ready", int(rng.random() < k.miss_ready))
         if self.answers and self.answers[0][0] == self.cycle:
@@ -379,7 +433,7 @@ class Bench:
         layout += ["other"] * (ALLOC_LANES - len(layout))
         rank = 0
         for lane, kind in enumerate(layout):
-            if kind in ("load", "lr"):
+            if kind in ("load", "lr", "held"):
                 rob_abs = self.rob_next + rng.randint(1, 2)
                 self.rob_next = rob_abs + 1
                 ptr = self.lq_ptr(model.tail + rank)
@@ -388,14 +442,20 @@ class Bench:
                 inp.alloc_sq_ptr[lane] = self.sq_ptr(self.sq_tail)
                 inp.alloc_kind[lane] = UOP_LR if kind == "lr" or rng.random() < 0.1 else UOP_LOAD
                 inp.alloc_rob[lane] = self.rob(rob_abs)
+                inp.alloc_pc[lane] = rng.getrandbits(VA_W) & ~1
+                if kind == "held" or (kind == "load" and "alloc" not in plan
+                                      and rng.random() < self.k.hold):
+                    inp.alloc_hold[lane] = 1
+                    self.schedule_prediction(lane, ptr, self.sq_tail)
                 idx = ptr % cfg.lq
-                self.info[idx] = {"rob": rob_abs, "snap": self.sq_tail}
+                self.info[idx] = {"rob": rob_abs, "snap": self.sq_tail, "pc": inp.alloc_pc[lane]}
                 self.issued.discard(idx)
                 self.script.pop(idx, None)
                 self.last_alloc.append((idx, rob_abs))
                 rank += 1
             elif kind == "store" and self.sq_tail - self.sq_head < cfg.sq:
                 self.sq_valid[self.sq_tail % cfg.sq] = 0
+                self.sq_ready[self.sq_tail % cfg.sq] = 0
                 self.sq_tail += 1
                 self.rob_next += 1
                 inp.alloc_kind[lane] = rng.choice((UOP_STA, UOP_AMO, UOP_SC))
@@ -405,6 +465,53 @@ class Bench:
                 inp.alloc_rob[lane] = rng.getrandbits(self.cfg.rob_w)
             if not inp.alloc_valid[lane]:
                 inp.alloc_ptr[lane] = rng.getrandbits(cfg.lq_idx_w + 1)
+
+    def schedule_prediction(self, lane, ptr, snap):
+        """Prediction two cycles after allocation, from the directed list if any."""
+        cfg, rng = self.cfg, self.rng
+        if self.pred_script:
+            store_valid, store_pos = self.pred_script.popleft()
+        else:
+            low = max(snap - cfg.sq, 0)
+            store_valid = int(low < snap and rng.random() < self.k.pred_store)
+            store_pos = rng.randrange(low, snap) if store_valid else rng.getrandbits(16)
+        lanes = self.preds.setdefault(self.cycle + 2, [None] * ALLOC_LANES)
+        lanes[lane] = Prediction(lq_ptr=ptr, store_valid=store_valid,
+                                 sq_ptr=self.sq_ptr(store_pos))
+
+    def make_predictions(self, inp, plan):
+        cfg, rng, model = self.cfg, self.rng, self.model
+        inp.preds = self.preds.pop(self.cycle, [None] * ALLOC_LANES)
+        if inp.flush_valid and rng.random() >= self.k.pred_keep_in_flush:
+            self.preds.clear()
+        live = model.age_order()
+        if live and rng.random() < self.k.pred_stray and None in inp.preds:
+            # A prediction for a load that was never held
+            idx = rng.choice(live)
+            snap = self.info[idx]["snap"]
+            low = max(snap - cfg.sq, 0)
+            if low < snap:
+                inp.preds[inp.preds.index(None)] = Prediction(
+                    lq_ptr=model.entries[idx].ptr, store_valid=1,
+                    sq_ptr=self.sq_ptr(rng.randrange(low, snap)))
+        if "preds" in plan:
+            inp.preds = list(plan["preds"]) + [None] * (ALLOC_LANES - len(plan["preds"]))
+
+    def make_line_event(self, inp, plan):
+        rng, model = self.rng, self.model
+        if "line_event" in plan:
+            inp.line_event = plan["line_event"]
+            return
+        if rng.random() >= self.k.line_event:
+            return
+        lines = [model.entries[idx].line for idx in model.age_order()
+                 if model.entries[idx].executed]
+        lines += [(u.ppn << 6) | ((u.va >> 6) & 0x3F) for u in inp.updates if u is not None]
+        if lines and rng.random() < 0.8:
+            line = rng.choice(lines)
+        else:
+            line = (rng.choice(self.ppn_pool) << 6) | (rng.choice(self.dword_pool) >> 3)
+        inp.line_event = (line, int(rng.random() < self.k.event_invalid))
 
     def make_pipes(self, inp, plan):
         cfg, rng, model = self.cfg, self.rng, self.model
@@ -428,7 +535,8 @@ class Bench:
             elif rng.random() < self.k.issue:
                 waiting = [idx for idx in model.age_order()
                            if model.entries[idx].state == "unissued" and idx not in self.issued
-                           and idx not in taken and idx not in issue_plan.values()]
+                           and idx not in taken and idx not in issue_plan.values()
+                           and not (model.hold >> idx) & 1]
                 if waiting:
                     idx = rng.choice(waiting[:4])
                     stages[0] = (idx, model.entries[idx].rob)
@@ -509,7 +617,8 @@ class Bench:
             dword = (rng.choice(self.ppn_pool) << 9) | rng.choice(self.dword_pool)
             mask = rng.getrandbits(8)
         inp.search = Search(dword=dword, mask=mask, sq_ptr=self.sq_ptr(rng.choice(stores)),
-                            lq_ptr=self.lq_ptr(model.head + pos), rob=self.rob(rob_abs))
+                            lq_ptr=self.lq_ptr(model.head + pos), rob=self.rob(rob_abs),
+                            ssit=rng.getrandbits(10))
 
     # NEIGHBOURS AFTER THE CLOCK EDGE
     def advance(self, inp):
@@ -554,6 +663,8 @@ class Bench:
         for pos in range(self.sq_head, self.sq_tail):
             if rng.random() < k.std_data:
                 self.sq_valid[pos % cfg.sq] = 1
+            if rng.random() < k.st_ready:
+                self.sq_ready[pos % cfg.sq] = 1
 
         # MSHR busy bits, with occasional phases in which every MSHR is busy
         if self.busy_phase:

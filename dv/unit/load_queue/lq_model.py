@@ -71,6 +71,11 @@ def byte_mask(offset, size):
     return ((1, 3, 0xF, 0xFF)[size] << offset) & 0xFF
 
 
+def ssit_index(pc):
+    """Store-set table index of a PC, as ssit_index in mfl_pkg."""
+    return ((pc >> 1) ^ (pc >> 11)) & 0x3FF
+
+
 @dataclass
 class Entry:
     rob: int
@@ -95,6 +100,11 @@ class Entry:
     narrowed: bool = False
     bound: int = 0
     recheck: bool = False
+    ssit: int = 0
+    pending: bool = False
+    predicted: bool = False
+    store_ptr: int = 0
+    mark: bool = False
 
     @property
     def dword(self):
@@ -129,6 +139,14 @@ class Search:
     sq_ptr: int
     lq_ptr: int
     rob: int
+    ssit: int = 0
+
+
+@dataclass
+class Prediction:
+    lq_ptr: int
+    store_valid: int = 0
+    sq_ptr: int = 0
 
 
 @dataclass
@@ -141,6 +159,11 @@ class Inputs:
     alloc_sq_ptr: list = field(default_factory=lambda: [0] * ALLOC_LANES)
     alloc_kind: list = field(default_factory=lambda: [UOP_STD] * ALLOC_LANES)
     alloc_rob: list = field(default_factory=lambda: [0] * ALLOC_LANES)
+    alloc_pc: list = field(default_factory=lambda: [0] * ALLOC_LANES)
+    alloc_hold: list = field(default_factory=lambda: [0] * ALLOC_LANES)
+    preds: list = field(default_factory=lambda: [None] * ALLOC_LANES)
+    sq_st_ready: int = 0
+    line_event: tuple = None  # (line, invalid)
     retire_valid: list = field(default_factory=lambda: [0] * RETIRE_LANES)
     retire_kind: list = field(default_factory=lambda: [UOP_STD] * RETIRE_LANES)
     retire_rob: list = field(default_factory=lambda: [0] * RETIRE_LANES)
@@ -182,6 +205,11 @@ class LoadQueueModel:
         self.sq_head_prev = 0
         self.flush_prev = False
         self.mshr_busy_prev = 0
+        self.hold = 0
+        self.event_line = None
+        self.checks = []
+        self.matches = set()
+        self.oldest = None
 
     @property
     def ptr_mod(self):
@@ -199,7 +227,8 @@ class LoadQueueModel:
         return {
             "tail": self.tail,
             "free": self.free,
-            "hold": 0,
+            "hold": self.hold,
+            "oldest": self.oldest,
             "replay_valid": [int(r is not None) for r in self.replay],
             "replay_idx": list(self.replay),
             "issue_ready": [int(r is None) for r in self.replay],
@@ -274,10 +303,11 @@ class LoadQueueModel:
                        translated=entry.translated, ppn=entry.ppn)
         return out
 
-    def violation(self, inp):
+    def store_violation(self, inp):
+        """Oldest executed younger load that the resolving store overlaps."""
         search = inp.search
         if search is None:
-            return 0, None
+            return None
         cfg = self.cfg
         span = (search.lq_ptr - self.head) % self.ptr_mod
         if span > self.occupancy:
@@ -297,14 +327,42 @@ class LoadQueueModel:
             found = entry
             break
         if found is None:
-            return 0, None
+            return None
         if self._killed(inp, search.rob) or self._killed(inp, found.rob):
             self.events["violation_dropped"] += 1
-            return 0, None
+            return None
         self.events["violation"] += 1
         if found is not self.entries[younger[0]]:
             self.events["violation_not_first"] += 1
-        return 1, found.rob
+        return found
+
+    def load_load_violation(self, inp):
+        """Oldest marked load found by last cycle's compare, if still in the queue."""
+        for idx in self.age_order():
+            if idx in self.matches:
+                entry = self.entries[idx]
+                if self._killed(inp, entry.rob):
+                    self.events["load_load_dropped"] += 1
+                    return None
+                self.events["load_load"] += 1
+                return entry
+        return None
+
+    def violation(self, inp):
+        """The request of this cycle: the older of the two checks' loads."""
+        store = self.store_violation(inp)
+        load = self.load_load_violation(inp)
+        if store is not None and load is not None:
+            self.events["both_checks"] += 1
+            if older(load.rob, store.rob, self.cfg.rob_w - 1):
+                self.events["load_load_wins"] += 1
+                store = None
+        if store is not None:
+            return {"valid": 1, "rob": store.rob, "train": 1, "load_ssit": store.ssit,
+                    "store_ssit": inp.search.ssit}
+        if load is not None:
+            return {"valid": 1, "rob": load.rob, "train": 0}
+        return {"valid": 0, "train": 0}
 
     def next_miss_request(self, inp):
         """The request registered for the next cycle, from this cycle's entries.
@@ -336,6 +394,9 @@ class LoadQueueModel:
             entry = self.entries[idx]
             if entry.state != "eligible":
                 continue
+            if (self.hold >> idx) & 1:
+                self.events["pick_skips_held"] += 1
+                continue
             if self._killed(inp, entry.rob):
                 self.events["pick_skips_killed"] += 1
                 continue
@@ -355,6 +416,10 @@ class LoadQueueModel:
         killed = {idx for idx in self.age_order() if self._killed(inp, self.entries[idx].rob)}
         start_state = {idx: self.entries[idx].state for idx in self.age_order()}
         youngest = self.entries[self.age_order()[-1]] if self.occupancy else None
+        order_next = self._ordering_next(inp)
+        pred_hits = self._prediction_hits(inp)
+        open_entries = [idx for idx in self.age_order() if self.entries[idx].state != "completed"]
+        self.oldest = self.entries[open_entries[0]].ptr if open_entries else None
 
         # Retire
         rank = 0
@@ -386,6 +451,7 @@ class LoadQueueModel:
                 self.events["flush_removes"] += 1
 
         # Allocation
+        allocated = set()
         rank = 0
         for lane in range(ALLOC_LANES):
             if not inp.alloc_valid[lane]:
@@ -399,7 +465,10 @@ class LoadQueueModel:
             if self.entries[idx] is not None:
                 raise ModelError("allocation into a valid entry")
             self.entries[idx] = Entry(rob=inp.alloc_rob[lane], kind=inp.alloc_kind[lane],
-                                      ptr=ptr, sq_ptr=inp.alloc_sq_ptr[lane])
+                                      ptr=ptr, sq_ptr=inp.alloc_sq_ptr[lane],
+                                      ssit=ssit_index(inp.alloc_pc[lane]),
+                                      pending=bool(inp.alloc_hold[lane]))
+            allocated.add(idx)
             rank += 1
         if rank > self.free:
             raise ModelError("allocation past the free count")
@@ -472,11 +541,88 @@ class LoadQueueModel:
             self._wake(inp, entry)
 
         self._track_resolved(inp, youngest)
+        self._apply_holds_and_marks(inp, allocated, pred_hits, order_next)
         self.mshr_busy_prev = inp.mshr_busy
 
         self.free = cfg.lq - self.occupancy
         if not self.free:
             self.events["full"] += 1
+
+    def _upd_line(self, upd):
+        return (upd.ppn << 6) | ((upd.va >> 6) & 0x3F)
+
+    def _ordering_next(self, inp):
+        """Marks, load-load matches and delivering loads for the next cycle,
+        from this cycle's entries."""
+        cfg = self.cfg
+        done = {upd.idx: upd for upd in inp.updates if upd is not None and upd.outcome == LD_DONE}
+        marks = set()
+        matches = set()
+        for idx in self.age_order():
+            entry = self.entries[idx]
+            marked = entry.mark
+            if self.event_line is not None:
+                if entry.executed and entry.line == self.event_line:
+                    marked = True
+                    self.events["mark_executed"] += 1
+                if idx in done and self._upd_line(done[idx]) == self.event_line:
+                    marked = True
+                    self.events["mark_in_e2"] += 1
+            if marked:
+                marks.add(idx)
+            if entry.executed and entry.mark and any(
+                    line == entry.line and older(ptr, entry.ptr, cfg.lq_idx_w)
+                    for line, ptr in self.checks):
+                matches.add(idx)
+        checks = [(self._upd_line(upd), self.entries[idx].ptr) for idx, upd in done.items()]
+        event = None
+        if inp.line_event is not None and inp.line_event[1]:
+            event = inp.line_event[0]
+        return marks, matches, checks, event
+
+    def _prediction_hits(self, inp):
+        """Predictions that name an allocated entry by its pointer."""
+        hits = {}
+        for pred in inp.preds:
+            if pred is None:
+                continue
+            idx = pred.lq_ptr % self.cfg.lq
+            entry = self.entries[idx]
+            if entry is not None and entry.ptr == pred.lq_ptr:
+                hits[idx] = pred
+            else:
+                self.events["prediction_ignored"] += 1
+        return hits
+
+    def _apply_holds_and_marks(self, inp, allocated, pred_hits, order_next):
+        marks, self.matches, self.checks, self.event_line = order_next
+        cfg = self.cfg
+        hold = 0
+        for idx in self.age_order():
+            entry = self.entries[idx]
+            if idx not in allocated:
+                entry.mark = idx in marks
+                if idx in pred_hits:
+                    pred = pred_hits[idx]
+                    entry.pending = False
+                    entry.predicted = bool(pred.store_valid)
+                    entry.store_ptr = pred.sq_ptr
+                    self.events["prediction"] += 1
+                if inp.flush_valid and entry.pending:
+                    entry.pending = False
+                    self.events["pending_flushed"] += 1
+            store_waits = False
+            if entry.predicted:
+                # At or after the head and before the load's own position
+                head = inp.sq_head_ptr
+                in_sq = self._sq_span(head, entry.store_ptr) < self._sq_span(head, entry.sq_ptr)
+                ready = (inp.sq_st_ready >> self._sq_idx(entry.store_ptr)) & 1
+                store_waits = in_sq and not ready
+                if in_sq and not ready:
+                    self.events["hold_on_store"] += 1
+            if entry.pending or store_waits:
+                hold |= 1 << idx
+        self.hold = hold
 
     def _track_resolved(self, inp, youngest):
         """Resolved bits per SQ slot: set by a search, cleared when the head

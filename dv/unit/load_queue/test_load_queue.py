@@ -10,8 +10,8 @@ from cocotb.clock import Clock  # noqa: E402
 
 from lq_bench import BUILD, CFG, Bench, Knobs, quiet_knobs  # noqa: E402
 from lq_model import (LD_DONE, LD_FAULT, LD_REPLAY, LD_SLEEP, MISS_FULL, MISS_MSHR,  # noqa: E402
-                      MISS_PRESENT, WAIT_MISS, WAIT_MSHR, WAIT_MSHR_ANY, WAIT_SQ_DRAIN,
-                      WAIT_STD, WAIT_TLB, Search)
+                      MISS_PRESENT, WAIT_MISS, WAIT_MSHR, WAIT_MSHR_ANY, WAIT_NONE,
+                      WAIT_SQ_DRAIN, WAIT_STD, WAIT_TLB, Prediction, Search, ssit_index)
 
 TIMEOUT_MS = 2000
 ALL_BUSY = (1 << CFG.mshrs) - 1
@@ -598,6 +598,266 @@ async def test_drain_wait_full_sq(dut):
     await drain(bench)
 
 
+# HOLD BITS
+def held(bench, idx):
+    return bool((bench.obs["hold"] >> idx) & 1)
+
+
+async def expect_hold(bench, idx, pattern):
+    """The hold bit of idx over the next cycles, one character per cycle."""
+    for n, want in enumerate(pattern):
+        await bench.step()
+        if held(bench, idx) != (want == "1"):
+            bench.fail(f"entry {idx} hold {int(held(bench, idx))} in cycle {n + 1}, "
+                       f"expected {pattern}")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_hold(dut):
+    bench = await start(dut, 1111, quiet_knobs())
+
+    # Pending until the prediction, then on the predicted store until it is ready.
+    # The load is allocated in cycle t, held from t+1, its prediction comes in
+    # t+2 and the bits describe t+2 from t+3 on.
+    bench.pred_script.append((1, 1))
+    load, = await alloc(bench, ["store", "store", "held"])
+    await expect_hold(bench, load, "11111")
+    bench.sq_ready[1] = 1
+    await expect_hold(bench, load, "100")
+    await issue(bench, load, [dict(outcome=LD_DONE)])
+
+    # A prediction without a store releases the load
+    bench.pred_script.append((0, 0))
+    load, = await alloc(bench, ["held"])
+    await expect_hold(bench, load, "1100")
+
+    # The predicted store leaves the SQ without being ready
+    bench.pred_script.append((1, 2))
+    load, = await alloc(bench, ["store", "held"])
+    await expect_hold(bench, load, "1111")
+    bench.sq_head = 3
+    await expect_hold(bench, load, "100")
+
+    # A store already drained when the prediction comes holds nothing
+    bench.pred_script.append((1, 0))
+    load, = await alloc(bench, ["held"])
+    await expect_hold(bench, load, "1100")
+
+    # Other loads of the group are not held
+    bench.pred_script.append((1, 3))
+    plain, held_load = await alloc(bench, ["store", "load", "held"])
+    for _ in range(4):
+        await bench.step()
+        if held(bench, plain) or not held(bench, held_load):
+            bench.fail("hold bits of a mixed group")
+    bench.sq_ready[3] = 1
+    await bench.run(3)
+    await drain(bench)
+    require_events(bench, ["prediction", "hold_on_store"])
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_hold_flush(dut):
+    bench = await start(dut, 1212, quiet_knobs(pred_keep_in_flush=0))
+
+    # A flush clears the pending mark of every surviving load, and the
+    # predictor drops the predictions still in flight
+    older_load, younger_load = await alloc(bench, ["held", "held"])
+    bench.pending["flush"] = bench.entry_rob(younger_load)
+    await bench.step()
+    if not held(bench, older_load):
+        bench.fail("load not held in the cycle after its allocation")
+    await expect_hold(bench, older_load, "0000")
+    if bench.state(younger_load) is not None:
+        bench.fail("flushed load still in the queue")
+
+    # A prediction for the flushed pointer names no allocated entry and is ignored
+    stale = Prediction(lq_ptr=bench.model.tail, store_valid=1, sq_ptr=bench.sq_ptr(0))
+    bench.pending["preds"] = [stale]
+    await expect_hold(bench, older_load, "000")
+
+    # The predicted store of a surviving load still holds it after the flush
+    bench.pred_script.append((1, 0))
+    load_a, load_b = await alloc(bench, ["store", "held", "held"])
+    await bench.run(2)
+    bench.pending["flush"] = bench.entry_rob(load_b)
+    await expect_hold(bench, load_a, "1111")
+    bench.sq_ready[0] = 1
+    await expect_hold(bench, load_a, "100")
+    await drain(bench)
+    require_events(bench, ["pending_flushed", "prediction_ignored"])
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_replay_skips_held(dut):
+    bench = await start(dut, 1313, quiet_knobs())
+
+    # A load that became held after its issue replays only once released
+    load, = await alloc(bench, ["store", "load"])
+    bench.script[load] = [dict(outcome=LD_REPLAY, wait=WAIT_NONE), dict(outcome=LD_DONE)]
+    bench.pending["issue"] = {0: load}
+    await bench.step()
+    bench.pending["preds"] = [Prediction(lq_ptr=bench.model.entries[load].ptr, store_valid=1,
+                                         sq_ptr=bench.sq_ptr(0))]
+    await bench.step()
+    await bench.step()
+    if bench.state(load) != "eligible" or not held(bench, load):
+        bench.fail(f"load {bench.state(load)} held {held(bench, load)} after its update")
+    await expect_quiet(bench, load, 6)
+    bench.sq_ready[0] = 1
+    await expect_replay(bench, load, 3)
+    await drain(bench)
+    require_events(bench, ["pick_skips_held"])
+
+
+# LOAD-LOAD ORDER
+LINE_PPN = 0x4242
+
+
+def line_fields(dword_in_page=0x20, ppn=LINE_PPN):
+    ppn, va = address(ppn, dword_in_page)
+    return dict(outcome=LD_DONE, ppn=ppn, va=va, size=3, mask=0xFF)
+
+
+def line_of(fields):
+    return (fields["ppn"] << 6) | ((fields["va"] >> 6) & 0x3F)
+
+
+async def settle(bench):
+    """Empty the queue and turn random traffic off again."""
+    await drain(bench)
+    bench.k = quiet_knobs()
+
+
+async def watch_violation(bench, cycles):
+    """Steps and returns the ROB ids of every request seen, with training."""
+    seen = []
+    for _ in range(cycles):
+        await bench.step()
+        if bench.obs["violation_valid"]:
+            seen.append((bench.obs["violation_rob"], bench.obs["violation_train"]))
+    return seen
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_load_load(dut):
+    bench = await start(dut, 1414, quiet_knobs())
+    same = line_fields()
+    other_dword = line_fields(0x27)  # same line, another doubleword
+    line = line_of(same)
+
+    async def older_runs():
+        """The older load, asleep on the DTLB, wakes and executes."""
+        bench.pending["tlb_refill"] = 1
+        return await watch_violation(bench, 8)
+
+    # Older load sleeps, younger loads of the line execute, a probe
+    # invalidates the line, and the older load then executes: the oldest
+    # marked younger load is flushed
+    older, young_a, young_b = await alloc(bench, ["load", "load", "load"])
+    await issue(bench, older, [dict(outcome=LD_SLEEP, wait=WAIT_TLB), same])
+    await issue(bench, young_a, [other_dword])
+    await issue(bench, young_b, [same])
+    bench.pending["line_event"] = (line, 1)
+    await bench.run(2)
+    seen = await older_runs()
+    want = [(bench.rob(bench.entry_rob(young_a)), 0)]
+    if seen != want:
+        bench.fail(f"requests {seen}, expected {want}")
+    await settle(bench)
+
+    # The older load executed before the probe: no request
+    older, young = await alloc(bench, ["load", "load"])
+    await issue(bench, older, [same])
+    await issue(bench, young, [same])
+    bench.pending["line_event"] = (line, 1)
+    seen = await watch_violation(bench, 10)
+    if seen:
+        bench.fail(f"request {seen} although the older load executed first")
+    await settle(bench)
+
+    # A downgrade to Shared marks nothing, and a probe to another line neither
+    for event in ((line, 0), (line ^ 1, 1)):
+        older, young = await alloc(bench, ["load", "load"])
+        await issue(bench, older, [dict(outcome=LD_SLEEP, wait=WAIT_TLB), same])
+        await issue(bench, young, [same])
+        bench.pending["line_event"] = event
+        await bench.run(2)
+        seen = await older_runs()
+        if seen:
+            bench.fail(f"request {seen} after line event {event}")
+        await settle(bench)
+
+    # The younger load is in E2 or E3 when the event comes and has not written
+    # its executed bit, or in E1 and reads its way-valid bits before the state
+    # write: it is marked in each case
+    for stage in ("E1", "E2", "E3"):
+        older, young = await alloc(bench, ["load", "load"])
+        await issue(bench, older, [dict(outcome=LD_SLEEP, wait=WAIT_TLB), same])
+        bench.script[young] = [same]
+        bench.pending["issue"] = {0: young}
+        await bench.step()
+        if stage == "E1":
+            bench.pending["line_event"] = (line, 1)
+        await bench.step()
+        if stage == "E2":
+            bench.pending["line_event"] = (line, 1)
+        await bench.step()  # E2 update of the younger load
+        if stage == "E3":
+            bench.pending["line_event"] = (line, 1)
+        await bench.run(2)
+        seen = await older_runs()
+        want = [(bench.rob(bench.entry_rob(young)), 0)]
+        if seen != want:
+            bench.fail(f"requests {seen} with the younger load in {stage} at the event, "
+                       f"expected {want}")
+        await settle(bench)
+
+    # A flush that removes the marked load in the request cycle drops it
+    older, young = await alloc(bench, ["load", "load"])
+    await issue(bench, older, [dict(outcome=LD_SLEEP, wait=WAIT_TLB), same])
+    await issue(bench, young, [same])
+    bench.pending["line_event"] = (line, 1)
+    await bench.run(2)
+    bench.pending["tlb_refill"] = 1
+    for _ in range(20):
+        await bench.step()
+        upd = bench.inp.updates[0] if bench.inp else None
+        if upd is not None and upd.idx == older:
+            break
+    await bench.step()
+    bench.pending["flush"] = bench.entry_rob(young)
+    seen = await watch_violation(bench, 4)
+    if seen:
+        bench.fail(f"request {seen} for a load flushed in the request cycle")
+    await settle(bench)
+    require_events(bench, ["load_load", "load_load_dropped", "mark_executed", "mark_in_e2"])
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_violation_training(dut):
+    bench = await start(dut, 1515, quiet_knobs())
+    ppn, va = address(0x77, 0x31)
+    dword = (ppn << 9) | 0x31
+    load_a, load_b = await alloc(bench, ["store", "load", "load"])
+    await issue(bench, load_a, [dict(outcome=LD_DONE, ppn=ppn, va=va, size=3, mask=0xFF)])
+    await issue(bench, load_b, [dict(outcome=LD_DONE, ppn=ppn, va=va, size=3, mask=0xFF)])
+    store_ssit = 0x2A5
+    bench.pending["search"] = Search(dword=dword, mask=0x01, sq_ptr=bench.sq_ptr(0),
+                                     lq_ptr=bench.model.entries[load_a].ptr,
+                                     rob=bench.rob(bench.entry_rob(load_a) - 1),
+                                     ssit=store_ssit)
+    await bench.step()
+    obs = bench.obs
+    want_load = ssit_index(bench.info[load_a]["pc"])
+    got = (obs["violation_valid"], obs["violation_rob"], obs["violation_train"],
+           obs["violation_load_ssit"], obs["violation_store_ssit"])
+    want = (1, bench.rob(bench.entry_rob(load_a)), 1, want_load, store_ssit)
+    if got != want:
+        bench.fail(f"training {got}, expected {want}")
+    await drain(bench)
+
+
 # RESET IN MID-TRAFFIC
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_reset_mid_traffic(dut):
@@ -627,6 +887,8 @@ RANDOM_EVENTS = ["violation", "violation_dropped", "fwd_excluded", "update_kille
                  f"wake_{WAIT_MSHR}", f"wake_{WAIT_MSHR_ANY}", "narrowed", "narrow_refused_head",
                  "narrow_refused_unresolved", "wake_recheck", "bound_read", "resolved_flush_clear",
                  "answer_full_released", "mshr_release_in_update_cycle"]
+ORDER_EVENTS = ["prediction", "prediction_ignored", "pending_flushed", "hold_on_store",
+                "mark_executed", "mark_in_e2", "load_load", "both_checks"]
 
 
 async def random_run(dut, seed, cycles, knobs, events):
@@ -654,6 +916,12 @@ async def test_random_flush_heavy(dut):
 async def test_random_full_queue(dut):
     knobs = Knobs(alloc=0.9, retire=0.15, flush=0.005, sleep=8, all_busy=0.03)
     await random_run(dut, 31, 3000, knobs, ["violation", "retire", "flush_removes", "full"])
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_holds_and_probes(dut):
+    knobs = Knobs(hold=0.6, pred_stray=0.05, line_event=0.3, search=0.6, flush=0.03)
+    await random_run(dut, 51, 4000, knobs, ORDER_EVENTS)
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")

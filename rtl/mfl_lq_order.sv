@@ -1,0 +1,267 @@
+// Ordering checks of the load queue: the store-resolve search and the load-load check.
+module mfl_lq_order
+  import mfl_pkg::*;
+#(
+    parameter  int LOAD_PIPES = BUILD_CFG.load_pipes,
+    parameter  int LQ_ENTRIES = BUILD_CFG.lq_entries,
+    parameter  int SQ_ENTRIES = BUILD_CFG.sq_entries,
+    parameter  int ROB_ID_W   = ROB_ID_W_DEFAULT,
+    localparam int LQ_IDX_W   = $clog2(LQ_ENTRIES),
+    localparam int LQ_PTR_W   = LQ_IDX_W + 1,
+    localparam int SQ_IDX_W   = $clog2(SQ_ENTRIES),
+    localparam int SQ_PTR_W   = SQ_IDX_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ENTRIES
+    input logic [LQ_ENTRIES-1:0]                   i_entry_valid,
+    input logic [LQ_ENTRIES-1:0]                   i_executed,
+    input logic [LQ_ENTRIES-1:0]                   i_alloc_hit,
+    input logic [LQ_ENTRIES-1:0]                   i_kill,
+    input logic [LQ_ENTRIES-1:0][    LQ_PTR_W-1:0] i_entry_ptr,
+    input logic [LQ_ENTRIES-1:0][    ROB_ID_W-1:0] i_rob_id,
+    input logic [LQ_ENTRIES-1:0][  SSIT_IDX_W-1:0] i_ssit_idx,
+    input logic [LQ_ENTRIES-1:0][DWORD_ADDR_W-1:0] i_dword,
+    input logic [LQ_ENTRIES-1:0][ DWORD_BYTES-1:0] i_mask,
+    input logic [LQ_ENTRIES-1:0]                   i_fwd_valid,
+    input logic [LQ_ENTRIES-1:0][    SQ_PTR_W-1:0] i_fwd_sq_ptr,
+    input logic [  LQ_IDX_W-1:0]                   i_head_idx,
+    input logic                                    i_flush_valid,
+    input logic [  ROB_ID_W-1:0]                   i_flush_rob_id,
+
+    // E2 UPDATES
+    input logic        [LOAD_PIPES-1:0]                  i_upd_valid,
+    input logic        [LOAD_PIPES-1:0][   LQ_IDX_W-1:0] i_upd_idx,
+    input ld_outcome_e [LOAD_PIPES-1:0]                  i_upd_outcome,
+    input logic        [LOAD_PIPES-1:0][LINE_ADDR_W-1:0] i_upd_line,
+
+    // STORE-RESOLVE SEARCH
+    input logic                    i_sta_search_valid,
+    input logic [DWORD_ADDR_W-1:0] i_sta_search_dword,
+    input logic [ DWORD_BYTES-1:0] i_sta_search_mask,
+    input logic [    SQ_PTR_W-1:0] i_sta_search_sq_ptr,
+    input logic [    LQ_IDX_W-1:0] i_sta_search_lq_idx,
+    input logic [    ROB_ID_W-1:0] i_sta_search_rob_id,
+    input logic [  SSIT_IDX_W-1:0] i_sta_search_ssit_idx,
+    input logic [  LQ_ENTRIES-1:0] i_search_older,
+
+    // LINE EVENTS
+    input logic                   i_line_event_valid,
+    input logic [LINE_ADDR_W-1:0] i_line_event_line,
+    input logic                   i_line_event_invalid,
+
+    // VIOLATION
+    output logic                  o_violation_valid,
+    output logic [  ROB_ID_W-1:0] o_violation_rob_id,
+    output logic                  o_violation_train,
+    output logic [SSIT_IDX_W-1:0] o_violation_load_ssit_idx,
+    output logic [SSIT_IDX_W-1:0] o_violation_store_ssit_idx
+);
+
+  localparam int ROB_IDX_W = ROB_ID_W - 1;
+
+  // AGE HELPERS
+  function automatic logic rob_older(input logic [ROB_ID_W-1:0] a, input logic [ROB_ID_W-1:0] b);
+    if (a[ROB_ID_W-1] == b[ROB_ID_W-1]) return a[ROB_IDX_W-1:0] < b[ROB_IDX_W-1:0];
+    return a[ROB_IDX_W-1:0] > b[ROB_IDX_W-1:0];
+  endfunction
+
+  function automatic logic rob_same_or_younger(input logic [ROB_ID_W-1:0] id,
+                                               input logic [ROB_ID_W-1:0] flush_id);
+    return !rob_older(id, flush_id);
+  endfunction
+
+  function automatic logic lq_older(input logic [LQ_PTR_W-1:0] a, input logic [LQ_PTR_W-1:0] b);
+    if (a[LQ_IDX_W] == b[LQ_IDX_W]) return a[LQ_IDX_W-1:0] < b[LQ_IDX_W-1:0];
+    return a[LQ_IDX_W-1:0] > b[LQ_IDX_W-1:0];
+  endfunction
+
+  function automatic logic sq_older(input logic [SQ_PTR_W-1:0] a, input logic [SQ_PTR_W-1:0] b);
+    if (a[SQ_IDX_W] == b[SQ_IDX_W]) return a[SQ_IDX_W-1:0] < b[SQ_IDX_W-1:0];
+    return a[SQ_IDX_W-1:0] > b[SQ_IDX_W-1:0];
+  endfunction
+
+  logic [LQ_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_line;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      entry_line[i] = i_dword[i][DWORD_ADDR_W-1:LINE_OFFSET_W-DWORD_OFFSET_W];
+    end
+  end
+
+  // STORE-RESOLVE SEARCH
+  // A flush that removes the store also removes every load younger than it, so
+  // dropping a flushed violator covers both cases and the store's ROB id is
+  // only checked by an assertion.
+  logic [       LQ_ENTRIES-1:0]                        violator;
+  logic [       LQ_ENTRIES-1:0][ROB_ID_W+SSIT_IDX_W:0] kill_and_rob;
+  logic                                                violator_found;
+  logic [ROB_ID_W+SSIT_IDX_W:0]                        violator_choice;
+  logic                                                store_valid;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic covered;
+      covered = i_fwd_valid[i] && sq_older(i_sta_search_sq_ptr, i_fwd_sq_ptr[i]);
+      violator[i] = i_entry_valid[i] && i_executed[i] && i_search_older[i] &&
+          i_dword[i] == i_sta_search_dword && |(i_mask[i] & i_sta_search_mask) && !covered;
+      kill_and_rob[i] = {i_kill[i], i_rob_id[i], i_ssit_idx[i]};
+    end
+  end
+
+  mfl_lq_age_pick #(
+      .ENTRIES(LQ_ENTRIES),
+      .PICKS  (1),
+      .DATA_W (ROB_ID_W + SSIT_IDX_W + 1)
+  ) u_violation_pick (
+      .i_data (kill_and_rob),
+      .i_valid(violator),
+      .i_start(i_sta_search_lq_idx),
+      .o_valid(violator_found),
+      .o_data (violator_choice)
+  );
+
+  assign store_valid = i_sta_search_valid && violator_found && !violator_choice[ROB_ID_W+SSIT_IDX_W];
+
+  // LINE MARKS
+  // The event is registered before its compare with every entry. A load in
+  // E2 in the event cycle has its executed bit by then, and one in E2 in the
+  // next cycle sampled its way-valid bits before the state write, so its
+  // update is compared as well. Marking a load that read the new state costs
+  // at most a needless flush.
+  logic                   event_valid_r;
+  logic [LINE_ADDR_W-1:0] event_line_r;
+  logic [ LQ_ENTRIES-1:0] mark_r;
+  logic [ LQ_ENTRIES-1:0] mark_nxt;
+  logic [ LOAD_PIPES-1:0] upd_done;
+  logic [ LOAD_PIPES-1:0] upd_in_event;
+
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      upd_done[p] = i_upd_valid[p] && i_upd_outcome[p] == LD_DONE;
+      upd_in_event[p] = event_valid_r && upd_done[p] && i_upd_line[p] == event_line_r;
+    end
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic hit;
+      hit = event_valid_r && i_executed[i] && entry_line[i] == event_line_r;
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (upd_in_event[p] && i_upd_idx[p] == LQ_IDX_W'(i)) hit = 1'b1;
+      end
+      mark_nxt[i] = !i_alloc_hit[i] && (mark_r[i] || hit);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_valid_r <= 1'b0;
+      mark_r        <= '0;
+    end else begin
+      event_valid_r <= i_line_event_valid && i_line_event_invalid;
+      mark_r        <= mark_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    event_line_r <= i_line_event_line;
+  end
+
+  // LOAD-LOAD CHECK
+  // A load that delivers is registered, compared with the marked younger
+  // loads of its line in the next cycle, and the matches are registered again
+  // before the oldest is picked, so the request comes in the load's E4.
+  logic [LOAD_PIPES-1:0]                  check_valid_r;
+  logic [LOAD_PIPES-1:0][LINE_ADDR_W-1:0] check_line_r;
+  logic [LOAD_PIPES-1:0][   LQ_PTR_W-1:0] check_ptr_r;
+  logic [LQ_ENTRIES-1:0]                  match_nxt;
+  logic [LQ_ENTRIES-1:0]                  match_r;
+  logic [LQ_ENTRIES-1:0]                  match_live;
+  logic [LQ_ENTRIES-1:0][     ROB_ID_W:0] kill_and_id;
+  logic                                   match_found;
+  logic [    ROB_ID_W:0]                  match_choice;
+  logic                                   load_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_valid_r <= '0;
+      match_r       <= '0;
+    end else begin
+      check_valid_r <= upd_done;
+      match_r       <= match_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      check_line_r[p] <= i_upd_line[p];
+      check_ptr_r[p]  <= i_entry_ptr[i_upd_idx[p]];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      match_nxt[i] = 1'b0;
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (check_valid_r[p] && entry_line[i] == check_line_r[p] && lq_older(
+                check_ptr_r[p], i_entry_ptr[i]
+            )) begin
+          match_nxt[i] = 1'b1;
+        end
+      end
+      match_nxt[i]   = match_nxt[i] && i_entry_valid[i] && i_executed[i] && mark_r[i];
+      match_live[i]  = match_r[i] && i_entry_valid[i];
+      kill_and_id[i] = {i_kill[i], i_rob_id[i]};
+    end
+  end
+
+  mfl_lq_age_pick #(
+      .ENTRIES(LQ_ENTRIES),
+      .PICKS  (1),
+      .DATA_W (ROB_ID_W + 1)
+  ) u_load_load_pick (
+      .i_data (kill_and_id),
+      .i_valid(match_live),
+      .i_start(i_head_idx),
+      .o_valid(match_found),
+      .o_data (match_choice)
+  );
+
+  assign load_valid = match_found && !match_choice[ROB_ID_W];
+
+  // VIOLATION OUTPUT
+  // Only the older request goes out. A store's request that loses in its
+  // cycle trains nothing.
+  logic take_load;
+
+  assign take_load = load_valid && (!store_valid || rob_older(
+      match_choice[ROB_ID_W-1:0], violator_choice[ROB_ID_W+SSIT_IDX_W-1:SSIT_IDX_W]
+  ));
+
+  assign o_violation_valid = store_valid || load_valid;
+  assign o_violation_rob_id = take_load ? match_choice[ROB_ID_W-1:0] :
+                                          violator_choice[ROB_ID_W+SSIT_IDX_W-1:SSIT_IDX_W];
+  assign o_violation_train = store_valid && !take_load;
+  assign o_violation_load_ssit_idx = violator_choice[SSIT_IDX_W-1:0];
+  assign o_violation_store_ssit_idx = i_sta_search_ssit_idx;
+
+  // ASSERTIONS
+  logic store_flushed;
+  logic load_flushed;
+
+  assign store_flushed = i_flush_valid && rob_same_or_younger(i_sta_search_rob_id, i_flush_rob_id);
+  assign load_flushed  = i_flush_valid && rob_same_or_younger(o_violation_rob_id, i_flush_rob_id);
+
+  a_flushed_store_finds_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(store_valid && store_flushed));
+
+  a_violation_survives_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_violation_valid && load_flushed));
+
+  a_marks_on_executed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (mark_r & i_entry_valid & ~i_executed) == '0);
+
+  a_train_with_violation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_violation_train |-> o_violation_valid);
+
+endmodule
