@@ -1,4 +1,4 @@
-// Load queue: entry state, sleep and wake, replay pick and store-resolve violation search.
+// Load queue: entries and pointers, sleep and wake, replay pick and E2 updates.
 module mfl_load_queue
   import mfl_pkg::*;
 #(
@@ -299,72 +299,38 @@ module mfl_load_queue
   end
 
   // RESOLVED STORES
-  // A load whose selected store is on another page replays with the search
-  // bound moved down to that store. This skips the stores between the two, so
-  // it is allowed only if each of them had its address at the select, and they
-  // are then known not to overlap the load. The queue keeps a bit per SQ slot,
-  // set by the store-resolve search and cleared when the head passes the slot.
-  // After a flush, only the slots older than the youngest surviving load keep
-  // their bits. That clear may come a cycle late, because no load allocated
-  // after the flush has reached its E2 update by then.
-  logic [SQ_ENTRIES-1:0]               search_slot;
-  logic [SQ_ENTRIES-1:0]               resolved_r;
-  logic [SQ_ENTRIES-1:0]               resolved_now;
-  logic [SQ_ENTRIES-1:0]               resolved_nxt;
-  logic [SQ_ENTRIES-1:0]               drained;
-  logic [SQ_ENTRIES-1:0]               kept;
-  logic [  SQ_PTR_W-1:0]               sq_head_prev_r;
-  logic                                flush_prev_r;
-  logic [  LQ_IDX_W-1:0]               youngest_idx;
-  logic [SQ_ENTRIES-1:0]               slot_range     [LOAD_PIPES];
   logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] upd_snapshot;
   logic [LOAD_PIPES-1:0]               narrow_ok;
   logic [LOAD_PIPES-1:0]               page_replay;
+  logic                                lq_empty;
+  logic [  LQ_IDX_W-1:0]               youngest_idx;
 
-  // Slot strictly between two pointers, and slot in [first, last)
-  function automatic logic slot_between(input logic [SQ_IDX_W-1:0] slot,
-                                        input logic [SQ_PTR_W-1:0] low,
-                                        input logic [SQ_PTR_W-1:0] high);
-    if (low[SQ_IDX_W] == high[SQ_IDX_W]) begin
-      return slot > low[SQ_IDX_W-1:0] && slot < high[SQ_IDX_W-1:0];
-    end
-    return slot > low[SQ_IDX_W-1:0] || slot < high[SQ_IDX_W-1:0];
-  endfunction
-
-  function automatic logic slot_from(input logic [SQ_IDX_W-1:0] slot,
-                                     input logic [SQ_PTR_W-1:0] first,
-                                     input logic [SQ_PTR_W-1:0] last);
-    return first != last && (slot == first[SQ_IDX_W-1:0] || slot_between(slot, first, last));
-  endfunction
-
+  assign lq_empty = tail_r == head_r;
   assign youngest_idx = tail_r[LQ_IDX_W-1:0] - LQ_IDX_W'(1);
 
   always_comb begin
-    for (int slot = 0; slot < SQ_ENTRIES; slot++) begin
-      search_slot[slot] = i_sta_search_valid &&
-          i_sta_search_sq_ptr[SQ_IDX_W-1:0] == SQ_IDX_W'(slot);
-      resolved_now[slot] = resolved_r[slot] || search_slot[slot];
-      drained[slot] = slot_from(SQ_IDX_W'(slot), sq_head_prev_r, i_sq_head_ptr);
-      kept[slot] = tail_r != head_r &&
-          slot_from(SQ_IDX_W'(slot), i_sq_head_ptr, sq_ptr_r[youngest_idx]);
-      resolved_nxt[slot] = search_slot[slot] ||
-          (resolved_r[slot] && !drained[slot] && !(flush_prev_r && !kept[slot]));
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      upd_snapshot[p] = sq_ptr_r[i_upd_idx[p]];
+      page_replay[p]  = i_upd_outcome[p] == LD_REPLAY && i_upd_wait[p] == WAIT_SQ_DRAIN;
     end
   end
 
-  // The bound must stay at or after the SQ head up to the load's E1, so a
-  // store at the head is waited for instead.
-  always_comb begin
-    for (int p = 0; p < LOAD_PIPES; p++) begin
-      upd_snapshot[p] = sq_ptr_r[i_upd_idx[p]];
-      for (int slot = 0; slot < SQ_ENTRIES; slot++) begin
-        slot_range[p][slot] = slot_between(SQ_IDX_W'(slot), i_upd_wait_sq_ptr[p], upd_snapshot[p]);
-      end
-      narrow_ok[p] = sq_older(i_sq_head_ptr, i_upd_wait_sq_ptr[p]) &&
-          !(|(slot_range[p] & ~resolved_now));
-      page_replay[p] = i_upd_outcome[p] == LD_REPLAY && i_upd_wait[p] == WAIT_SQ_DRAIN;
-    end
-  end
+  mfl_lq_resolved #(
+      .LOAD_PIPES(LOAD_PIPES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_resolved (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sta_search_valid(i_sta_search_valid),
+      .i_sta_search_slot (i_sta_search_sq_ptr[SQ_IDX_W-1:0]),
+      .i_sq_head_ptr     (i_sq_head_ptr),
+      .i_flush_valid     (i_flush_valid),
+      .i_lq_empty        (lq_empty),
+      .i_youngest_sq_ptr (sq_ptr_r[youngest_idx]),
+      .i_upd_wait_sq_ptr (i_upd_wait_sq_ptr),
+      .i_upd_snapshot    (upd_snapshot),
+      .o_narrow_ok       (narrow_ok)
+  );
 
   // MSHR RELEASE
   // Loads told MISS_FULL ask again when a busy bit falls or no MSHR is busy,
@@ -541,99 +507,41 @@ module mfl_load_queue
     end
   end
 
-  // MISS REQUEST
-  // The request is picked a cycle ahead and driven from flops, so the flush
-  // input reaches the controller's arbiter through no logic. A killed entry is
-  // left out of the next pick, but a request registered before the flush still
-  // goes out, and its answer finds no waiting entry. The second oldest
-  // candidate stands in when the first is accepted in this cycle.
-  logic                                 miss_req_valid_r;
-  logic [   LQ_IDX_W-1:0]               miss_req_idx_r;
-  logic [LINE_ADDR_W-1:0]               miss_req_line_r;
-  logic                                 miss_req_oldest_r;
-  logic [ LQ_ENTRIES-1:0]               miss_cand;
-  logic [            1:0]               miss_found;
-  logic [            1:0][  LQ_IDX_W:0] miss_choice;
-  logic                                 miss_accept;
-  logic                                 first_accepted;
-  logic                                 next_found;
-  logic [     LQ_IDX_W:0]               next_choice;
-  logic                                 miss_req_valid_nxt;
-  logic [   LQ_IDX_W-1:0]               miss_req_idx_nxt;
-  logic [LINE_ADDR_W-1:0]               miss_req_line_nxt;
-  logic [ LQ_ENTRIES-1:0]               open_entry;
-  logic [ LQ_ENTRIES-1:0][LQ_IDX_W-1:0] entry_idx;
-  logic                                 open_found;
-  logic [   LQ_IDX_W-1:0]               oldest_open_idx;
+  // MISS REQUEST AND OLDEST LOAD
+  logic [LQ_ENTRIES-1:0]                  miss_cand;
+  logic [LQ_ENTRIES-1:0]                  open_entry;
+  logic [LQ_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_line;
+  logic                                   miss_accept;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       miss_cand[i]  = state_r[i] == ENTRY_MISS;
       open_entry[i] = entry_valid[i] && state_r[i] != ENTRY_DONE;
-      entry_idx[i]  = LQ_IDX_W'(i);
+      entry_line[i] = {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:LINE_OFFSET_W]};
     end
   end
 
-  mfl_lq_age_pick #(
-      .ENTRIES(LQ_ENTRIES),
-      .PICKS  (2),
-      .DATA_W (LQ_IDX_W + 1)
-  ) u_miss_pick (
-      .i_data (kill_and_idx),
-      .i_valid(miss_cand),
-      .i_start(head_idx),
-      .o_valid(miss_found),
-      .o_data (miss_choice)
+  mfl_lq_miss #(
+      .LQ_ENTRIES(LQ_ENTRIES)
+  ) u_miss (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_miss_cand      (miss_cand),
+      .i_open           (open_entry),
+      .i_kill           (kill),
+      .i_entry_ptr      (entry_ptr),
+      .i_entry_line     (entry_line),
+      .i_head_idx       (head_idx),
+      .o_miss_req_valid (o_miss_req_valid),
+      .i_miss_req_ready (i_miss_req_ready),
+      .o_miss_req_idx   (o_miss_req_idx),
+      .o_miss_req_line  (o_miss_req_line),
+      .o_miss_req_oldest(o_miss_req_oldest),
+      .o_oldest_valid   (o_oldest_valid),
+      .o_oldest_ptr     (o_oldest_ptr)
   );
 
-  mfl_lq_age_pick #(
-      .ENTRIES(LQ_ENTRIES),
-      .PICKS  (1),
-      .DATA_W (LQ_IDX_W)
-  ) u_oldest_open (
-      .i_data (entry_idx),
-      .i_valid(open_entry),
-      .i_start(head_idx),
-      .o_valid(open_found),
-      .o_data (oldest_open_idx)
-  );
-
-  assign miss_accept = miss_req_valid_r && i_miss_req_ready;
-  assign first_accepted = miss_accept && miss_choice[0][LQ_IDX_W-1:0] == miss_req_idx_r;
-  assign next_found = first_accepted ? miss_found[1] : miss_found[0];
-  assign next_choice = first_accepted ? miss_choice[1] : miss_choice[0];
-  assign miss_req_valid_nxt = next_found && !next_choice[LQ_IDX_W];
-  assign miss_req_idx_nxt = next_choice[LQ_IDX_W-1:0];
-
-  always_comb begin
-    miss_req_line_nxt = '0;
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      if (miss_req_idx_nxt == LQ_IDX_W'(i)) begin
-        miss_req_line_nxt = miss_req_line_nxt | {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:LINE_OFFSET_W]};
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      miss_req_valid_r <= 1'b0;
-    end else begin
-      miss_req_valid_r <= miss_req_valid_nxt;
-    end
-  end
-
-  // The oldest flag is taken from this cycle's states, so a load that becomes
-  // the oldest in this cycle is flagged from its next request on.
-  always_ff @(posedge i_clk) begin
-    miss_req_idx_r    <= miss_req_idx_nxt;
-    miss_req_line_r   <= miss_req_line_nxt;
-    miss_req_oldest_r <= open_found && oldest_open_idx == miss_req_idx_nxt;
-  end
-
-  assign o_miss_req_valid  = miss_req_valid_r;
-  assign o_miss_req_idx    = miss_req_idx_r;
-  assign o_miss_req_line   = miss_req_line_r;
-  assign o_miss_req_oldest = miss_req_oldest_r;
+  assign miss_accept = o_miss_req_valid && i_miss_req_ready;
 
   // ORDERING CHECKS
   logic [LQ_ENTRIES-1:0][DWORD_ADDR_W-1:0] entry_dword;
@@ -694,22 +602,6 @@ module mfl_load_queue
       .o_violation_store_ssit_idx(o_violation_store_ssit_idx)
   );
 
-  // OLDEST UNFINISHED LOAD
-  logic                oldest_valid_r;
-  logic [LQ_PTR_W-1:0] oldest_ptr_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      oldest_valid_r <= 1'b0;
-    end else begin
-      oldest_valid_r <= open_found;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    oldest_ptr_r <= entry_ptr[oldest_open_idx];
-  end
-
   // ENTRY NEXT STATE
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
@@ -742,7 +634,7 @@ module mfl_load_queue
             else if (wake_miss[i]) state_nxt[i] = ENTRY_MISS;
           end
           ENTRY_MISS: begin
-            if (miss_accept && miss_req_idx_r == LQ_IDX_W'(i)) state_nxt[i] = ENTRY_MISS_WAIT;
+            if (miss_accept && o_miss_req_idx == LQ_IDX_W'(i)) state_nxt[i] = ENTRY_MISS_WAIT;
           end
           ENTRY_MISS_WAIT: begin
             // Answers for flushed or reallocated entries find no waiting entry
@@ -771,9 +663,6 @@ module mfl_load_queue
       executed_r     <= '0;
       narrowed_r     <= '0;
       recheck_r      <= '0;
-      resolved_r     <= '0;
-      sq_head_prev_r <= '0;
-      flush_prev_r   <= 1'b0;
       mshr_busy_r    <= '0;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
         state_r[i] <= ENTRY_FREE;
@@ -790,9 +679,6 @@ module mfl_load_queue
       executed_r     <= executed_nxt;
       narrowed_r     <= narrowed_nxt;
       recheck_r      <= recheck_nxt;
-      resolved_r     <= resolved_nxt;
-      sq_head_prev_r <= i_sq_head_ptr;
-      flush_prev_r   <= i_flush_valid;
       mshr_busy_r    <= i_mshr_busy;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
         state_r[i] <= state_nxt[i];
@@ -857,8 +743,6 @@ module mfl_load_queue
   assign o_issue_ready  = issue_ready_r;
   assign o_replay_valid = replay_valid_r;
   assign o_replay_idx   = replay_idx_r;
-  assign o_oldest_valid = oldest_valid_r;
-  assign o_oldest_ptr   = oldest_ptr_r;
 
   // ASSERTIONS
   logic [ ALLOC_LANES-1:0] alloc_ptr_ok;
@@ -896,7 +780,7 @@ module mfl_load_queue
   end
 
   assign occupancy = tail_r - head_r;
-  assign miss_target_ok = !miss_req_valid_r || state_r[miss_req_idx_r] == ENTRY_MISS;
+  assign miss_target_ok = !o_miss_req_valid || state_r[o_miss_req_idx] == ENTRY_MISS;
 
   // A first pass reaches its E2 update two cycles after its issue, so the
   // hold bits are delayed to meet it.

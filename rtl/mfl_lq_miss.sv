@@ -1,0 +1,145 @@
+// Miss requests of the load queue and its oldest unfinished load.
+module mfl_lq_miss
+  import mfl_pkg::*;
+#(
+    parameter  int LQ_ENTRIES = BUILD_CFG.lq_entries,
+    localparam int LQ_IDX_W   = $clog2(LQ_ENTRIES),
+    localparam int LQ_PTR_W   = LQ_IDX_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ENTRIES
+    input logic [LQ_ENTRIES-1:0]                  i_miss_cand,
+    input logic [LQ_ENTRIES-1:0]                  i_open,
+    input logic [LQ_ENTRIES-1:0]                  i_kill,
+    input logic [LQ_ENTRIES-1:0][   LQ_PTR_W-1:0] i_entry_ptr,
+    input logic [LQ_ENTRIES-1:0][LINE_ADDR_W-1:0] i_entry_line,
+    input logic [  LQ_IDX_W-1:0]                  i_head_idx,
+
+    // MISS REQUEST
+    output logic                   o_miss_req_valid,
+    input  logic                   i_miss_req_ready,
+    output logic [   LQ_IDX_W-1:0] o_miss_req_idx,
+    output logic [LINE_ADDR_W-1:0] o_miss_req_line,
+    output logic                   o_miss_req_oldest,
+
+    // OLDEST UNFINISHED LOAD
+    output logic                o_oldest_valid,
+    output logic [LQ_PTR_W-1:0] o_oldest_ptr
+);
+
+  // CANDIDATES
+  // The request is picked a cycle ahead and driven from flops, so the flush
+  // input reaches the controller's arbiter through no logic. A killed entry is
+  // left out of the next pick, but a request registered before the flush still
+  // goes out, and its answer finds no waiting entry. The second oldest
+  // candidate stands in when the first is accepted in this cycle.
+  logic                                 miss_req_valid_r;
+  logic [   LQ_IDX_W-1:0]               miss_req_idx_r;
+  logic [LINE_ADDR_W-1:0]               miss_req_line_r;
+  logic                                 miss_req_oldest_r;
+  logic [ LQ_ENTRIES-1:0][  LQ_IDX_W:0] kill_and_idx;
+  logic [ LQ_ENTRIES-1:0][LQ_IDX_W-1:0] entry_idx;
+  logic [            1:0]               miss_found;
+  logic [            1:0][  LQ_IDX_W:0] miss_choice;
+  logic                                 miss_accept;
+  logic                                 first_accepted;
+  logic                                 next_found;
+  logic [     LQ_IDX_W:0]               next_choice;
+  logic                                 miss_req_valid_nxt;
+  logic [   LQ_IDX_W-1:0]               miss_req_idx_nxt;
+  logic [LINE_ADDR_W-1:0]               miss_req_line_nxt;
+  logic                                 open_found;
+  logic [   LQ_IDX_W-1:0]               oldest_open_idx;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      kill_and_idx[i] = {i_kill[i], LQ_IDX_W'(i)};
+      entry_idx[i]    = LQ_IDX_W'(i);
+    end
+  end
+
+  mfl_lq_age_pick #(
+      .ENTRIES(LQ_ENTRIES),
+      .PICKS  (2),
+      .DATA_W (LQ_IDX_W + 1)
+  ) u_miss_pick (
+      .i_data (kill_and_idx),
+      .i_valid(i_miss_cand),
+      .i_start(i_head_idx),
+      .o_valid(miss_found),
+      .o_data (miss_choice)
+  );
+
+  mfl_lq_age_pick #(
+      .ENTRIES(LQ_ENTRIES),
+      .PICKS  (1),
+      .DATA_W (LQ_IDX_W)
+  ) u_oldest_open (
+      .i_data (entry_idx),
+      .i_valid(i_open),
+      .i_start(i_head_idx),
+      .o_valid(open_found),
+      .o_data (oldest_open_idx)
+  );
+
+  // NEXT REQUEST
+  assign miss_accept = miss_req_valid_r && i_miss_req_ready;
+  assign first_accepted = miss_accept && miss_choice[0][LQ_IDX_W-1:0] == miss_req_idx_r;
+  assign next_found = first_accepted ? miss_found[1] : miss_found[0];
+  assign next_choice = first_accepted ? miss_choice[1] : miss_choice[0];
+  assign miss_req_valid_nxt = next_found && !next_choice[LQ_IDX_W];
+  assign miss_req_idx_nxt = next_choice[LQ_IDX_W-1:0];
+  assign miss_req_line_nxt = i_entry_line[miss_req_idx_nxt];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      miss_req_valid_r <= 1'b0;
+    end else begin
+      miss_req_valid_r <= miss_req_valid_nxt;
+    end
+  end
+
+  // The oldest flag is taken from this cycle's states, so a load that becomes
+  // the oldest in this cycle is flagged from its next request on.
+  always_ff @(posedge i_clk) begin
+    miss_req_idx_r    <= miss_req_idx_nxt;
+    miss_req_line_r   <= miss_req_line_nxt;
+    miss_req_oldest_r <= open_found && oldest_open_idx == miss_req_idx_nxt;
+  end
+
+  assign o_miss_req_valid  = miss_req_valid_r;
+  assign o_miss_req_idx    = miss_req_idx_r;
+  assign o_miss_req_line   = miss_req_line_r;
+  assign o_miss_req_oldest = miss_req_oldest_r;
+
+  // OLDEST UNFINISHED LOAD
+  // Registered from this cycle's states, like the oldest flag.
+  logic                oldest_valid_r;
+  logic [LQ_PTR_W-1:0] oldest_ptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oldest_valid_r <= 1'b0;
+    end else begin
+      oldest_valid_r <= open_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    oldest_ptr_r <= i_entry_ptr[oldest_open_idx];
+  end
+
+  assign o_oldest_valid = oldest_valid_r;
+  assign o_oldest_ptr   = oldest_ptr_r;
+
+  // ASSERTIONS
+  a_request_is_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      miss_req_valid_nxt |-> i_miss_cand[miss_req_idx_nxt]);
+
+  a_oldest_is_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_found |-> i_open[oldest_open_idx]);
+
+endmodule
