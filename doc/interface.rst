@@ -105,8 +105,10 @@ is held while:
   still in the SQ and lacks its data, or lacks its address, or an older store
   of the same set still in the SQ lacks its address.
 
-The bit of a free entry carries no meaning. The LSU's own replays obey the
-same bits. A hold never changes a value returned, only when the load runs.
+A flush releases every load still waiting for its prediction, and such a load
+runs without one. A load is released in the cycle after the last condition
+ends. The bit of a free entry carries no meaning. The LSU's own replays obey
+the same bits. A hold never changes a value returned, only when the load runs.
 
 The predictor learns from ordering flushes. Training may take the allocation
 port for up to three cycles, during which both free counts read zero.
@@ -245,6 +247,14 @@ cycle removes the store or the load.
 The request appears in the cycle of the STA completion of the store that
 caused it, unless an older request is already pending. The ROB must not retire the named load, or anything
 younger, while the request is pending.
+
+A load can also be reported because of a probe. When a ProbeInvalidate takes
+a line, every load that has returned a value from that line and is not
+retired is marked. If a load older than a marked load then returns a value
+from the same line, the oldest such marked load is reported in the same way,
+in the cycle the older load's data is delivered. An older load that returned
+its value before the probe reports nothing. When a store's search and this
+check report different loads in one cycle, the older one is reported.
 
 Retire, flush and ROB head
 --------------------------

@@ -16,10 +16,15 @@ Unit                    Holds and does
 ``mfl_lsu``             Top level: instances, wiring and reset gating of the outputs.
 ``mfl_alloc``           Lane assignment of LQ and SQ indices, STA/STD pairing, the
                         ordering-flush request register.
-``mfl_load_queue``      LQ entries and pointers, sleep and wake, replay pick, miss
-                        requests, store-resolve violation search, hold bits.
-``mfl_lq_age_pick``     Oldest-first pick over the LQ, used by the replay and miss
-                        request picks.
+``mfl_load_queue``      LQ entries and pointers, E2 updates, sleep and wake, replay
+                        pick.
+``mfl_lq_hold``         Pending marks and predicted stores of the loads, hold bits.
+``mfl_lq_order``        Store-resolve violation search, line marks, load-load check,
+                        the violation request and its training indices.
+``mfl_lq_resolved``     Resolved bits per SQ slot, which allow a narrowed search.
+``mfl_lq_miss``         Miss request pick and the oldest unfinished load.
+``mfl_lq_age_pick``     Oldest-first pick over the LQ, used by the replay, miss,
+                        violation and load-load picks.
 ``mfl_load_pipe``       One per load pipe: AGU, DTLB request, SQ and CSB searches,
                         tag compare, data read, merge, extension, wakeup and result.
 ``mfl_store_pipe``      STA pipe (AGU, DTLB, SQ address write, LQ search, completion)
@@ -137,6 +142,35 @@ from a store younger than the resolving one is skipped, because that store
 covered every byte. The oldest violator goes to the ordering-flush register in
 ``mfl_alloc``, which keeps the oldest pending one until a flush covers it.
 
+The request carries ``violation_train`` with the SSIT index of the load,
+computed from its PC at allocation, and that of the store, which comes with
+the search. The load-load check below uses the same output. When both checks
+find a load in one cycle, only the older request is sent, and a store's
+request that loses trains nothing.
+
+Load-load ordering
+------------------
+
+Two loads to one address must never see new data and then old. When the L1
+reports a line event with ``line_event_invalid`` set, every executed load of
+that line is marked. The event is registered and compared with every entry in
+the next cycle. That compare covers the executed loads and the loads whose E2
+update comes in that cycle, so a load in E1, E2 or E3 at the event is marked.
+A load in E1 has sampled its way-valid bits before the state write and can
+still hit. Marking a load that read the new state costs at most a needless
+flush. The L1 must give the event in the cycle it writes the state flop or in
+the cycle after. A load whose E1 comes later misses.
+
+When a load delivers (an E2 update with LD_DONE), its line and LQ pointer are
+registered. In the next cycle they are compared with every marked, executed
+load of the line that is younger than it, and the matches are registered. In
+the cycle after, which is the delivering load's E4, the oldest match is picked
+and its ROB id goes out as a violation. The named load cannot retire before
+that cycle, because an older load is still completing. A flush in the request
+cycle that removes the named load drops the request. A load that delivered
+before the event raises nothing, because the check runs only at a delivery.
+Loads that forwarded from the SQ are marked as well, which is conservative.
+
 Forwarding and the store path
 -----------------------------
 
@@ -176,12 +210,36 @@ the load eligible at once.
 
 Each cycle the LQ picks the oldest eligible load for each pipe and registers
 the pick, which takes that pipe's issue slot in the next cycle. The issue
-ready is the inverse of that register.
+ready is the inverse of that register. A held load is not picked.
 
 A load that misses sleeps with a request pending. The LQ sends the oldest
 such request to the controller, which answers that the line is present
 (replay), names the MSHR to sleep on (a new one or the one already fetching
 the line), or says that no MSHR may be taken (sleep until one frees).
+
+Hold bits
+---------
+
+A load allocated with ``ss_alloc_hold`` set gets a pending mark. Its
+prediction comes two cycles later and names it by its LQ pointer. The
+prediction clears the mark and records the predicted store's SQ pointer, if
+a store is predicted. A prediction whose pointer does not name an allocated
+entry belongs to a flushed load and is dropped. A flush clears every pending
+mark, because the predictor drops the predictions it still has in flight.
+
+A load is held while it is pending, or while its predicted store is at or
+after the SQ head and that store's ``sq_st_ready`` bit is low. The predicted
+store is older than the load and at most SQ_ENTRIES behind its snapshot, so
+only its place against the head needs a check. The hold bits are registered
+from the next state, so a load allocated in cycle t is held from t+1, and a
+load is released in the cycle after its store's ready bit rises. A load can
+be held after its issue only when a prediction names a load allocated
+without a hold, and the replay pick then waits for it as well. An assertion
+checks at each first E2 update that the load was not held at its issue.
+
+The LQ also drives ``lq_oldest_valid`` and ``lq_oldest_ptr`` from flops: the
+oldest load that has not finished, the same one whose miss requests are
+flagged oldest. Both describe the previous cycle's states.
 
 L1 data cache
 -------------
