@@ -146,7 +146,10 @@ The request carries ``violation_train`` with the SSIT index of the load,
 computed from its PC at allocation, and that of the store, which comes with
 the search. The load-load check below uses the same output. When both checks
 find a load in one cycle, only the older request is sent, and a store's
-request that loses trains nothing.
+request that loses trains nothing. Each candidate of the store's search
+carries a bit, from flops, that tells whether it is the same as or older than
+the load named by the load-load check, so the choice adds no compare after
+the pick.
 
 Load-load ordering
 ------------------
@@ -163,9 +166,9 @@ the cycle after. A load whose E1 comes later misses.
 
 When a load delivers (an E2 update with LD_DONE), its line and LQ pointer are
 registered. In the next cycle they are compared with every marked, executed
-load of the line that is younger than it, and the matches are registered. In
-the cycle after, which is the delivering load's E4, the oldest match is picked
-and its ROB id goes out as a violation. The named load cannot retire before
+load of the line that is younger than it, and the oldest match is registered.
+In the cycle after, which is the delivering load's E4, its ROB id goes out as
+a violation. The named load cannot retire before
 that cycle, because an older load is still completing. A flush in the request
 cycle that removes the named load drops the request. A load that delivered
 before the event raises nothing, because the check runs only at a delivery.

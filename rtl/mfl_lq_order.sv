@@ -90,40 +90,6 @@ module mfl_lq_order
     end
   end
 
-  // STORE-RESOLVE SEARCH
-  // A flush that removes the store also removes every load younger than it, so
-  // dropping a flushed violator covers both cases and the store's ROB id is
-  // only checked by an assertion.
-  logic [       LQ_ENTRIES-1:0]                        violator;
-  logic [       LQ_ENTRIES-1:0][ROB_ID_W+SSIT_IDX_W:0] kill_and_rob;
-  logic                                                violator_found;
-  logic [ROB_ID_W+SSIT_IDX_W:0]                        violator_choice;
-  logic                                                store_valid;
-
-  always_comb begin
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      logic covered;
-      covered = i_fwd_valid[i] && sq_older(i_sta_search_sq_ptr, i_fwd_sq_ptr[i]);
-      violator[i] = i_entry_valid[i] && i_executed[i] && i_search_older[i] &&
-          i_dword[i] == i_sta_search_dword && |(i_mask[i] & i_sta_search_mask) && !covered;
-      kill_and_rob[i] = {i_kill[i], i_rob_id[i], i_ssit_idx[i]};
-    end
-  end
-
-  mfl_lq_age_pick #(
-      .ENTRIES(LQ_ENTRIES),
-      .PICKS  (1),
-      .DATA_W (ROB_ID_W + SSIT_IDX_W + 1)
-  ) u_violation_pick (
-      .i_data (kill_and_rob),
-      .i_valid(violator),
-      .i_start(i_sta_search_lq_idx),
-      .o_valid(violator_found),
-      .o_data (violator_choice)
-  );
-
-  assign store_valid = i_sta_search_valid && violator_found && !violator_choice[ROB_ID_W+SSIT_IDX_W];
-
   // LINE MARKS
   // The event is registered before its compare with every entry. A load in
   // E2 in the event cycle has its executed bit by then, and one in E2 in the
@@ -167,27 +133,28 @@ module mfl_lq_order
   end
 
   // LOAD-LOAD CHECK
-  // A load that delivers is registered, compared with the marked younger
-  // loads of its line in the next cycle, and the matches are registered again
-  // before the oldest is picked, so the request comes in the load's E4.
+  // A load that delivers is registered and compared in the next cycle with the
+  // marked younger loads of its line. The oldest match is registered, and its
+  // request goes out in the cycle after, the delivering load's E4.
   logic [LOAD_PIPES-1:0]                  check_valid_r;
   logic [LOAD_PIPES-1:0][LINE_ADDR_W-1:0] check_line_r;
   logic [LOAD_PIPES-1:0][   LQ_PTR_W-1:0] check_ptr_r;
-  logic [LQ_ENTRIES-1:0]                  match_nxt;
-  logic [LQ_ENTRIES-1:0]                  match_r;
-  logic [LQ_ENTRIES-1:0]                  match_live;
-  logic [LQ_ENTRIES-1:0][     ROB_ID_W:0] kill_and_id;
+  logic [LQ_ENTRIES-1:0]                  match;
   logic                                   match_found;
-  logic [    ROB_ID_W:0]                  match_choice;
+  logic [  LQ_PTR_W-1:0]                  match_ptr;
+  logic                                   named_valid_r;
+  logic [  LQ_PTR_W-1:0]                  named_ptr_r;
+  logic [  LQ_IDX_W-1:0]                  named_idx;
+  logic [  ROB_ID_W-1:0]                  named_rob_id;
   logic                                   load_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       check_valid_r <= '0;
-      match_r       <= '0;
+      named_valid_r <= 1'b0;
     end else begin
       check_valid_r <= upd_done;
-      match_r       <= match_nxt;
+      named_valid_r <= match_found;
     end
   end
 
@@ -196,60 +163,111 @@ module mfl_lq_order
       check_line_r[p] <= i_upd_line[p];
       check_ptr_r[p]  <= i_entry_ptr[i_upd_idx[p]];
     end
+    named_ptr_r <= match_ptr;
   end
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      match_nxt[i] = 1'b0;
+      match[i] = 1'b0;
       for (int p = 0; p < LOAD_PIPES; p++) begin
-        if (check_valid_r[p] && entry_line[i] == check_line_r[p] && lq_older(
-                check_ptr_r[p], i_entry_ptr[i]
-            )) begin
-          match_nxt[i] = 1'b1;
-        end
+        logic same_line;
+        logic younger;
+        same_line = entry_line[i] == check_line_r[p];
+        younger   = lq_older(check_ptr_r[p], i_entry_ptr[i]);
+        if (check_valid_r[p] && same_line && younger) match[i] = 1'b1;
       end
-      match_nxt[i]   = match_nxt[i] && i_entry_valid[i] && i_executed[i] && mark_r[i];
-      match_live[i]  = match_r[i] && i_entry_valid[i];
-      kill_and_id[i] = {i_kill[i], i_rob_id[i]};
+      match[i] = match[i] && i_entry_valid[i] && i_executed[i] && mark_r[i];
     end
   end
 
   mfl_lq_age_pick #(
       .ENTRIES(LQ_ENTRIES),
       .PICKS  (1),
-      .DATA_W (ROB_ID_W + 1)
+      .DATA_W (LQ_PTR_W)
   ) u_load_load_pick (
-      .i_data (kill_and_id),
-      .i_valid(match_live),
+      .i_data (i_entry_ptr),
+      .i_valid(match),
       .i_start(i_head_idx),
       .o_valid(match_found),
-      .o_data (match_choice)
+      .o_data (match_ptr)
   );
 
-  assign load_valid = match_found && !match_choice[ROB_ID_W];
+  // A flush in the last two cycles that removed the named load freed its
+  // entry, and one in this cycle kills it. Younger matches went with it.
+  assign named_idx = named_ptr_r[LQ_IDX_W-1:0];
+  assign named_rob_id = i_rob_id[named_idx];
+  assign load_valid = named_valid_r && i_entry_valid[named_idx] && !i_kill[named_idx];
+
+  // STORE-RESOLVE SEARCH
+  // A flush that removes the store also removes every load younger than it, so
+  // dropping a flushed violator covers both cases and the store's ROB id is
+  // only checked by an assertion. Each candidate also carries whether it is
+  // the same as or older than the load named by the load-load check. That bit
+  // comes from flops, so choosing between the two requests adds no compare
+  // after the pick.
+  localparam int VIOLATOR_W = ROB_ID_W + SSIT_IDX_W + 2;
+
+  logic [LQ_ENTRIES-1:0]                 violator;
+  logic [LQ_ENTRIES-1:0][VIOLATOR_W-1:0] violator_data;
+  logic                                  violator_found;
+  logic [VIOLATOR_W-1:0]                 violator_choice;
+  logic                                  violator_killed;
+  logic                                  violator_first;
+  logic [  ROB_ID_W-1:0]                 violator_rob_id;
+  logic [SSIT_IDX_W-1:0]                 violator_ssit_idx;
+  logic                                  store_valid;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic covered;
+      covered = i_fwd_valid[i] && sq_older(i_sta_search_sq_ptr, i_fwd_sq_ptr[i]);
+      violator[i] = i_entry_valid[i] && i_executed[i] && i_search_older[i] &&
+          i_dword[i] == i_sta_search_dword && |(i_mask[i] & i_sta_search_mask) && !covered;
+      violator_data[i] = {
+        i_kill[i],
+        i_entry_ptr[i] == named_ptr_r || lq_older(i_entry_ptr[i], named_ptr_r),
+        i_rob_id[i],
+        i_ssit_idx[i]
+      };
+    end
+  end
+
+  mfl_lq_age_pick #(
+      .ENTRIES(LQ_ENTRIES),
+      .PICKS  (1),
+      .DATA_W (VIOLATOR_W)
+  ) u_violation_pick (
+      .i_data (violator_data),
+      .i_valid(violator),
+      .i_start(i_sta_search_lq_idx),
+      .o_valid(violator_found),
+      .o_data (violator_choice)
+  );
+
+  assign {violator_killed, violator_first, violator_rob_id, violator_ssit_idx} = violator_choice;
+  assign store_valid = i_sta_search_valid && violator_found && !violator_killed;
 
   // VIOLATION OUTPUT
-  // Only the older request goes out. A store's request that loses in its
-  // cycle trains nothing.
+  // Only the older request goes out, and the store's when both name one load.
+  // A store's request that loses in its cycle trains nothing.
   logic take_load;
 
-  assign take_load = load_valid && (!store_valid || rob_older(
-      match_choice[ROB_ID_W-1:0], violator_choice[ROB_ID_W+SSIT_IDX_W-1:SSIT_IDX_W]
-  ));
+  assign take_load = load_valid && !(store_valid && violator_first);
 
   assign o_violation_valid = store_valid || load_valid;
-  assign o_violation_rob_id = take_load ? match_choice[ROB_ID_W-1:0] :
-                                          violator_choice[ROB_ID_W+SSIT_IDX_W-1:SSIT_IDX_W];
+  assign o_violation_rob_id = take_load ? named_rob_id : violator_rob_id;
   assign o_violation_train = store_valid && !take_load;
-  assign o_violation_load_ssit_idx = violator_choice[SSIT_IDX_W-1:0];
+  assign o_violation_load_ssit_idx = violator_ssit_idx;
   assign o_violation_store_ssit_idx = i_sta_search_ssit_idx;
 
   // ASSERTIONS
   logic store_flushed;
   logic load_flushed;
+  logic load_older;
 
   assign store_flushed = i_flush_valid && rob_same_or_younger(i_sta_search_rob_id, i_flush_rob_id);
-  assign load_flushed  = i_flush_valid && rob_same_or_younger(o_violation_rob_id, i_flush_rob_id);
+  assign load_flushed = i_flush_valid && rob_same_or_younger(o_violation_rob_id, i_flush_rob_id);
+  assign load_older = rob_older(named_rob_id, violator_rob_id);
 
   a_flushed_store_finds_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(store_valid && store_flushed));
@@ -263,5 +281,9 @@ module mfl_lq_order
 
   a_train_with_violation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_violation_train |-> o_violation_valid);
+
+  a_older_request_wins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_valid && store_valid |-> take_load == load_older);
 
 endmodule

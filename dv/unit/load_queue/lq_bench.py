@@ -394,7 +394,9 @@ class Bench:
         rng, model = self.rng, self.model
         count = 0
         for idx in candidates[:RETIRE_LANES]:
-            if model.entries[idx].state != "completed":
+            # The ROB sees a completion at E4 and retires it from the next cycle
+            if model.entries[idx].state != "completed" or \
+                    self.info[idx].get("e4", self.cycle) >= self.cycle:
                 break
             count += 1
         if "retire" in plan:
@@ -586,6 +588,8 @@ class Bench:
                     fields["wait_sq_ptr"] = self.sq_ptr(rng.randrange(low, info["snap"]))
             fields["wait"] = waits
         fields.setdefault("wait_sq_ptr", rng.getrandbits(cfg.sq_idx_w + 1))
+        if fields["outcome"] in (LD_DONE, LD_FAULT):
+            info["e4"] = self.cycle + 2
         return Update(idx=idx, **fields)
 
     def make_search(self, inp, plan):

@@ -139,7 +139,7 @@ async def test_flush_points(dut):
     model = bench.model
     hits = {"update": 0, "pick": 0, "search": 0}
     flushes = 0
-    while flushes < 60:
+    while flushes < 60 or (min(hits.values()) == 0 and flushes < 300):
         await bench.step()
         live = model.age_order()
         in_e2 = [stage[2] for stage in bench.stages if stage[2] is not None]
