@@ -168,9 +168,9 @@ When a load delivers (an E2 update with LD_DONE), its line and LQ pointer are
 registered. In the next cycle they are compared with every marked, executed
 load of the line that is younger than it, and the oldest match is registered.
 In the cycle after, which is the delivering load's E4, its ROB id goes out as
-a violation. The named load cannot retire before
-that cycle, because an older load is still completing. A flush in the request
-cycle that removes the named load drops the request. A load that delivered
+a violation. The named load cannot retire before the request is seen, because
+the older load completes only in that cycle. A flush that removes the named
+load before or in the request cycle drops the request. A load that delivered
 before the event raises nothing, because the check runs only at a delivery.
 Loads that forwarded from the SQ are marked as well, which is conservative.
 
