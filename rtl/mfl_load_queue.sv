@@ -1,4 +1,4 @@
-// Load queue: entry state, sleep and wake, replay pick and store-resolve violation search.
+// Load queue: entries and pointers, sleep and wake, replay pick and E2 updates.
 module mfl_load_queue
   import mfl_pkg::*;
 #(
@@ -19,13 +19,13 @@ module mfl_load_queue
     input logic i_rst_n,
 
     // ALLOCATION
-    input  logic      [ALLOC_LANES-1:0]               i_alloc_valid,
-    input  logic      [ALLOC_LANES-1:0][LQ_PTR_W-1:0] i_alloc_ptr,
-    input  logic      [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_alloc_sq_ptr,
-    input  uop_kind_e [ALLOC_LANES-1:0]               i_alloc_kind,
-    input  logic      [ALLOC_LANES-1:0][ROB_ID_W-1:0] i_alloc_rob_id,
-    input  logic      [ALLOC_LANES-1:0][    VA_W-1:0] i_alloc_pc,
-    input  logic      [ALLOC_LANES-1:0]               i_alloc_hold,
+    input logic      [ALLOC_LANES-1:0]               i_alloc_valid,
+    input logic      [ALLOC_LANES-1:0][LQ_PTR_W-1:0] i_alloc_ptr,
+    input logic      [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_alloc_sq_ptr,
+    input uop_kind_e [ALLOC_LANES-1:0]               i_alloc_kind,
+    input logic      [ALLOC_LANES-1:0][ROB_ID_W-1:0] i_alloc_rob_id,
+    input logic      [ALLOC_LANES-1:0][    VA_W-1:0] i_alloc_pc,
+    input logic      [ALLOC_LANES-1:0]               i_alloc_hold,
 
     // STORE-SET PREDICTIONS
     input  logic [ALLOC_LANES-1:0]               i_pred_valid,
@@ -33,9 +33,9 @@ module mfl_load_queue
     input  logic [ALLOC_LANES-1:0]               i_pred_store_valid,
     input  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_pred_sq_ptr,
     input  logic [ SQ_ENTRIES-1:0]               i_sq_st_ready,
-    output logic      [   LQ_PTR_W-1:0]               o_tail_ptr,
-    output logic      [   LQ_CNT_W-1:0]               o_free,
-    output logic      [ LQ_ENTRIES-1:0]               o_hold,
+    output logic [   LQ_PTR_W-1:0]               o_tail_ptr,
+    output logic [   LQ_CNT_W-1:0]               o_free,
+    output logic [ LQ_ENTRIES-1:0]               o_hold,
 
     // RETIRE AND FLUSH
     input logic      [RETIRE_LANES-1:0]               i_retire_valid,
@@ -92,11 +92,11 @@ module mfl_load_queue
     output logic [  SSIT_IDX_W-1:0] o_violation_store_ssit_idx,
 
     // LINE EVENTS FROM THE L1 AND THE OLDEST LOAD
-    input  logic                    i_line_event_valid,
-    input  logic [ LINE_ADDR_W-1:0] i_line_event_line,
-    input  logic                    i_line_event_invalid,
-    output logic                    o_oldest_valid,
-    output logic [    LQ_PTR_W-1:0] o_oldest_ptr,
+    input  logic                   i_line_event_valid,
+    input  logic [LINE_ADDR_W-1:0] i_line_event_line,
+    input  logic                   i_line_event_invalid,
+    output logic                   o_oldest_valid,
+    output logic [   LQ_PTR_W-1:0] o_oldest_ptr,
 
     // WAKE SOURCES
     input logic [SQ_ENTRIES-1:0] i_sq_data_valid,
@@ -115,13 +115,6 @@ module mfl_load_queue
     input  miss_status_e                   i_miss_resp_status,
     input  logic         [ MSHR_IDX_W-1:0] i_miss_resp_mshr
 );
-
-  // PORTS NOT YET USED
-  assign o_violation_train          = 1'b0;
-  assign o_violation_load_ssit_idx  = '0;
-  assign o_violation_store_ssit_idx = '0;
-  assign o_oldest_valid             = 1'b0;
-  assign o_oldest_ptr               = '0;
 
   localparam int SQ_SLOTS = 2 ** SQ_IDX_W;
   localparam int LANE_IDX_W = $clog2(ALLOC_LANES);
@@ -166,67 +159,67 @@ module mfl_load_queue
   endfunction
 
   // QUEUE POINTERS
-  logic         [   LQ_PTR_W-1:0]               head_r;
-  logic         [   LQ_PTR_W-1:0]               head_nxt;
-  logic         [   LQ_PTR_W-1:0]               tail_r;
-  logic         [   LQ_PTR_W-1:0]               tail_nxt;
-  logic         [   LQ_CNT_W-1:0]               free_r;
-  logic         [   LQ_CNT_W-1:0]               free_nxt;
-  logic         [   LQ_IDX_W-1:0]               head_idx;
+  logic         [  LQ_PTR_W-1:0]                  head_r;
+  logic         [  LQ_PTR_W-1:0]                  head_nxt;
+  logic         [  LQ_PTR_W-1:0]                  tail_r;
+  logic         [  LQ_PTR_W-1:0]                  tail_nxt;
+  logic         [  LQ_CNT_W-1:0]                  free_r;
+  logic         [  LQ_CNT_W-1:0]                  free_nxt;
+  logic         [  LQ_IDX_W-1:0]                  head_idx;
 
   // ENTRY CONTROL
-  entry_state_e                                 state_r        [LQ_ENTRIES];
-  entry_state_e                                 state_nxt      [LQ_ENTRIES];
-  logic         [ LQ_ENTRIES-1:0]               executed_r;
-  logic         [ LQ_ENTRIES-1:0]               executed_nxt;
-  ld_wait_e                                     wait_r         [LQ_ENTRIES];
-  ld_wait_e                                     wait_nxt       [LQ_ENTRIES];
-  logic         [ MSHR_IDX_W-1:0]               mshr_r         [LQ_ENTRIES];
-  logic         [ MSHR_IDX_W-1:0]               mshr_nxt       [LQ_ENTRIES];
-  logic         [ LQ_ENTRIES-1:0]               narrowed_r;
-  logic         [ LQ_ENTRIES-1:0]               narrowed_nxt;
-  logic         [ LQ_ENTRIES-1:0]               recheck_r;
-  logic         [ LQ_ENTRIES-1:0]               recheck_nxt;
+  entry_state_e                                   state_r        [LQ_ENTRIES];
+  entry_state_e                                   state_nxt      [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0]                  executed_r;
+  logic         [LQ_ENTRIES-1:0]                  executed_nxt;
+  ld_wait_e                                       wait_r         [LQ_ENTRIES];
+  ld_wait_e                                       wait_nxt       [LQ_ENTRIES];
+  logic         [MSHR_IDX_W-1:0]                  mshr_r         [LQ_ENTRIES];
+  logic         [MSHR_IDX_W-1:0]                  mshr_nxt       [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0]                  narrowed_r;
+  logic         [LQ_ENTRIES-1:0]                  narrowed_nxt;
+  logic         [LQ_ENTRIES-1:0]                  recheck_r;
+  logic         [LQ_ENTRIES-1:0]                  recheck_nxt;
 
   // ENTRY DATA
-  logic         [ LQ_ENTRIES-1:0]               wrap_r;
-  logic         [   ROB_ID_W-1:0]               rob_id_r       [LQ_ENTRIES];
-  uop_kind_e                                    kind_r         [LQ_ENTRIES];
-  logic         [   SQ_PTR_W-1:0]               sq_ptr_r       [LQ_ENTRIES];
-  logic         [       VA_W-1:0]               va_r           [LQ_ENTRIES];
-  mem_size_e                                    size_r         [LQ_ENTRIES];
-  load_ext_e                                    ext_r          [LQ_ENTRIES];
-  logic         [     PREG_W-1:0]               dest_r         [LQ_ENTRIES];
-  logic         [ LQ_ENTRIES-1:0]               translated_r;
-  logic         [      PPN_W-1:0]               ppn_r          [LQ_ENTRIES];
-  logic         [DWORD_BYTES-1:0]               mask_r         [LQ_ENTRIES];
-  logic         [ LQ_ENTRIES-1:0]               fwd_valid_r;
-  logic         [   SQ_PTR_W-1:0]               fwd_sq_ptr_r   [LQ_ENTRIES];
-  logic         [   SQ_PTR_W-1:0]               wait_sq_ptr_r  [LQ_ENTRIES];
-  logic         [   SQ_PTR_W-1:0]               bound_r        [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0]                  wrap_r;
+  logic         [LQ_ENTRIES-1:0][   ROB_ID_W-1:0] rob_id_r;
+  uop_kind_e                                      kind_r         [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0][   SQ_PTR_W-1:0] sq_ptr_r;
+  logic         [LQ_ENTRIES-1:0][ SSIT_IDX_W-1:0] ssit_r;
+  logic         [      VA_W-1:0]                  va_r           [LQ_ENTRIES];
+  mem_size_e                                      size_r         [LQ_ENTRIES];
+  load_ext_e                                      ext_r          [LQ_ENTRIES];
+  logic         [    PREG_W-1:0]                  dest_r         [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0]                  translated_r;
+  logic         [     PPN_W-1:0]                  ppn_r          [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0][DWORD_BYTES-1:0] mask_r;
+  logic         [LQ_ENTRIES-1:0]                  fwd_valid_r;
+  logic         [LQ_ENTRIES-1:0][   SQ_PTR_W-1:0] fwd_sq_ptr_r;
+  logic         [  SQ_PTR_W-1:0]                  wait_sq_ptr_r  [LQ_ENTRIES];
+  logic         [  SQ_PTR_W-1:0]                  bound_r        [LQ_ENTRIES];
 
-  // REPLAY AND HOLD REGISTERS
-  logic         [ LOAD_PIPES-1:0]               replay_valid_r;
-  logic         [ LOAD_PIPES-1:0][LQ_IDX_W-1:0] replay_idx_r;
-  logic         [ LOAD_PIPES-1:0]               issue_ready_r;
-  logic         [ LQ_ENTRIES-1:0]               hold_r;
+  // REPLAY REGISTERS
+  logic         [LOAD_PIPES-1:0]                  replay_valid_r;
+  logic         [LOAD_PIPES-1:0][   LQ_IDX_W-1:0] replay_idx_r;
+  logic         [LOAD_PIPES-1:0]                  issue_ready_r;
 
   // PER-ENTRY TERMS
-  logic         [ LQ_ENTRIES-1:0]               entry_valid;
-  logic         [ LQ_ENTRIES-1:0]               kill;
-  logic         [ LQ_ENTRIES-1:0]               retire_free;
-  logic         [ LQ_ENTRIES-1:0]               alloc_hit;
-  logic         [ LANE_IDX_W-1:0]               alloc_lane     [LQ_ENTRIES];
-  logic         [ LQ_ENTRIES-1:0]               upd_hit;
-  logic         [ PIPE_IDX_W-1:0]               upd_pipe       [LQ_ENTRIES];
-  logic         [ LQ_ENTRIES-1:0]               answer_hit;
-  logic         [ LQ_ENTRIES-1:0]               wake_ready;
-  logic         [ LQ_ENTRIES-1:0]               wake_miss;
-  logic         [ LQ_ENTRIES-1:0]               store_gone;
-  logic         [ LQ_ENTRIES-1:0]               search_older;
+  logic         [LQ_ENTRIES-1:0]                  entry_valid;
+  logic         [LQ_ENTRIES-1:0]                  kill;
+  logic         [LQ_ENTRIES-1:0]                  retire_free;
+  logic         [LQ_ENTRIES-1:0]                  alloc_hit;
+  logic         [LANE_IDX_W-1:0]                  alloc_lane     [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0]                  upd_hit;
+  logic         [PIPE_IDX_W-1:0]                  upd_pipe       [LQ_ENTRIES];
+  logic         [LQ_ENTRIES-1:0]                  answer_hit;
+  logic         [LQ_ENTRIES-1:0]                  wake_ready;
+  logic         [LQ_ENTRIES-1:0]                  wake_miss;
+  logic         [LQ_ENTRIES-1:0]                  store_gone;
+  logic         [LQ_ENTRIES-1:0]                  search_older;
 
   // ALLOCATION
-  logic         [ LANE_CNT_W-1:0]               alloc_count;
+  logic         [LANE_CNT_W-1:0]                  alloc_count;
 
   always_comb begin
     alloc_count = '0;
@@ -306,72 +299,38 @@ module mfl_load_queue
   end
 
   // RESOLVED STORES
-  // A load whose selected store is on another page replays with the search
-  // bound moved down to that store. This skips the stores between the two, so
-  // it is allowed only if each of them had its address at the select, and they
-  // are then known not to overlap the load. The queue keeps a bit per SQ slot,
-  // set by the store-resolve search and cleared when the head passes the slot.
-  // After a flush, only the slots older than the youngest surviving load keep
-  // their bits. That clear may come a cycle late, because no load allocated
-  // after the flush has reached its E2 update by then.
-  logic [SQ_ENTRIES-1:0]               search_slot;
-  logic [SQ_ENTRIES-1:0]               resolved_r;
-  logic [SQ_ENTRIES-1:0]               resolved_now;
-  logic [SQ_ENTRIES-1:0]               resolved_nxt;
-  logic [SQ_ENTRIES-1:0]               drained;
-  logic [SQ_ENTRIES-1:0]               kept;
-  logic [  SQ_PTR_W-1:0]               sq_head_prev_r;
-  logic                                flush_prev_r;
-  logic [  LQ_IDX_W-1:0]               youngest_idx;
-  logic [SQ_ENTRIES-1:0]               slot_range     [LOAD_PIPES];
   logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] upd_snapshot;
   logic [LOAD_PIPES-1:0]               narrow_ok;
   logic [LOAD_PIPES-1:0]               page_replay;
+  logic                                lq_empty;
+  logic [  LQ_IDX_W-1:0]               youngest_idx;
 
-  // Slot strictly between two pointers, and slot in [first, last)
-  function automatic logic slot_between(input logic [SQ_IDX_W-1:0] slot,
-                                        input logic [SQ_PTR_W-1:0] low,
-                                        input logic [SQ_PTR_W-1:0] high);
-    if (low[SQ_IDX_W] == high[SQ_IDX_W]) begin
-      return slot > low[SQ_IDX_W-1:0] && slot < high[SQ_IDX_W-1:0];
-    end
-    return slot > low[SQ_IDX_W-1:0] || slot < high[SQ_IDX_W-1:0];
-  endfunction
-
-  function automatic logic slot_from(input logic [SQ_IDX_W-1:0] slot,
-                                     input logic [SQ_PTR_W-1:0] first,
-                                     input logic [SQ_PTR_W-1:0] last);
-    return first != last && (slot == first[SQ_IDX_W-1:0] || slot_between(slot, first, last));
-  endfunction
-
+  assign lq_empty = tail_r == head_r;
   assign youngest_idx = tail_r[LQ_IDX_W-1:0] - LQ_IDX_W'(1);
 
   always_comb begin
-    for (int slot = 0; slot < SQ_ENTRIES; slot++) begin
-      search_slot[slot] = i_sta_search_valid &&
-          i_sta_search_sq_ptr[SQ_IDX_W-1:0] == SQ_IDX_W'(slot);
-      resolved_now[slot] = resolved_r[slot] || search_slot[slot];
-      drained[slot] = slot_from(SQ_IDX_W'(slot), sq_head_prev_r, i_sq_head_ptr);
-      kept[slot] = tail_r != head_r &&
-          slot_from(SQ_IDX_W'(slot), i_sq_head_ptr, sq_ptr_r[youngest_idx]);
-      resolved_nxt[slot] = search_slot[slot] ||
-          (resolved_r[slot] && !drained[slot] && !(flush_prev_r && !kept[slot]));
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      upd_snapshot[p] = sq_ptr_r[i_upd_idx[p]];
+      page_replay[p]  = i_upd_outcome[p] == LD_REPLAY && i_upd_wait[p] == WAIT_SQ_DRAIN;
     end
   end
 
-  // The bound must stay at or after the SQ head up to the load's E1, so a
-  // store at the head is waited for instead.
-  always_comb begin
-    for (int p = 0; p < LOAD_PIPES; p++) begin
-      upd_snapshot[p] = sq_ptr_r[i_upd_idx[p]];
-      for (int slot = 0; slot < SQ_ENTRIES; slot++) begin
-        slot_range[p][slot] = slot_between(SQ_IDX_W'(slot), i_upd_wait_sq_ptr[p], upd_snapshot[p]);
-      end
-      narrow_ok[p] = sq_older(i_sq_head_ptr, i_upd_wait_sq_ptr[p]) &&
-          !(|(slot_range[p] & ~resolved_now));
-      page_replay[p] = i_upd_outcome[p] == LD_REPLAY && i_upd_wait[p] == WAIT_SQ_DRAIN;
-    end
-  end
+  mfl_lq_resolved #(
+      .LOAD_PIPES(LOAD_PIPES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_resolved (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sta_search_valid(i_sta_search_valid),
+      .i_sta_search_slot (i_sta_search_sq_ptr[SQ_IDX_W-1:0]),
+      .i_sq_head_ptr     (i_sq_head_ptr),
+      .i_flush_valid     (i_flush_valid),
+      .i_lq_empty        (lq_empty),
+      .i_youngest_sq_ptr (sq_ptr_r[youngest_idx]),
+      .i_upd_wait_sq_ptr (i_upd_wait_sq_ptr),
+      .i_upd_snapshot    (upd_snapshot),
+      .o_narrow_ok       (narrow_ok)
+  );
 
   // MSHR RELEASE
   // Loads told MISS_FULL ask again when a busy bit falls or no MSHR is busy,
@@ -475,6 +434,37 @@ module mfl_load_queue
     end
   end
 
+  // HOLD BITS
+  logic [LQ_ENTRIES-1:0] hold;
+  logic [LQ_ENTRIES-1:0] alloc_hold;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      alloc_hold[i] = i_alloc_hold[alloc_lane[i]];
+    end
+  end
+
+  mfl_lq_hold #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_hold (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_entry_valid     (entry_valid),
+      .i_entry_ptr       (entry_ptr),
+      .i_entry_sq_ptr    (sq_ptr_r),
+      .i_alloc_hit       (alloc_hit),
+      .i_alloc_hold      (alloc_hold),
+      .i_flush_valid     (i_flush_valid),
+      .i_pred_valid      (i_pred_valid),
+      .i_pred_lq_ptr     (i_pred_lq_ptr),
+      .i_pred_store_valid(i_pred_store_valid),
+      .i_pred_sq_ptr     (i_pred_sq_ptr),
+      .i_sq_st_ready     (i_sq_st_ready),
+      .i_sq_head_ptr     (i_sq_head_ptr),
+      .o_hold            (hold)
+  );
+
   // REPLAY PICK
   // The flush kill travels with each candidate and drops the pick afterwards,
   // which keeps the late flush input out of the select tree. A flushed pick
@@ -489,7 +479,7 @@ module mfl_load_queue
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      replay_cand[i]  = state_r[i] == ENTRY_READY;
+      replay_cand[i]  = state_r[i] == ENTRY_READY && !hold[i];
       kill_and_idx[i] = {kill[i], LQ_IDX_W'(i)};
     end
   end
@@ -517,137 +507,100 @@ module mfl_load_queue
     end
   end
 
-  // MISS REQUEST
-  // The request is picked a cycle ahead and driven from flops, so the flush
-  // input reaches the controller's arbiter through no logic. A killed entry is
-  // left out of the next pick, but a request registered before the flush still
-  // goes out, and its answer finds no waiting entry. The second oldest
-  // candidate stands in when the first is accepted in this cycle.
-  logic                                 miss_req_valid_r;
-  logic [   LQ_IDX_W-1:0]               miss_req_idx_r;
-  logic [LINE_ADDR_W-1:0]               miss_req_line_r;
-  logic                                 miss_req_oldest_r;
-  logic [ LQ_ENTRIES-1:0]               miss_cand;
-  logic [            1:0]               miss_found;
-  logic [            1:0][  LQ_IDX_W:0] miss_choice;
-  logic                                 miss_accept;
-  logic                                 first_accepted;
-  logic                                 next_found;
-  logic [     LQ_IDX_W:0]               next_choice;
-  logic                                 miss_req_valid_nxt;
-  logic [   LQ_IDX_W-1:0]               miss_req_idx_nxt;
-  logic [LINE_ADDR_W-1:0]               miss_req_line_nxt;
-  logic [ LQ_ENTRIES-1:0]               open_entry;
-  logic [ LQ_ENTRIES-1:0][LQ_IDX_W-1:0] entry_idx;
-  logic                                 open_found;
-  logic [   LQ_IDX_W-1:0]               oldest_open_idx;
+  // MISS REQUEST AND OLDEST LOAD
+  logic [LQ_ENTRIES-1:0]                  miss_cand;
+  logic [LQ_ENTRIES-1:0]                  open_entry;
+  logic [LQ_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_line;
+  logic                                   miss_accept;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       miss_cand[i]  = state_r[i] == ENTRY_MISS;
       open_entry[i] = entry_valid[i] && state_r[i] != ENTRY_DONE;
-      entry_idx[i]  = LQ_IDX_W'(i);
+      entry_line[i] = {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:LINE_OFFSET_W]};
     end
   end
 
-  mfl_lq_age_pick #(
-      .ENTRIES(LQ_ENTRIES),
-      .PICKS  (2),
-      .DATA_W (LQ_IDX_W + 1)
-  ) u_miss_pick (
-      .i_data (kill_and_idx),
-      .i_valid(miss_cand),
-      .i_start(head_idx),
-      .o_valid(miss_found),
-      .o_data (miss_choice)
+  mfl_lq_miss #(
+      .LQ_ENTRIES(LQ_ENTRIES)
+  ) u_miss (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_miss_cand      (miss_cand),
+      .i_open           (open_entry),
+      .i_kill           (kill),
+      .i_entry_ptr      (entry_ptr),
+      .i_entry_line     (entry_line),
+      .i_head_idx       (head_idx),
+      .o_miss_req_valid (o_miss_req_valid),
+      .i_miss_req_ready (i_miss_req_ready),
+      .o_miss_req_idx   (o_miss_req_idx),
+      .o_miss_req_line  (o_miss_req_line),
+      .o_miss_req_oldest(o_miss_req_oldest),
+      .o_oldest_valid   (o_oldest_valid),
+      .o_oldest_ptr     (o_oldest_ptr)
   );
 
-  mfl_lq_age_pick #(
-      .ENTRIES(LQ_ENTRIES),
-      .PICKS  (1),
-      .DATA_W (LQ_IDX_W)
-  ) u_oldest_open (
-      .i_data (entry_idx),
-      .i_valid(open_entry),
-      .i_start(head_idx),
-      .o_valid(open_found),
-      .o_data (oldest_open_idx)
-  );
+  assign miss_accept = o_miss_req_valid && i_miss_req_ready;
 
-  assign miss_accept = miss_req_valid_r && i_miss_req_ready;
-  assign first_accepted = miss_accept && miss_choice[0][LQ_IDX_W-1:0] == miss_req_idx_r;
-  assign next_found = first_accepted ? miss_found[1] : miss_found[0];
-  assign next_choice = first_accepted ? miss_choice[1] : miss_choice[0];
-  assign miss_req_valid_nxt = next_found && !next_choice[LQ_IDX_W];
-  assign miss_req_idx_nxt = next_choice[LQ_IDX_W-1:0];
-
-  always_comb begin
-    miss_req_line_nxt = '0;
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      if (miss_req_idx_nxt == LQ_IDX_W'(i)) begin
-        miss_req_line_nxt = miss_req_line_nxt | {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:LINE_OFFSET_W]};
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      miss_req_valid_r <= 1'b0;
-    end else begin
-      miss_req_valid_r <= miss_req_valid_nxt;
-    end
-  end
-
-  // The oldest flag is taken from this cycle's states, so a load that becomes
-  // the oldest in this cycle is flagged from its next request on.
-  always_ff @(posedge i_clk) begin
-    miss_req_idx_r    <= miss_req_idx_nxt;
-    miss_req_line_r   <= miss_req_line_nxt;
-    miss_req_oldest_r <= open_found && oldest_open_idx == miss_req_idx_nxt;
-  end
-
-  assign o_miss_req_valid  = miss_req_valid_r;
-  assign o_miss_req_idx    = miss_req_idx_r;
-  assign o_miss_req_line   = miss_req_line_r;
-  assign o_miss_req_oldest = miss_req_oldest_r;
-
-  // VIOLATION SEARCH
-  // A flush that removes the store also removes every load younger than it, so
-  // dropping a flushed violator covers both cases and the store's ROB id is
-  // only checked by an assertion.
-  logic [LQ_ENTRIES-1:0]             violator;
-  logic [LQ_ENTRIES-1:0][ROB_ID_W:0] kill_and_rob;
-  logic                              violator_found;
-  logic [    ROB_ID_W:0]             violator_choice;
+  // ORDERING CHECKS
+  logic [LQ_ENTRIES-1:0][DWORD_ADDR_W-1:0] entry_dword;
+  logic [LOAD_PIPES-1:0][ LINE_ADDR_W-1:0] upd_line;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      logic same_dword;
-      logic covered;
       search_older[i] = entry_ptr[i] == i_sta_search_lq_ptr ||
           lq_older(i_sta_search_lq_ptr, entry_ptr[i]);
-      same_dword = {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:DWORD_OFFSET_W]} == i_sta_search_dword;
-      covered = fwd_valid_r[i] && sq_older(i_sta_search_sq_ptr, fwd_sq_ptr_r[i]);
-      violator[i] = entry_valid[i] && executed_r[i] && search_older[i] && same_dword &&
-          |(mask_r[i] & i_sta_search_mask) && !covered;
-      kill_and_rob[i] = {kill[i], rob_id_r[i]};
+      entry_dword[i] = {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:DWORD_OFFSET_W]};
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      upd_line[p] = {i_upd_ppn[p], i_upd_va[p][PAGE_OFFSET_W-1:LINE_OFFSET_W]};
     end
   end
 
-  mfl_lq_age_pick #(
-      .ENTRIES(LQ_ENTRIES),
-      .PICKS  (1),
-      .DATA_W (ROB_ID_W + 1)
-  ) u_violation_pick (
-      .i_data (kill_and_rob),
-      .i_valid(violator),
-      .i_start(i_sta_search_lq_ptr[LQ_IDX_W-1:0]),
-      .o_valid(violator_found),
-      .o_data (violator_choice)
+  mfl_lq_order #(
+      .LOAD_PIPES(LOAD_PIPES),
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .ROB_ID_W  (ROB_ID_W)
+  ) u_order (
+      .i_clk                     (i_clk),
+      .i_rst_n                   (i_rst_n),
+      .i_entry_valid             (entry_valid),
+      .i_executed                (executed_r),
+      .i_alloc_hit               (alloc_hit),
+      .i_kill                    (kill),
+      .i_entry_ptr               (entry_ptr),
+      .i_rob_id                  (rob_id_r),
+      .i_ssit_idx                (ssit_r),
+      .i_dword                   (entry_dword),
+      .i_mask                    (mask_r),
+      .i_fwd_valid               (fwd_valid_r),
+      .i_fwd_sq_ptr              (fwd_sq_ptr_r),
+      .i_head_idx                (head_idx),
+      .i_flush_valid             (i_flush_valid),
+      .i_flush_rob_id            (i_flush_rob_id),
+      .i_upd_valid               (i_upd_valid),
+      .i_upd_idx                 (i_upd_idx),
+      .i_upd_outcome             (i_upd_outcome),
+      .i_upd_line                (upd_line),
+      .i_sta_search_valid        (i_sta_search_valid),
+      .i_sta_search_dword        (i_sta_search_dword),
+      .i_sta_search_mask         (i_sta_search_mask),
+      .i_sta_search_sq_ptr       (i_sta_search_sq_ptr),
+      .i_sta_search_lq_idx       (i_sta_search_lq_ptr[LQ_IDX_W-1:0]),
+      .i_sta_search_rob_id       (i_sta_search_rob_id),
+      .i_sta_search_ssit_idx     (i_sta_search_ssit_idx),
+      .i_search_older            (search_older),
+      .i_line_event_valid        (i_line_event_valid),
+      .i_line_event_line         (i_line_event_line),
+      .i_line_event_invalid      (i_line_event_invalid),
+      .o_violation_valid         (o_violation_valid),
+      .o_violation_rob_id        (o_violation_rob_id),
+      .o_violation_train         (o_violation_train),
+      .o_violation_load_ssit_idx (o_violation_load_ssit_idx),
+      .o_violation_store_ssit_idx(o_violation_store_ssit_idx)
   );
-
-  assign o_violation_valid  = i_sta_search_valid && violator_found && !violator_choice[ROB_ID_W];
-  assign o_violation_rob_id = violator_choice[ROB_ID_W-1:0];
 
   // ENTRY NEXT STATE
   always_comb begin
@@ -681,7 +634,7 @@ module mfl_load_queue
             else if (wake_miss[i]) state_nxt[i] = ENTRY_MISS;
           end
           ENTRY_MISS: begin
-            if (miss_accept && miss_req_idx_r == LQ_IDX_W'(i)) state_nxt[i] = ENTRY_MISS_WAIT;
+            if (miss_accept && o_miss_req_idx == LQ_IDX_W'(i)) state_nxt[i] = ENTRY_MISS_WAIT;
           end
           ENTRY_MISS_WAIT: begin
             // Answers for flushed or reallocated entries find no waiting entry
@@ -707,13 +660,9 @@ module mfl_load_queue
       replay_valid_r <= '0;
       replay_idx_r   <= '0;
       issue_ready_r  <= '1;
-      hold_r         <= '0;
       executed_r     <= '0;
       narrowed_r     <= '0;
       recheck_r      <= '0;
-      resolved_r     <= '0;
-      sq_head_prev_r <= '0;
-      flush_prev_r   <= 1'b0;
       mshr_busy_r    <= '0;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
         state_r[i] <= ENTRY_FREE;
@@ -727,13 +676,9 @@ module mfl_load_queue
       replay_valid_r <= pick_valid;
       replay_idx_r   <= pick_idx;
       issue_ready_r  <= ~pick_valid;
-      hold_r         <= '0;
       executed_r     <= executed_nxt;
       narrowed_r     <= narrowed_nxt;
       recheck_r      <= recheck_nxt;
-      resolved_r     <= resolved_nxt;
-      sq_head_prev_r <= i_sq_head_ptr;
-      flush_prev_r   <= i_flush_valid;
       mshr_busy_r    <= i_mshr_busy;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
         state_r[i] <= state_nxt[i];
@@ -751,6 +696,7 @@ module mfl_load_queue
         rob_id_r[i] <= i_alloc_rob_id[alloc_lane[i]];
         kind_r[i]   <= i_alloc_kind[alloc_lane[i]];
         sq_ptr_r[i] <= i_alloc_sq_ptr[alloc_lane[i]];
+        ssit_r[i]   <= ssit_index(i_alloc_pc[alloc_lane[i]]);
       end
       if (upd_hit[i]) begin
         va_r[i]          <= i_upd_va[upd_pipe[i]];
@@ -793,7 +739,7 @@ module mfl_load_queue
   // OUTPUTS
   assign o_tail_ptr     = tail_r;
   assign o_free         = free_r;
-  assign o_hold         = hold_r;
+  assign o_hold         = hold;
   assign o_issue_ready  = issue_ready_r;
   assign o_replay_valid = replay_valid_r;
   assign o_replay_idx   = replay_idx_r;
@@ -805,7 +751,9 @@ module mfl_load_queue
   logic [  LQ_ENTRIES-1:0] in_window;
   logic [  LOAD_PIPES-1:0] upd_target_ok;
   logic [  LOAD_PIPES-1:0] replay_target_ok;
-  logic                    store_flushed;
+  logic [  LOAD_PIPES-1:0] issue_not_held;
+  logic [  LQ_ENTRIES-1:0] hold_e1_r;
+  logic [  LQ_ENTRIES-1:0] hold_e2_r;
   logic                    miss_target_ok;
   logic [  LQ_ENTRIES-1:0] bound_ok;
 
@@ -832,8 +780,14 @@ module mfl_load_queue
   end
 
   assign occupancy = tail_r - head_r;
-  assign miss_target_ok = !miss_req_valid_r || state_r[miss_req_idx_r] == ENTRY_MISS;
-  assign store_flushed = i_flush_valid && rob_same_or_younger(i_sta_search_rob_id, i_flush_rob_id);
+  assign miss_target_ok = !o_miss_req_valid || state_r[o_miss_req_idx] == ENTRY_MISS;
+
+  // A first pass reaches its E2 update two cycles after its issue, so the
+  // hold bits are delayed to meet it.
+  always_ff @(posedge i_clk) begin
+    hold_e1_r <= hold;
+    hold_e2_r <= hold_e1_r;
+  end
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
@@ -842,6 +796,8 @@ module mfl_load_queue
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin
       replay_target_ok[p] = !replay_valid_r[p] || state_r[replay_idx_r[p]] == ENTRY_PIPE;
+      issue_not_held[p] = !i_upd_valid[p] || state_r[i_upd_idx[p]] != ENTRY_ISSUE ||
+          !hold_e2_r[i_upd_idx[p]];
       upd_target_ok[p] = !i_upd_valid[p] ||
           ((state_r[i_upd_idx[p]] == ENTRY_ISSUE || state_r[i_upd_idx[p]] == ENTRY_PIPE) &&
            (i_upd_outcome[p] != LD_SLEEP ||
@@ -875,11 +831,8 @@ module mfl_load_queue
   a_ready_is_not_replay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_ready_r == ~replay_valid_r);
 
-  a_hold_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r == '0);
-
-  a_flushed_store_finds_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_violation_valid && store_flushed));
+  a_held_load_not_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &issue_not_held);
 
   a_miss_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
