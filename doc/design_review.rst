@@ -82,11 +82,13 @@ First review
      - A load issued in the cycle after allocation reaches E1 before its
        store-set prediction, runs early and is flushed on every iteration.
      - high
-     - The SSIT is read in the allocation cycle and the LFST in the next; a
-       load waits for its prediction.
-     - Not written yet: the store-set predictor is not built.
-       ``dv/top/test_perf.py::ordering_flush_rate`` measures the rate without
-       it.
+     - The SSIT is read in the allocation cycle and the LFST in the next. A
+       load whose PC has a valid store set is held from the cycle after its
+       allocation until its prediction is written.
+     - ``dv/top/test_top_predictor.py::issue_after_allocation``,
+       ``dv/top/test_perf.py::ordering_flush_rate``,
+       ``dv/unit/store_set::lookup_hold_and_prediction``,
+       ``dv/unit/load_queue::test_hold``
    * - 8
      - Aliasing loads make three passes each and cap throughput at 1.65 loads
        a cycle (large) and 0.83 (small).
@@ -94,7 +96,8 @@ First review
      - Registered per-entry hold bits keep a load that is known to wait out of
        the pipes.
      - ``dv/top/test_perf.py::throughput_aliasing_stream`` (reports passes per
-       load); the hold sources are not built.
+       load), ``dv/top/test_top_predictor.py::late_store_passes``,
+       ``dv/unit/load_queue::test_replay_skips_held``
    * - 9
      - The lone open CSB entry is closed at once, so same-line stores drain at
        one every two or three cycles.
@@ -121,7 +124,8 @@ First review
      - SSIT training changes two rows of a one-port RAM with no write mask.
      - low
      - The allocation stall for training is up to three cycles.
-     - Not written yet: the store-set predictor is not built.
+     - ``dv/unit/store_set::training_cases``,
+       ``dv/top/test_top_predictor.py::test_allocation_stall_limit``
 
 Second review
 -------------
@@ -188,8 +192,11 @@ Second review
      - high
      - Each SQ entry keeps its store-set id, and a load is held while any
        older SQ entry with its id lacks an address, as well as while its
-       predicted store lacks data.
-     - Not written yet: the store-set predictor is not built.
+       predicted store lacks data. Each SQ entry keeps a link to the previous
+       store of its set, and a store counts as ready only once every linked
+       older store has an address.
+     - ``dv/top/test_top_predictor.py::set_resolving_out_of_order``,
+       ``dv/unit/store_queue::store_set_chain``
 
 Review of a later change
 ------------------------

@@ -568,10 +568,6 @@ the parts that carry them must follow them.
   the lock.
 * Atomics at the ROB head. The sequencer announces a write on
   ``o_seq_perform_valid`` one cycle ahead, as the interface states.
-* Store sets. Each SQ entry keeps its store-set id, and a load is held while
-  any older SQ entry of its set lacks an address, as well as while its
-  predicted store lacks data. A single last-store entry per set lets a load
-  pass an older store of its set whose address comes late.
 * Read after a Writeback. The oldest load may need a line that a younger miss
   has just written back. Its read still waits for the WbAck in this release,
   which can cost a second L2 round trip.
