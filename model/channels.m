@@ -5,9 +5,12 @@ const
   LOOP: 1;  -- ticks between two LRs of a spin loop
 
 -- PROTOCOL CHOICES
--- Each of these is set as the specification requires. run.sh flips one at a
--- time in a copy to reproduce the counterexample that led to the rule.
+-- Each of these is set as the specification requires. run.sh flips them in a
+-- copy to reproduce the counterexample that led to each rule.
   CSB_IN_ORDER: false;          -- a CSB entry may use its line only when it is the oldest
+  HOLD_ACK_FOR_HEAD: true;      -- the CSB head, an LR and a load send CompAck after their next attempt
+  HOLD_ACK_FOR_ALL: false;      -- every requester sends CompAck only after it has used the line
+  WB_BEFORE_LATER_READ: true;   -- the L2 processes a Writeback before a later request for its line
   LR_YIELDS_TO_PROBE: true;     -- an LR does not restart the window while a probe waits
   UPGRADE_DATA_IF_LOST: true;   -- the L2 answers an Upgrade from a non-sharer with GrantData
   UPGRADE_RESERVES_WAY: true;   -- a shared line with an Upgrade outstanding is never a victim
@@ -49,6 +52,7 @@ type
     kind: AKind;
     op: OpKind;
     phase: MPhase;
+    head: boolean;  -- allocated for the CSB head
   end;
 
 var
@@ -67,6 +71,7 @@ var
   spin_line: Line;
   spin_old: Val;
   spin_due: 0..LOOP;
+  head_granted: boolean;            -- the CSB head holds a grant it requested as head
 
   -- L2 AND SECOND AGENT
   dir_l1: array[Line] of DirState;
@@ -128,12 +133,29 @@ begin
   return ch_b.count > 0 & ch_b.slot[0].line = l;
 end;
 
+-- from B valid until the answer has been taken by the L2
+function probe_unanswered(l: Line): boolean;
+begin
+  return exists i: 0..CAP-1 do
+    (i < ch_b.count & ch_b.slot[i].line = l) |
+    (i < ch_c.count & ch_c.slot[i].kind != C_WRITEBACK & ch_c.slot[i].line = l)
+  endexists;
+end;
+
+function writeback_on_c(l: Line): boolean;
+begin
+  return exists i: 0..CAP-1 do
+    i < ch_c.count & ch_c.slot[i].kind = C_WRITEBACK & ch_c.slot[i].line = l
+  endexists;
+end;
+
 procedure free_mshr(l: Line);
 begin
   mshr[l].valid := false;
   undefine mshr[l].kind;
   undefine mshr[l].op;
   undefine mshr[l].phase;
+  undefine mshr[l].head;
 end;
 
 procedure alloc_mshr(l: Line; kind: AKind; op: OpKind);
@@ -143,6 +165,16 @@ begin
   mshr[l].kind := kind;
   mshr[l].op := op;
   mshr[l].phase := MP_SEND;
+  mshr[l].head := false;
+  if op = OP_CSB then
+    mshr[l].head := csb_oldest = l;
+  endif;
+end;
+
+-- CompAck waits for the requester's next attempt
+function holds_grant(l: Line): boolean;
+begin
+  return HOLD_ACK_FOR_ALL | (HOLD_ACK_FOR_HEAD & (mshr[l].op != OP_CSB | mshr[l].head));
 end;
 
 procedure set_oldest_after_write(var oldest: Line; var pending: LineFlags; l: Line);
@@ -169,6 +201,11 @@ end;
 function may_use(oldest: Line; pending: LineFlags; l: Line): boolean;
 begin
   return !CSB_IN_ORDER | oldest = l;
+end;
+
+function agent_holds(l: Line): boolean;
+begin
+  return HOLD_ACK_FOR_ALL | (HOLD_ACK_FOR_HEAD & ag_oldest = l);
 end;
 
 function lr_ready(l: Line): boolean;
@@ -212,6 +249,7 @@ ruleset v: Val do
     undefine spin_line;
     undefine spin_old;
     undefine spin_due;
+    head_granted := false;
     undefine ch_a;
     undefine ch_b;
     undefine ch_c;
@@ -269,6 +307,9 @@ ruleset l: Line do
     ==>
     begin
       l1_write(l, v);
+      if csb_oldest = l then
+        head_granted := false;
+      endif;
       set_oldest_after_write(csb_oldest, csb, l);
       if mshr[l].valid & mshr[l].op = OP_CSB then
         mshr[l].phase := MP_ACK;
@@ -277,7 +318,7 @@ ruleset l: Line do
   end;
 
   rule "MSHR sends its request"
-    mshr[l].valid & mshr[l].phase = MP_SEND & !wb_pending[l] & has_room(ch_a)
+    mshr[l].valid & mshr[l].phase = MP_SEND & !(wb_valid & wb_line = l) & has_room(ch_a)
   ==>
   begin
     switch mshr[l].kind
@@ -306,6 +347,7 @@ ruleset l: Line do
   ==>
   begin
     if l1_state[l] = M then
+      assert !wb_pending[l] "second Writeback of a line before its WbAck";
       wb_valid := true;
       wb_line := l;
       wb_val := l1_val[l];
@@ -316,8 +358,9 @@ ruleset l: Line do
   end;
 
   -- LR SPIN LOOP
+  -- The loop starts only with an empty CSB, which keeps the model within its time.
   rule "spin starts"
-    !spin & !csb[l]
+    !spin & forall o: Line do !csb[o] endforall
   ==>
   begin
     spin := true;
@@ -402,6 +445,8 @@ begin
   pop(ch_b);
   assert !(mshr[l].valid & (mshr[l].phase = MP_USE | mshr[l].phase = MP_ACK))
     "probe between grant and CompAck";
+  assert !(head_granted & csb_oldest = l & (l1_state[l] = E | l1_state[l] = M))
+    "a probe took the line granted to the CSB head";
   if l1_state[l] = M then
     push_data(ch_c, C_PROBE_ACK_DATA, l, l1_val[l], false);
   else
@@ -422,6 +467,7 @@ var m: Msg;
 begin
   m := ch_d.slot[0];
   pop(ch_d);
+  assert m.kind = D_WB_ACK | !probe_unanswered(m.line) "grant while a probe is unanswered";
   switch m.kind
     case D_GRANT_DATA:
       assert mshr[m.line].valid & mshr[m.line].phase = MP_WAIT "GrantData without a request";
@@ -445,13 +491,21 @@ begin
       wb_pending[m.line] := false;
   endswitch;
   if m.kind != D_WB_ACK then
-    mshr[m.line].phase := MP_USE;
+    if mshr[m.line].head then
+      head_granted := true;
+    endif;
+    if holds_grant(m.line) then
+      mshr[m.line].phase := MP_USE;
+    else
+      mshr[m.line].phase := MP_ACK;
+    endif;
   endif;
 end;
 
 -- L2
 rule "L2 takes a request"
-  ch_a.count > 0 & busy[ch_a.slot[0].line] = FREE & has_room(ch_d)
+  ch_a.count > 0 & busy[ch_a.slot[0].line] = FREE & has_room(ch_d) &
+  (!WB_BEFORE_LATER_READ | !writeback_on_c(ch_a.slot[0].line))
 ==>
 var l: Line;
     k: MsgKind;
@@ -472,6 +526,9 @@ begin
     undefine ag_val[l];
   endif;
   excl := ag_state[l] = AN;
+
+  -- a Writeback or ProbeAckData for the line has reached memory by now
+  assert mem[l] = last_val[l] "grant carries a stale value";
 
   switch k
     case A_READ_SHARED:
@@ -532,7 +589,11 @@ begin
         dir_l1[m.line] := DN;
         ag_state[m.line] := AX;
         ag_val[m.line] := mem[m.line];
-        busy[m.line] := AG_USE;
+        if agent_holds(m.line) then
+          busy[m.line] := AG_USE;
+        else
+          busy[m.line] := FREE;
+        endif;
       endif;
   endswitch;
 end;
@@ -570,7 +631,9 @@ ruleset l: Line do
     else
       ag_state[l] := AX;
       ag_val[l] := mem[l];
-      busy[l] := AG_USE;
+      if agent_holds(l) then
+        busy[l] := AG_USE;
+      endif;
     endif;
   end;
 
@@ -655,4 +718,22 @@ cover "the L1 reads a line the directory still lists it as owning"
   exists l: Line do
     dir_l1[l] = DX & l1_state[l] = I & mshr[l].valid & mshr[l].kind = READ_SHARED &
     mshr[l].phase = MP_WAIT
+  endexists;
+
+cover "a read leaves before the WbAck of its line"
+  exists l: Line do
+    mshr[l].valid & mshr[l].kind != UPGRADE & mshr[l].phase = MP_WAIT & wb_pending[l]
+  endexists;
+
+cover "a read waits on A behind the Writeback of its line"
+  ch_a.count > 0 & writeback_on_c(ch_a.slot[0].line);
+
+cover "a grant for a younger CSB entry is acknowledged at once"
+  exists l: Line do
+    mshr[l].valid & mshr[l].op = OP_CSB & !mshr[l].head & mshr[l].phase = MP_ACK
+  endexists;
+
+cover "the CSB head loses write permission to a probe"
+  exists l: Line do
+    csb[l] & csb_oldest = l & (l1_state[l] = E | l1_state[l] = M) & probe_waiting(l)
   endexists;

@@ -287,6 +287,19 @@ begin
   endif;
 end;
 
+-- The load's own grant is acknowledged after its next attempt, used or not.
+procedure load_attempted(l: Line);
+var ok: boolean;
+    m: Midx;
+begin
+  find_mshr(l, ok, m);
+  if ok then
+    if mshr[m].owner = OWN_LOAD & mshr[m].phase = MP_USE then
+      mshr[m].phase := MP_ACK;
+    endif;
+  endif;
+end;
+
 -- ONE CLOCK CYCLE
 -- Every block reads the flops as they were at the start of the cycle (the *0
 -- copies) and writes their next values.
@@ -447,6 +460,10 @@ begin
       case OP_CSB:
         find_way(op_line, have_way, w);
         find_mshr(op_line, have_mshr, m);
+        -- the entry's own grant is acknowledged after this attempt, whatever its answer
+        if have_mshr & mshr[m].owner = OWN_CSB & mshr[m].phase = MP_USE then
+          mshr[m].phase := MP_ACK;
+        endif;
         if have_way & (state0[w] = E | state0[w] = M) then
           -- written at the end of this cycle, which is also the answer cycle
           if csb_cover then
@@ -454,9 +471,6 @@ begin
             last_val[op_line] := csb_val;
           endif;
           state[w] := M;
-          if have_mshr & mshr[m].owner = OWN_CSB & mshr[m].phase = MP_USE then
-            mshr[m].phase := MP_ACK;
-          endif;
           csb_valid := false;
           undefine csb_line;
           undefine csb_val;
@@ -602,8 +616,10 @@ begin
         next_ld := LD_E3;
       elsif !have_way then
         next_ld := LD_MISS;
+        load_attempted(ld_line);
       elsif ctl_read then
         next_ld := LD_E1;
+        load_attempted(ld_line);
       else
         ld_val := data0[w];
         next_ld := LD_E3;
@@ -611,12 +627,7 @@ begin
       undefine ld_tag;
     case LD_E3:
       assert ld_val = ld_expect "load returned a stale value";
-      find_mshr(ld_line, have_mshr, m);
-      if have_mshr then
-        if mshr[m].owner = OWN_LOAD & mshr[m].phase = MP_USE then
-          mshr[m].phase := MP_ACK;
-        endif;
-      endif;
+      load_attempted(ld_line);
       next_ld := LD_IDLE;
     case LD_SLEEP:
       if !busy0[ld_m] then
@@ -690,6 +701,7 @@ begin
     switch msg.kind
       case D_BEAT1:
         assert mshr[msg.m].valid & mshr[msg.m].phase = MP_WAIT "beat without a request";
+        assert !((b_valid | p_out) & b_line = msg.line) "grant while a probe is unanswered";
         data[mshr[msg.m].way] := msg.val;
         mshr[msg.m].phase := MP_BEAT;
       case D_BEAT2:
@@ -697,6 +709,7 @@ begin
         mshr[msg.m].phase := MP_FILL;
       case D_GRANT:
         assert mshr[msg.m].valid & mshr[msg.m].phase = MP_WAIT "Grant without a request";
+        assert !((b_valid | p_out) & b_line = msg.line) "grant while a probe is unanswered";
         mshr[msg.m].phase := MP_FILL;
       case D_WB_ACK:
         if outside_wait & outside_line = msg.line then
@@ -949,3 +962,12 @@ cover "the load sleeps on the CSB's MSHR"
 
 cover "both MSHRs in use"
   forall x: Midx do mshr[x].valid endforall;
+
+cover "a probe takes dirty data from the line of the CSB entry"
+  op_valid & op_kind = OP_PROBE & op_stage = 3 & op_data & csb_valid & csb_line = op_line;
+
+cover "the load's grant is acknowledged after an attempt that did not use it"
+  ld_stage = LD_E1 &
+  exists x: Midx do
+    mshr[x].valid & mshr[x].owner = OWN_LOAD & mshr[x].phase = MP_ACK & mshr[x].line = ld_line
+  endexists;

@@ -43,27 +43,40 @@ check() {
   fi
 }
 
-# variant MODEL CONSTANT VALUE EXPECTED: flip one protocol choice in a copy.
+# variant MODEL EXPECTED CONSTANT=VALUE...: flip protocol choices in a copy.
 variant() {
-  sed "s/^  $2: [a-z0-9]*;/  $2: $3;/" "$root/model/$1.m" > "$out/$1_$2.m"
-  if cmp -s "$root/model/$1.m" "$out/$1_$2.m"; then
-    echo "$1 $2: FAIL, constant not found"
-    status=1
-    return
-  fi
-  check "$1_$2" "$out/$1_$2.m" "$4"
+  model=$1
+  expect=$2
+  shift 2
+  name=$model
+  cp "$root/model/$model.m" "$out/variant.m"
+  for flip in "$@"; do
+    constant=${flip%%=*}
+    name=${name}_$constant
+    sed "s/^  $constant: [a-z0-9]*;/  $constant: ${flip#*=};/" "$out/variant.m" > "$out/flipped.m"
+    if cmp -s "$out/variant.m" "$out/flipped.m"; then
+      echo "$model $constant: FAIL, constant not found"
+      status=1
+      return
+    fi
+    mv "$out/flipped.m" "$out/variant.m"
+  done
+  mv "$out/variant.m" "$out/$name.m"
+  check "$name" "$out/$name.m" "$expect"
 }
 
 check channels "$root/model/channels.m"
 check controller "$root/model/controller.m"
 
 if [ "${1:-}" = "--counterexamples" ]; then
-  variant channels CSB_IN_ORDER true 'deadlock'
-  variant channels LR_YIELDS_TO_PROBE false 'liveness property "every operation can finish" violated'
-  variant channels UPGRADE_DATA_IF_LOST false 'dataless Grant after the copy was lost'
-  variant channels UPGRADE_RESERVES_WAY false 'dataless Grant after the copy was lost'
-  variant controller STATE_AFTER_TAG 1 'load returned a stale value'
-  variant controller BUSY_UNTIL_FILL false 'no progress once new work stops'
+  variant channels 'deadlock' CSB_IN_ORDER=true HOLD_ACK_FOR_ALL=true
+  variant channels 'a probe took the line granted to the CSB head' HOLD_ACK_FOR_HEAD=false
+  variant channels 'grant carries a stale value' WB_BEFORE_LATER_READ=false
+  variant channels 'liveness property "every operation can finish" violated' LR_YIELDS_TO_PROBE=false
+  variant channels 'dataless Grant after the copy was lost' UPGRADE_DATA_IF_LOST=false
+  variant channels 'dataless Grant after the copy was lost' UPGRADE_RESERVES_WAY=false
+  variant controller 'load returned a stale value' STATE_AFTER_TAG=1
+  variant controller 'no progress once new work stops' BUSY_UNTIL_FILL=false
 fi
 
 exit $status
