@@ -4,10 +4,6 @@
 // build leaves some of them unused.
 lint_off -rule UNUSEDPARAM -file "*/mfl_pkg.sv"
 
-// Channel B carries probes, which the L1 controller does not accept yet. Its
-// ready is held low and the probe fields are left unread.
-lint_off -rule UNUSEDSIGNAL -file "*/mfl_l1d.sv" -match "*i_l2b_*"
-
 // Top-level inputs and status of features not built yet: the store-set
 // predictor (PC), the FENCE, AMO, LR and SC sequencer (AMO function and
 // destination, ROB head, committed-empty and store-buffer-empty status).

@@ -101,66 +101,84 @@ module mfl_l1d
     output logic [L2_SOURCE_W-1:0] o_l2e_source
 );
 
-  // PORTS NOT YET USED
-  assign o_line_event_valid   = 1'b0;
-  assign o_line_event_line    = '0;
-  assign o_line_event_invalid = 1'b0;
-
   localparam int MSHR_CNT_W = $clog2(MSHRS + 1);
   localparam int WB_IDX_W = (WB_BUFFERS > 1) ? $clog2(WB_BUFFERS) : 1;
+  localparam int PROBE_ENTRIES = 4;
+  localparam int PROBE_IDX_W = $clog2(PROBE_ENTRIES);
   localparam int REQ_IDX_W = (LQ_IDX_W > CSB_IDX_W) ? LQ_IDX_W : CSB_IDX_W;
   localparam int HALF_BYTES = LINE_BYTES / BEATS_PER_LINE;
 
-  typedef enum logic [1:0] {
-    OP_FILL   = 2'd0,
-    OP_WBREAD = 2'd1,
-    OP_MISS   = 2'd2,
-    OP_CSB    = 2'd3
+  typedef enum logic [2:0] {
+    OP_FILL   = 3'd0,
+    OP_WBREAD = 3'd1,
+    OP_MISS   = 3'd2,
+    OP_CSB    = 3'd3,
+    OP_PROBE  = 3'd4
   } ctrl_op_e;
 
   // INTERNAL CONNECTIONS
-  logic                               mshr_lookup_hit;
-  logic  [ MSHR_IDX_W-1:0]            mshr_lookup_mshr;
-  logic  [   L1D_WAYS-1:0]            mshr_lookup_reserved;
-  logic  [      MSHRS-1:0]            mshr_lookup_wb_match;
-  logic  [ MSHR_CNT_W-1:0]            mshr_free_count;
-  logic  [ MSHR_IDX_W-1:0]            mshr_free_mshr;
-  logic                               wb_free;
-  logic                               wb_spare;
-  logic  [   WB_IDX_W-1:0]            wb_free_buffer;
-  logic                               wbread_waiting;
-  logic                               fill_req_valid;
-  logic  [ MSHR_IDX_W-1:0]            fill_req_mshr;
-  logic  [LINE_ADDR_W-1:0]            fill_req_line;
-  logic  [  WAY_IDX_W-1:0]            fill_req_way;
-  mesi_e                              fill_req_state;
-  logic                               fill_req_tag_write;
-  logic                               wbread_req_valid;
-  logic  [ MSHR_IDX_W-1:0]            wbread_req_mshr;
-  logic                               wbread_req_prio;
-  logic  [LINE_ADDR_W-1:0]            wbread_req_line;
-  logic  [  WAY_IDX_W-1:0]            wbread_req_way;
-  logic                               fill_wr_valid;
-  logic  [  WAY_IDX_W-1:0]            fill_wr_way;
-  logic  [  SET_IDX_W-1:0]            fill_wr_set;
-  logic                               fill_wr_beat;
-  logic  [     BEAT_W-1:0]            fill_wr_data;
-  logic  [   L1D_WAYS-1:0][TAG_W-1:0] ctrl_tags;
-  logic  [     LINE_W-1:0]            ctrl_rd_data;
-  mesi_e [   L1D_WAYS-1:0]            lookup_state;
-  logic                               victim_valid;
-  logic  [  WAY_IDX_W-1:0]            victim_way;
-  logic                               clean_valid;
-  logic  [  WAY_IDX_W-1:0]            clean_way;
+  logic                                     mshr_lookup_hit;
+  logic  [ MSHR_IDX_W-1:0]                  mshr_lookup_mshr;
+  logic  [   L1D_WAYS-1:0]                  mshr_lookup_reserved;
+  logic  [      MSHRS-1:0]                  mshr_lookup_wb_match;
+  logic  [      MSHRS-1:0]                  mshr_lookup_lines;
+  logic  [      MSHRS-1:0]                  mshr_grant;
+  logic  [      MSHRS-1:0][LINE_ADDR_W-1:0] mshr_lines;
+  logic  [      MSHRS-1:0]                  mshr_owed;
+  logic  [      MSHRS-1:0]                  wb_unsent;
+  logic  [      MSHRS-1:0]                  wb_sent;
+  logic                                     probe_req_valid;
+  logic  [LINE_ADDR_W-1:0]                  probe_req_line;
+  logic                                     probe_req_invalidate;
+  logic  [PROBE_IDX_W-1:0]                  probe_req_entry;
+  logic                                     wbc_want;
+  logic                                     wbc_start_ok;
+  logic                                     wbc_valid;
+  logic                                     wbc_ready;
+  logic  [LINE_ADDR_W-1:0]                  wbc_addr;
+  logic  [L2_SOURCE_W-1:0]                  wbc_source;
+  logic                                     wbc_beat;
+  logic  [     BEAT_W-1:0]                  wbc_data;
+  logic  [ MSHR_CNT_W-1:0]                  mshr_free_count;
+  logic  [ MSHR_IDX_W-1:0]                  mshr_free_mshr;
+  logic                                     wb_free;
+  logic                                     wb_spare;
+  logic  [   WB_IDX_W-1:0]                  wb_free_buffer;
+  logic                                     wbread_waiting;
+  logic                                     fill_req_valid;
+  logic  [ MSHR_IDX_W-1:0]                  fill_req_mshr;
+  logic  [LINE_ADDR_W-1:0]                  fill_req_line;
+  logic  [  WAY_IDX_W-1:0]                  fill_req_way;
+  mesi_e                                    fill_req_state;
+  logic                                     fill_req_tag_write;
+  logic                                     wbread_req_valid;
+  logic  [ MSHR_IDX_W-1:0]                  wbread_req_mshr;
+  logic                                     wbread_req_prio;
+  logic  [LINE_ADDR_W-1:0]                  wbread_req_line;
+  logic  [  WAY_IDX_W-1:0]                  wbread_req_way;
+  logic                                     fill_wr_valid;
+  logic  [  WAY_IDX_W-1:0]                  fill_wr_way;
+  logic  [  SET_IDX_W-1:0]                  fill_wr_set;
+  logic                                     fill_wr_beat;
+  logic  [     BEAT_W-1:0]                  fill_wr_data;
+  logic  [   L1D_WAYS-1:0][      TAG_W-1:0] ctrl_tags;
+  logic  [     LINE_W-1:0]                  ctrl_rd_data;
+  mesi_e [   L1D_WAYS-1:0]                  lookup_state;
+  logic                                     victim_valid;
+  logic  [  WAY_IDX_W-1:0]                  victim_way;
+  logic                                     clean_valid;
+  logic  [  WAY_IDX_W-1:0]                  clean_way;
 
   // LOAD DATA READ GRANT
   // Kept to a few gates after the way, bank and set inputs because the load
   // pipe drives them late in E2. The controller read comes from a flop.
-  logic                               c3_rd_valid_r;
-  logic  [  WAY_IDX_W-1:0]            c3_rd_way_r;
-  logic  [  SET_IDX_W-1:0]            c3_rd_set_r;
-  logic  [   WB_IDX_W-1:0]            c3_rd_buffer_r;
-  logic  [ LOAD_PIPES-1:0]            load_lead;
+  logic                                     c3_rd_valid_r;
+  logic  [  WAY_IDX_W-1:0]                  c3_rd_way_r;
+  logic  [  SET_IDX_W-1:0]                  c3_rd_set_r;
+  logic  [   WB_IDX_W-1:0]                  c3_rd_buffer_r;
+  logic                                     c3_probe_r;
+  logic  [PROBE_IDX_W-1:0]                  c3_probe_entry_r;
+  logic  [ LOAD_PIPES-1:0]                  load_lead;
 
   function automatic logic lq_older(input logic [LQ_PTR_W-1:0] first,
                                     input logic [LQ_PTR_W-1:0] second);
@@ -200,6 +218,8 @@ module mfl_l1d
   logic     [LINE_ADDR_W-1:0] c1_line_r;
   logic     [  REQ_IDX_W-1:0] c1_req_idx_r;
   logic                       c1_oldest_r;
+  logic                       c1_head_r;
+  logic                       c1_invalidate_r;
   logic     [ MSHR_IDX_W-1:0] c1_mshr_r;
   logic     [  WAY_IDX_W-1:0] c1_way_r;
   mesi_e                      c1_fill_state_r;
@@ -212,6 +232,9 @@ module mfl_l1d
   logic     [LINE_ADDR_W-1:0] c2_line_r;
   logic     [  REQ_IDX_W-1:0] c2_req_idx_r;
   logic                       c2_oldest_r;
+  logic                       c2_head_r;
+  logic                       c2_invalidate_r;
+  logic     [      MSHRS-1:0] c2_line_hits_r;
   logic     [ MSHR_IDX_W-1:0] c2_mshr_r;
   logic     [  WAY_IDX_W-1:0] c2_way_r;
   mesi_e                      c2_fill_state_r;
@@ -237,12 +260,17 @@ module mfl_l1d
 
   logic                       c4_wb_valid_r;
   logic     [   WB_IDX_W-1:0] c4_wb_buffer_r;
+  logic                       c4_probe_valid_r;
+  logic     [PROBE_IDX_W-1:0] c4_probe_entry_r;
 
   // ARBITER
-  // Priority: fill completion, the oldest load's miss, deferred victim read,
-  // the store buffer write, then other misses. Probes will enter after fill
-  // completion. An operation whose set is in C1 or C2 waits.
+  // Priority: fill completion, the oldest load's miss, a probe, deferred
+  // victim read, the store buffer write, then other misses. An operation
+  // whose set is in C1 or C2 waits.
   logic     [  SET_IDX_W-1:0] fill_set;
+  logic     [  SET_IDX_W-1:0] probe_set;
+  logic                       probe_go;
+  logic                       pick_probe;
   logic     [  SET_IDX_W-1:0] wbread_set;
   logic     [  SET_IDX_W-1:0] miss_set;
   logic     [  SET_IDX_W-1:0] csb_set;
@@ -268,6 +296,7 @@ module mfl_l1d
   assign wbread_set = wbread_req_line[SET_IDX_W-1:0];
   assign miss_set = i_miss_req_line[SET_IDX_W-1:0];
   assign csb_set = i_csb_wr_line[SET_IDX_W-1:0];
+  assign probe_set = probe_req_line[SET_IDX_W-1:0];
 
   assign fill_go = fill_req_valid && !set_busy(
       fill_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
@@ -281,13 +310,17 @@ module mfl_l1d
   assign csb_go = i_csb_wr_valid && !set_busy(
       csb_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
   );
+  assign probe_go = probe_req_valid && !set_busy(
+      probe_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+  );
 
   assign pick_fill = fill_go;
   assign pick_oldest = miss_go && i_miss_req_oldest && !fill_go;
-  assign pick_wbread = wbread_go && !fill_go && !pick_oldest;
-  assign pick_csb = csb_go && !fill_go && !pick_oldest && !wbread_go;
-  assign pick_miss = pick_oldest || (miss_go && !fill_go && !wbread_go && !csb_go);
-  assign pick_any = fill_go || wbread_go || miss_go || csb_go;
+  assign pick_probe = probe_go && !fill_go && !pick_oldest;
+  assign pick_wbread = wbread_go && !fill_go && !pick_oldest && !probe_go;
+  assign pick_csb = csb_go && !fill_go && !pick_oldest && !probe_go && !wbread_go;
+  assign pick_miss = pick_oldest || (miss_go && !fill_go && !probe_go && !wbread_go && !csb_go);
+  assign pick_any = fill_go || probe_go || wbread_go || miss_go || csb_go;
 
   always_comb begin
     pick_set = csb_set;
@@ -295,6 +328,8 @@ module mfl_l1d
       pick_set = fill_set;
     end else if (pick_miss) begin
       pick_set = miss_set;
+    end else if (pick_probe) begin
+      pick_set = probe_set;
     end else if (pick_wbread) begin
       pick_set = wbread_set;
     end
@@ -321,23 +356,30 @@ module mfl_l1d
       c1_fill_state_r     <= fill_req_state;
       c1_fill_tag_write_r <= fill_req_tag_write;
       c1_oldest_r         <= 1'b0;
+    end else if (pick_miss) begin
+      c1_op_r      <= OP_MISS;
+      c1_line_r    <= i_miss_req_line;
+      c1_req_idx_r <= REQ_IDX_W'(i_miss_req_idx);
+      c1_oldest_r  <= i_miss_req_oldest;
+    end else if (pick_probe) begin
+      c1_op_r         <= OP_PROBE;
+      c1_line_r       <= probe_req_line;
+      c1_req_idx_r    <= REQ_IDX_W'(probe_req_entry);
+      c1_invalidate_r <= probe_req_invalidate;
+      c1_oldest_r     <= 1'b0;
     end else if (pick_wbread) begin
       c1_op_r     <= OP_WBREAD;
       c1_line_r   <= wbread_req_line;
       c1_mshr_r   <= wbread_req_mshr;
       c1_way_r    <= wbread_req_way;
       c1_oldest_r <= wbread_req_prio;
-    end else if (pick_miss) begin
-      c1_op_r      <= OP_MISS;
-      c1_line_r    <= i_miss_req_line;
-      c1_req_idx_r <= REQ_IDX_W'(i_miss_req_idx);
-      c1_oldest_r  <= i_miss_req_oldest;
     end else if (pick_csb) begin
       c1_op_r       <= OP_CSB;
       c1_line_r     <= i_csb_wr_line;
       c1_req_idx_r  <= REQ_IDX_W'(i_csb_wr_entry);
       c1_csb_data_r <= i_csb_wr_data;
       c1_csb_mask_r <= i_csb_wr_mask;
+      c1_head_r     <= i_csb_wr_head;
       c1_oldest_r   <= 1'b0;
     end
   end
@@ -373,6 +415,9 @@ module mfl_l1d
     c2_line_r           <= c1_line_r;
     c2_req_idx_r        <= c1_req_idx_r;
     c2_oldest_r         <= c1_oldest_r;
+    c2_head_r           <= c1_head_r;
+    c2_invalidate_r     <= c1_invalidate_r;
+    c2_line_hits_r      <= mshr_lookup_lines;
     c2_mshr_r           <= c1_mshr_r;
     c2_way_r            <= c1_way_r;
     c2_fill_state_r     <= c1_fill_state_r;
@@ -405,6 +450,11 @@ module mfl_l1d
   logic                             c2_csb;
   logic                             c2_fill;
   logic                             c2_wbread;
+  logic                             c2_probe;
+  logic                             probe_hit;
+  mesi_e                            probe_state;
+  logic                             probe_state_write;
+  logic                             probe_data_read;
   logic                             take_ok;
   logic                             way_ok;
   logic                             wb_take_ok;
@@ -443,6 +493,7 @@ module mfl_l1d
   assign c2_csb    = c2_valid_r && c2_op_r == OP_CSB;
   assign c2_fill   = c2_valid_r && c2_op_r == OP_FILL;
   assign c2_wbread = c2_valid_r && c2_op_r == OP_WBREAD;
+  assign c2_probe  = c2_valid_r && c2_op_r == OP_PROBE;
 
   // The last free MSHR is kept for the oldest load and the one before it for
   // the store buffer.
@@ -545,6 +596,34 @@ module mfl_l1d
   // The oldest load sleeping on another load's MSHR moves it to the front.
   assign promote_valid = c2_miss && c2_oldest_r && !c2_hit_r && c2_mshr_hit_r;
 
+  // PROBE OUTCOME
+  // A line in the array is downgraded or invalidated here and, if dirty, read
+  // in C3 for ProbeAckData. A line in a writeback buffer, or absent, is
+  // answered ProbeAck, after every Writeback of the line not yet sent.
+  assign probe_hit = c2_probe && c2_hit_r;
+  assign probe_state = c2_invalidate_r ? MESI_I : MESI_S;
+  assign probe_state_write = probe_hit && (c2_hit_state_r != probe_state);
+  assign probe_data_read = probe_hit && (c2_hit_state_r == MESI_M);
+
+  // An Upgrade whose Shared copy is invalidated keeps its way reserved and
+  // must be answered with GrantData.
+  logic probe_lost_valid;
+  assign probe_lost_valid = probe_hit && c2_invalidate_r && c2_mshr_hit_r;
+
+  // Cycles a probe has waited for B ready while C was ready, for the bound
+  // check at the end.
+  localparam int PROBE_WAIT_LIMIT = 64;
+  localparam int PROBE_WAIT_W = $clog2(PROBE_WAIT_LIMIT + 2);
+  logic [PROBE_WAIT_W-1:0] probe_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_l2b_valid || o_l2b_ready) begin
+      probe_wait_r <= '0;
+    end else if (i_l2c_ready && probe_wait_r != '1) begin
+      probe_wait_r <= probe_wait_r + 1'b1;
+    end
+  end
+
   // State, PLRU and tag updates
   always_comb begin
     state_wr_valid = 1'b0;
@@ -568,29 +647,45 @@ module mfl_l1d
       state_wr_valid = 1'b1;
       state_wr_way   = evict_way;
       state_wr_state = MESI_I;
+    end else if (probe_state_write) begin
+      state_wr_valid = 1'b1;
+      state_wr_way   = c2_hit_way_r;
+      state_wr_state = probe_state;
     end
   end
+
+  // LINE EVENTS
+  // Given in the cycle the state flop is written.
+  assign o_line_event_valid = evict || probe_state_write;
+  assign o_line_event_line = probe_state_write ? c2_line_r : {evict_tag, c2_set};
+  assign o_line_event_invalid = evict || c2_invalidate_r;
 
   // C2 TO C3 AND C4
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       c3_rd_valid_r       <= 1'b0;
+      c3_probe_r          <= 1'b0;
       c4_wb_valid_r       <= 1'b0;
+      c4_probe_valid_r    <= 1'b0;
       o_miss_resp_valid   <= 1'b0;
       o_csb_wr_resp_valid <= 1'b0;
     end else begin
-      c3_rd_valid_r       <= wb_alloc_valid;
-      c4_wb_valid_r       <= c3_rd_valid_r;
+      c3_rd_valid_r       <= wb_alloc_valid || probe_data_read;
+      c3_probe_r          <= probe_data_read;
+      c4_wb_valid_r       <= c3_rd_valid_r && !c3_probe_r;
+      c4_probe_valid_r    <= c3_rd_valid_r && c3_probe_r;
       o_miss_resp_valid   <= miss_resp_valid;
       o_csb_wr_resp_valid <= csb_resp_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    c3_rd_way_r          <= c2_wbread ? c2_way_r : evict_way;
+    c3_rd_way_r          <= c2_probe ? c2_hit_way_r : (c2_wbread ? c2_way_r : evict_way);
     c3_rd_set_r          <= c2_set;
     c3_rd_buffer_r       <= wb_free_buffer;
+    c3_probe_entry_r     <= PROBE_IDX_W'(c2_req_idx_r);
     c4_wb_buffer_r       <= c3_rd_buffer_r;
+    c4_probe_entry_r     <= c3_probe_entry_r;
     o_miss_resp_idx      <= LQ_IDX_W'(c2_req_idx_r);
     o_miss_resp_status   <= miss_resp_status;
     o_miss_resp_mshr     <= miss_resp_mshr;
@@ -718,6 +813,7 @@ module mfl_l1d
       .o_lookup_mshr       (mshr_lookup_mshr),
       .o_lookup_reserved   (mshr_lookup_reserved),
       .o_lookup_wb_match   (mshr_lookup_wb_match),
+      .o_lookup_lines      (mshr_lookup_lines),
       .o_free_count        (mshr_free_count),
       .o_free_mshr         (mshr_free_mshr),
       .o_wb_free           (wb_free),
@@ -763,29 +859,117 @@ module mfl_l1d
       .o_fill_wr_beat      (fill_wr_beat),
       .o_fill_wr_data      (fill_wr_data),
       .o_busy              (o_mshr_busy),
+      .o_grant             (mshr_grant),
+      .o_lines             (mshr_lines),
+      .i_owed              (mshr_owed),
+      .i_probe_lost_valid  (probe_lost_valid),
+      .i_probe_lost_mshr   (c2_mshr_hit_idx_r),
+      .o_wb_unsent         (wb_unsent),
+      .o_wb_sent           (wb_sent),
       .i_send_hold_ways    (send_hold_ways),
       .o_l2a_valid         (o_l2a_valid),
       .i_l2a_ready         (i_l2a_ready),
       .o_l2a_opcode        (o_l2a_opcode),
       .o_l2a_addr          (o_l2a_addr),
       .o_l2a_source        (o_l2a_source),
-      .o_l2b_ready         (o_l2b_ready),
-      .o_l2c_valid         (o_l2c_valid),
-      .i_l2c_ready         (i_l2c_ready),
-      .o_l2c_opcode        (o_l2c_opcode),
-      .o_l2c_addr          (o_l2c_addr),
-      .o_l2c_source        (o_l2c_source),
-      .o_l2c_beat          (o_l2c_beat),
-      .o_l2c_data          (o_l2c_data),
+      .o_wbc_want          (wbc_want),
+      .i_wbc_start_ok      (wbc_start_ok),
+      .o_wbc_valid         (wbc_valid),
+      .i_wbc_ready         (wbc_ready),
+      .o_wbc_addr          (wbc_addr),
+      .o_wbc_source        (wbc_source),
+      .o_wbc_beat          (wbc_beat),
+      .o_wbc_data          (wbc_data),
       .i_l2d_valid         (i_l2d_valid),
       .i_l2d_opcode        (i_l2d_opcode),
       .i_l2d_param         (i_l2d_param),
       .i_l2d_source        (i_l2d_source),
       .i_l2d_beat          (i_l2d_beat),
-      .i_l2d_data          (i_l2d_data),
-      .o_l2e_valid         (o_l2e_valid),
-      .o_l2e_addr          (o_l2e_addr),
-      .o_l2e_source        (o_l2e_source)
+      .i_l2d_data          (i_l2d_data)
+  );
+
+  // PROBE QUEUE AND CHANNEL C
+  mfl_l1d_probe #(
+      .MSHRS        (MSHRS),
+      .WB_BUFFERS   (WB_BUFFERS),
+      .PROBE_ENTRIES(PROBE_ENTRIES)
+  ) u_probe (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_l2b_valid     (i_l2b_valid),
+      .o_l2b_ready     (o_l2b_ready),
+      .i_l2b_opcode    (i_l2b_opcode),
+      .i_l2b_addr      (i_l2b_addr),
+      .o_req_valid     (probe_req_valid),
+      .o_req_line      (probe_req_line),
+      .o_req_invalidate(probe_req_invalidate),
+      .o_req_entry     (probe_req_entry),
+      .i_req_accept    (pick_probe),
+      .i_resolve_valid (c2_probe),
+      .i_resolve_entry (PROBE_IDX_W'(c2_req_idx_r)),
+      .i_resolve_data  (probe_data_read),
+      .i_resolve_wait  (c2_wb_match_r & wb_unsent),
+      .i_data_valid    (c4_probe_valid_r),
+      .i_data_entry    (c4_probe_entry_r),
+      .i_data          (ctrl_rd_data),
+      .i_wb_sent       (wb_sent),
+      .i_wb_want       (wbc_want),
+      .o_wb_start_ok   (wbc_start_ok),
+      .i_wb_valid      (wbc_valid),
+      .o_wb_ready      (wbc_ready),
+      .i_wb_addr       (wbc_addr),
+      .i_wb_source     (wbc_source),
+      .i_wb_beat       (wbc_beat),
+      .i_wb_data       (wbc_data),
+      .o_l2c_valid     (o_l2c_valid),
+      .i_l2c_ready     (i_l2c_ready),
+      .o_l2c_opcode    (o_l2c_opcode),
+      .o_l2c_addr      (o_l2c_addr),
+      .o_l2c_source    (o_l2c_source),
+      .o_l2c_beat      (o_l2c_beat),
+      .o_l2c_data      (o_l2c_data)
+  );
+
+  // COMPACK TIMING AND CHANNEL E
+  // A grant for the store buffer head or for the oldest load is held for that
+  // requester's next attempt on the line.
+  logic alloc_csb_head;
+  logic alloc_oldest_load;
+
+  assign alloc_csb_head = c2_csb && c2_head_r;
+  assign alloc_oldest_load = c2_miss && c2_oldest_r && i_oldest_valid
+      && (i_oldest_lq_ptr[LQ_IDX_W-1:0] == LQ_IDX_W'(c2_req_idx_r));
+
+  mfl_l1d_ack #(
+      .LOAD_PIPES (LOAD_PIPES),
+      .LQ_ENTRIES (LQ_ENTRIES),
+      .MSHRS      (MSHRS),
+      .WB_BUFFERS (WB_BUFFERS),
+      .CSB_ENTRIES(CSB_ENTRIES)
+  ) u_ack (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_alloc_valid      (alloc_valid),
+      .i_alloc_mshr       (mshr_free_mshr),
+      .i_alloc_csb_head   (alloc_csb_head),
+      .i_alloc_csb_entry  (c2_csb_entry),
+      .i_alloc_oldest_load(alloc_oldest_load),
+      .i_alloc_lq_ptr     (i_oldest_lq_ptr),
+      .i_grant            (mshr_grant),
+      .i_fill_done_valid  (c2_fill),
+      .i_fill_done_mshr   (c2_mshr_r),
+      .i_lines            (mshr_lines),
+      .i_csb_use_valid    (c2_csb),
+      .i_csb_use_entry    (c2_csb_entry),
+      .i_csb_use_hits     (c2_line_hits_r),
+      .i_load_rd_valid    (i_data_rd_valid),
+      .i_load_rd_lq_ptr   (i_data_rd_lq_ptr),
+      .i_oldest_valid     (i_oldest_valid),
+      .i_oldest_lq_ptr    (i_oldest_lq_ptr),
+      .o_owed             (mshr_owed),
+      .o_l2e_valid        (o_l2e_valid),
+      .o_l2e_addr         (o_l2e_addr),
+      .o_l2e_source       (o_l2e_source)
   );
 
   // ASSERTIONS
@@ -805,8 +989,15 @@ module mfl_l1d
   fill_way_reserved_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_fill && !c2_fill_tag_write_r |-> c2_way_state_r == MESI_S);
-  probes_refused_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_l2b_ready);
+  probe_not_granted_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c2_probe |-> (c2_line_hits_r & mshr_owed) == '0);
+  probe_hit_upgrade_only_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      probe_hit && c2_mshr_hit_r |-> c2_hit_state_r == MESI_S);
+  probe_wait_bound_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      probe_wait_r <= PROBE_WAIT_W'(PROBE_WAIT_LIMIT));
   last_way_kept_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc_valid && !c2_oldest_r |-> c2_way_spare_r);

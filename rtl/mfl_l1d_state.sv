@@ -130,7 +130,21 @@ module mfl_l1d_state
   end
 
   // LOAD PIPE VALID BITS
-  // Sampled in E1 alongside the tag RAM read and registered for E2.
+  // Sampled in E1 alongside the tag RAM read and registered for E2. A write
+  // to Invalid in the same cycle is seen at once, so an E2 compare in the
+  // cycle after a line event already misses. Only invalidation is bypassed,
+  // because a valid state must never pair with the old tag of a fill.
+  logic [LOAD_PIPES-1:0][L1D_WAYS-1:0] invalidating;
+
+  always_comb begin
+    for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      for (int way = 0; way < L1D_WAYS; way++) begin
+        invalidating[pipe][way] = i_state_wr_valid && (i_state_wr_state == MESI_I)
+            && (i_state_wr_set == i_load_rd_set[pipe]) && (i_state_wr_way == WAY_IDX_W'(way));
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_load_way_valid <= '0;
@@ -138,7 +152,7 @@ module mfl_l1d_state
       for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
         for (int way = 0; way < L1D_WAYS; way++) begin
           o_load_way_valid[pipe][way] <= i_load_rd_valid[pipe]
-              && (state_r[i_load_rd_set[pipe]][way] != MESI_I);
+              && (state_r[i_load_rd_set[pipe]][way] != MESI_I) && !invalidating[pipe][way];
         end
       end
     end

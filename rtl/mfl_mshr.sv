@@ -21,6 +21,7 @@ module mfl_mshr
     output logic [ MSHR_IDX_W-1:0] o_lookup_mshr,
     output logic [   L1D_WAYS-1:0] o_lookup_reserved,
     output logic [      MSHRS-1:0] o_lookup_wb_match,
+    output logic [      MSHRS-1:0] o_lookup_lines,
 
     // FREE ENTRIES
     output logic [MSHR_CNT_W-1:0] o_free_count,
@@ -82,6 +83,19 @@ module mfl_mshr
 
     output logic [MSHRS-1:0] o_busy,
 
+    // COMPACK STATE
+    output logic [MSHRS-1:0]                  o_grant,
+    output logic [MSHRS-1:0][LINE_ADDR_W-1:0] o_lines,
+    input  logic [MSHRS-1:0]                  i_owed,
+
+    // UPGRADE COPY TAKEN BY A PROBE IN C2
+    input logic                  i_probe_lost_valid,
+    input logic [MSHR_IDX_W-1:0] i_probe_lost_mshr,
+
+    // VICTIMS NOT YET SENT, AND SENT IN THIS CYCLE
+    output logic [MSHRS-1:0] o_wb_unsent,
+    output logic [MSHRS-1:0] o_wb_sent,
+
     // WAYS WHOSE READ REQUESTS WAIT FOR A REFUSED STORE
     input logic [L1D_WAYS-1:0] i_send_hold_ways,
 
@@ -92,17 +106,15 @@ module mfl_mshr
     output logic    [LINE_ADDR_W-1:0] o_l2a_addr,
     output logic    [L2_SOURCE_W-1:0] o_l2a_source,
 
-    // L2 CHANNEL B
-    output logic o_l2b_ready,
-
-    // L2 CHANNEL C
-    output logic                      o_l2c_valid,
-    input  logic                      i_l2c_ready,
-    output l2c_op_e                   o_l2c_opcode,
-    output logic    [LINE_ADDR_W-1:0] o_l2c_addr,
-    output logic    [L2_SOURCE_W-1:0] o_l2c_source,
-    output logic                      o_l2c_beat,
-    output logic    [     BEAT_W-1:0] o_l2c_data,
+    // WRITEBACK MESSAGES TO CHANNEL C
+    output logic                   o_wbc_want,
+    input  logic                   i_wbc_start_ok,
+    output logic                   o_wbc_valid,
+    input  logic                   i_wbc_ready,
+    output logic [LINE_ADDR_W-1:0] o_wbc_addr,
+    output logic [L2_SOURCE_W-1:0] o_wbc_source,
+    output logic                   o_wbc_beat,
+    output logic [     BEAT_W-1:0] o_wbc_data,
 
     // L2 CHANNEL D
     input logic                           i_l2d_valid,
@@ -110,12 +122,7 @@ module mfl_mshr
     input grant_param_e                   i_l2d_param,
     input logic         [L2_SOURCE_W-1:0] i_l2d_source,
     input logic                           i_l2d_beat,
-    input logic         [     BEAT_W-1:0] i_l2d_data,
-
-    // L2 CHANNEL E
-    output logic                   o_l2e_valid,
-    output logic [LINE_ADDR_W-1:0] o_l2e_addr,
-    output logic [L2_SOURCE_W-1:0] o_l2e_source
+    input logic         [     BEAT_W-1:0] i_l2d_data
 );
 
   // MSHR ENTRIES
@@ -131,6 +138,8 @@ module mfl_mshr
   logic [MSHRS-1:0] fill_tag_write_r;
   logic [MSHRS-1:0] fill_inflight_r;
   logic [MSHRS-1:0] wb_pending_r;  // victim address held until WbAck
+  logic [MSHRS-1:0] wb_sent_r;  // victim Writeback has left on C
+  logic [MSHRS-1:0] lost_r;  // Upgrade copy invalidated by a probe
   logic [MSHRS-1:0] wb_buffered_r;
   logic [MSHRS-1:0][WB_IDX_W-1:0] wb_buffer_r;
   logic [MSHRS-1:0][MSHR_CNT_W-1:0] wb_rank_r;  // earlier WbAcks due on the buffer
@@ -148,6 +157,8 @@ module mfl_mshr
   logic [MSHRS-1:0] fill_tag_write_nxt;
   logic [MSHRS-1:0] fill_inflight_nxt;
   logic [MSHRS-1:0] wb_pending_nxt;
+  logic [MSHRS-1:0] wb_sent_nxt;
+  logic [MSHRS-1:0] lost_nxt;
   logic [MSHRS-1:0] wb_buffered_nxt;
   logic [MSHRS-1:0][WB_IDX_W-1:0] wb_buffer_nxt;
   logic [MSHRS-1:0][MSHR_CNT_W-1:0] wb_rank_nxt;
@@ -186,10 +197,6 @@ module mfl_mshr
   logic c_beat_r;
   logic c_beat_nxt;
 
-  logic e_valid_r;
-  logic [LINE_ADDR_W-1:0] e_addr_r;
-  logic [MSHR_IDX_W-1:0] e_mshr_r;
-
   // D MESSAGE DECODE
   logic d_grant_data;
   logic d_grant;
@@ -220,7 +227,8 @@ module mfl_mshr
     o_lookup_reserved = '0;
     o_lookup_mshr     = '0;
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      lookup_hits[mshr] = busy_r[mshr] && (line_r[mshr] == i_lookup_line);
+      o_lookup_lines[mshr] = valid_r[mshr] && (line_r[mshr] == i_lookup_line);
+      lookup_hits[mshr] = busy_r[mshr] && o_lookup_lines[mshr];
       o_lookup_wb_match[mshr] = wb_pending_r[mshr] && (victim_line_r[mshr] == i_lookup_line);
       if (busy_r[mshr] && line_r[mshr][SET_IDX_W-1:0] == i_lookup_line[SET_IDX_W-1:0]) begin
         o_lookup_reserved[way_r[mshr]] = 1'b1;
@@ -375,6 +383,8 @@ module mfl_mshr
     fill_tag_write_nxt  = fill_tag_write_r;
     fill_inflight_nxt   = fill_inflight_r;
     wb_pending_nxt      = wb_pending_r;
+    wb_sent_nxt         = wb_sent_r;
+    lost_nxt            = lost_r;
     wb_buffered_nxt     = wb_buffered_r;
     wb_buffer_nxt       = wb_buffer_r;
     wb_rank_nxt         = wb_rank_r;
@@ -388,17 +398,22 @@ module mfl_mshr
         prio_nxt[mshr]            = i_alloc_oldest;
         busy_nxt[mshr]            = 1'b1;
         send_nxt[mshr]            = 1'b1;
-        wait_nxt[mshr]            = i_alloc_wb_match & wb_pending_r;
+        wait_nxt[mshr]            = i_alloc_wb_match & wb_pending_r & ~wb_sent_r;
         fill_ready_nxt[mshr]      = 1'b0;
         fill_inflight_nxt[mshr]   = 1'b0;
         wb_pending_nxt[mshr]      = i_alloc_victim_dirty;
+        wb_sent_nxt[mshr]         = 1'b0;
+        lost_nxt[mshr]            = 1'b0;
         wb_buffered_nxt[mshr]     = 1'b0;
         wbread_inflight_nxt[mshr] = 1'b0;
       end
       if (i_promote_valid && i_promote_mshr == MSHR_IDX_W'(mshr)) begin
         prio_nxt[mshr] = 1'b1;
       end
-      wait_nxt[mshr] = wait_nxt[mshr] & ~wb_acked;
+      wait_nxt[mshr] = wait_nxt[mshr] & ~o_wb_sent;
+      if (i_probe_lost_valid && i_probe_lost_mshr == MSHR_IDX_W'(mshr)) begin
+        lost_nxt[mshr] = 1'b1;
+      end
 
       // request sent
       if (a_load && send_pick == MSHR_IDX_W'(mshr)) begin
@@ -440,6 +455,9 @@ module mfl_mshr
         wb_rank_nxt[mshr] = buf_unacked_r[o_wb_free_buffer]
             - MSHR_CNT_W'(d_wb_ack && d_buffer == o_wb_free_buffer);
       end
+      if (o_wb_sent[mshr]) begin
+        wb_sent_nxt[mshr] = 1'b1;
+      end
       if (wb_acked[mshr]) begin
         wb_pending_nxt[mshr] = 1'b0;
       end else if (d_wb_ack && wb_pending_r[mshr] && wb_buffered_r[mshr]
@@ -447,8 +465,9 @@ module mfl_mshr
         wb_rank_nxt[mshr] = wb_rank_r[mshr] - 1'b1;
       end
 
-      // release once the fill is visible and the victim acknowledged
-      if (valid_nxt[mshr] && !busy_nxt[mshr] && !wb_pending_nxt[mshr]) begin
+      // release once the fill is visible, CompAck has left and the victim is
+      // acknowledged
+      if (valid_nxt[mshr] && !busy_nxt[mshr] && !wb_pending_nxt[mshr] && !i_owed[mshr]) begin
         valid_nxt[mshr] = 1'b0;
       end
     end
@@ -463,6 +482,8 @@ module mfl_mshr
       fill_ready_r      <= '0;
       fill_inflight_r   <= '0;
       wb_pending_r      <= '0;
+      wb_sent_r         <= '0;
+      lost_r            <= '0;
       wb_buffered_r     <= '0;
       wbread_inflight_r <= '0;
       prio_r            <= '0;
@@ -479,6 +500,8 @@ module mfl_mshr
       fill_ready_r      <= fill_ready_nxt;
       fill_inflight_r   <= fill_inflight_nxt;
       wb_pending_r      <= wb_pending_nxt;
+      wb_sent_r         <= wb_sent_nxt;
+      lost_r            <= lost_nxt;
       wb_buffered_r     <= wb_buffered_nxt;
       wbread_inflight_r <= wbread_inflight_nxt;
       prio_r            <= prio_nxt;
@@ -501,6 +524,23 @@ module mfl_mshr
   end
 
   assign o_busy = busy_r;
+  assign o_lines = line_r;
+  assign o_wb_unsent = wb_pending_r & ~wb_sent_r;
+
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      o_grant[mshr] = (d_grant || (d_grant_data && !d_beat_r)) && d_mshr == MSHR_IDX_W'(mshr);
+    end
+  end
+
+  // The victim whose Writeback is on C is the one buffered there and not yet
+  // sent, because a buffer holds one line at a time.
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      o_wb_sent[mshr] = c_busy_r && c_beat_r && i_wbc_ready && wb_pending_r[mshr]
+          && wb_buffered_r[mshr] && !wb_sent_r[mshr] && (wb_buffer_r[mshr] == c_buffer_r);
+    end
+  end
 
   // BUFFER NEXT STATE
   always_comb begin
@@ -528,7 +568,7 @@ module mfl_mshr
     // A message's two beats leave back to back, and the buffer frees after
     // the second one. A buffer can start in the cycle its data is written.
     if (c_busy_r) begin
-      if (i_l2c_ready) begin
+      if (i_wbc_ready) begin
         if (c_beat_r) begin
           c_busy_nxt                = 1'b0;
           buf_valid_nxt[c_buffer_r] = 1'b0;
@@ -536,7 +576,7 @@ module mfl_mshr
         end
         c_beat_nxt = 1'b1;
       end
-    end else begin
+    end else if (i_wbc_start_ok) begin
       for (int buffer = WB_BUFFERS - 1; buffer >= 0; buffer--) begin
         if (buf_full_r[buffer] || (i_wb_data_valid && i_wb_data_buffer == WB_IDX_W'(buffer))) begin
           c_busy_nxt   = 1'b1;
@@ -596,17 +636,13 @@ module mfl_mshr
   assign o_l2a_addr   = a_addr_r;
   assign o_l2a_source = L2_SOURCE_W'(a_mshr_r);
 
-  // CHANNEL B
-  // Probes are not handled yet, so channel B never accepts.
-  assign o_l2b_ready  = 1'b0;
-
-  // CHANNEL C
-  assign o_l2c_valid  = c_busy_r;
-  assign o_l2c_opcode = C_WRITEBACK;
-  assign o_l2c_addr   = buf_line_r[c_buffer_r];
-  assign o_l2c_source = L2_SOURCE_W'(c_buffer_r);
-  assign o_l2c_beat   = c_beat_r;
-  assign o_l2c_data   = buf_data_r[c_buffer_r][c_beat_r*BEAT_W+:BEAT_W];
+  // WRITEBACKS TO CHANNEL C
+  assign o_wbc_want   = (|buf_full_r) || i_wb_data_valid;
+  assign o_wbc_valid  = c_busy_r;
+  assign o_wbc_addr   = buf_line_r[c_buffer_r];
+  assign o_wbc_source = L2_SOURCE_W'(c_buffer_r);
+  assign o_wbc_beat   = c_beat_r;
+  assign o_wbc_data   = buf_data_r[c_buffer_r][c_beat_r*BEAT_W+:BEAT_W];
 
   // CHANNEL D
   // Registered before use, so a beat writes the data RAMs one cycle after it
@@ -635,26 +671,6 @@ module mfl_mshr
   assign o_fill_wr_beat  = d_beat_r;
   assign o_fill_wr_data  = d_data_r;
 
-  // CHANNEL E
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e_valid_r <= 1'b0;
-    end else begin
-      e_valid_r <= i_fill_done_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_fill_done_valid) begin
-      e_addr_r <= line_r[i_fill_done_mshr];
-      e_mshr_r <= i_fill_done_mshr;
-    end
-  end
-
-  assign o_l2e_valid  = e_valid_r;
-  assign o_l2e_addr   = e_addr_r;
-  assign o_l2e_source = L2_SOURCE_W'(e_mshr_r);
-
   // ASSERTIONS
   logic                  d_mid_message_r;
   logic [MSHR_IDX_W-1:0] d_mid_mshr_r;
@@ -678,15 +694,22 @@ module mfl_mshr
       o_l2a_valid && !i_l2a_ready |=> o_l2a_valid && $stable(
       {o_l2a_opcode, o_l2a_addr, o_l2a_source}
   ));
-  c_hold_a :
+  wbc_hold_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_l2c_valid && !i_l2c_ready |=> o_l2c_valid && $stable(
-      {o_l2c_addr, o_l2c_source, o_l2c_beat, o_l2c_data}
+      o_wbc_valid && !i_wbc_ready |=> o_wbc_valid && $stable(
+      {o_wbc_addr, o_wbc_source, o_wbc_beat, o_wbc_data}
   ));
-  c_second_beat_a :
+  wbc_second_beat_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_l2c_valid && i_l2c_ready && !o_l2c_beat |=> o_l2c_valid && o_l2c_beat && $stable(
-      o_l2c_source
+      o_wbc_valid && i_wbc_ready && !o_wbc_beat |=> o_wbc_valid && o_wbc_beat && $stable(
+      o_wbc_source
+  ));
+  d_grant_copy_kept_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_grant |-> !lost_r[d_mshr]);
+  wb_sent_once_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c_busy_r && c_beat_r && i_wbc_ready |-> $onehot(
+      o_wb_sent
   ));
   d_beats_together_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -726,9 +749,10 @@ module mfl_mshr
       |-> o_wb_spare);
 
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_entry_checks
-    a_no_unacked_line_a :
+    a_no_unsent_line_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(o_l2a_valid && wb_pending_r[mshr] && victim_line_r[mshr] == o_l2a_addr));
+        !(o_l2a_valid && wb_pending_r[mshr] && !wb_sent_r[mshr]
+        && victim_line_r[mshr] == o_l2a_addr));
     for (genvar other = mshr + 1; other < MSHRS; other++) begin : g_pair
       one_mshr_per_line_a :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,13 +9,15 @@ from cocotb.triggers import Event, FallingEdge, ReadOnly
 
 # ENCODINGS FROM THE PACKAGE
 A_READ_SHARED, A_READ_UNIQUE, A_UPGRADE = 0, 1, 2
-C_WRITEBACK = 0
+C_WRITEBACK, C_PROBE_ACK, C_PROBE_ACK_DATA = 0, 1, 2
+B_PROBE_INVALIDATE, B_PROBE_SHARED = 0, 1
 D_GRANT_DATA, D_GRANT, D_WB_ACK = 0, 1, 2
 GRANT_SHARED, GRANT_EXCLUSIVE = 0, 1
 MISS_PRESENT, MISS_MSHR, MISS_FULL = 0, 1, 2
 CSB_WR_DONE, CSB_WR_MSHR, CSB_WR_RETRY = 0, 1, 2
 
 A_NAMES = {A_READ_SHARED: "ReadShared", A_READ_UNIQUE: "ReadUnique", A_UPGRADE: "Upgrade"}
+C_NAMES = {C_WRITEBACK: "Writeback", C_PROBE_ACK: "ProbeAck", C_PROBE_ACK_DATA: "ProbeAckData"}
 MISS_NAMES = {MISS_PRESENT: "PRESENT", MISS_MSHR: "MSHR", MISS_FULL: "FULL"}
 CSB_NAMES = {CSB_WR_DONE: "DONE", CSB_WR_MSHR: "MSHR", CSB_WR_RETRY: "RETRY"}
 
@@ -89,14 +91,29 @@ class LoadOp:
         self.done = False
 
 
+class Probe:
+    """A probe sent on B and its answer on C."""
+
+    def __init__(self, line, invalidate):
+        self.line = line
+        self.invalidate = invalidate
+        self.valid_cycle = None
+        self.accept_cycle = None
+        self.answer = None  # C opcode
+        self.answer_cycle = None
+        self.data = None
+        self.done = False
+
+
 class Request:
     """A miss request or a store buffer write and its answer."""
 
-    def __init__(self, kind, line, idx, oldest=False, data=None, mask=0):
+    def __init__(self, kind, line, idx, oldest=False, data=None, mask=0, head=False):
         self.kind = kind  # "miss" or "csb"
         self.line = line
         self.idx = idx
         self.oldest = oldest
+        self.head = head
         self.data = data
         self.mask = mask
         self.accept_cycle = None
@@ -125,6 +142,12 @@ class L2Model:
 
     def reset(self):
         self.dir = {}  # line -> "S" or "E"
+        self.dirty = set()  # lines written by a store answered DONE and not yet returned
+        self.probes = []  # probes not yet on B
+        self.b_current = None  # probe driven on B
+        self.probes_open = []  # accepted probes not yet answered, in order
+        self.probe_log = []  # answered probes
+        self.grant_log = []  # (cycle, source, line, kind) at the grant's last beat
         self.outstanding = {}  # source -> dict(op, line, granted)
         self.wb_unacked = {}  # line -> count of Writebacks not yet acknowledged
         self.queue = []  # scheduled D messages
@@ -177,14 +200,16 @@ class L2Model:
         for other in self.outstanding.values():
             if other["line"] == line:
                 raise TbError(f"A {A_NAMES.get(op)} {line:#x} while a request for the line is out")
-        if self.wb_unacked.get(line, 0):
-            raise TbError(f"A {A_NAMES.get(op)} {line:#x} before the WbAck of its Writeback")
+        if self.c_current is not None and self.c_current[0] == line:
+            raise TbError(f"A {A_NAMES.get(op)} {line:#x} while its Writeback is on C")
         if op not in A_NAMES:
             raise TbError(f"A opcode {op} unknown")
         if op == A_UPGRADE and self.dir.get(line) != "S":
             raise TbError(f"Upgrade {line:#x} while the L1 holds it as {self.dir.get(line, 'I')}")
         self.outstanding[source] = dict(op=op, line=line, granted=False)
         self.env.on_a_request(op, line, source)
+        if op != A_UPGRADE and line in self.dirty:
+            raise TbError(f"A {A_NAMES[op]} {line:#x} before the Writeback of its dirty copy")
         if op == A_UPGRADE:
             msg = dict(kind=D_GRANT, source=source, param=GRANT_EXCLUSIVE, line=line)
         else:
@@ -199,14 +224,19 @@ class L2Model:
     # channel C
     def on_c(self, opcode, line, source, beat, data):
         cycle = self.env.cycle
+        if opcode in (C_PROBE_ACK, C_PROBE_ACK_DATA):
+            self.on_probe_answer(opcode, line, beat, data)
+            return
         if opcode != C_WRITEBACK:
-            raise TbError(f"C opcode {opcode} without a probe")
+            raise TbError(f"C opcode {opcode} unknown")
+        if self.c_current is not None and self.c_current[3] != C_WRITEBACK:
+            raise TbError("Writeback inside a ProbeAckData")
         if source >= self.env.cfg["wb"]:
             raise TbError(f"Writeback source {source} is not a buffer")
         if beat == 0:
             if self.c_current is not None:
                 raise TbError("C beat 0 inside another message")
-            self.c_current = (line, source, data)
+            self.c_current = (line, source, data, opcode)
             return
         if self.c_current is None or self.c_current[:2] != (line, source):
             raise TbError(f"C beat 1 of {line:#x} without its beat 0")
@@ -221,6 +251,7 @@ class L2Model:
             raise TbError(f"Writeback {line:#x} data {received.hex()} expected {expected.hex()}")
         self.mem[line] = bytearray(received)
         del self.dir[line]
+        self.dirty.discard(line)
         self.wb_unacked[line] = self.wb_unacked.get(line, 0) + 1
         self.c_log.append((cycle, line, source))
         msg = dict(kind=D_WB_ACK, source=source, param=0, line=line)
@@ -231,6 +262,83 @@ class L2Model:
                        self.wb_last_time.get(source, 0) + 1)
             self.wb_last_time[source] = when
             self._push(when, msg)
+
+    def on_probe_answer(self, opcode, line, beat, data):
+        cycle = self.env.cycle
+        if not self.probes_open:
+            raise TbError(f"{C_NAMES[opcode]} {line:#x} without a probe")
+        probe = self.probes_open[0]
+        if probe.line != line:
+            raise TbError(f"{C_NAMES[opcode]} {line:#x} out of order, expected {probe.line:#x}")
+        if opcode == C_PROBE_ACK_DATA and beat == 0:
+            if self.c_current is not None:
+                raise TbError("ProbeAckData beat 0 inside another message")
+            self.c_current = (line, 0, data, opcode)
+            return
+        if opcode == C_PROBE_ACK_DATA:
+            if self.c_current is None or self.c_current[3] != opcode or self.c_current[0] != line:
+                raise TbError(f"ProbeAckData beat 1 of {line:#x} without its beat 0")
+            value = self.c_current[2] | (data << BEAT_BITS)
+            self.c_current = None
+        else:
+            if self.c_current is not None:
+                raise TbError("ProbeAck inside another message")
+            if beat != 0:
+                raise TbError(f"ProbeAck {line:#x} with beat {beat}")
+        # The answer follows the probe table, from what the L1 was given.
+        dirty = self.dir.get(line) == "E" and line in self.dirty
+        expected = C_PROBE_ACK_DATA if dirty else C_PROBE_ACK
+        if opcode != expected:
+            raise TbError(f"probe of {line:#x} held {self.dir.get(line, 'I')}"
+                          f"{' dirty' if dirty else ''} answered {C_NAMES[opcode]}")
+        if opcode == C_PROBE_ACK_DATA:
+            received = bytearray(value.to_bytes(LINE_BYTES, "little"))
+            expected_data = self.env.arch_line(line)
+            if received != expected_data:
+                raise TbError(f"ProbeAckData {line:#x} data {received.hex()} expected "
+                              f"{expected_data.hex()}")
+            self.mem[line] = bytearray(received)
+            probe.data = bytes(received)
+        self.dirty.discard(line)
+        if probe.invalidate:
+            self.dir.pop(line, None)
+        elif line in self.dir:
+            self.dir[line] = "S"
+        probe.answer = opcode
+        probe.answer_cycle = cycle
+        probe.done = True
+        self.probes_open.pop(0)
+        self.probe_log.append(probe)
+
+    # channel B
+    def probe(self, line, invalidate=True):
+        probe = Probe(line, invalidate)
+        self.probes.append(probe)
+        return probe
+
+    def probing(self, line):
+        """A probe for the line is on B or accepted and not yet answered."""
+        if self.b_current is not None and self.b_current.line == line:
+            return True
+        return any(probe.line == line for probe in self.probes_open)
+
+    def drive_b(self):
+        if self.b_current is None and self.probes:
+            probe = self.probes[0]
+            # No probe between a grant and its CompAck.
+            granted = any(entry["line"] == probe.line and entry["granted"]
+                          for entry in self.outstanding.values())
+            if not granted:
+                self.probes.pop(0)
+                self.b_current = probe
+                probe.valid_cycle = self.env.cycle
+        return self.b_current
+
+    def on_b_accept(self):
+        probe = self.b_current
+        probe.accept_cycle = self.env.cycle
+        self.b_current = None
+        self.probes_open.append(probe)
 
     # channel E
     def on_e(self, line, source):
@@ -250,10 +358,13 @@ class L2Model:
                 return None
             msg = self.d_current
             self.d_current = None
+            self.grant_log.append((cycle, msg["source"], msg["line"], D_GRANT_DATA))
             data = int.from_bytes(msg["data"][BEAT_BYTES:], "little")
             self.d_log.append((cycle, msg["kind"], msg["source"], 1))
             return (D_GRANT_DATA, msg["param"], msg["source"], 1, data)
-        ready = [m for m in self.queue if m["time"] <= cycle]
+        # No grant for a line while a probe for it is unanswered.
+        ready = [m for m in self.queue if m["time"] <= cycle
+                 and (m["kind"] == D_WB_ACK or not self.probing(m["line"]))]
         if not ready:
             return None
         msg = min(ready, key=lambda m: (m["time"], m["seq"]))
@@ -267,8 +378,14 @@ class L2Model:
         entry = self.outstanding[msg["source"]]
         entry["granted"] = True
         line = msg["line"]
+        # An Upgrade whose copy was taken by a probe is answered with data.
+        if msg["kind"] == D_GRANT and self.dir.get(line) != "S":
+            msg["kind"] = D_GRANT_DATA
         self.dir[line] = "E" if msg["param"] == GRANT_EXCLUSIVE else "S"
+        self.dirty.discard(line)
+        self.env.line_gone.pop(line, None)
         if msg["kind"] == D_GRANT:
+            self.grant_log.append((cycle, msg["source"], line, D_GRANT))
             return (D_GRANT, GRANT_EXCLUSIVE, msg["source"], 0, 0)
         msg["data"] = bytes(self.line_data(line))
         self.d_current = msg
@@ -279,7 +396,8 @@ class L2Model:
     def idle(self):
         return (not self.outstanding and not self.queue and not self.held
                 and not self.held_wb and self.d_current is None and self.c_current is None
-                and not self.wb_unacked)
+                and not self.wb_unacked and not self.probes and self.b_current is None
+                and not self.probes_open)
 
 
 class L1dEnv:
@@ -321,6 +439,10 @@ class L1dEnv:
                            retry=0, done=0, full=0, present=0, merge=0, alloc=0)
         self.ready_seen = {"miss": [], "csb": []}
         self.hooks = []
+        self.line_gone = {}  # line -> cycle of the event that made it Invalid
+        self.event_log = []  # (cycle, line, invalid)
+        self.oldest_ptr = None  # LQ pointer driven as the oldest unfinished load
+        self.load_reads = []  # (cycle, LQ pointer) of every data read driven
 
     # SETUP
     async def start(self):
@@ -360,6 +482,8 @@ class L1dEnv:
         self.expect_a = {}
         self.granted_sources = set()
         self.busy = 0
+        self.line_gone = {}
+        self.oldest_ptr = None
         self.l2.reset()
         # Dirty lines in the L1 are lost by reset, so memory is what the L2 has.
         self.mem = {line: bytearray(data) for line, data in self.l2.mem.items()}
@@ -398,11 +522,11 @@ class L1dEnv:
     def issue_miss(self, line, oldest=False, idx=None):
         if idx is None:
             idx = self.rng.randrange(self.cfg["lq"])
-        request = Request("miss", line, idx, oldest=oldest)
+        request = Request("miss", line, idx % self.cfg["lq"], oldest=oldest)
         self.miss_queue.append(request)
         return request
 
-    def issue_csb(self, line, data, mask, entry=None):
+    def issue_csb(self, line, data, mask, entry=None, head=False):
         """Queue a store buffer write.
 
         Like the store buffer, a write takes an entry no other write holds,
@@ -415,7 +539,7 @@ class L1dEnv:
                 raise TbError("every store buffer entry is held")
             entry = self.rng.choice(free)
         self.csb_held.add(entry)
-        request = Request("csb", line, entry, data=bytes(data), mask=mask)
+        request = Request("csb", line, entry, data=bytes(data), mask=mask, head=head)
         self.csb_queue.append(request)
         return request
 
@@ -429,8 +553,8 @@ class L1dEnv:
     async def miss(self, line, oldest=False):
         return await self.finish_request(self.issue_miss(line, oldest))
 
-    async def csb(self, line, data, mask, entry=None):
-        return await self.finish_request(self.issue_csb(line, data, mask, entry))
+    async def csb(self, line, data, mask, entry=None, head=False):
+        return await self.finish_request(self.issue_csb(line, data, mask, entry, head))
 
     def mshr_busy(self, mshr):
         return (self.busy >> mshr) & 1
@@ -549,6 +673,9 @@ class L1dEnv:
         dut.i_csb_wr_line.value = 0
         dut.i_csb_wr_data.value = 0
         dut.i_csb_wr_mask.value = 0
+        dut.i_csb_wr_head.value = 0
+        dut.i_oldest_valid.value = 0
+        dut.i_oldest_lq_ptr.value = 0
         dut.i_l2a_ready.value = 0
         dut.i_l2b_valid.value = 0
         dut.i_l2b_opcode.value = 0
@@ -602,8 +729,13 @@ class L1dEnv:
         if unsigned(dut.o_l2e_valid):
             self.l2.on_e(unsigned(dut.o_l2e_addr), unsigned(dut.o_l2e_source))
 
-        if unsigned(dut.o_l2b_ready):
-            raise TbError("channel B ready while probes are not handled")
+        # line events
+        if unsigned(dut.o_line_event_valid):
+            line = unsigned(dut.o_line_event_line)
+            invalid = unsigned(dut.o_line_event_invalid)
+            self.event_log.append((self.cycle, line, invalid))
+            if invalid:
+                self.line_gone[line] = self.cycle
 
         # load pipe E3 and E2
         for pipe in range(pipes):
@@ -654,6 +786,7 @@ class L1dEnv:
                 self.counts["done"] += 1
                 if held != "E":
                     raise TbError(f"CSB_WR_DONE for {line:#x} held as {held or 'I'}")
+                self.l2.dirty.add(line)
                 memory = self.arch_line(line)
                 for index in range(LINE_BYTES):
                     if request.mask >> index & 1:
@@ -701,6 +834,9 @@ class L1dEnv:
                         if valid_bits >> w & 1 and self.s_tag_ways[pipe][w] == tag_of(op.line)]
                 if len(hits) > 1:
                     raise TbError(f"line {op.line:#x} valid in ways {hits}")
+                if hits and op.line in self.line_gone and op.e1_cycle >= self.line_gone[op.line]:
+                    raise TbError(f"load {op.line:#x} with E1 in cycle {op.e1_cycle} hit after "
+                                  f"the line event of cycle {self.line_gone[op.line]}")
                 if not hits:
                     op.result = "miss"
                     op.done = True
@@ -744,6 +880,11 @@ class L1dEnv:
         dut.i_data_rd_set.value = pack(rd_set, 6)
         dut.i_data_rd_bank.value = pack(rd_bank, 3)
         dut.i_data_rd_lq_ptr.value = pack(rd_ptr, self.cfg["lq"].bit_length())
+        for pipe in range(pipes):
+            if rd_valid[pipe]:
+                self.load_reads.append((self.cycle, rd_ptr[pipe]))
+        dut.i_oldest_valid.value = int(self.oldest_ptr is not None)
+        dut.i_oldest_lq_ptr.value = self.oldest_ptr or 0
 
         # miss requests and store buffer writes
         self.driving_miss = self.miss_queue[0] if self.miss_queue else None
@@ -761,12 +902,18 @@ class L1dEnv:
             dut.i_csb_wr_line.value = request.line
             dut.i_csb_wr_data.value = int.from_bytes(request.data, "little")
             dut.i_csb_wr_mask.value = request.mask
+            dut.i_csb_wr_head.value = int(request.head)
 
         # L2 channels
         self.drive_a_ready = int(self.l2.rng.random() < self.l2.a_ready_p)
         self.drive_c_ready = int(self.l2.rng.random() < self.l2.c_ready_p)
         dut.i_l2a_ready.value = self.drive_a_ready
         dut.i_l2c_ready.value = self.drive_c_ready
+        probe = self.l2.drive_b()
+        dut.i_l2b_valid.value = int(probe is not None)
+        if probe is not None:
+            dut.i_l2b_opcode.value = B_PROBE_INVALIDATE if probe.invalidate else B_PROBE_SHARED
+            dut.i_l2b_addr.value = probe.line
         beat = self.l2.drive_d()
         if beat is None:
             dut.i_l2d_valid.value = 0
@@ -831,6 +978,8 @@ class L1dEnv:
             self.stores_in_flight.append(request)
             self._accept(request, "csb")
 
+        if self.l2.b_current is not None and unsigned(dut.o_l2b_ready):
+            self.l2.on_b_accept()
         if unsigned(dut.o_l2a_valid) and self.drive_a_ready:
             self.l2.on_a(unsigned(dut.o_l2a_opcode), unsigned(dut.o_l2a_addr),
                          unsigned(dut.o_l2a_source))

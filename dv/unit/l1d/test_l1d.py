@@ -183,6 +183,8 @@ async def test_read_unique(dut):
 
 @cocotb.test()
 async def test_dirty_victim_writeback(dut):
+    """A read for a written-back line goes out once the Writeback is accepted
+    on C, without waiting for the WbAck."""
     env = await setup(dut, seed=15, wb_latency=(1, 3))
     ways = env.cfg["ways"]
     lines = await fill_set(env, 12, ways, 0x300, dirty=True)
@@ -190,24 +192,54 @@ async def test_dirty_victim_writeback(dut):
     newcomer = make_line(0x3FF, 12)
     await env.load_until_hit(0, newcomer, 0)
     await env.wait_until(lambda: env.l2.c_log, 100, "Writeback of the victim")
-    victim = env.l2.c_log[0][1]
+    writeback_cycle, victim, _ = env.l2.c_log[0]
     if victim not in lines:
         raise TbError(f"Writeback of {victim:#x}, which was not in the set")
     earlier = len(a_requests(env, victim))
     request = await env.miss(victim, oldest=True)
     if request.status != MISS_MSHR:
         raise TbError(f"miss on the evicted line answered {request.status}")
-    await env.tick(80)
-    if len(a_requests(env, victim)) != earlier:
-        raise TbError("request for a line sent before its WbAck")
-    ack_cycle = env.cycle
-    env.l2.hold_wb_ack = False
-    env.l2.release_wb_acks()
     again = await wait_for_a(env, victim, earlier + 1, 100)
-    if again[0] <= ack_cycle:
-        raise TbError("request for the line did not wait for its WbAck")
+    if again[0] <= writeback_cycle:
+        raise TbError("request for the line sent before its Writeback was accepted")
     await env.wait_until(lambda: not env.mshr_busy(request.mshr), 200, "refill of the victim")
     await read_all_banks(env, victim)
+    if not env.l2.held_wb:
+        raise TbError("the WbAck was not held, so the test shows nothing")
+    env.l2.hold_wb_ack = False
+    env.l2.release_wb_acks()
+    await finish(env)
+
+
+@cocotb.test()
+async def test_read_waits_for_writeback_on_c(dut):
+    """With C not ready, the Writeback of a dirty victim stays in its buffer
+    and a read for that line waits for it."""
+    env = await setup(dut, seed=16, wb_latency=(1, 3))
+    ways = env.cfg["ways"]
+    lines = await fill_set(env, 13, ways, 0x340, dirty=True)
+    env.l2.c_ready_p = 0.0
+    newcomer = make_line(0x3FF, 13)
+    first = await env.miss(newcomer, oldest=True)
+    if first.status != MISS_MSHR:
+        raise TbError(f"miss for the newcomer answered {first.status}")
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 100, "Writeback on C")
+    victim = unsigned(env.dut.o_l2c_addr)
+    if victim not in lines:
+        raise TbError(f"Writeback of {victim:#x}, which was not in the set")
+    earlier = len(a_requests(env, victim))
+    request = await env.miss(victim, oldest=False)
+    await env.tick(60)
+    if len(a_requests(env, victim)) != earlier:
+        raise TbError("read for the line sent while its Writeback waited on C")
+    release_cycle = env.cycle
+    env.l2.c_ready_p = 1.0
+    if request.status == MISS_MSHR:
+        again = await wait_for_a(env, victim, earlier + 1, 100)
+        writeback_cycle = [entry[0] for entry in env.l2.c_log if entry[1] == victim][0]
+        if again[0] <= writeback_cycle or writeback_cycle < release_cycle:
+            raise TbError("read for the line did not follow its Writeback")
+    await env.load_until_hit(0, victim, 2)
     await finish(env)
 
 
