@@ -21,6 +21,10 @@ C_NAMES = {C_WRITEBACK: "Writeback", C_PROBE_ACK: "ProbeAck", C_PROBE_ACK_DATA: 
 MISS_NAMES = {MISS_PRESENT: "PRESENT", MISS_MSHR: "MSHR", MISS_FULL: "FULL"}
 CSB_NAMES = {CSB_WR_DONE: "DONE", CSB_WR_MSHR: "MSHR", CSB_WR_RETRY: "RETRY"}
 
+# CompAck is sent at the latest this many cycles after a fill that waits for
+# its requester.
+ACK_WAIT_CYCLES = 32
+
 # GEOMETRY
 LINE_BYTES = 64
 SETS = 64

@@ -6,7 +6,10 @@ from l1d_env import (
     A_READ_SHARED,
     A_READ_UNIQUE,
     A_UPGRADE,
+    ACK_WAIT_CYCLES,
     BANKS,
+    C_PROBE_ACK,
+    C_PROBE_ACK_DATA,
     CSB_WR_DONE,
     CSB_WR_MSHR,
     CSB_WR_RETRY,
@@ -886,4 +889,328 @@ async def test_random_traffic(dut):
             raise TbError(f"random traffic produced no {key} answer")
     if len(env.l2.c_log) < 5:
         raise TbError(f"random traffic produced only {len(env.l2.c_log)} Writebacks")
+    await finish(env)
+
+
+# PROBES
+
+
+async def send_probe(env, line, invalidate, limit=300):
+    probe = env.l2.probe(line, invalidate)
+    await env.wait_until(lambda: probe.done, limit, f"answer to the probe of {line:#x}")
+    return probe
+
+
+def events_for(env, line, since):
+    return [entry for entry in env.event_log if entry[1] == line and entry[0] >= since]
+
+
+def acks_for(env, line, source, since=0):
+    return [entry[0] for entry in env.l2.e_log
+            if entry[1] == line and entry[2] == source and entry[0] >= since]
+
+
+async def steady_loads(env, line, flag, pipe=0):
+    """A load to the line in every cycle until the flag is set. The testbench
+    fails any of them that hits with its E1 at or after an invalidating event."""
+    while not flag["stop"]:
+        env.issue_load(pipe, line, env.rng.randrange(BANKS))
+        await env.tick()
+
+
+@cocotb.test()
+async def test_probe_array_states(dut):
+    env = await setup(dut, seed=30)
+    cases = [(state, invalidate) for state in ("S", "E", "M", "I") for invalidate in (True, False)]
+    for index, (state, invalidate) in enumerate(cases):
+        line = make_line(0x500 + index, 20 + index)
+        if state in ("S", "E"):
+            env.l2.exclusive_p = 1.0 if state == "E" else 0.0
+            await env.load_until_hit(0, line, 0)
+        elif state == "M":
+            await env.store(line, new_data(env), FULL_MASK)
+        start = env.cycle
+        flag = {"stop": False}
+        loads = cocotb.start_soon(steady_loads(env, line, flag))
+        probe = await send_probe(env, line, invalidate)
+        flag["stop"] = True
+        await loads
+        await env.tick(4)
+        name = f"{state} line, {'ProbeInvalidate' if invalidate else 'ProbeShared'}"
+        expected = C_PROBE_ACK_DATA if state == "M" else C_PROBE_ACK
+        if probe.answer != expected:
+            raise TbError(f"{name}: answered {probe.answer}, expected {expected}")
+        changes = state != "I" and (invalidate or state != "S")
+        events = events_for(env, line, start)
+        if changes and [entry[2] for entry in events] != [int(invalidate)]:
+            raise TbError(f"{name}: line events {events}, expected one with invalid={int(invalidate)}")
+        if not changes and events:
+            raise TbError(f"{name}: line events {events} without a state change")
+        op = await env.load(0, line, 1)
+        if op.result == "nogrant":
+            op = await env.load(0, line, 1)
+        present = state != "I" and not invalidate
+        if (op.result == "hit") != present:
+            raise TbError(f"{name}: load after the probe gave {op.result}")
+        if present and state != "S":
+            # Shared now, so a write needs an Upgrade.
+            sent = len(a_requests(env, line))
+            await env.store(line, new_data(env), 0xFF)
+            upgrade = a_requests(env, line)[sent:]
+            if [entry[1] for entry in upgrade] != [A_UPGRADE]:
+                raise TbError(f"{name}: write after the probe sent {upgrade}")
+            await read_all_banks(env, line)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_probe_mshr_before_grant(dut):
+    env = await setup(dut, seed=31)
+    for index, invalidate in enumerate((True, False)):
+        line = make_line(0x610 + index, 30 + index)
+        env.l2.hold = True
+        request = await env.miss(line, oldest=True)
+        if request.status != MISS_MSHR:
+            raise TbError(f"miss answered {request.status}")
+        await wait_for_a(env, line)
+        start = env.cycle
+        probe = await send_probe(env, line, invalidate)
+        if probe.answer != C_PROBE_ACK:
+            raise TbError(f"probe of a line being read answered {probe.answer}")
+        if events_for(env, line, start):
+            raise TbError("line event for a line that is only being read")
+        if not env.mshr_busy(request.mshr):
+            raise TbError("the probe ended the read")
+        env.l2.hold = False
+        env.l2.release()
+        await env.wait_until(lambda: not env.mshr_busy(request.mshr), 200, "fill")
+        grants = [entry[0] for entry in env.l2.grant_log if entry[2] == line]
+        if not grants or grants[-1] <= probe.answer_cycle:
+            raise TbError("grant before the probe answer")
+        await env.load_until_hit(0, line, 2)
+    # A probe on B just after the request: the L2 holds the grant until the
+    # answer has left.
+    line = make_line(0x620, 33)
+    request = env.issue_miss(line, oldest=True)
+    await wait_for_a(env, line)
+    probe = await send_probe(env, line, True)
+    await env.finish_request(request)
+    await env.wait_until(lambda: not env.mshr_busy(request.mshr), 200, "fill")
+    await env.load_until_hit(0, line, 5)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_probe_writeback_before_it_leaves(dut):
+    """Two dirty victims wait for C, one on the channel and one in the other
+    buffer. Probes to both are answered ProbeAck, each after its Writeback."""
+    env = await setup(dut, seed=32, wb_latency=(1, 3))
+    ways = env.cfg["ways"]
+    first_set = await fill_set(env, 14, ways, 0x700, dirty=True)
+    second_set = await fill_set(env, 15, ways, 0x740, dirty=True)
+    env.l2.c_ready_p = 0.0
+    await env.miss(make_line(0x7F0, 14), oldest=True)
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 100, "first Writeback on C")
+    first_victim = unsigned(env.dut.o_l2c_addr)
+    await env.miss(make_line(0x7F1, 15), oldest=True)
+    await env.tick(10)
+    second_victim = None
+    for line in second_set:
+        op = await env.load(0, line, 0)
+        if op.result == "miss":
+            second_victim = line
+    if first_victim not in first_set or second_victim is None:
+        raise TbError(f"victims {first_victim:#x} and {second_victim} not found")
+    probes = [env.l2.probe(second_victim, True), env.l2.probe(first_victim, False)]
+    await env.tick(30)
+    if any(probe.done for probe in probes):
+        raise TbError("a probe was answered while its Writeback waited")
+    env.l2.c_ready_p = 1.0
+    await env.wait_until(lambda: all(probe.done for probe in probes), 200, "probe answers")
+    for probe in probes:
+        writebacks = [entry[0] for entry in env.l2.c_log if entry[1] == probe.line]
+        if probe.answer != C_PROBE_ACK or not writebacks or writebacks[0] >= probe.answer_cycle:
+            raise TbError(f"probe of {probe.line:#x} answered {probe.answer} at "
+                          f"{probe.answer_cycle}, Writebacks at {writebacks}")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_probe_writeback_after_it_left(dut):
+    env = await setup(dut, seed=35, wb_latency=(1, 3))
+    ways = env.cfg["ways"]
+    lines = await fill_set(env, 16, ways, 0x780, dirty=True)
+    env.l2.hold_wb_ack = True
+    await env.load_until_hit(0, make_line(0x7F2, 16), 0)
+    await env.wait_until(lambda: env.l2.c_log, 100, "Writeback of the victim")
+    victim = env.l2.c_log[0][1]
+    if victim not in lines:
+        raise TbError(f"Writeback of {victim:#x}, which was not in the set")
+    probe = await send_probe(env, victim, True)
+    if probe.answer != C_PROBE_ACK:
+        raise TbError(f"probe after the Writeback answered {probe.answer}")
+    if probe.answer_cycle - probe.accept_cycle > 12:
+        raise TbError(f"probe answered {probe.answer_cycle - probe.accept_cycle} cycles after "
+                      "acceptance, waiting for something other than its Writeback")
+    if not env.l2.held_wb:
+        raise TbError("the WbAck was not held, so the test shows nothing")
+    env.l2.hold_wb_ack = False
+    env.l2.release_wb_acks()
+    await finish(env)
+
+
+@cocotb.test()
+async def test_probe_upgrade_then_same_set_misses(dut):
+    """A ProbeInvalidate takes the Shared copy of a line with an Upgrade out.
+    Misses to the same set must leave the Upgrade's way alone, and the
+    GrantData that answers the Upgrade fills it."""
+    env = await setup(dut, seed=33, exclusive_p=0.0)
+    ways = env.cfg["ways"]
+    set_index = 44
+    line = make_line(0x900, set_index)
+    await env.load_until_hit(0, line, 1)
+    env.l2.hold = True
+    first = await env.csb(line, new_data(env), 0xFF)
+    if first.status != CSB_WR_MSHR:
+        raise TbError(f"write to a Shared line answered {first.status}")
+    upgrade = await wait_for_a(env, line, 2)
+    if upgrade[1] != A_UPGRADE:
+        raise TbError(f"expected an Upgrade, got {upgrade}")
+    start = env.cycle
+    probe = await send_probe(env, line, True)
+    if probe.answer != C_PROBE_ACK:
+        raise TbError(f"probe of the Shared line answered {probe.answer}")
+    if [entry[2] for entry in events_for(env, line, start)] != [1]:
+        raise TbError(f"line events {events_for(env, line, start)}")
+    op = await env.load(0, line, 1)
+    if op.result == "hit":
+        raise TbError("load hit the invalidated copy")
+    for index in range(ways + 1):
+        other = make_line(0x980 + index, set_index)
+        request = await env.miss(other, oldest=True)
+        if request.status != MISS_MSHR:
+            raise TbError(f"same-set miss {index} answered {request.status}")
+        await wait_for_a(env, other)
+        await env.wait_until(lambda: any(m["source"] == request.mshr for m in env.l2.held), 50,
+                             "held grant")
+        env.l2.release(request.mshr)
+        await env.wait_until(lambda: not env.mshr_busy(request.mshr), 200, "same-set fill")
+    if not env.mshr_busy(first.mshr):
+        raise TbError("the Upgrade ended before its grant")
+    env.l2.hold = False
+    env.l2.release()
+    await env.wait_until(lambda: not env.mshr_busy(first.mshr), 200, "Upgrade grant")
+    kinds = [entry[3] for entry in env.l2.grant_log if entry[1] == first.mshr and entry[2] == line]
+    if kinds[-1:] != [D_GRANT_DATA]:
+        raise TbError(f"Upgrade answered by {kinds}, expected GrantData")
+    await env.store(line, new_data(env), FULL_MASK)
+    await read_all_banks(env, line)
+    await finish(env)
+
+
+# COMPACK TIMING
+
+
+async def fill_then_wait(env, request):
+    await env.wait_until(lambda: not env.mshr_busy(request.mshr), 300, "fill")
+    return env.cycle
+
+
+@cocotb.test()
+async def test_compack_store_buffer_head(dut):
+    env = await setup(dut, seed=34)
+    # head entry: CompAck after its next write
+    line = make_line(0xA00, 50)
+    data = new_data(env)
+    first = await env.csb(line, data, FULL_MASK, head=True)
+    if first.status != CSB_WR_MSHR:
+        raise TbError(f"head write answered {first.status}")
+    filled = await fill_then_wait(env, first)
+    probe = env.l2.probe(line, True)
+    await env.tick(12)
+    if acks_for(env, line, first.mshr):
+        raise TbError("CompAck before the head entry wrote")
+    if probe.valid_cycle is not None:
+        raise TbError("the L2 model probed between grant and CompAck")
+    write = await env.csb(line, data, FULL_MASK, entry=first.idx, head=True)
+    if write.status != CSB_WR_DONE:
+        raise TbError(f"head write after the fill answered {write.status}")
+    await env.wait_until(lambda: acks_for(env, line, first.mshr), 20, "CompAck after the write")
+    ack = acks_for(env, line, first.mshr)[0]
+    if not write.accept_cycle + 2 <= ack <= write.resp_cycle + 4:
+        raise TbError(f"CompAck at {ack}, write accepted {write.accept_cycle}, "
+                      f"answered {write.resp_cycle}")
+    await env.wait_until(lambda: probe.done, 100, "probe after CompAck")
+    if probe.answer != C_PROBE_ACK_DATA:
+        raise TbError(f"probe after the head's write answered {probe.answer}")
+    # not the head: CompAck at fill completion
+    line = make_line(0xA01, 51)
+    other = await env.csb(line, data, FULL_MASK, head=False)
+    filled = await fill_then_wait(env, other)
+    await env.wait_until(lambda: acks_for(env, line, other.mshr), 10, "CompAck at fill")
+    if acks_for(env, line, other.mshr)[0] - filled > 2:
+        raise TbError("CompAck of a non-head write came late")
+    await env.store(line, data, FULL_MASK, entry=other.idx)
+    # the head never comes back: CompAck after the bound
+    line = make_line(0xA02, 52)
+    idle = await env.csb(line, data, FULL_MASK, head=True)
+    filled = await fill_then_wait(env, idle)
+    await env.wait_until(lambda: acks_for(env, line, idle.mshr), ACK_WAIT_CYCLES + 20,
+                         "CompAck after the wait limit")
+    delay = acks_for(env, line, idle.mshr)[0] - filled
+    if not ACK_WAIT_CYCLES <= delay <= ACK_WAIT_CYCLES + 4:
+        raise TbError(f"CompAck {delay} cycles after the fill, limit {ACK_WAIT_CYCLES}")
+    env.release_csb(idle.idx)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_compack_oldest_load(dut):
+    env = await setup(dut, seed=36)
+    lq = env.cfg["lq"]
+    # the oldest load reads the line
+    pointer = lq + 5
+    env.oldest_ptr = pointer
+    line = make_line(0xB00, 53)
+    request = await env.finish_request(env.issue_miss(line, oldest=True, idx=pointer))
+    if request.status != MISS_MSHR:
+        raise TbError(f"oldest miss answered {request.status}")
+    await fill_then_wait(env, request)
+    probe = env.l2.probe(line, True)
+    # a younger load reading the line does not release it
+    younger = await env.load(0, line, 3, ptr=pointer + 1)
+    await env.tick(10)
+    if younger.result != "hit" or acks_for(env, line, request.mshr):
+        raise TbError(f"CompAck before the oldest load's read (younger load {younger.result})")
+    op = await env.load(0, line, 2, ptr=pointer)
+    if op.result != "hit":
+        raise TbError(f"oldest load after the fill gave {op.result}")
+    await env.wait_until(lambda: acks_for(env, line, request.mshr), 10, "CompAck after the read")
+    ack = acks_for(env, line, request.mshr)[0]
+    if ack <= op.e1_cycle + 1:
+        raise TbError(f"CompAck at {ack} before the read in E2 at {op.e1_cycle + 1}")
+    await env.wait_until(lambda: probe.done, 100, "probe after CompAck")
+    # the oldest load leaves before using the line
+    pointer = 9
+    env.oldest_ptr = pointer
+    line = make_line(0xB01, 54)
+    request = await env.finish_request(env.issue_miss(line, oldest=True, idx=pointer))
+    await fill_then_wait(env, request)
+    await env.tick(8)
+    if acks_for(env, line, request.mshr):
+        raise TbError("CompAck while the oldest load is still there")
+    left = env.cycle
+    env.oldest_ptr = pointer + 1
+    await env.wait_until(lambda: acks_for(env, line, request.mshr), 10, "CompAck after it left")
+    if acks_for(env, line, request.mshr)[0] - left > 5:
+        raise TbError("CompAck late after the oldest load left")
+    # a load that is not the oldest: CompAck at fill completion
+    env.oldest_ptr = 3
+    line = make_line(0xB02, 55)
+    request = await env.finish_request(env.issue_miss(line, oldest=False, idx=7))
+    filled = await fill_then_wait(env, request)
+    await env.wait_until(lambda: acks_for(env, line, request.mshr), 10, "CompAck at fill")
+    if acks_for(env, line, request.mshr)[0] - filled > 2:
+        raise TbError("CompAck of a younger load's grant came late")
+    env.oldest_ptr = None
     await finish(env)
