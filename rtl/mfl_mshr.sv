@@ -230,7 +230,10 @@ module mfl_mshr
       o_lookup_lines[mshr] = valid_r[mshr] && (line_r[mshr] == i_lookup_line);
       lookup_hits[mshr] = busy_r[mshr] && o_lookup_lines[mshr];
       o_lookup_wb_match[mshr] = wb_pending_r[mshr] && (victim_line_r[mshr] == i_lookup_line);
-      if (busy_r[mshr] && line_r[mshr][SET_IDX_W-1:0] == i_lookup_line[SET_IDX_W-1:0]) begin
+      // The way stays reserved until CompAck, so a filled line is not a
+      // victim before its requester has tried it.
+      if ((busy_r[mshr] || i_owed[mshr])
+          && line_r[mshr][SET_IDX_W-1:0] == i_lookup_line[SET_IDX_W-1:0]) begin
         o_lookup_reserved[way_r[mshr]] = 1'b1;
       end
       if (lookup_hits[mshr]) begin
@@ -625,9 +628,11 @@ module mfl_mshr
 
   always_ff @(posedge i_clk) begin
     if (a_load) begin
-      a_opcode_r <= opcode_r[send_pick];
-      a_addr_r   <= line_r[send_pick];
-      a_mshr_r   <= send_pick;
+      // An Upgrade whose Shared copy a probe has taken asks for the whole line.
+      a_opcode_r <= (opcode_r[send_pick] == A_UPGRADE && lost_r[send_pick]) ?
+          A_READ_UNIQUE : opcode_r[send_pick];
+      a_addr_r <= line_r[send_pick];
+      a_mshr_r <= send_pick;
     end
   end
 

@@ -151,6 +151,7 @@ class L2Model:
         self.b_current = None  # probe driven on B
         self.probes_open = []  # accepted probes not yet answered, in order
         self.probe_log = []  # answered probes
+        self.probe_taken = {}  # line -> cycle a ProbeInvalidate took it, until the next A
         self.grant_log = []  # (cycle, source, line, kind) at the grant's last beat
         self.outstanding = {}  # source -> dict(op, line, granted)
         self.wb_unacked = {}  # line -> count of Writebacks not yet acknowledged
@@ -204,11 +205,18 @@ class L2Model:
         for other in self.outstanding.values():
             if other["line"] == line:
                 raise TbError(f"A {A_NAMES.get(op)} {line:#x} while a request for the line is out")
-        if self.c_current is not None and self.c_current[0] == line:
+        if (self.c_current is not None and self.c_current[0] == line
+                and self.c_current[3] == C_WRITEBACK):
             raise TbError(f"A {A_NAMES.get(op)} {line:#x} while its Writeback is on C")
+        if self.probing(line):
+            raise TbError(f"A {A_NAMES.get(op)} {line:#x} taken while a probe for it is open")
         if op not in A_NAMES:
             raise TbError(f"A opcode {op} unknown")
-        if op == A_UPGRADE and self.dir.get(line) != "S":
+        # An Upgrade already on A when a ProbeInvalidate takes the copy is
+        # still taken, and answered with GrantData.
+        late_upgrade = op == A_UPGRADE and line in self.probe_taken
+        self.probe_taken.pop(line, None)
+        if op == A_UPGRADE and self.dir.get(line) != "S" and not late_upgrade:
             raise TbError(f"Upgrade {line:#x} while the L1 holds it as {self.dir.get(line, 'I')}")
         self.outstanding[source] = dict(op=op, line=line, granted=False)
         self.env.on_a_request(op, line, source)
@@ -306,6 +314,7 @@ class L2Model:
         self.dirty.discard(line)
         if probe.invalidate:
             self.dir.pop(line, None)
+            self.probe_taken[line] = cycle
         elif line in self.dir:
             self.dir[line] = "S"
         probe.answer = opcode
@@ -909,15 +918,18 @@ class L1dEnv:
             dut.i_csb_wr_head.value = int(request.head)
 
         # L2 channels
-        self.drive_a_ready = int(self.l2.rng.random() < self.l2.a_ready_p)
-        self.drive_c_ready = int(self.l2.rng.random() < self.l2.c_ready_p)
-        dut.i_l2a_ready.value = self.drive_a_ready
-        dut.i_l2c_ready.value = self.drive_c_ready
         probe = self.l2.drive_b()
         dut.i_l2b_valid.value = int(probe is not None)
         if probe is not None:
             dut.i_l2b_opcode.value = B_PROBE_INVALIDATE if probe.invalidate else B_PROBE_SHARED
             dut.i_l2b_addr.value = probe.line
+        self.drive_a_ready = int(self.l2.rng.random() < self.l2.a_ready_p)
+        # The L2 holds a request for a line whose probe is not yet answered.
+        if unsigned(dut.o_l2a_valid) and self.l2.probing(unsigned(dut.o_l2a_addr)):
+            self.drive_a_ready = 0
+        self.drive_c_ready = int(self.l2.rng.random() < self.l2.c_ready_p)
+        dut.i_l2a_ready.value = self.drive_a_ready
+        dut.i_l2c_ready.value = self.drive_c_ready
         beat = self.l2.drive_d()
         if beat is None:
             dut.i_l2d_valid.value = 0

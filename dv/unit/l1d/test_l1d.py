@@ -764,12 +764,15 @@ async def test_read_arbitration_by_age(dut):
 class Traffic:
     """Random loads, misses and store buffer writes over a small line pool."""
 
-    def __init__(self, env, sets, tags_per_set, store_p=0.3, oldest_p=0.2):
+    def __init__(self, env, sets, tags_per_set, store_p=0.3, oldest_p=0.2, probe_p=0.0,
+                 head_p=0.0):
         self.env = env
         self.lines = [make_line(0x20000 + tag * 0x35, set_index)
                       for set_index in sets for tag in range(tags_per_set)]
         self.store_p = store_p
         self.oldest_p = oldest_p
+        self.probe_p = probe_p
+        self.head_p = head_p
         self.running = False
         self.tasks = []
 
@@ -779,6 +782,8 @@ class Traffic:
             self.tasks.append(cocotb.start_soon(self._guard(self._loads(pipe))))
         for _slot in range(3):
             self.tasks.append(cocotb.start_soon(self._guard(self._stores())))
+        if self.probe_p:
+            self.tasks.append(cocotb.start_soon(self._guard(self._probes())))
 
     async def stop(self):
         self.running = False
@@ -803,8 +808,17 @@ class Traffic:
             for op in [op for op in pending if op.done]:
                 pending.remove(op)
                 if op.result == "miss" and self.running and rng.random() < 0.7:
-                    env.issue_miss(op.line, oldest=rng.random() < self.oldest_p)
+                    oldest = rng.random() < self.oldest_p
+                    # With head_p set, an oldest miss also names its load as
+                    # the oldest one, which holds back its CompAck.
+                    if oldest and self.head_p and env.oldest_ptr is None:
+                        env.oldest_ptr = op.ptr
+                    env.issue_miss(op.line, oldest=oldest, idx=op.ptr)
+                if op.ptr == env.oldest_ptr and (op.result == "hit" or rng.random() < 0.1):
+                    env.oldest_ptr = None
             await env.tick()
+        if pipe == 0:
+            env.oldest_ptr = None
 
     async def _stores(self):
         env = self.env
@@ -814,16 +828,25 @@ class Traffic:
                 line = rng.choice(self.lines)
                 mask = rng.choice([FULL_MASK, rng.getrandbits(64), 0xFF << 8 * rng.randrange(8)])
                 data = new_data(env)
-                request = await env.csb(line, data, mask or 1)
+                head = rng.random() < self.head_p
+                request = await env.csb(line, data, mask or 1, head=head)
                 # A refused entry is sent again, as the store buffer does.
                 while request.status == CSB_WR_RETRY:
                     await env.tick(rng.randrange(3))
-                    request = await env.csb(line, data, mask or 1, request.idx)
+                    request = await env.csb(line, data, mask or 1, request.idx, head)
                 if request.status == CSB_WR_MSHR:
                     mshr = request.mshr
                     await env.wait_until(lambda: not env.mshr_busy(mshr) or not self.running,
                                          3000, "MSHR for a store")
             await env.tick(rng.randrange(1, 6))
+
+    async def _probes(self):
+        env = self.env
+        rng = env.rng
+        while self.running:
+            if rng.random() < self.probe_p and len(env.l2.probes) < 8:
+                env.l2.probe(rng.choice(self.lines), rng.random() < 0.6)
+            await env.tick()
 
     async def read_back(self):
         for line in self.lines:
@@ -1213,4 +1236,35 @@ async def test_compack_oldest_load(dut):
     if acks_for(env, line, request.mshr)[0] - filled > 2:
         raise TbError("CompAck of a younger load's grant came late")
     env.oldest_ptr = None
+    await finish(env)
+
+
+@cocotb.test()
+async def test_random_probes(dut):
+    env = await setup(dut, seed=37)
+    phases = [
+        dict(latency=(2, 6), beat_gap=(0, 1), c_ready_p=1.0, a_ready_p=1.0, exclusive_p=0.5),
+        dict(latency=(10, 40), beat_gap=(0, 6), c_ready_p=0.3, a_ready_p=0.5, exclusive_p=0.2),
+        dict(latency=(1, 3), beat_gap=(0, 0), c_ready_p=0.8, a_ready_p=0.9, exclusive_p=0.9),
+    ]
+    traffic = Traffic(env, sets=(1, 2, 40), tags_per_set=env.cfg["ways"] + 3, store_p=0.5,
+                      probe_p=0.08, head_p=0.5, oldest_p=0.3)
+    for phase in phases:
+        for name, value in phase.items():
+            setattr(env.l2, name, value)
+        traffic.start()
+        await env.tick(3000)
+        await traffic.stop()
+        await env.quiesce()
+        await traffic.read_back()
+    answers = [probe.answer for probe in env.l2.probe_log]
+    if answers.count(C_PROBE_ACK_DATA) < 5 or answers.count(C_PROBE_ACK) < 20:
+        raise TbError(f"random probes gave {answers.count(C_PROBE_ACK_DATA)} ProbeAckData and "
+                      f"{answers.count(C_PROBE_ACK)} ProbeAck answers")
+    invalid = [entry for entry in env.event_log if entry[2]]
+    shared = [entry for entry in env.event_log if not entry[2]]
+    if len(invalid) < 20 or not shared:
+        raise TbError(f"random probes gave {len(invalid)} invalidating and {len(shared)} "
+                      "downgrading line events")
+    env.dut._log.info("probes %d, line events %d", len(answers), len(env.event_log))
     await finish(env)
