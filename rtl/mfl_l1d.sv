@@ -460,6 +460,7 @@ module mfl_l1d
   logic                             wb_take_ok;
   logic                             victim_ready;
   logic                             promote_valid;
+  logic                             line_owed;
   logic                             store_hit;
   logic                             fill_collision;
   logic                             store_write;
@@ -569,7 +570,7 @@ module mfl_l1d
         csb_resp_status = CSB_WR_MSHR;
         csb_resp_mshr   = c2_mshr_hit_idx_r;
       end else if (c2_hit_r) begin
-        if (take_ok && way_ok) begin
+        if (take_ok && way_ok && !line_owed) begin
           alloc_valid     = 1'b1;
           alloc_opcode    = A_UPGRADE;
           alloc_way       = c2_hit_way_r;
@@ -582,6 +583,10 @@ module mfl_l1d
       end
     end
   end
+
+  // A line whose grant still owes its CompAck gets no second request, so a
+  // write to it while Shared is refused until the CompAck has left.
+  assign line_owed = |(c2_line_hits_r & mshr_owed);
 
   // Eviction applies to a new line only, never to an Upgrade.
   logic evict;

@@ -1268,3 +1268,28 @@ async def test_random_probes(dut):
                       "downgrading line events")
     env.dut._log.info("probes %d, line events %d", len(answers), len(env.event_log))
     await finish(env)
+
+
+@cocotb.test()
+async def test_write_while_compack_owed(dut):
+    """A write to a Shared line whose grant still owes its CompAck sends no
+    Upgrade until the CompAck has left, because the L2 allows one request
+    per line."""
+    env = await setup(dut, seed=38, exclusive_p=0.0)
+    pointer = 12
+    env.oldest_ptr = pointer
+    line = make_line(0xC00, 56)
+    request = await env.finish_request(env.issue_miss(line, oldest=True, idx=pointer))
+    await fill_then_wait(env, request)
+    refused = await env.csb(line, new_data(env), 0xFF)
+    if refused.status != CSB_WR_RETRY:
+        raise TbError(f"write before the CompAck answered {refused.status}")
+    if len(a_requests(env, line)) != 1:
+        raise TbError("a second request for the line went out before the CompAck")
+    env.release_csb(refused.idx)
+    env.oldest_ptr = None
+    await env.wait_until(lambda: acks_for(env, line, request.mshr), 10, "CompAck")
+    await env.store(line, new_data(env), 0xFF)
+    if [entry[1] for entry in a_requests(env, line)] != [A_READ_SHARED, A_UPGRADE]:
+        raise TbError(f"requests {a_requests(env, line)}")
+    await finish(env)
