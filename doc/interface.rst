@@ -397,7 +397,10 @@ after the answer.
 * A ProbeInvalidate to a line with an Upgrade outstanding invalidates the
   Shared copy and is answered ProbeAck. The L2 then answers the Upgrade with
   GrantData, which fills the way the Upgrade reserved. A dataless Grant after
-  the copy was taken is a protocol error.
+  the copy was taken is a protocol error. If the Upgrade has not yet been
+  sent when the copy is taken, the L1 sends ReadUnique for the line instead,
+  and the L2 must also accept an Upgrade that arrives after the ProbeAck for
+  its line and answer it with GrantData.
 * A probe is accepted at most one a cycle and runs through the controller
   like any other operation. The time it waits for ``o_l2b_ready`` is bounded
   while C and E are accepted; the bound is given in the microarchitecture
@@ -420,9 +423,11 @@ CompAck timing
 A grant requested for the oldest store-buffer entry or for the oldest
 unfinished load is acknowledged after that requester's next attempt on the
 line, whether the attempt used it or not, or once that load has left the LQ.
+If neither happens within 32 cycles of the fill, the CompAck is sent anyway.
 Every other grant is acknowledged when the fill completes. The CompAck
 follows the grant's last beat by a bounded number of cycles in both cases, so
-the L2 can always count on it.
+the L2 can always count on it. While a grant waits for its CompAck, the L1
+sends no other request for the line.
 
 Where requests meet
 -------------------

@@ -29,12 +29,16 @@ Unit                    Holds and does
 ``mfl_store_queue``     SQ entries and pointers, STA/STD fill, retire and commit,
                         youngest-older select per load pipe, DTLB-miss replay, drain.
 ``mfl_store_buffer``    Eight 64-byte write-combining entries written to the L1.
-``mfl_l1d``             Controller pipeline, MESI state, PLRU, read arbitration of the
-                        arrays, and the instances of the arrays and MSHR file.
+``mfl_l1d``             Controller pipeline, read arbitration of the arrays, line
+                        events, and the instances of the parts below.
 ``mfl_l1d_state``       MESI state, dirty and PLRU flops, the way-valid bits of the
                         load pipes and the victim choice.
 ``mfl_l1d_arrays``      Tag and data RAMs behind the RAM wrappers.
-``mfl_mshr``            MSHRs, writeback buffers and the five L2 channels.
+``mfl_mshr``            MSHRs, writeback buffers, channels A and D, and the
+                        Writebacks offered to channel C.
+``mfl_l1d_probe``       Probe queue, channel B, and channel C shared between probe
+                        answers and Writebacks.
+``mfl_l1d_ack``         CompAck timing per MSHR and channel E.
 ``mfl_ram_1r1w``,       RAM wrappers: behavioural models in simulation, ASAP7 macros
 ``mfl_ram_1rw``         when ``MFL_ASAP7_MACROS`` is defined.
 ======================  ==============================================================
@@ -201,16 +205,33 @@ Tags         one copy per load pipe and one for the             fakeregfile_64x6
 
 The controller pipeline serializes every operation that changes cache state:
 fill completion, store-buffer writes, MSHR allocation with victim eviction,
-and later probes and atomics. Fill beats write the reserved way directly as
+probes, and later atomics. Fill beats write the reserved way directly as
 they arrive, outside the arbiter. A store-buffer write that needs the same
 data RAM's write port in a beat cycle waits, so no byte of either is lost.
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+C0     Arbiter pick. Controller tag RAM read of the picked set.
+C1     Tag and state compare, MSHR search by line, victim choice.
+C2     Decision: answer to the LQ or CSB, MSHR and writeback buffer
+       allocation, probe outcome, state and tag writes, line event.
+C3     Data RAM read of a victim or of a dirty probed line.
+C4     Read data into the writeback buffer or the probe queue entry.
+=====  ======================================================================
+
+The arbiter takes, in priority order, a fill completion, the oldest load's
+miss, a probe, a deferred victim read, a CSB write and other misses. An
+operation whose set is in C1 or C2 waits, so two operations on one set are
+never in C1 and C2 together.
 
 Misses allocate an MSHR, choose and evict the victim at once (dirty data to a
 writeback buffer, sent as two beats on channel C), and reserve the way for the
 fill. An Upgrade reserves its Shared line's way in the same way. The fill
 writes the beats, then the tag and state, and clears the MSHR's busy bit once
-loads can see the state, which wakes the loads sleeping on it. CompAck is sent
-at fill completion in this release.
+loads can see the state, which wakes the loads sleeping on it. The way stays
+reserved until the MSHR's CompAck has left, so a filled line is not a victim
+before its requester has tried it.
 
 The oldest unfinished load's miss must be served within the L2 latency plus
 24 cycles, so it is put first wherever misses compete:
@@ -231,6 +252,99 @@ A CSB write that meets a fill beat on one data RAM is answered CSB_WR_RETRY.
 Until that entry gets another answer, no new read request is sent for the same
 way, so a store is refused at most twice for each read already outstanding on
 its way.
+
+Probes
+~~~~~~
+
+A probe accepted on B is written into a four-entry queue in
+``mfl_l1d_probe``. Entries enter the controller in order, one per cycle when
+their sets are free, and are answered on C in the same order. ``o_l2b_ready``
+is a flop that is high while the queue has a free entry. In C2 a probe meets
+the line wherever it is:
+
+=============================  ==================================================
+Line                           Outcome in C2
+=============================  ==================================================
+In the array, S, E or M        State written to Shared (ProbeShared) or Invalid
+                               (ProbeInvalidate), line event. A Modified line is
+                               read in C3 and answered ProbeAckData.
+Absent, or read by an MSHR     ProbeAck. An MSHR before its grant is left alone.
+before its grant
+Dirty victim whose Writeback   ProbeAck, held until every such Writeback of the
+has not left C                 line has left (the victim may still be in the data
+                               RAM or in a buffer)
+Shared, with an Upgrade out    ProbeAck after the state write. The way stays
+                               reserved, and the MSHR records the loss.
+=============================  ==================================================
+
+An Upgrade that has not yet left on A when its copy is taken is sent as
+ReadUnique. One already on A is answered GrantData by the L2, which fills the
+reserved way with its tag. A dataless Grant after the loss, and a probe whose
+line has an MSHR that received a grant and has not sent its CompAck, stop the
+simulation by assertion.
+
+Channel C carries one message at a time. When an answer and a Writeback both
+wait, they alternate. The answer at the head of the queue waits for the
+Writebacks it was told to follow. Each MSHR marks its victim's Writeback sent
+when the last beat is accepted, which releases those answers and any read for
+the line.
+
+While C accepts in every cycle, a probe waits at most 64 cycles for
+``o_l2b_ready`` (``probe_wait_bound_a``, which counts only cycles in which
+``i_l2c_ready`` is high). The queue is full only while its oldest entry is
+unanswered. That entry waits behind fill completions and the oldest load's
+miss at the arbiter and for its set to leave C1 and C2, takes five stages to
+its data, follows at most two Writebacks (each a victim read and three cycles
+on C), and shares C with the Writebacks that alternate with it. The bound is
+an estimate with margin, checked by the assertion in the unit tests, not a
+proof.
+
+Line events
+~~~~~~~~~~~
+
+``line_event_valid`` is driven from C2 in the cycle the state flop of the line
+is written, for an eviction (including a clean one) and for a probe that
+changes the state. A downgrade of a Shared line by ProbeShared changes
+nothing and gives no event. The way-valid bits that a load samples in E1 see
+a write to Invalid in the same cycle, so a load whose E1 is in the event cycle
+or later misses in its E2. Loads whose E1 came earlier can still hit the line
+in E2 up to the event cycle and return its data in E3 and E4 afterwards, and
+the LQ marks them from the event. Only invalidation is bypassed to E1, because
+a valid state must never be sampled with the old tag of a fill.
+
+CompAck
+~~~~~~~
+
+``mfl_l1d_ack`` sends CompAck on E, one a cycle, the lowest MSHR first. A
+grant requested by a CSB write with ``csb_wr_head`` set, or by the oldest
+load's miss (``i_miss_req_oldest`` with ``i_oldest_lq_ptr`` naming that load
+in C2), is held after its fill until one of these:
+
+* the same CSB entry's next write to the line is answered, whatever the answer
+* a load data read carries the recorded LQ pointer (compared a cycle after
+  the read, because the read arrives late in E2)
+* ``i_oldest_valid`` and ``i_oldest_lq_ptr`` no longer name that load (it
+  forwarded, completed or was flushed)
+* 32 cycles have passed since the fill completed
+
+A held load that leaves before the fill cancels the hold. Every other
+grant's CompAck leaves two cycles after its fill's C2, or later when several
+are due at once. ``ack_bound_a`` checks
+that no CompAck comes later than 32 + MSHRS + 2 cycles after fill completion.
+A merge of the oldest load into another load's MSHR does not hold that MSHR's
+CompAck.
+
+While a grant owes its CompAck, the line is never the subject of a second
+request. A CSB write to it while it is Shared is answered CSB_WR_RETRY
+instead of allocating an Upgrade.
+
+Read after a Writeback
+~~~~~~~~~~~~~~~~~~~~~~
+
+A miss to a line whose dirty copy is still on its way out records the MSHRs
+holding that victim. Its read leaves on A once each of those Writebacks has
+left C, without waiting for the WbAck. The MSHR of the victim itself stays
+valid until the WbAck.
 
 Signals between units
 ---------------------
@@ -267,10 +381,12 @@ pipe), ``lq_search_ssit_idx``                                  the LQ's violatio
 ``violation_load_ssit_idx``                                    SSIT indices of the load and the store,
 ``violation_store_ssit_idx``                                   in the cycle of ``violation_valid``
 (LQ to store set)
-``line_event_valid``               1                           the controller changes a line's state in
-``line_event_line``                ``LINE_ADDR_W``             this cycle by a probe or an eviction
-``line_event_invalid``             1                           1: the line becomes Invalid (probe or
-(L1 to LQ and CSB)                                             eviction); 0: it becomes Shared
+``line_event_valid``               1                           C2, combinational: the controller writes
+``line_event_line``                ``LINE_ADDR_W``             the line's state flop at the end of this
+``line_event_invalid``             1                           cycle, by a probe or an eviction, and a
+(L1 to LQ and CSB)                                             load with E1 in this cycle or later misses;
+                                                               1: the line becomes Invalid (probe or
+                                                               eviction); 0: it becomes Shared
 ``lq_oldest_valid``                1                           flop: the LQ holds an unfinished load
 ``lq_oldest_ptr``                  ``LQ_PTR_W``                the oldest one
 (LQ to L1)
@@ -311,11 +427,10 @@ Rules for parts not built yet
 These rules were settled by the design reviews and the protocol models, and
 the parts that carry them must follow them.
 
-* CompAck. With probes, the MSHR of the CSB head, of the sequencer and of the
-  oldest load sends its CompAck after that requester's next attempt on the
-  line, whether or not the attempt used it. Every other MSHR sends it at fill
-  completion. Holding every CompAck until its line is used deadlocks two cores
-  whose CSBs hold two lines in opposite order.
+* CompAck for the sequencer. Its grants are to be held like those of the CSB
+  head and the oldest load. Holding every CompAck until its line is used
+  deadlocks two cores whose CSBs hold two lines in opposite order, so other
+  grants keep CompAck at fill completion.
 * LR window. An LR neither starts nor extends its 64-cycle window while a probe
   to its line is waiting, and the waiting probe is served when the window
   ends. Otherwise a loop spinning on LR holds off the probe that would release
@@ -326,6 +441,3 @@ the parts that carry them must follow them.
   any older SQ entry of its set lacks an address, as well as while its
   predicted store lacks data. A single last-store entry per set lets a load
   pass an older store of its set whose address comes late.
-* Read after a Writeback. The oldest load may need a line that a younger miss
-  has just written back. Its read still waits for the WbAck in this release,
-  which can cost a second L2 round trip.
