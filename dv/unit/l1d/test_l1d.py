@@ -1293,3 +1293,30 @@ async def test_write_while_compack_owed(dut):
     if [entry[1] for entry in a_requests(env, line)] != [A_READ_SHARED, A_UPGRADE]:
         raise TbError(f"requests {a_requests(env, line)}")
     await finish(env)
+
+
+@cocotb.test()
+async def test_probe_before_upgrade_leaves(dut):
+    """A probe takes the Shared copy while the Upgrade waits behind another
+    request for channel A. The request that leaves is ReadUnique."""
+    env = await setup(dut, seed=39, exclusive_p=0.0)
+    line = make_line(0xD00, 57)
+    await env.load_until_hit(0, line, 1)
+    env.l2.a_ready_p = 0.0
+    blocker = make_line(0xD01, 58)
+    await env.miss(blocker, oldest=True)
+    await env.wait_until(lambda: unsigned(env.dut.o_l2a_valid), 50, "blocking request on A")
+    write = await env.csb(line, new_data(env), 0xFF)
+    if write.status != CSB_WR_MSHR:
+        raise TbError(f"write to the Shared line answered {write.status}")
+    probe = await send_probe(env, line, True)
+    if probe.answer != C_PROBE_ACK:
+        raise TbError(f"probe answered {probe.answer}")
+    env.l2.a_ready_p = 1.0
+    await env.wait_until(lambda: not env.mshr_busy(write.mshr), 200, "fill of the line")
+    sent = [entry[1] for entry in a_requests(env, line)]
+    if sent != [A_READ_SHARED, A_READ_UNIQUE]:
+        raise TbError(f"requests for the line {sent}, expected ReadShared then ReadUnique")
+    await env.store(line, new_data(env), FULL_MASK)
+    await read_all_banks(env, line)
+    await finish(env)
