@@ -259,7 +259,8 @@ Probes
 A probe accepted on B is written into a four-entry queue in
 ``mfl_l1d_probe``. Entries enter the controller in order, one per cycle when
 their sets are free, and are answered on C in the same order. ``o_l2b_ready``
-is a flop that is high while the queue has a free entry. In C2 a probe meets
+is a flop that is high while the queue has a free entry, and so also in the
+first cycle after reset. In C2 a probe meets
 the line wherever it is:
 
 =============================  ==================================================
@@ -296,8 +297,9 @@ unanswered. That entry waits behind fill completions and the oldest load's
 miss at the arbiter and for its set to leave C1 and C2, takes five stages to
 its data, follows at most two Writebacks (each a victim read and three cycles
 on C), and shares C with the Writebacks that alternate with it. The bound is
-an estimate with margin, checked by the assertion in the unit tests, not a
-proof.
+an estimate with margin, not a proof. The assertion is checked by the L1 unit
+tests (``test_random_probes`` runs probes with C ready in 30 % to 100 % of
+cycles).
 
 Line events
 ~~~~~~~~~~~
@@ -327,12 +329,12 @@ in C2), is held after its fill until one of these:
   forwarded, completed or was flushed)
 * 32 cycles have passed since the fill completed
 
-A held load that leaves before the fill cancels the hold. Every other
+The same hold applies to a load's MSHR that the oldest load joins before its
+fill, unless that MSHR already waits for the CSB head. A held load that
+leaves before the fill cancels the hold. Every other
 grant's CompAck leaves two cycles after its fill's C2, or later when several
-are due at once. ``ack_bound_a`` checks
-that no CompAck comes later than 32 + MSHRS + 2 cycles after fill completion.
-A merge of the oldest load into another load's MSHR does not hold that MSHR's
-CompAck.
+are due at once. ``ack_bound_a`` checks that no CompAck comes later than
+32 + MSHRS + 2 cycles after fill completion.
 
 While a grant owes its CompAck, the line is never the subject of a second
 request. A CSB write to it while it is Shared is answered CSB_WR_RETRY

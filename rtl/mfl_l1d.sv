@@ -905,10 +905,12 @@ module mfl_l1d
   // requester's next attempt on the line.
   logic alloc_csb_head;
   logic alloc_oldest_load;
+  logic merge_oldest_load;
 
   assign alloc_csb_head = c2_csb && c2_head_r;
   assign alloc_oldest_load = c2_miss && c2_oldest_r && i_oldest_valid
       && (i_oldest_lq_ptr[LQ_IDX_W-1:0] == LQ_IDX_W'(c2_req_idx_r));
+  assign merge_oldest_load = alloc_oldest_load && promote_valid;
 
   mfl_l1d_ack #(
       .LOAD_PIPES (LOAD_PIPES),
@@ -925,6 +927,8 @@ module mfl_l1d
       .i_alloc_csb_entry  (c2_csb_entry),
       .i_alloc_oldest_load(alloc_oldest_load),
       .i_alloc_lq_ptr     (i_oldest_lq_ptr),
+      .i_merge_oldest_load(merge_oldest_load),
+      .i_merge_mshr       (c2_mshr_hit_idx_r),
       .i_grant            (mshr_grant),
       .i_fill_done_valid  (c2_fill),
       .i_fill_done_mshr   (c2_mshr_r),

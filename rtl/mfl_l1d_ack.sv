@@ -25,6 +25,10 @@ module mfl_l1d_ack
     input logic                  i_alloc_oldest_load,
     input logic [  LQ_PTR_W-1:0] i_alloc_lq_ptr,
 
+    // OLDEST LOAD MERGED INTO A BUSY MSHR IN C2
+    input logic                  i_merge_oldest_load,
+    input logic [MSHR_IDX_W-1:0] i_merge_mshr,
+
     // GRANTS AND FILLS
     input logic [     MSHRS-1:0]                  i_grant,
     input logic                                   i_fill_done_valid,
@@ -142,6 +146,9 @@ module mfl_l1d_ack
           if (load_wait_r[mshr] && load_gone[mshr] && !filled_r[mshr]) begin
             load_wait_r[mshr] <= 1'b0;
           end
+          if (i_merge_oldest_load && i_merge_mshr == MSHR_IDX_W'(mshr) && !csb_wait_r[mshr]) begin
+            load_wait_r[mshr] <= 1'b1;
+          end
 
           if (i_fill_done_valid && i_fill_done_mshr == MSHR_IDX_W'(mshr)) begin
             if (csb_wait_r[mshr] || (load_wait_r[mshr] && !load_gone[mshr])) begin
@@ -167,6 +174,9 @@ module mfl_l1d_ack
       if (i_alloc_valid && i_alloc_mshr == MSHR_IDX_W'(mshr)) begin
         csb_entry_r[mshr] <= i_alloc_csb_entry;
         lq_ptr_r[mshr]    <= i_alloc_lq_ptr;
+      end else if (i_merge_oldest_load && i_merge_mshr == MSHR_IDX_W'(mshr)
+                   && !csb_wait_r[mshr] && !load_wait_r[mshr]) begin
+        lq_ptr_r[mshr] <= i_alloc_lq_ptr;
       end
       if (!filled_r[mshr]) begin
         timer_r[mshr] <= '0;
@@ -249,6 +259,9 @@ module mfl_l1d_ack
     fill_owed_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_fill_done_valid && i_fill_done_mshr == MSHR_IDX_W'(mshr) |-> owed_r[mshr]);
+    merge_before_fill_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_merge_oldest_load && i_merge_mshr == MSHR_IDX_W'(mshr) |-> !filled_r[mshr] && !due_r[mshr]);
     alloc_settled_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_alloc_valid && i_alloc_mshr == MSHR_IDX_W'(mshr)

@@ -98,7 +98,7 @@ module mfl_l1d_probe
       tail_r  <= '0;
       issue_r <= '0;
       head_r  <= '0;
-      ready_r <= 1'b0;
+      ready_r <= 1'b1;
     end else begin
       tail_r  <= tail_nxt;
       issue_r <= issue_r + PROBE_PTR_W'(i_req_accept);

@@ -231,17 +231,23 @@ async def test_read_waits_for_writeback_on_c(dut):
     if victim not in lines:
         raise TbError(f"Writeback of {victim:#x}, which was not in the set")
     earlier = len(a_requests(env, victim))
-    request = await env.miss(victim, oldest=False)
+    request = await env.miss(victim, oldest=True)
     await env.tick(60)
     if len(a_requests(env, victim)) != earlier:
         raise TbError("read for the line sent while its Writeback waited on C")
     release_cycle = env.cycle
+    env.l2.hold_wb_ack = True
     env.l2.c_ready_p = 1.0
-    if request.status == MISS_MSHR:
-        again = await wait_for_a(env, victim, earlier + 1, 100)
-        writeback_cycle = [entry[0] for entry in env.l2.c_log if entry[1] == victim][0]
-        if again[0] <= writeback_cycle or writeback_cycle < release_cycle:
-            raise TbError("read for the line did not follow its Writeback")
+    if request.status != MISS_MSHR:
+        raise TbError(f"miss for the victim answered {request.status}")
+    again = await wait_for_a(env, victim, earlier + 1, 100)
+    writeback_cycle = [entry[0] for entry in env.l2.c_log if entry[1] == victim][0]
+    if again[0] <= writeback_cycle or writeback_cycle < release_cycle:
+        raise TbError("read for the line did not follow its Writeback")
+    if not env.l2.held_wb:
+        raise TbError("the read waited for a WbAck")
+    env.l2.hold_wb_ack = False
+    env.l2.release_wb_acks()
     await env.load_until_hit(0, victim, 2)
     await finish(env)
 
@@ -856,7 +862,7 @@ class Traffic:
 @cocotb.test()
 async def test_reset_in_traffic(dut):
     env = await setup(dut, seed=22, latency=(2, 9), beat_gap=(0, 3), c_ready_p=0.7)
-    traffic = Traffic(env, sets=(4, 5), tags_per_set=env.cfg["ways"] + 2)
+    traffic = Traffic(env, sets=(4, 5), tags_per_set=env.cfg["ways"] + 2, probe_p=0.04)
     for round_index in range(3):
         traffic.start()
         await env.tick(env.rng.randrange(150, 400))
@@ -866,6 +872,7 @@ async def test_reset_in_traffic(dut):
             first["load"] = env.issue_load(0, traffic.lines[0], 3)
             first["miss"] = env.issue_miss(traffic.lines[1], oldest=True)
             first["csb"] = env.issue_csb(make_line(0x31337, 6), new_data(env), FULL_MASK)
+            first["probe"] = env.l2.probe(make_line(0x31338, 7), True)
             first["cycle"] = env.cycle + 1
 
         traffic.running = False
@@ -877,6 +884,9 @@ async def test_reset_in_traffic(dut):
         if first["miss"].accept_cycle != first["cycle"]:
             raise TbError(f"miss in the first cycle after reset accepted at "
                           f"{first['miss'].accept_cycle}, not {first['cycle']}")
+        if first["probe"].accept_cycle != first["cycle"]:
+            raise TbError(f"probe in the first cycle after reset accepted at "
+                          f"{first['probe'].accept_cycle}, not {first['cycle']}")
         if first["miss"].status != MISS_MSHR or first["csb"].status != CSB_WR_MSHR:
             raise TbError(f"first requests after reset answered {first['miss'].status}, "
                           f"{first['csb'].status}")
@@ -1319,4 +1329,34 @@ async def test_probe_before_upgrade_leaves(dut):
         raise TbError(f"requests for the line {sent}, expected ReadShared then ReadUnique")
     await env.store(line, new_data(env), FULL_MASK)
     await read_all_banks(env, line)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_compack_oldest_load_joins(dut):
+    """The oldest load joins a younger load's MSHR before its grant. The
+    CompAck then waits for the oldest load's read."""
+    env = await setup(dut, seed=40)
+    line = make_line(0xE00, 59)
+    env.l2.hold = True
+    younger = await env.finish_request(env.issue_miss(line, oldest=False, idx=20))
+    if younger.status != MISS_MSHR:
+        raise TbError(f"younger miss answered {younger.status}")
+    await wait_for_a(env, line)
+    pointer = 4
+    env.oldest_ptr = pointer
+    joined = await env.finish_request(env.issue_miss(line, oldest=True, idx=pointer))
+    if joined.status != MISS_MSHR or joined.mshr != younger.mshr:
+        raise TbError(f"oldest miss answered {joined.status} MSHR {joined.mshr}")
+    env.l2.hold = False
+    env.l2.release()
+    await fill_then_wait(env, younger)
+    await env.tick(10)
+    if acks_for(env, line, younger.mshr):
+        raise TbError("CompAck before the oldest load read the line")
+    op = await env.load(0, line, 6, ptr=pointer)
+    if op.result != "hit":
+        raise TbError(f"oldest load gave {op.result}")
+    await env.wait_until(lambda: acks_for(env, line, younger.mshr), 10, "CompAck after the read")
+    env.oldest_ptr = None
     await finish(env)
