@@ -117,139 +117,174 @@ module mfl_l1d
   } ctrl_op_e;
 
   // INTERNAL CONNECTIONS
-  logic                                        mshr_lookup_hit;
-  logic     [ MSHR_IDX_W-1:0]                  mshr_lookup_mshr;
-  logic     [   L1D_WAYS-1:0]                  mshr_lookup_reserved;
-  logic     [      MSHRS-1:0]                  mshr_lookup_wb_match;
-  logic     [      MSHRS-1:0]                  mshr_lookup_lines;
-  logic     [      MSHRS-1:0]                  mshr_grant;
-  logic     [      MSHRS-1:0][LINE_ADDR_W-1:0] mshr_lines;
-  logic     [      MSHRS-1:0]                  mshr_owed;
-  logic     [      MSHRS-1:0]                  wb_unsent;
-  logic     [      MSHRS-1:0]                  wb_sent;
-  logic                                        probe_req_valid;
-  logic     [LINE_ADDR_W-1:0]                  probe_req_line;
-  logic                                        probe_req_invalidate;
-  logic     [PROBE_IDX_W-1:0]                  probe_req_entry;
-  logic                                        wbc_want;
-  logic                                        wbc_start_ok;
-  logic                                        wbc_valid;
-  logic                                        wbc_ready;
-  logic     [LINE_ADDR_W-1:0]                  wbc_addr;
-  logic     [L2_SOURCE_W-1:0]                  wbc_source;
-  logic                                        wbc_beat;
-  logic     [     BEAT_W-1:0]                  wbc_data;
-  logic     [ MSHR_CNT_W-1:0]                  mshr_free_count;
-  logic     [ MSHR_IDX_W-1:0]                  mshr_free_mshr;
-  logic                                        wb_free;
-  logic                                        wb_spare;
-  logic     [   WB_IDX_W-1:0]                  wb_free_buffer;
-  logic                                        wbread_waiting;
-  logic                                        fill_req_valid;
-  logic     [ MSHR_IDX_W-1:0]                  fill_req_mshr;
-  logic     [LINE_ADDR_W-1:0]                  fill_req_line;
-  logic     [  WAY_IDX_W-1:0]                  fill_req_way;
-  mesi_e                                       fill_req_state;
-  logic                                        fill_req_tag_write;
-  logic                                        wbread_req_valid;
-  logic     [ MSHR_IDX_W-1:0]                  wbread_req_mshr;
-  logic                                        wbread_req_prio;
-  logic     [LINE_ADDR_W-1:0]                  wbread_req_line;
-  logic     [  WAY_IDX_W-1:0]                  wbread_req_way;
-  logic                                        fill_wr_valid;
-  logic     [  WAY_IDX_W-1:0]                  fill_wr_way;
-  logic     [  SET_IDX_W-1:0]                  fill_wr_set;
-  logic                                        fill_wr_beat;
-  logic     [     BEAT_W-1:0]                  fill_wr_data;
-  logic     [   L1D_WAYS-1:0][      TAG_W-1:0] ctrl_tags;
-  logic     [     LINE_W-1:0]                  ctrl_rd_data;
-  mesi_e    [   L1D_WAYS-1:0]                  lookup_state;
-  logic                                        victim_valid;
-  logic     [  WAY_IDX_W-1:0]                  victim_way;
-  logic                                        clean_valid;
-  logic     [  WAY_IDX_W-1:0]                  clean_way;
+  logic                                     mshr_lookup_hit;
+  logic  [ MSHR_IDX_W-1:0]                  mshr_lookup_mshr;
+  logic  [   L1D_WAYS-1:0]                  mshr_lookup_reserved;
+  logic  [      MSHRS-1:0]                  mshr_lookup_wb_match;
+  logic  [      MSHRS-1:0]                  mshr_lookup_lines;
+  logic  [      MSHRS-1:0]                  mshr_grant;
+  logic  [      MSHRS-1:0][LINE_ADDR_W-1:0] mshr_lines;
+  logic  [      MSHRS-1:0]                  mshr_owed;
+  logic  [      MSHRS-1:0]                  wb_unsent;
+  logic  [      MSHRS-1:0]                  wb_sent;
+  logic                                     probe_req_valid;
+  logic  [LINE_ADDR_W-1:0]                  probe_req_line;
+  logic                                     probe_req_invalidate;
+  logic  [PROBE_IDX_W-1:0]                  probe_req_entry;
+  logic                                     wbc_want;
+  logic                                     wbc_start_ok;
+  logic                                     wbc_valid;
+  logic                                     wbc_ready;
+  logic  [LINE_ADDR_W-1:0]                  wbc_addr;
+  logic  [L2_SOURCE_W-1:0]                  wbc_source;
+  logic                                     wbc_beat;
+  logic  [     BEAT_W-1:0]                  wbc_data;
+  logic  [ MSHR_CNT_W-1:0]                  mshr_free_count;
+  logic  [ MSHR_IDX_W-1:0]                  mshr_free_mshr;
+  logic                                     wb_free;
+  logic                                     wb_spare;
+  logic  [   WB_IDX_W-1:0]                  wb_free_buffer;
+  logic                                     wbread_waiting;
+  logic                                     fill_req_valid;
+  logic  [ MSHR_IDX_W-1:0]                  fill_req_mshr;
+  logic  [LINE_ADDR_W-1:0]                  fill_req_line;
+  logic  [  WAY_IDX_W-1:0]                  fill_req_way;
+  mesi_e                                    fill_req_state;
+  logic                                     fill_req_tag_write;
+  logic                                     wbread_req_valid;
+  logic  [ MSHR_IDX_W-1:0]                  wbread_req_mshr;
+  logic                                     wbread_req_prio;
+  logic  [LINE_ADDR_W-1:0]                  wbread_req_line;
+  logic  [  WAY_IDX_W-1:0]                  wbread_req_way;
+  logic                                     fill_wr_valid;
+  logic  [  WAY_IDX_W-1:0]                  fill_wr_way;
+  logic  [  SET_IDX_W-1:0]                  fill_wr_set;
+  logic                                     fill_wr_beat;
+  logic  [     BEAT_W-1:0]                  fill_wr_data;
+  logic  [   L1D_WAYS-1:0][      TAG_W-1:0] ctrl_tags;
+  logic  [     LINE_W-1:0]                  ctrl_rd_data;
+  mesi_e [   L1D_WAYS-1:0]                  lookup_state;
+  logic                                     victim_valid;
+  logic  [  WAY_IDX_W-1:0]                  victim_way;
+  logic                                     clean_valid;
+  logic  [  WAY_IDX_W-1:0]                  clean_way;
 
-  // CONTROLLER DATA READ IN C3
-  logic                                        c3_rd_valid_r;
-  logic     [  WAY_IDX_W-1:0]                  c3_rd_way_r;
-  logic     [  SET_IDX_W-1:0]                  c3_rd_set_r;
-  logic     [   WB_IDX_W-1:0]                  c3_rd_buffer_r;
-  logic                                        c3_probe_r;
-  logic     [PROBE_IDX_W-1:0]                  c3_probe_entry_r;
+  // LOAD DATA READ GRANT
+  // Kept to a few gates after the way, bank and set inputs because the load
+  // pipe drives them late in E2. The controller read comes from a flop.
+  logic                                     c3_rd_valid_r;
+  logic  [  WAY_IDX_W-1:0]                  c3_rd_way_r;
+  logic  [  SET_IDX_W-1:0]                  c3_rd_set_r;
+  logic  [   WB_IDX_W-1:0]                  c3_rd_buffer_r;
+  logic                                     c3_probe_r;
+  logic  [PROBE_IDX_W-1:0]                  c3_probe_entry_r;
+  logic  [ LOAD_PIPES-1:0]                  load_lead;
+
+  function automatic logic lq_older(input logic [LQ_PTR_W-1:0] first,
+                                    input logic [LQ_PTR_W-1:0] second);
+    if (first[LQ_PTR_W-1] == second[LQ_PTR_W-1]) begin
+      return first[LQ_IDX_W-1:0] < second[LQ_IDX_W-1:0];
+    end
+    return first[LQ_IDX_W-1:0] > second[LQ_IDX_W-1:0];
+  endfunction
+
+  always_comb begin
+    for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      logic same_ram;
+      logic older_other_set;
+      logic ctrl_block;
+      load_lead[pipe] = i_data_rd_valid[pipe];
+      older_other_set = 1'b0;
+      for (int other = 0; other < LOAD_PIPES; other++) begin
+        same_ram = (other != pipe) && i_data_rd_valid[other]
+            && (i_data_rd_way[other] == i_data_rd_way[pipe])
+            && (i_data_rd_bank[other] == i_data_rd_bank[pipe])
+            && lq_older(i_data_rd_lq_ptr[other], i_data_rd_lq_ptr[pipe]);
+        if (same_ram) begin
+          load_lead[pipe] = 1'b0;
+          if (i_data_rd_set[other] != i_data_rd_set[pipe]) begin
+            older_other_set = 1'b1;
+          end
+        end
+      end
+      ctrl_block = c3_rd_valid_r && (c3_rd_way_r == i_data_rd_way[pipe]);
+      o_data_rd_grant[pipe] = i_data_rd_valid[pipe] && !ctrl_block && !older_other_set;
+    end
+  end
 
   // CONTROLLER PIPELINE REGISTERS
-  logic                                        c1_valid_r;
-  ctrl_op_e                                    c1_op_r;
-  logic     [LINE_ADDR_W-1:0]                  c1_line_r;
-  logic     [  REQ_IDX_W-1:0]                  c1_req_idx_r;
-  logic                                        c1_oldest_r;
-  logic                                        c1_head_r;
-  logic                                        c1_invalidate_r;
-  logic     [ MSHR_IDX_W-1:0]                  c1_mshr_r;
-  logic     [  WAY_IDX_W-1:0]                  c1_way_r;
-  mesi_e                                       c1_fill_state_r;
-  logic                                        c1_fill_tag_write_r;
-  logic     [     LINE_W-1:0]                  c1_csb_data_r;
-  logic     [ LINE_BYTES-1:0]                  c1_csb_mask_r;
+  logic                       c1_valid_r;
+  ctrl_op_e                   c1_op_r;
+  logic     [LINE_ADDR_W-1:0] c1_line_r;
+  logic     [  REQ_IDX_W-1:0] c1_req_idx_r;
+  logic                       c1_oldest_r;
+  logic                       c1_head_r;
+  logic                       c1_invalidate_r;
+  logic     [ MSHR_IDX_W-1:0] c1_mshr_r;
+  logic     [  WAY_IDX_W-1:0] c1_way_r;
+  mesi_e                      c1_fill_state_r;
+  logic                       c1_fill_tag_write_r;
+  logic     [     LINE_W-1:0] c1_csb_data_r;
+  logic     [ LINE_BYTES-1:0] c1_csb_mask_r;
 
-  logic                                        c2_valid_r;
-  ctrl_op_e                                    c2_op_r;
-  logic     [LINE_ADDR_W-1:0]                  c2_line_r;
-  logic     [  REQ_IDX_W-1:0]                  c2_req_idx_r;
-  logic                                        c2_oldest_r;
-  logic                                        c2_head_r;
-  logic                                        c2_invalidate_r;
-  logic     [      MSHRS-1:0]                  c2_line_hits_r;
-  logic     [ MSHR_IDX_W-1:0]                  c2_mshr_r;
-  logic     [  WAY_IDX_W-1:0]                  c2_way_r;
-  mesi_e                                       c2_fill_state_r;
-  logic                                        c2_fill_tag_write_r;
-  logic     [     LINE_W-1:0]                  c2_csb_data_r;
-  logic     [ LINE_BYTES-1:0]                  c2_csb_mask_r;
-  logic                                        c2_hit_r;
-  logic     [  WAY_IDX_W-1:0]                  c2_hit_way_r;
-  mesi_e                                       c2_hit_state_r;
-  mesi_e                                       c2_way_state_r;
-  logic                                        c2_mshr_hit_r;
-  logic     [ MSHR_IDX_W-1:0]                  c2_mshr_hit_idx_r;
-  logic     [      MSHRS-1:0]                  c2_wb_match_r;
-  logic                                        c2_victim_valid_r;
-  logic     [  WAY_IDX_W-1:0]                  c2_victim_way_r;
-  mesi_e                                       c2_victim_state_r;
-  logic     [      TAG_W-1:0]                  c2_victim_tag_r;
-  logic                                        c2_way_spare_r;
-  logic                                        c2_clean_valid_r;
-  logic     [  WAY_IDX_W-1:0]                  c2_clean_way_r;
-  mesi_e                                       c2_clean_state_r;
-  logic     [      TAG_W-1:0]                  c2_clean_tag_r;
+  logic                       c2_valid_r;
+  ctrl_op_e                   c2_op_r;
+  logic     [LINE_ADDR_W-1:0] c2_line_r;
+  logic     [  REQ_IDX_W-1:0] c2_req_idx_r;
+  logic                       c2_oldest_r;
+  logic                       c2_head_r;
+  logic                       c2_invalidate_r;
+  logic     [      MSHRS-1:0] c2_line_hits_r;
+  logic     [ MSHR_IDX_W-1:0] c2_mshr_r;
+  logic     [  WAY_IDX_W-1:0] c2_way_r;
+  mesi_e                      c2_fill_state_r;
+  logic                       c2_fill_tag_write_r;
+  logic     [     LINE_W-1:0] c2_csb_data_r;
+  logic     [ LINE_BYTES-1:0] c2_csb_mask_r;
+  logic                       c2_hit_r;
+  logic     [  WAY_IDX_W-1:0] c2_hit_way_r;
+  mesi_e                      c2_hit_state_r;
+  mesi_e                      c2_way_state_r;
+  logic                       c2_mshr_hit_r;
+  logic     [ MSHR_IDX_W-1:0] c2_mshr_hit_idx_r;
+  logic     [      MSHRS-1:0] c2_wb_match_r;
+  logic                       c2_victim_valid_r;
+  logic     [  WAY_IDX_W-1:0] c2_victim_way_r;
+  mesi_e                      c2_victim_state_r;
+  logic     [      TAG_W-1:0] c2_victim_tag_r;
+  logic                       c2_way_spare_r;
+  logic                       c2_clean_valid_r;
+  logic     [  WAY_IDX_W-1:0] c2_clean_way_r;
+  mesi_e                      c2_clean_state_r;
+  logic     [      TAG_W-1:0] c2_clean_tag_r;
 
-  logic                                        c4_wb_valid_r;
-  logic     [   WB_IDX_W-1:0]                  c4_wb_buffer_r;
-  logic                                        c4_probe_valid_r;
-  logic     [PROBE_IDX_W-1:0]                  c4_probe_entry_r;
+  logic                       c4_wb_valid_r;
+  logic     [   WB_IDX_W-1:0] c4_wb_buffer_r;
+  logic                       c4_probe_valid_r;
+  logic     [PROBE_IDX_W-1:0] c4_probe_entry_r;
 
   // ARBITER
   // Priority: fill completion, the oldest load's miss, a probe, deferred
   // victim read, the store buffer write, then other misses. An operation
   // whose set is in C1 or C2 waits.
-  logic     [  SET_IDX_W-1:0]                  fill_set;
-  logic     [  SET_IDX_W-1:0]                  probe_set;
-  logic                                        probe_go;
-  logic                                        pick_probe;
-  logic     [  SET_IDX_W-1:0]                  wbread_set;
-  logic     [  SET_IDX_W-1:0]                  miss_set;
-  logic     [  SET_IDX_W-1:0]                  csb_set;
-  logic                                        fill_go;
-  logic                                        wbread_go;
-  logic                                        miss_go;
-  logic                                        csb_go;
-  logic                                        pick_fill;
-  logic                                        pick_oldest;
-  logic                                        pick_wbread;
-  logic                                        pick_miss;
-  logic                                        pick_csb;
-  logic                                        pick_any;
-  logic     [  SET_IDX_W-1:0]                  pick_set;
+  logic     [  SET_IDX_W-1:0] fill_set;
+  logic     [  SET_IDX_W-1:0] probe_set;
+  logic                       probe_go;
+  logic                       pick_probe;
+  logic     [  SET_IDX_W-1:0] wbread_set;
+  logic     [  SET_IDX_W-1:0] miss_set;
+  logic     [  SET_IDX_W-1:0] csb_set;
+  logic                       fill_go;
+  logic                       wbread_go;
+  logic                       miss_go;
+  logic                       csb_go;
+  logic                       pick_fill;
+  logic                       pick_oldest;
+  logic                       pick_wbread;
+  logic                       pick_miss;
+  logic                       pick_csb;
+  logic                       pick_any;
+  logic     [  SET_IDX_W-1:0] pick_set;
 
   function automatic logic set_busy(input logic [SET_IDX_W-1:0] set, input logic c1_valid,
                                     input logic [SET_IDX_W-1:0] c1_set, input logic c2_valid,
@@ -700,6 +735,8 @@ module mfl_l1d
   end
 
   // STATE, PLRU AND VICTIM CHOICE
+  logic [LOAD_PIPES-1:0] load_touch_valid;
+  assign load_touch_valid = o_data_rd_grant;
 
   mfl_l1d_state #(
       .LOAD_PIPES(LOAD_PIPES),
@@ -710,7 +747,7 @@ module mfl_l1d
       .i_load_rd_valid   (i_tag_rd_valid),
       .i_load_rd_set     (i_tag_rd_set),
       .o_load_way_valid  (o_tag_rd_way_valid),
-      .i_load_touch_valid(o_data_rd_grant),
+      .i_load_touch_valid(load_touch_valid),
       .i_load_touch_set  (i_data_rd_set),
       .i_load_touch_way  (i_data_rd_way),
       .i_lookup_set      (c1_line_r[SET_IDX_W-1:0]),
@@ -732,7 +769,6 @@ module mfl_l1d
   // ARRAYS
   mfl_l1d_arrays #(
       .LOAD_PIPES(LOAD_PIPES),
-      .LQ_ENTRIES(LQ_ENTRIES),
       .L1D_WAYS  (L1D_WAYS)
   ) u_arrays (
       .i_clk              (i_clk),
@@ -748,8 +784,7 @@ module mfl_l1d
       .i_tag_wr_way       (c2_way_r),
       .i_tag_wr_tag       (c2_line_r[LINE_ADDR_W-1:SET_IDX_W]),
       .i_load_rd_valid    (i_data_rd_valid),
-      .i_load_rd_lq_ptr   (i_data_rd_lq_ptr),
-      .o_load_rd_grant    (o_data_rd_grant),
+      .i_load_rd_lead     (load_lead),
       .i_load_rd_way      (i_data_rd_way),
       .i_load_rd_set      (i_data_rd_set),
       .i_load_rd_bank     (i_data_rd_bank),
@@ -975,5 +1010,20 @@ module mfl_l1d
   last_way_kept_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc_valid && !c2_oldest_r |-> c2_way_spare_r);
+
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_grant_checks
+    for (genvar other = pipe + 1; other < LOAD_PIPES; other++) begin : g_pair
+      distinct_loads_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_data_rd_valid[pipe] && i_data_rd_valid[other]
+          |-> i_data_rd_lq_ptr[pipe] != i_data_rd_lq_ptr[other]);
+      shared_ram_same_set_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_data_rd_grant[pipe] && o_data_rd_grant[other]
+          && i_data_rd_way[pipe] == i_data_rd_way[other]
+          && i_data_rd_bank[pipe] == i_data_rd_bank[other]
+          |-> i_data_rd_set[pipe] == i_data_rd_set[other]);
+    end
+  end
 
 endmodule

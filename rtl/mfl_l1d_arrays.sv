@@ -1,12 +1,9 @@
-// Tag and data RAMs of the L1 data cache, their port selects and the load read grant.
+// Tag and data RAMs of the L1 data cache with their port multiplexers.
 module mfl_l1d_arrays
   import mfl_pkg::*;
 #(
     parameter  int LOAD_PIPES = BUILD_CFG.load_pipes,
-    parameter  int LQ_ENTRIES = BUILD_CFG.lq_entries,
     parameter  int L1D_WAYS   = BUILD_CFG.l1d_ways,
-    localparam int LQ_IDX_W   = $clog2(LQ_ENTRIES),
-    localparam int LQ_PTR_W   = LQ_IDX_W + 1,
     localparam int WAY_IDX_W  = $clog2(L1D_WAYS),
     localparam int TAG_COPIES = LOAD_PIPES + 1,
     localparam int BANK_W     = LINE_W / L1D_BANKS,
@@ -34,8 +31,7 @@ module mfl_l1d_arrays
 
     // LOAD DATA READS
     input  logic [LOAD_PIPES-1:0]                 i_load_rd_valid,
-    input  logic [LOAD_PIPES-1:0][  LQ_PTR_W-1:0] i_load_rd_lq_ptr,
-    output logic [LOAD_PIPES-1:0]                 o_load_rd_grant,
+    input  logic [LOAD_PIPES-1:0]                 i_load_rd_lead,
     input  logic [LOAD_PIPES-1:0][ WAY_IDX_W-1:0] i_load_rd_way,
     input  logic [LOAD_PIPES-1:0][ SET_IDX_W-1:0] i_load_rd_set,
     input  logic [LOAD_PIPES-1:0][BANK_IDX_W-1:0] i_load_rd_bank,
@@ -101,44 +97,6 @@ module mfl_l1d_arrays
     o_ctrl_tag_rd_tags = rd_tags[LOAD_PIPES];
   end
 
-  // LOAD DATA READ GRANT
-  // Kept to a few gates after the way, bank and set inputs because the load
-  // pipe drives them late in E2. The controller read comes from a flop and
-  // takes every bank of its way.
-  logic [LOAD_PIPES-1:0] load_lead;
-
-  function automatic logic lq_older(input logic [LQ_PTR_W-1:0] first,
-                                    input logic [LQ_PTR_W-1:0] second);
-    if (first[LQ_PTR_W-1] == second[LQ_PTR_W-1]) begin
-      return first[LQ_IDX_W-1:0] < second[LQ_IDX_W-1:0];
-    end
-    return first[LQ_IDX_W-1:0] > second[LQ_IDX_W-1:0];
-  endfunction
-
-  always_comb begin
-    for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      logic same_ram;
-      logic older_other_set;
-      logic ctrl_block;
-      load_lead[pipe] = i_load_rd_valid[pipe];
-      older_other_set = 1'b0;
-      for (int other = 0; other < LOAD_PIPES; other++) begin
-        same_ram = (other != pipe) && i_load_rd_valid[other]
-            && (i_load_rd_way[other] == i_load_rd_way[pipe])
-            && (i_load_rd_bank[other] == i_load_rd_bank[pipe])
-            && lq_older(i_load_rd_lq_ptr[other], i_load_rd_lq_ptr[pipe]);
-        if (same_ram) begin
-          load_lead[pipe] = 1'b0;
-          if (i_load_rd_set[other] != i_load_rd_set[pipe]) begin
-            older_other_set = 1'b1;
-          end
-        end
-      end
-      ctrl_block = i_ctrl_rd_valid && (i_ctrl_rd_way == i_load_rd_way[pipe]);
-      o_load_rd_grant[pipe] = i_load_rd_valid[pipe] && !ctrl_block && !older_other_set;
-    end
-  end
-
   // DATA RAM PORT SELECT
   // A controller read takes all banks of its way. Otherwise the lead load
   // that targets a RAM supplies its row, and a load that shares that row
@@ -166,7 +124,7 @@ module mfl_l1d_arrays
             if (i_load_rd_valid[pipe] && i_load_rd_way[pipe] == WAY_IDX_W'(way)
                 && i_load_rd_bank[pipe] == BANK_IDX_W'(bank)) begin
               data_rd_en[way][bank] = 1'b1;
-              if (load_lead[pipe]) begin
+              if (i_load_rd_lead[pipe]) begin
                 data_rd_set[way][bank] = i_load_rd_set[pipe];
               end
             end
@@ -240,20 +198,5 @@ module mfl_l1d_arrays
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag_wr_valid |-> !$isunknown(
       {i_tag_wr_set, i_tag_wr_way}
   ));
-
-  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_grant_checks
-    for (genvar other = pipe + 1; other < LOAD_PIPES; other++) begin : g_pair
-      distinct_loads_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_load_rd_valid[pipe] && i_load_rd_valid[other]
-          |-> i_load_rd_lq_ptr[pipe] != i_load_rd_lq_ptr[other]);
-      shared_ram_same_set_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          o_load_rd_grant[pipe] && o_load_rd_grant[other]
-          && i_load_rd_way[pipe] == i_load_rd_way[other]
-          && i_load_rd_bank[pipe] == i_load_rd_bank[other]
-          |-> i_load_rd_set[pipe] == i_load_rd_set[other]);
-    end
-  end
 
 endmodule
