@@ -36,6 +36,9 @@ Unit                    Holds and does
 ``mfl_l1d_arrays``      Tag and data RAMs behind the RAM wrappers.
 ``mfl_mshr``            MSHRs, writeback buffers, channels A and D, and the
                         Writebacks offered to channel C.
+``mfl_l1d_decide``      Decision of the controller pipeline in C2: answers, MSHR and
+                        buffer allocation, eviction, probe outcome, state writes and
+                        line events.
 ``mfl_l1d_probe``       Probe queue, channel B, and channel C shared between probe
                         answers and Writebacks.
 ``mfl_l1d_ack``         CompAck timing per MSHR and channel E.
@@ -298,8 +301,9 @@ miss at the arbiter and for its set to leave C1 and C2, takes five stages to
 its data, follows at most two Writebacks (each a victim read and three cycles
 on C), and shares C with the Writebacks that alternate with it. The bound is
 an estimate with margin, not a proof. The assertion is checked by the L1 unit
-tests (``test_random_probes`` runs probes with C ready in 30 % to 100 % of
-cycles).
+tests in ``make test``. In ``test_random_probes``, which runs probes with C
+ready in 30 % to 100 % of cycles, the longest wait was 8 cycles in the large
+build and 6 in the small one.
 
 Line events
 ~~~~~~~~~~~

@@ -106,7 +106,6 @@ module mfl_l1d
   localparam int PROBE_ENTRIES = 4;
   localparam int PROBE_IDX_W = $clog2(PROBE_ENTRIES);
   localparam int REQ_IDX_W = (LQ_IDX_W > CSB_IDX_W) ? LQ_IDX_W : CSB_IDX_W;
-  localparam int HALF_BYTES = LINE_BYTES / BEATS_PER_LINE;
 
   typedef enum logic [2:0] {
     OP_FILL   = 3'd0,
@@ -451,28 +450,18 @@ module mfl_l1d
   logic                             c2_fill;
   logic                             c2_wbread;
   logic                             c2_probe;
-  logic                             probe_hit;
-  mesi_e                            probe_state;
-  logic                             probe_state_write;
   logic                             probe_data_read;
-  logic                             take_ok;
-  logic                             way_ok;
-  logic                             wb_take_ok;
-  logic                             victim_ready;
+  logic                             probe_lost_valid;
   logic                             promote_valid;
-  logic                             line_owed;
   logic                             store_hit;
   logic                             fill_collision;
   logic                             store_write;
   logic                             alloc_valid;
   l2a_op_e                          alloc_opcode;
   logic           [  WAY_IDX_W-1:0] alloc_way;
-  logic                             use_clean;
-  logic           [  WAY_IDX_W-1:0] evict_way;
-  mesi_e                            evict_state;
-  logic           [      TAG_W-1:0] evict_tag;
   logic                             evict_dirty;
-  logic                             victim_buffered;
+  logic           [LINE_ADDR_W-1:0] evict_line;
+  logic           [  WAY_IDX_W-1:0] rd_way;
   logic                             wb_alloc_valid;
   logic           [ MSHR_IDX_W-1:0] wb_alloc_mshr;
   logic           [LINE_ADDR_W-1:0] wb_alloc_line;
@@ -496,124 +485,80 @@ module mfl_l1d
   assign c2_wbread = c2_valid_r && c2_op_r == OP_WBREAD;
   assign c2_probe  = c2_valid_r && c2_op_r == OP_PROBE;
 
-  // The last free MSHR is kept for the oldest load and the one before it for
-  // the store buffer.
-  always_comb begin
-    if (c2_miss && c2_oldest_r) begin
-      take_ok = mshr_free_count >= MSHR_CNT_W'(1);
-    end else if (c2_csb) begin
-      take_ok = mshr_free_count >= MSHR_CNT_W'(2);
-    end else begin
-      take_ok = mshr_free_count >= MSHR_CNT_W'(3);
-    end
-  end
-
-  // Operations other than the oldest load's miss leave one way of the set
-  // unreserved, so that the oldest load always finds a victim.
-  assign way_ok = c2_oldest_r ? c2_victim_valid_r : c2_way_spare_r;
-
-  // A fill beat always wins the write port of a data RAM. The store is
-  // refused whole and the store buffer retries it.
-  always_comb begin
-    logic [HALF_BYTES-1:0] half_mask;
-    half_mask = fill_wr_beat ? c2_csb_mask_r[HALF_BYTES+:HALF_BYTES] : c2_csb_mask_r[0+:HALF_BYTES];
-    fill_collision = fill_wr_valid && (fill_wr_way == c2_hit_way_r) && (|half_mask);
-  end
-
-  assign store_hit = c2_csb && c2_hit_r && (c2_hit_state_r == MESI_E || c2_hit_state_r == MESI_M);
-  assign store_write = store_hit && !fill_collision;
-
-  // Victim: the oldest load's miss may take the last free writeback buffer,
-  // and with none free it takes a clean victim if the set has one, or else
-  // leaves its dirty victim in the RAM until a buffer frees. Other operations
-  // leave the last buffer and queue behind victims that already wait for one.
-  // Only the oldest load falls back to a clean line, because a clean line is
-  // often one just filled for a load that has not replayed yet.
-  assign wb_take_ok = c2_oldest_r ? wb_free : (wb_spare && !wbread_waiting);
-  assign use_clean = c2_oldest_r && (c2_victim_state_r == MESI_M) && !wb_free && c2_clean_valid_r;
-  assign evict_way = use_clean ? c2_clean_way_r : c2_victim_way_r;
-  assign evict_state = use_clean ? c2_clean_state_r : c2_victim_state_r;
-  assign evict_tag = use_clean ? c2_clean_tag_r : c2_victim_tag_r;
-
-  // Another load whose dirty victim finds no buffer is told MISS_FULL instead
-  // of waiting in an MSHR. It asks again, and once it is the oldest its
-  // request is served first, which it could not be while asleep on an MSHR.
-  assign victim_ready = c2_oldest_r || (evict_state != MESI_M) || wb_take_ok;
-
-  always_comb begin
-    alloc_valid      = 1'b0;
-    alloc_opcode     = A_READ_SHARED;
-    alloc_way        = evict_way;
-    miss_resp_valid  = c2_miss;
-    miss_resp_status = MISS_FULL;
-    miss_resp_mshr   = mshr_free_mshr;
-    csb_resp_valid   = c2_csb;
-    csb_resp_status  = CSB_WR_RETRY;
-    csb_resp_mshr    = mshr_free_mshr;
-
-    if (c2_miss) begin
-      if (c2_hit_r) begin
-        miss_resp_status = MISS_PRESENT;
-      end else if (c2_mshr_hit_r) begin
-        miss_resp_status = MISS_MSHR;
-        miss_resp_mshr   = c2_mshr_hit_idx_r;
-      end else if (take_ok && way_ok && victim_ready) begin
-        alloc_valid      = 1'b1;
-        miss_resp_status = MISS_MSHR;
-      end
-    end
-
-    if (c2_csb) begin
-      if (store_hit) begin
-        csb_resp_status = store_write ? CSB_WR_DONE : CSB_WR_RETRY;
-      end else if (c2_mshr_hit_r) begin
-        csb_resp_status = CSB_WR_MSHR;
-        csb_resp_mshr   = c2_mshr_hit_idx_r;
-      end else if (c2_hit_r) begin
-        if (take_ok && way_ok && !line_owed) begin
-          alloc_valid     = 1'b1;
-          alloc_opcode    = A_UPGRADE;
-          alloc_way       = c2_hit_way_r;
-          csb_resp_status = CSB_WR_MSHR;
-        end
-      end else if (take_ok && way_ok) begin
-        alloc_valid     = 1'b1;
-        alloc_opcode    = A_READ_UNIQUE;
-        csb_resp_status = CSB_WR_MSHR;
-      end
-    end
-  end
-
-  // A line whose grant still owes its CompAck gets no second request, so a
-  // write to it while Shared is refused until the CompAck has left.
-  assign line_owed = |(c2_line_hits_r & mshr_owed);
-
-  // Eviction applies to a new line only, never to an Upgrade.
-  logic evict;
-  assign evict = alloc_valid && (alloc_opcode != A_UPGRADE) && (evict_state != MESI_I);
-  assign evict_dirty = evict && (evict_state == MESI_M);
-  assign victim_buffered = evict_dirty && wb_take_ok;
-
-  assign wb_alloc_valid = victim_buffered || (c2_wbread && (c2_oldest_r ? wb_free : wb_spare));
-  assign wb_alloc_mshr = c2_wbread ? c2_mshr_r : mshr_free_mshr;
-  assign wb_alloc_line = c2_wbread ? c2_line_r : {evict_tag, c2_set};
-
-  // The oldest load sleeping on another load's MSHR moves it to the front.
-  assign promote_valid = c2_miss && c2_oldest_r && !c2_hit_r && c2_mshr_hit_r;
-
-  // PROBE OUTCOME
-  // A line in the array is downgraded or invalidated here and, if dirty, read
-  // in C3 for ProbeAckData. A line in a writeback buffer, or absent, is
-  // answered ProbeAck, after every Writeback of the line not yet sent.
-  assign probe_hit = c2_probe && c2_hit_r;
-  assign probe_state = c2_invalidate_r ? MESI_I : MESI_S;
-  assign probe_state_write = probe_hit && (c2_hit_state_r != probe_state);
-  assign probe_data_read = probe_hit && (c2_hit_state_r == MESI_M);
-
-  // An Upgrade whose Shared copy is invalidated keeps its way reserved and
-  // must be answered with GrantData.
-  logic probe_lost_valid;
-  assign probe_lost_valid = probe_hit && c2_invalidate_r && c2_mshr_hit_r;
+  mfl_l1d_decide #(
+      .L1D_WAYS(L1D_WAYS),
+      .MSHRS   (MSHRS)
+  ) u_decide (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_miss              (c2_miss),
+      .i_csb               (c2_csb),
+      .i_fill              (c2_fill),
+      .i_wbread            (c2_wbread),
+      .i_probe             (c2_probe),
+      .i_line              (c2_line_r),
+      .i_oldest            (c2_oldest_r),
+      .i_invalidate        (c2_invalidate_r),
+      .i_mshr              (c2_mshr_r),
+      .i_way               (c2_way_r),
+      .i_fill_state        (c2_fill_state_r),
+      .i_fill_tag_write    (c2_fill_tag_write_r),
+      .i_csb_mask          (c2_csb_mask_r),
+      .i_hit               (c2_hit_r),
+      .i_hit_way           (c2_hit_way_r),
+      .i_hit_state         (c2_hit_state_r),
+      .i_mshr_hit          (c2_mshr_hit_r),
+      .i_mshr_hit_idx      (c2_mshr_hit_idx_r),
+      .i_line_hits         (c2_line_hits_r),
+      .i_victim_valid      (c2_victim_valid_r),
+      .i_victim_way        (c2_victim_way_r),
+      .i_victim_state      (c2_victim_state_r),
+      .i_victim_tag        (c2_victim_tag_r),
+      .i_way_spare         (c2_way_spare_r),
+      .i_clean_valid       (c2_clean_valid_r),
+      .i_clean_way         (c2_clean_way_r),
+      .i_clean_state       (c2_clean_state_r),
+      .i_clean_tag         (c2_clean_tag_r),
+      .i_free_count        (mshr_free_count),
+      .i_free_mshr         (mshr_free_mshr),
+      .i_wb_free           (wb_free),
+      .i_wb_spare          (wb_spare),
+      .i_wbread_waiting    (wbread_waiting),
+      .i_owed              (mshr_owed),
+      .i_fill_wr_valid     (fill_wr_valid),
+      .i_fill_wr_way       (fill_wr_way),
+      .i_fill_wr_beat      (fill_wr_beat),
+      .o_miss_resp_valid   (miss_resp_valid),
+      .o_miss_resp_status  (miss_resp_status),
+      .o_miss_resp_mshr    (miss_resp_mshr),
+      .o_csb_resp_valid    (csb_resp_valid),
+      .o_csb_resp_status   (csb_resp_status),
+      .o_csb_resp_mshr     (csb_resp_mshr),
+      .o_store_hit         (store_hit),
+      .o_fill_collision    (fill_collision),
+      .o_store_write       (store_write),
+      .o_alloc_valid       (alloc_valid),
+      .o_alloc_opcode      (alloc_opcode),
+      .o_alloc_way         (alloc_way),
+      .o_evict_dirty       (evict_dirty),
+      .o_evict_line        (evict_line),
+      .o_promote_valid     (promote_valid),
+      .o_wb_alloc_valid    (wb_alloc_valid),
+      .o_wb_alloc_mshr     (wb_alloc_mshr),
+      .o_wb_alloc_line     (wb_alloc_line),
+      .o_rd_way            (rd_way),
+      .o_probe_data_read   (probe_data_read),
+      .o_probe_lost_valid  (probe_lost_valid),
+      .o_state_wr_valid    (state_wr_valid),
+      .o_state_wr_way      (state_wr_way),
+      .o_state_wr_state    (state_wr_state),
+      .o_touch_valid       (touch_valid),
+      .o_touch_way         (touch_way),
+      .o_tag_wr_valid      (tag_wr_valid),
+      .o_line_event_valid  (o_line_event_valid),
+      .o_line_event_line   (o_line_event_line),
+      .o_line_event_invalid(o_line_event_invalid)
+  );
 
   // Cycles a probe has waited for B ready while C was ready, for the bound
   // check at the end.
@@ -628,42 +573,6 @@ module mfl_l1d
       probe_wait_r <= probe_wait_r + 1'b1;
     end
   end
-
-  // State, PLRU and tag updates
-  always_comb begin
-    state_wr_valid = 1'b0;
-    state_wr_way   = c2_way_r;
-    state_wr_state = MESI_I;
-    touch_valid    = 1'b0;
-    touch_way      = c2_way_r;
-    tag_wr_valid   = 1'b0;
-    if (c2_fill) begin
-      state_wr_valid = 1'b1;
-      state_wr_state = c2_fill_state_r;
-      touch_valid    = 1'b1;
-      tag_wr_valid   = c2_fill_tag_write_r;
-    end else if (store_write) begin
-      state_wr_valid = 1'b1;
-      state_wr_way   = c2_hit_way_r;
-      state_wr_state = MESI_M;
-      touch_valid    = 1'b1;
-      touch_way      = c2_hit_way_r;
-    end else if (evict) begin
-      state_wr_valid = 1'b1;
-      state_wr_way   = evict_way;
-      state_wr_state = MESI_I;
-    end else if (probe_state_write) begin
-      state_wr_valid = 1'b1;
-      state_wr_way   = c2_hit_way_r;
-      state_wr_state = probe_state;
-    end
-  end
-
-  // LINE EVENTS
-  // Given in the cycle the state flop is written.
-  assign o_line_event_valid = evict || probe_state_write;
-  assign o_line_event_line = probe_state_write ? c2_line_r : {evict_tag, c2_set};
-  assign o_line_event_invalid = evict || c2_invalidate_r;
 
   // C2 TO C3 AND C4
   always_ff @(posedge i_clk) begin
@@ -685,7 +594,7 @@ module mfl_l1d
   end
 
   always_ff @(posedge i_clk) begin
-    c3_rd_way_r          <= c2_probe ? c2_hit_way_r : (c2_wbread ? c2_way_r : evict_way);
+    c3_rd_way_r          <= rd_way;
     c3_rd_set_r          <= c2_set;
     c3_rd_buffer_r       <= wb_free_buffer;
     c3_probe_entry_r     <= PROBE_IDX_W'(c2_req_idx_r);
@@ -832,7 +741,7 @@ module mfl_l1d
       .i_alloc_way         (alloc_way),
       .i_alloc_wb_match    (c2_wb_match_r),
       .i_alloc_victim_dirty(evict_dirty),
-      .i_alloc_victim_line ({evict_tag, c2_set}),
+      .i_alloc_victim_line (evict_line),
       .i_promote_valid     (promote_valid),
       .i_promote_mshr      (c2_mshr_hit_idx_r),
       .i_wb_alloc_valid    (wb_alloc_valid),
@@ -1001,15 +910,9 @@ module mfl_l1d
   probe_not_granted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_probe |-> (c2_line_hits_r & mshr_owed) == '0);
-  probe_hit_upgrade_only_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      probe_hit && c2_mshr_hit_r |-> c2_hit_state_r == MESI_S);
   probe_wait_bound_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       probe_wait_r <= PROBE_WAIT_W'(PROBE_WAIT_LIMIT));
-  last_way_kept_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_valid && !c2_oldest_r |-> c2_way_spare_r);
 
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_grant_checks
     for (genvar other = pipe + 1; other < LOAD_PIPES; other++) begin : g_pair

@@ -14,6 +14,7 @@ rtl/mfl_store_buffer.sv
 rtl/mfl_l1d_arrays.sv
 rtl/mfl_mshr.sv
 rtl/mfl_l1d_state.sv
+rtl/mfl_l1d_decide.sv
 rtl/mfl_l1d_probe.sv
 rtl/mfl_l1d_ack.sv
 rtl/mfl_l1d.sv

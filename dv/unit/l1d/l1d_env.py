@@ -456,6 +456,8 @@ class L1dEnv:
         self.event_log = []  # (cycle, line, invalid)
         self.oldest_ptr = None  # LQ pointer driven as the oldest unfinished load
         self.load_reads = []  # (cycle, LQ pointer) of every data read driven
+        self.b_wait = 0  # cycles the probe on B has waited for ready with C ready
+        self.b_wait_max = 0
 
     # SETUP
     async def start(self):
@@ -996,6 +998,10 @@ class L1dEnv:
 
         if self.l2.b_current is not None and unsigned(dut.o_l2b_ready):
             self.l2.on_b_accept()
+            self.b_wait = 0
+        elif self.l2.b_current is not None and self.drive_c_ready:
+            self.b_wait += 1
+            self.b_wait_max = max(self.b_wait_max, self.b_wait)
         if unsigned(dut.o_l2a_valid) and self.drive_a_ready:
             self.l2.on_a(unsigned(dut.o_l2a_opcode), unsigned(dut.o_l2a_addr),
                          unsigned(dut.o_l2a_source))

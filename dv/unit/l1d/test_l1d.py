@@ -1276,7 +1276,8 @@ async def test_random_probes(dut):
     if len(invalid) < 20 or not shared:
         raise TbError(f"random probes gave {len(invalid)} invalidating and {len(shared)} "
                       "downgrading line events")
-    env.dut._log.info("probes %d, line events %d", len(answers), len(env.event_log))
+    env.dut._log.info("probes %d, line events %d, longest wait for B ready %d cycles with C ready",
+                      len(answers), len(env.event_log), env.b_wait_max)
     await finish(env)
 
 
