@@ -398,9 +398,9 @@ after the answer.
   Shared copy and is answered ProbeAck. The L2 then answers the Upgrade with
   GrantData, which fills the way the Upgrade reserved. A dataless Grant after
   the copy was taken is a protocol error. If the Upgrade has not yet been
-  sent when the copy is taken, the L1 sends ReadUnique for the line instead,
-  and the L2 must also accept an Upgrade that arrives after the ProbeAck for
-  its line and answer it with GrantData.
+  sent when the copy is taken, the L1 sends ReadUnique for the line instead.
+  An Upgrade that was already on A is answered with GrantData even if the L2
+  accepts it after the ProbeAck.
 * A probe is accepted at most one a cycle and runs through the controller
   like any other operation. The time it waits for ``o_l2b_ready`` is bounded
   while C and E are accepted; the bound is given in the microarchitecture

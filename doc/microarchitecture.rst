@@ -426,6 +426,12 @@ Decisions that differ from the plan
   of from the pipe. The controller's answer names the MSHR, and allocation
   re-checks the line.
 * CSB writes may complete out of allocation order across lines, as above.
+* A CompAck held for the CSB head or the oldest load is sent 32 cycles after
+  the fill at the latest, so its delay has a bound that does not rest on the
+  CSB or the LQ coming back.
+* An Upgrade whose Shared copy a probe takes before the request leaves is
+  sent as ReadUnique, so the L1 never asks to upgrade a line it does not hold.
+* A read for a line whose Writeback has left C goes out before the WbAck.
 
 Rules for parts not built yet
 -----------------------------

@@ -455,7 +455,6 @@ class L1dEnv:
         self.line_gone = {}  # line -> cycle of the event that made it Invalid
         self.event_log = []  # (cycle, line, invalid)
         self.oldest_ptr = None  # LQ pointer driven as the oldest unfinished load
-        self.load_reads = []  # (cycle, LQ pointer) of every data read driven
         self.b_wait = 0  # cycles the probe on B has waited for ready with C ready
         self.b_wait_max = 0
 
@@ -895,9 +894,6 @@ class L1dEnv:
         dut.i_data_rd_set.value = pack(rd_set, 6)
         dut.i_data_rd_bank.value = pack(rd_bank, 3)
         dut.i_data_rd_lq_ptr.value = pack(rd_ptr, self.cfg["lq"].bit_length())
-        for pipe in range(pipes):
-            if rd_valid[pipe]:
-                self.load_reads.append((self.cycle, rd_ptr[pipe]))
         dut.i_oldest_valid.value = int(self.oldest_ptr is not None)
         dut.i_oldest_lq_ptr.value = self.oldest_ptr or 0
 
