@@ -408,8 +408,10 @@ after the answer.
 * A ProbeInvalidate to a line with an Upgrade outstanding invalidates the
   Shared copy and is answered ProbeAck. The L2 then answers the Upgrade with
   GrantData, which fills the way the Upgrade reserved. A dataless Grant after
-  the copy was taken is a protocol error. If the copy is taken before the
-  Upgrade has left on A, the L1 sends a ReadUnique instead.
+  the copy was taken is a protocol error. If the Upgrade has not yet been
+  sent when the copy is taken, the L1 sends ReadUnique for the line instead.
+  An Upgrade that was already on A is answered with GrantData even if the L2
+  accepts it after the ProbeAck.
 * A probe is accepted at most one a cycle and runs through the controller
   like any other operation. The time it waits for ``o_l2b_ready`` is bounded
   while C and E are accepted; the bound is given in the microarchitecture
@@ -433,10 +435,12 @@ CompAck timing
 A grant requested for the oldest store-buffer entry or for the oldest
 unfinished load is acknowledged after that requester's next attempt on the
 line, whether the attempt used it or not, or once that load has left the LQ.
-Which grants wait is decided when the request is allocated an MSHR. Every
-other grant is acknowledged when the fill completes. The CompAck
+Which grants wait is decided when the request is allocated an MSHR. If
+neither happens within 32 cycles of the fill, the CompAck is sent anyway.
+Every other grant is acknowledged when the fill completes. The CompAck
 follows the grant's last beat by a bounded number of cycles in both cases, so
-the L2 can always count on it.
+the L2 can always count on it. While a grant waits for its CompAck, the L1
+sends no other request for the line.
 
 Where requests meet
 -------------------

@@ -101,66 +101,83 @@ module mfl_l1d
     output logic [L2_SOURCE_W-1:0] o_l2e_source
 );
 
-  // PORTS NOT YET USED
-  assign o_line_event_valid   = 1'b0;
-  assign o_line_event_line    = '0;
-  assign o_line_event_invalid = 1'b0;
-
   localparam int MSHR_CNT_W = $clog2(MSHRS + 1);
   localparam int WB_IDX_W = (WB_BUFFERS > 1) ? $clog2(WB_BUFFERS) : 1;
+  localparam int PROBE_ENTRIES = 4;
+  localparam int PROBE_IDX_W = $clog2(PROBE_ENTRIES);
   localparam int REQ_IDX_W = (LQ_IDX_W > CSB_IDX_W) ? LQ_IDX_W : CSB_IDX_W;
-  localparam int HALF_BYTES = LINE_BYTES / BEATS_PER_LINE;
 
-  typedef enum logic [1:0] {
-    OP_FILL   = 2'd0,
-    OP_WBREAD = 2'd1,
-    OP_MISS   = 2'd2,
-    OP_CSB    = 2'd3
+  typedef enum logic [2:0] {
+    OP_FILL   = 3'd0,
+    OP_WBREAD = 3'd1,
+    OP_MISS   = 3'd2,
+    OP_CSB    = 3'd3,
+    OP_PROBE  = 3'd4
   } ctrl_op_e;
 
   // INTERNAL CONNECTIONS
-  logic                               mshr_lookup_hit;
-  logic  [ MSHR_IDX_W-1:0]            mshr_lookup_mshr;
-  logic  [   L1D_WAYS-1:0]            mshr_lookup_reserved;
-  logic  [      MSHRS-1:0]            mshr_lookup_wb_match;
-  logic  [ MSHR_CNT_W-1:0]            mshr_free_count;
-  logic  [ MSHR_IDX_W-1:0]            mshr_free_mshr;
-  logic                               wb_free;
-  logic                               wb_spare;
-  logic  [   WB_IDX_W-1:0]            wb_free_buffer;
-  logic                               wbread_waiting;
-  logic                               fill_req_valid;
-  logic  [ MSHR_IDX_W-1:0]            fill_req_mshr;
-  logic  [LINE_ADDR_W-1:0]            fill_req_line;
-  logic  [  WAY_IDX_W-1:0]            fill_req_way;
-  mesi_e                              fill_req_state;
-  logic                               fill_req_tag_write;
-  logic                               wbread_req_valid;
-  logic  [ MSHR_IDX_W-1:0]            wbread_req_mshr;
-  logic                               wbread_req_prio;
-  logic  [LINE_ADDR_W-1:0]            wbread_req_line;
-  logic  [  WAY_IDX_W-1:0]            wbread_req_way;
-  logic                               fill_wr_valid;
-  logic  [  WAY_IDX_W-1:0]            fill_wr_way;
-  logic  [  SET_IDX_W-1:0]            fill_wr_set;
-  logic                               fill_wr_beat;
-  logic  [     BEAT_W-1:0]            fill_wr_data;
-  logic  [   L1D_WAYS-1:0][TAG_W-1:0] ctrl_tags;
-  logic  [     LINE_W-1:0]            ctrl_rd_data;
-  mesi_e [   L1D_WAYS-1:0]            lookup_state;
-  logic                               victim_valid;
-  logic  [  WAY_IDX_W-1:0]            victim_way;
-  logic                               clean_valid;
-  logic  [  WAY_IDX_W-1:0]            clean_way;
+  logic                                     mshr_lookup_hit;
+  logic  [ MSHR_IDX_W-1:0]                  mshr_lookup_mshr;
+  logic  [   L1D_WAYS-1:0]                  mshr_lookup_reserved;
+  logic  [      MSHRS-1:0]                  mshr_lookup_wb_match;
+  logic  [      MSHRS-1:0]                  mshr_lookup_lines;
+  logic  [      MSHRS-1:0]                  mshr_grant;
+  logic  [      MSHRS-1:0][LINE_ADDR_W-1:0] mshr_lines;
+  logic  [      MSHRS-1:0]                  mshr_owed;
+  logic  [      MSHRS-1:0]                  wb_unsent;
+  logic  [      MSHRS-1:0]                  wb_sent;
+  logic                                     probe_req_valid;
+  logic  [LINE_ADDR_W-1:0]                  probe_req_line;
+  logic                                     probe_req_invalidate;
+  logic  [PROBE_IDX_W-1:0]                  probe_req_entry;
+  logic                                     wbc_want;
+  logic                                     wbc_start_ok;
+  logic                                     wbc_valid;
+  logic                                     wbc_ready;
+  logic  [LINE_ADDR_W-1:0]                  wbc_addr;
+  logic  [L2_SOURCE_W-1:0]                  wbc_source;
+  logic                                     wbc_beat;
+  logic  [     BEAT_W-1:0]                  wbc_data;
+  logic  [ MSHR_CNT_W-1:0]                  mshr_free_count;
+  logic  [ MSHR_IDX_W-1:0]                  mshr_free_mshr;
+  logic                                     wb_free;
+  logic                                     wb_spare;
+  logic  [   WB_IDX_W-1:0]                  wb_free_buffer;
+  logic                                     wbread_waiting;
+  logic                                     fill_req_valid;
+  logic  [ MSHR_IDX_W-1:0]                  fill_req_mshr;
+  logic  [LINE_ADDR_W-1:0]                  fill_req_line;
+  logic  [  WAY_IDX_W-1:0]                  fill_req_way;
+  mesi_e                                    fill_req_state;
+  logic                                     fill_req_tag_write;
+  logic                                     wbread_req_valid;
+  logic  [ MSHR_IDX_W-1:0]                  wbread_req_mshr;
+  logic                                     wbread_req_prio;
+  logic  [LINE_ADDR_W-1:0]                  wbread_req_line;
+  logic  [  WAY_IDX_W-1:0]                  wbread_req_way;
+  logic                                     fill_wr_valid;
+  logic  [  WAY_IDX_W-1:0]                  fill_wr_way;
+  logic  [  SET_IDX_W-1:0]                  fill_wr_set;
+  logic                                     fill_wr_beat;
+  logic  [     BEAT_W-1:0]                  fill_wr_data;
+  logic  [   L1D_WAYS-1:0][      TAG_W-1:0] ctrl_tags;
+  logic  [     LINE_W-1:0]                  ctrl_rd_data;
+  mesi_e [   L1D_WAYS-1:0]                  lookup_state;
+  logic                                     victim_valid;
+  logic  [  WAY_IDX_W-1:0]                  victim_way;
+  logic                                     clean_valid;
+  logic  [  WAY_IDX_W-1:0]                  clean_way;
 
   // LOAD DATA READ GRANT
   // Kept to a few gates after the way, bank and set inputs because the load
   // pipe drives them late in E2. The controller read comes from a flop.
-  logic                               c3_rd_valid_r;
-  logic  [  WAY_IDX_W-1:0]            c3_rd_way_r;
-  logic  [  SET_IDX_W-1:0]            c3_rd_set_r;
-  logic  [   WB_IDX_W-1:0]            c3_rd_buffer_r;
-  logic  [ LOAD_PIPES-1:0]            load_lead;
+  logic                                     c3_rd_valid_r;
+  logic  [  WAY_IDX_W-1:0]                  c3_rd_way_r;
+  logic  [  SET_IDX_W-1:0]                  c3_rd_set_r;
+  logic  [   WB_IDX_W-1:0]                  c3_rd_buffer_r;
+  logic                                     c3_probe_r;
+  logic  [PROBE_IDX_W-1:0]                  c3_probe_entry_r;
+  logic  [ LOAD_PIPES-1:0]                  load_lead;
 
   function automatic logic lq_older(input logic [LQ_PTR_W-1:0] first,
                                     input logic [LQ_PTR_W-1:0] second);
@@ -200,6 +217,8 @@ module mfl_l1d
   logic     [LINE_ADDR_W-1:0] c1_line_r;
   logic     [  REQ_IDX_W-1:0] c1_req_idx_r;
   logic                       c1_oldest_r;
+  logic                       c1_head_r;
+  logic                       c1_invalidate_r;
   logic     [ MSHR_IDX_W-1:0] c1_mshr_r;
   logic     [  WAY_IDX_W-1:0] c1_way_r;
   mesi_e                      c1_fill_state_r;
@@ -212,6 +231,9 @@ module mfl_l1d
   logic     [LINE_ADDR_W-1:0] c2_line_r;
   logic     [  REQ_IDX_W-1:0] c2_req_idx_r;
   logic                       c2_oldest_r;
+  logic                       c2_head_r;
+  logic                       c2_invalidate_r;
+  logic     [      MSHRS-1:0] c2_line_hits_r;
   logic     [ MSHR_IDX_W-1:0] c2_mshr_r;
   logic     [  WAY_IDX_W-1:0] c2_way_r;
   mesi_e                      c2_fill_state_r;
@@ -237,12 +259,17 @@ module mfl_l1d
 
   logic                       c4_wb_valid_r;
   logic     [   WB_IDX_W-1:0] c4_wb_buffer_r;
+  logic                       c4_probe_valid_r;
+  logic     [PROBE_IDX_W-1:0] c4_probe_entry_r;
 
   // ARBITER
-  // Priority: fill completion, the oldest load's miss, deferred victim read,
-  // the store buffer write, then other misses. Probes will enter after fill
-  // completion. An operation whose set is in C1 or C2 waits.
+  // Priority: fill completion, the oldest load's miss, a probe, deferred
+  // victim read, the store buffer write, then other misses. An operation
+  // whose set is in C1 or C2 waits.
   logic     [  SET_IDX_W-1:0] fill_set;
+  logic     [  SET_IDX_W-1:0] probe_set;
+  logic                       probe_go;
+  logic                       pick_probe;
   logic     [  SET_IDX_W-1:0] wbread_set;
   logic     [  SET_IDX_W-1:0] miss_set;
   logic     [  SET_IDX_W-1:0] csb_set;
@@ -268,6 +295,7 @@ module mfl_l1d
   assign wbread_set = wbread_req_line[SET_IDX_W-1:0];
   assign miss_set = i_miss_req_line[SET_IDX_W-1:0];
   assign csb_set = i_csb_wr_line[SET_IDX_W-1:0];
+  assign probe_set = probe_req_line[SET_IDX_W-1:0];
 
   assign fill_go = fill_req_valid && !set_busy(
       fill_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
@@ -281,13 +309,17 @@ module mfl_l1d
   assign csb_go = i_csb_wr_valid && !set_busy(
       csb_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
   );
+  assign probe_go = probe_req_valid && !set_busy(
+      probe_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+  );
 
   assign pick_fill = fill_go;
   assign pick_oldest = miss_go && i_miss_req_oldest && !fill_go;
-  assign pick_wbread = wbread_go && !fill_go && !pick_oldest;
-  assign pick_csb = csb_go && !fill_go && !pick_oldest && !wbread_go;
-  assign pick_miss = pick_oldest || (miss_go && !fill_go && !wbread_go && !csb_go);
-  assign pick_any = fill_go || wbread_go || miss_go || csb_go;
+  assign pick_probe = probe_go && !fill_go && !pick_oldest;
+  assign pick_wbread = wbread_go && !fill_go && !pick_oldest && !probe_go;
+  assign pick_csb = csb_go && !fill_go && !pick_oldest && !probe_go && !wbread_go;
+  assign pick_miss = pick_oldest || (miss_go && !fill_go && !probe_go && !wbread_go && !csb_go);
+  assign pick_any = fill_go || probe_go || wbread_go || miss_go || csb_go;
 
   always_comb begin
     pick_set = csb_set;
@@ -295,6 +327,8 @@ module mfl_l1d
       pick_set = fill_set;
     end else if (pick_miss) begin
       pick_set = miss_set;
+    end else if (pick_probe) begin
+      pick_set = probe_set;
     end else if (pick_wbread) begin
       pick_set = wbread_set;
     end
@@ -321,23 +355,30 @@ module mfl_l1d
       c1_fill_state_r     <= fill_req_state;
       c1_fill_tag_write_r <= fill_req_tag_write;
       c1_oldest_r         <= 1'b0;
+    end else if (pick_miss) begin
+      c1_op_r      <= OP_MISS;
+      c1_line_r    <= i_miss_req_line;
+      c1_req_idx_r <= REQ_IDX_W'(i_miss_req_idx);
+      c1_oldest_r  <= i_miss_req_oldest;
+    end else if (pick_probe) begin
+      c1_op_r         <= OP_PROBE;
+      c1_line_r       <= probe_req_line;
+      c1_req_idx_r    <= REQ_IDX_W'(probe_req_entry);
+      c1_invalidate_r <= probe_req_invalidate;
+      c1_oldest_r     <= 1'b0;
     end else if (pick_wbread) begin
       c1_op_r     <= OP_WBREAD;
       c1_line_r   <= wbread_req_line;
       c1_mshr_r   <= wbread_req_mshr;
       c1_way_r    <= wbread_req_way;
       c1_oldest_r <= wbread_req_prio;
-    end else if (pick_miss) begin
-      c1_op_r      <= OP_MISS;
-      c1_line_r    <= i_miss_req_line;
-      c1_req_idx_r <= REQ_IDX_W'(i_miss_req_idx);
-      c1_oldest_r  <= i_miss_req_oldest;
     end else if (pick_csb) begin
       c1_op_r       <= OP_CSB;
       c1_line_r     <= i_csb_wr_line;
       c1_req_idx_r  <= REQ_IDX_W'(i_csb_wr_entry);
       c1_csb_data_r <= i_csb_wr_data;
       c1_csb_mask_r <= i_csb_wr_mask;
+      c1_head_r     <= i_csb_wr_head;
       c1_oldest_r   <= 1'b0;
     end
   end
@@ -373,6 +414,9 @@ module mfl_l1d
     c2_line_r           <= c1_line_r;
     c2_req_idx_r        <= c1_req_idx_r;
     c2_oldest_r         <= c1_oldest_r;
+    c2_head_r           <= c1_head_r;
+    c2_invalidate_r     <= c1_invalidate_r;
+    c2_line_hits_r      <= mshr_lookup_lines;
     c2_mshr_r           <= c1_mshr_r;
     c2_way_r            <= c1_way_r;
     c2_fill_state_r     <= c1_fill_state_r;
@@ -405,10 +449,9 @@ module mfl_l1d
   logic                             c2_csb;
   logic                             c2_fill;
   logic                             c2_wbread;
-  logic                             take_ok;
-  logic                             way_ok;
-  logic                             wb_take_ok;
-  logic                             victim_ready;
+  logic                             c2_probe;
+  logic                             probe_data_read;
+  logic                             probe_lost_valid;
   logic                             promote_valid;
   logic                             store_hit;
   logic                             fill_collision;
@@ -416,12 +459,9 @@ module mfl_l1d
   logic                             alloc_valid;
   l2a_op_e                          alloc_opcode;
   logic           [  WAY_IDX_W-1:0] alloc_way;
-  logic                             use_clean;
-  logic           [  WAY_IDX_W-1:0] evict_way;
-  mesi_e                            evict_state;
-  logic           [      TAG_W-1:0] evict_tag;
   logic                             evict_dirty;
-  logic                             victim_buffered;
+  logic           [LINE_ADDR_W-1:0] evict_line;
+  logic           [  WAY_IDX_W-1:0] rd_way;
   logic                             wb_alloc_valid;
   logic           [ MSHR_IDX_W-1:0] wb_alloc_mshr;
   logic           [LINE_ADDR_W-1:0] wb_alloc_line;
@@ -443,131 +483,94 @@ module mfl_l1d
   assign c2_csb    = c2_valid_r && c2_op_r == OP_CSB;
   assign c2_fill   = c2_valid_r && c2_op_r == OP_FILL;
   assign c2_wbread = c2_valid_r && c2_op_r == OP_WBREAD;
+  assign c2_probe  = c2_valid_r && c2_op_r == OP_PROBE;
 
-  // The last free MSHR is kept for the oldest load and the one before it for
-  // the store buffer.
-  always_comb begin
-    if (c2_miss && c2_oldest_r) begin
-      take_ok = mshr_free_count >= MSHR_CNT_W'(1);
-    end else if (c2_csb) begin
-      take_ok = mshr_free_count >= MSHR_CNT_W'(2);
-    end else begin
-      take_ok = mshr_free_count >= MSHR_CNT_W'(3);
-    end
-  end
+  mfl_l1d_decide #(
+      .L1D_WAYS(L1D_WAYS),
+      .MSHRS   (MSHRS)
+  ) u_decide (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_miss              (c2_miss),
+      .i_csb               (c2_csb),
+      .i_fill              (c2_fill),
+      .i_wbread            (c2_wbread),
+      .i_probe             (c2_probe),
+      .i_line              (c2_line_r),
+      .i_oldest            (c2_oldest_r),
+      .i_invalidate        (c2_invalidate_r),
+      .i_mshr              (c2_mshr_r),
+      .i_way               (c2_way_r),
+      .i_fill_state        (c2_fill_state_r),
+      .i_fill_tag_write    (c2_fill_tag_write_r),
+      .i_csb_mask          (c2_csb_mask_r),
+      .i_hit               (c2_hit_r),
+      .i_hit_way           (c2_hit_way_r),
+      .i_hit_state         (c2_hit_state_r),
+      .i_mshr_hit          (c2_mshr_hit_r),
+      .i_mshr_hit_idx      (c2_mshr_hit_idx_r),
+      .i_line_hits         (c2_line_hits_r),
+      .i_victim_valid      (c2_victim_valid_r),
+      .i_victim_way        (c2_victim_way_r),
+      .i_victim_state      (c2_victim_state_r),
+      .i_victim_tag        (c2_victim_tag_r),
+      .i_way_spare         (c2_way_spare_r),
+      .i_clean_valid       (c2_clean_valid_r),
+      .i_clean_way         (c2_clean_way_r),
+      .i_clean_state       (c2_clean_state_r),
+      .i_clean_tag         (c2_clean_tag_r),
+      .i_free_count        (mshr_free_count),
+      .i_free_mshr         (mshr_free_mshr),
+      .i_wb_free           (wb_free),
+      .i_wb_spare          (wb_spare),
+      .i_wbread_waiting    (wbread_waiting),
+      .i_owed              (mshr_owed),
+      .i_fill_wr_valid     (fill_wr_valid),
+      .i_fill_wr_way       (fill_wr_way),
+      .i_fill_wr_beat      (fill_wr_beat),
+      .o_miss_resp_valid   (miss_resp_valid),
+      .o_miss_resp_status  (miss_resp_status),
+      .o_miss_resp_mshr    (miss_resp_mshr),
+      .o_csb_resp_valid    (csb_resp_valid),
+      .o_csb_resp_status   (csb_resp_status),
+      .o_csb_resp_mshr     (csb_resp_mshr),
+      .o_store_hit         (store_hit),
+      .o_fill_collision    (fill_collision),
+      .o_store_write       (store_write),
+      .o_alloc_valid       (alloc_valid),
+      .o_alloc_opcode      (alloc_opcode),
+      .o_alloc_way         (alloc_way),
+      .o_evict_dirty       (evict_dirty),
+      .o_evict_line        (evict_line),
+      .o_promote_valid     (promote_valid),
+      .o_wb_alloc_valid    (wb_alloc_valid),
+      .o_wb_alloc_mshr     (wb_alloc_mshr),
+      .o_wb_alloc_line     (wb_alloc_line),
+      .o_rd_way            (rd_way),
+      .o_probe_data_read   (probe_data_read),
+      .o_probe_lost_valid  (probe_lost_valid),
+      .o_state_wr_valid    (state_wr_valid),
+      .o_state_wr_way      (state_wr_way),
+      .o_state_wr_state    (state_wr_state),
+      .o_touch_valid       (touch_valid),
+      .o_touch_way         (touch_way),
+      .o_tag_wr_valid      (tag_wr_valid),
+      .o_line_event_valid  (o_line_event_valid),
+      .o_line_event_line   (o_line_event_line),
+      .o_line_event_invalid(o_line_event_invalid)
+  );
 
-  // Operations other than the oldest load's miss leave one way of the set
-  // unreserved, so that the oldest load always finds a victim.
-  assign way_ok = c2_oldest_r ? c2_victim_valid_r : c2_way_spare_r;
+  // Cycles a probe has waited for B ready while C was ready, for the bound
+  // check at the end.
+  localparam int PROBE_WAIT_LIMIT = 64;
+  localparam int PROBE_WAIT_W = $clog2(PROBE_WAIT_LIMIT + 2);
+  logic [PROBE_WAIT_W-1:0] probe_wait_r;
 
-  // A fill beat always wins the write port of a data RAM. The store is
-  // refused whole and the store buffer retries it.
-  always_comb begin
-    logic [HALF_BYTES-1:0] half_mask;
-    half_mask = fill_wr_beat ? c2_csb_mask_r[HALF_BYTES+:HALF_BYTES] : c2_csb_mask_r[0+:HALF_BYTES];
-    fill_collision = fill_wr_valid && (fill_wr_way == c2_hit_way_r) && (|half_mask);
-  end
-
-  assign store_hit = c2_csb && c2_hit_r && (c2_hit_state_r == MESI_E || c2_hit_state_r == MESI_M);
-  assign store_write = store_hit && !fill_collision;
-
-  // Victim: the oldest load's miss may take the last free writeback buffer,
-  // and with none free it takes a clean victim if the set has one, or else
-  // leaves its dirty victim in the RAM until a buffer frees. Other operations
-  // leave the last buffer and queue behind victims that already wait for one.
-  // Only the oldest load falls back to a clean line, because a clean line is
-  // often one just filled for a load that has not replayed yet.
-  assign wb_take_ok = c2_oldest_r ? wb_free : (wb_spare && !wbread_waiting);
-  assign use_clean = c2_oldest_r && (c2_victim_state_r == MESI_M) && !wb_free && c2_clean_valid_r;
-  assign evict_way = use_clean ? c2_clean_way_r : c2_victim_way_r;
-  assign evict_state = use_clean ? c2_clean_state_r : c2_victim_state_r;
-  assign evict_tag = use_clean ? c2_clean_tag_r : c2_victim_tag_r;
-
-  // Another load whose dirty victim finds no buffer is told MISS_FULL instead
-  // of waiting in an MSHR. It asks again, and once it is the oldest its
-  // request is served first, which it could not be while asleep on an MSHR.
-  assign victim_ready = c2_oldest_r || (evict_state != MESI_M) || wb_take_ok;
-
-  always_comb begin
-    alloc_valid      = 1'b0;
-    alloc_opcode     = A_READ_SHARED;
-    alloc_way        = evict_way;
-    miss_resp_valid  = c2_miss;
-    miss_resp_status = MISS_FULL;
-    miss_resp_mshr   = mshr_free_mshr;
-    csb_resp_valid   = c2_csb;
-    csb_resp_status  = CSB_WR_RETRY;
-    csb_resp_mshr    = mshr_free_mshr;
-
-    if (c2_miss) begin
-      if (c2_hit_r) begin
-        miss_resp_status = MISS_PRESENT;
-      end else if (c2_mshr_hit_r) begin
-        miss_resp_status = MISS_MSHR;
-        miss_resp_mshr   = c2_mshr_hit_idx_r;
-      end else if (take_ok && way_ok && victim_ready) begin
-        alloc_valid      = 1'b1;
-        miss_resp_status = MISS_MSHR;
-      end
-    end
-
-    if (c2_csb) begin
-      if (store_hit) begin
-        csb_resp_status = store_write ? CSB_WR_DONE : CSB_WR_RETRY;
-      end else if (c2_mshr_hit_r) begin
-        csb_resp_status = CSB_WR_MSHR;
-        csb_resp_mshr   = c2_mshr_hit_idx_r;
-      end else if (c2_hit_r) begin
-        if (take_ok && way_ok) begin
-          alloc_valid     = 1'b1;
-          alloc_opcode    = A_UPGRADE;
-          alloc_way       = c2_hit_way_r;
-          csb_resp_status = CSB_WR_MSHR;
-        end
-      end else if (take_ok && way_ok) begin
-        alloc_valid     = 1'b1;
-        alloc_opcode    = A_READ_UNIQUE;
-        csb_resp_status = CSB_WR_MSHR;
-      end
-    end
-  end
-
-  // Eviction applies to a new line only, never to an Upgrade.
-  logic evict;
-  assign evict = alloc_valid && (alloc_opcode != A_UPGRADE) && (evict_state != MESI_I);
-  assign evict_dirty = evict && (evict_state == MESI_M);
-  assign victim_buffered = evict_dirty && wb_take_ok;
-
-  assign wb_alloc_valid = victim_buffered || (c2_wbread && (c2_oldest_r ? wb_free : wb_spare));
-  assign wb_alloc_mshr = c2_wbread ? c2_mshr_r : mshr_free_mshr;
-  assign wb_alloc_line = c2_wbread ? c2_line_r : {evict_tag, c2_set};
-
-  // The oldest load sleeping on another load's MSHR moves it to the front.
-  assign promote_valid = c2_miss && c2_oldest_r && !c2_hit_r && c2_mshr_hit_r;
-
-  // State, PLRU and tag updates
-  always_comb begin
-    state_wr_valid = 1'b0;
-    state_wr_way   = c2_way_r;
-    state_wr_state = MESI_I;
-    touch_valid    = 1'b0;
-    touch_way      = c2_way_r;
-    tag_wr_valid   = 1'b0;
-    if (c2_fill) begin
-      state_wr_valid = 1'b1;
-      state_wr_state = c2_fill_state_r;
-      touch_valid    = 1'b1;
-      tag_wr_valid   = c2_fill_tag_write_r;
-    end else if (store_write) begin
-      state_wr_valid = 1'b1;
-      state_wr_way   = c2_hit_way_r;
-      state_wr_state = MESI_M;
-      touch_valid    = 1'b1;
-      touch_way      = c2_hit_way_r;
-    end else if (evict) begin
-      state_wr_valid = 1'b1;
-      state_wr_way   = evict_way;
-      state_wr_state = MESI_I;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_l2b_valid || o_l2b_ready) begin
+      probe_wait_r <= '0;
+    end else if (i_l2c_ready && probe_wait_r != '1) begin
+      probe_wait_r <= probe_wait_r + 1'b1;
     end
   end
 
@@ -575,22 +578,28 @@ module mfl_l1d
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       c3_rd_valid_r       <= 1'b0;
+      c3_probe_r          <= 1'b0;
       c4_wb_valid_r       <= 1'b0;
+      c4_probe_valid_r    <= 1'b0;
       o_miss_resp_valid   <= 1'b0;
       o_csb_wr_resp_valid <= 1'b0;
     end else begin
-      c3_rd_valid_r       <= wb_alloc_valid;
-      c4_wb_valid_r       <= c3_rd_valid_r;
+      c3_rd_valid_r       <= wb_alloc_valid || probe_data_read;
+      c3_probe_r          <= probe_data_read;
+      c4_wb_valid_r       <= c3_rd_valid_r && !c3_probe_r;
+      c4_probe_valid_r    <= c3_rd_valid_r && c3_probe_r;
       o_miss_resp_valid   <= miss_resp_valid;
       o_csb_wr_resp_valid <= csb_resp_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    c3_rd_way_r          <= c2_wbread ? c2_way_r : evict_way;
+    c3_rd_way_r          <= rd_way;
     c3_rd_set_r          <= c2_set;
     c3_rd_buffer_r       <= wb_free_buffer;
+    c3_probe_entry_r     <= PROBE_IDX_W'(c2_req_idx_r);
     c4_wb_buffer_r       <= c3_rd_buffer_r;
+    c4_probe_entry_r     <= c3_probe_entry_r;
     o_miss_resp_idx      <= LQ_IDX_W'(c2_req_idx_r);
     o_miss_resp_status   <= miss_resp_status;
     o_miss_resp_mshr     <= miss_resp_mshr;
@@ -718,6 +727,7 @@ module mfl_l1d
       .o_lookup_mshr       (mshr_lookup_mshr),
       .o_lookup_reserved   (mshr_lookup_reserved),
       .o_lookup_wb_match   (mshr_lookup_wb_match),
+      .o_lookup_lines      (mshr_lookup_lines),
       .o_free_count        (mshr_free_count),
       .o_free_mshr         (mshr_free_mshr),
       .o_wb_free           (wb_free),
@@ -731,7 +741,7 @@ module mfl_l1d
       .i_alloc_way         (alloc_way),
       .i_alloc_wb_match    (c2_wb_match_r),
       .i_alloc_victim_dirty(evict_dirty),
-      .i_alloc_victim_line ({evict_tag, c2_set}),
+      .i_alloc_victim_line (evict_line),
       .i_promote_valid     (promote_valid),
       .i_promote_mshr      (c2_mshr_hit_idx_r),
       .i_wb_alloc_valid    (wb_alloc_valid),
@@ -763,29 +773,121 @@ module mfl_l1d
       .o_fill_wr_beat      (fill_wr_beat),
       .o_fill_wr_data      (fill_wr_data),
       .o_busy              (o_mshr_busy),
+      .o_grant             (mshr_grant),
+      .o_lines             (mshr_lines),
+      .i_owed              (mshr_owed),
+      .i_probe_lost_valid  (probe_lost_valid),
+      .i_probe_lost_mshr   (c2_mshr_hit_idx_r),
+      .o_wb_unsent         (wb_unsent),
+      .o_wb_sent           (wb_sent),
       .i_send_hold_ways    (send_hold_ways),
       .o_l2a_valid         (o_l2a_valid),
       .i_l2a_ready         (i_l2a_ready),
       .o_l2a_opcode        (o_l2a_opcode),
       .o_l2a_addr          (o_l2a_addr),
       .o_l2a_source        (o_l2a_source),
-      .o_l2b_ready         (o_l2b_ready),
-      .o_l2c_valid         (o_l2c_valid),
-      .i_l2c_ready         (i_l2c_ready),
-      .o_l2c_opcode        (o_l2c_opcode),
-      .o_l2c_addr          (o_l2c_addr),
-      .o_l2c_source        (o_l2c_source),
-      .o_l2c_beat          (o_l2c_beat),
-      .o_l2c_data          (o_l2c_data),
+      .o_wbc_want          (wbc_want),
+      .i_wbc_start_ok      (wbc_start_ok),
+      .o_wbc_valid         (wbc_valid),
+      .i_wbc_ready         (wbc_ready),
+      .o_wbc_addr          (wbc_addr),
+      .o_wbc_source        (wbc_source),
+      .o_wbc_beat          (wbc_beat),
+      .o_wbc_data          (wbc_data),
       .i_l2d_valid         (i_l2d_valid),
       .i_l2d_opcode        (i_l2d_opcode),
       .i_l2d_param         (i_l2d_param),
       .i_l2d_source        (i_l2d_source),
       .i_l2d_beat          (i_l2d_beat),
-      .i_l2d_data          (i_l2d_data),
-      .o_l2e_valid         (o_l2e_valid),
-      .o_l2e_addr          (o_l2e_addr),
-      .o_l2e_source        (o_l2e_source)
+      .i_l2d_data          (i_l2d_data)
+  );
+
+  // PROBE QUEUE AND CHANNEL C
+  mfl_l1d_probe #(
+      .MSHRS        (MSHRS),
+      .WB_BUFFERS   (WB_BUFFERS),
+      .PROBE_ENTRIES(PROBE_ENTRIES)
+  ) u_probe (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_l2b_valid     (i_l2b_valid),
+      .o_l2b_ready     (o_l2b_ready),
+      .i_l2b_opcode    (i_l2b_opcode),
+      .i_l2b_addr      (i_l2b_addr),
+      .o_req_valid     (probe_req_valid),
+      .o_req_line      (probe_req_line),
+      .o_req_invalidate(probe_req_invalidate),
+      .o_req_entry     (probe_req_entry),
+      .i_req_accept    (pick_probe),
+      .i_resolve_valid (c2_probe),
+      .i_resolve_entry (PROBE_IDX_W'(c2_req_idx_r)),
+      .i_resolve_data  (probe_data_read),
+      .i_resolve_wait  (c2_wb_match_r & wb_unsent),
+      .i_data_valid    (c4_probe_valid_r),
+      .i_data_entry    (c4_probe_entry_r),
+      .i_data          (ctrl_rd_data),
+      .i_wb_sent       (wb_sent),
+      .i_wb_want       (wbc_want),
+      .o_wb_start_ok   (wbc_start_ok),
+      .i_wb_valid      (wbc_valid),
+      .o_wb_ready      (wbc_ready),
+      .i_wb_addr       (wbc_addr),
+      .i_wb_source     (wbc_source),
+      .i_wb_beat       (wbc_beat),
+      .i_wb_data       (wbc_data),
+      .o_l2c_valid     (o_l2c_valid),
+      .i_l2c_ready     (i_l2c_ready),
+      .o_l2c_opcode    (o_l2c_opcode),
+      .o_l2c_addr      (o_l2c_addr),
+      .o_l2c_source    (o_l2c_source),
+      .o_l2c_beat      (o_l2c_beat),
+      .o_l2c_data      (o_l2c_data)
+  );
+
+  // COMPACK TIMING AND CHANNEL E
+  // A grant for the store buffer head or for the oldest load is held for that
+  // requester's next attempt on the line.
+  logic alloc_csb_head;
+  logic alloc_oldest_load;
+  logic merge_oldest_load;
+
+  assign alloc_csb_head = c2_csb && c2_head_r;
+  assign alloc_oldest_load = c2_miss && c2_oldest_r && i_oldest_valid
+      && (i_oldest_lq_ptr[LQ_IDX_W-1:0] == LQ_IDX_W'(c2_req_idx_r));
+  assign merge_oldest_load = alloc_oldest_load && promote_valid;
+
+  mfl_l1d_ack #(
+      .LOAD_PIPES (LOAD_PIPES),
+      .LQ_ENTRIES (LQ_ENTRIES),
+      .MSHRS      (MSHRS),
+      .WB_BUFFERS (WB_BUFFERS),
+      .CSB_ENTRIES(CSB_ENTRIES)
+  ) u_ack (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_alloc_valid      (alloc_valid),
+      .i_alloc_mshr       (mshr_free_mshr),
+      .i_alloc_csb_head   (alloc_csb_head),
+      .i_alloc_csb_entry  (c2_csb_entry),
+      .i_alloc_oldest_load(alloc_oldest_load),
+      .i_alloc_lq_ptr     (i_oldest_lq_ptr),
+      .i_merge_oldest_load(merge_oldest_load),
+      .i_merge_mshr       (c2_mshr_hit_idx_r),
+      .i_grant            (mshr_grant),
+      .i_fill_done_valid  (c2_fill),
+      .i_fill_done_mshr   (c2_mshr_r),
+      .i_lines            (mshr_lines),
+      .i_csb_use_valid    (c2_csb),
+      .i_csb_use_entry    (c2_csb_entry),
+      .i_csb_use_hits     (c2_line_hits_r),
+      .i_load_rd_valid    (i_data_rd_valid),
+      .i_load_rd_lq_ptr   (i_data_rd_lq_ptr),
+      .i_oldest_valid     (i_oldest_valid),
+      .i_oldest_lq_ptr    (i_oldest_lq_ptr),
+      .o_owed             (mshr_owed),
+      .o_l2e_valid        (o_l2e_valid),
+      .o_l2e_addr         (o_l2e_addr),
+      .o_l2e_source       (o_l2e_source)
   );
 
   // ASSERTIONS
@@ -805,11 +907,12 @@ module mfl_l1d
   fill_way_reserved_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_fill && !c2_fill_tag_write_r |-> c2_way_state_r == MESI_S);
-  probes_refused_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_l2b_ready);
-  last_way_kept_a :
+  probe_not_granted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_valid && !c2_oldest_r |-> c2_way_spare_r);
+      c2_probe |-> (c2_line_hits_r & mshr_owed) == '0);
+  probe_wait_bound_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      probe_wait_r <= PROBE_WAIT_W'(PROBE_WAIT_LIMIT));
 
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_grant_checks
     for (genvar other = pipe + 1; other < LOAD_PIPES; other++) begin : g_pair

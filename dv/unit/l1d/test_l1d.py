@@ -6,7 +6,10 @@ from l1d_env import (
     A_READ_SHARED,
     A_READ_UNIQUE,
     A_UPGRADE,
+    ACK_WAIT_CYCLES,
     BANKS,
+    C_PROBE_ACK,
+    C_PROBE_ACK_DATA,
     CSB_WR_DONE,
     CSB_WR_MSHR,
     CSB_WR_RETRY,
@@ -183,6 +186,8 @@ async def test_read_unique(dut):
 
 @cocotb.test()
 async def test_dirty_victim_writeback(dut):
+    """A read for a written-back line goes out once the Writeback is accepted
+    on C, without waiting for the WbAck."""
     env = await setup(dut, seed=15, wb_latency=(1, 3))
     ways = env.cfg["ways"]
     lines = await fill_set(env, 12, ways, 0x300, dirty=True)
@@ -190,24 +195,60 @@ async def test_dirty_victim_writeback(dut):
     newcomer = make_line(0x3FF, 12)
     await env.load_until_hit(0, newcomer, 0)
     await env.wait_until(lambda: env.l2.c_log, 100, "Writeback of the victim")
-    victim = env.l2.c_log[0][1]
+    writeback_cycle, victim, _ = env.l2.c_log[0]
     if victim not in lines:
         raise TbError(f"Writeback of {victim:#x}, which was not in the set")
     earlier = len(a_requests(env, victim))
     request = await env.miss(victim, oldest=True)
     if request.status != MISS_MSHR:
         raise TbError(f"miss on the evicted line answered {request.status}")
-    await env.tick(80)
-    if len(a_requests(env, victim)) != earlier:
-        raise TbError("request for a line sent before its WbAck")
-    ack_cycle = env.cycle
-    env.l2.hold_wb_ack = False
-    env.l2.release_wb_acks()
     again = await wait_for_a(env, victim, earlier + 1, 100)
-    if again[0] <= ack_cycle:
-        raise TbError("request for the line did not wait for its WbAck")
+    if again[0] <= writeback_cycle:
+        raise TbError("request for the line sent before its Writeback was accepted")
     await env.wait_until(lambda: not env.mshr_busy(request.mshr), 200, "refill of the victim")
     await read_all_banks(env, victim)
+    if not env.l2.held_wb:
+        raise TbError("the WbAck was not held, so the test shows nothing")
+    env.l2.hold_wb_ack = False
+    env.l2.release_wb_acks()
+    await finish(env)
+
+
+@cocotb.test()
+async def test_read_waits_for_writeback_on_c(dut):
+    """With C not ready, the Writeback of a dirty victim stays in its buffer
+    and a read for that line waits for it."""
+    env = await setup(dut, seed=16, wb_latency=(1, 3))
+    ways = env.cfg["ways"]
+    lines = await fill_set(env, 13, ways, 0x340, dirty=True)
+    env.l2.c_ready_p = 0.0
+    newcomer = make_line(0x3FF, 13)
+    first = await env.miss(newcomer, oldest=True)
+    if first.status != MISS_MSHR:
+        raise TbError(f"miss for the newcomer answered {first.status}")
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 100, "Writeback on C")
+    victim = unsigned(env.dut.o_l2c_addr)
+    if victim not in lines:
+        raise TbError(f"Writeback of {victim:#x}, which was not in the set")
+    earlier = len(a_requests(env, victim))
+    request = await env.miss(victim, oldest=True)
+    await env.tick(60)
+    if len(a_requests(env, victim)) != earlier:
+        raise TbError("read for the line sent while its Writeback waited on C")
+    release_cycle = env.cycle
+    env.l2.hold_wb_ack = True
+    env.l2.c_ready_p = 1.0
+    if request.status != MISS_MSHR:
+        raise TbError(f"miss for the victim answered {request.status}")
+    again = await wait_for_a(env, victim, earlier + 1, 100)
+    writeback_cycle = [entry[0] for entry in env.l2.c_log if entry[1] == victim][0]
+    if again[0] <= writeback_cycle or writeback_cycle < release_cycle:
+        raise TbError("read for the line did not follow its Writeback")
+    if not env.l2.held_wb:
+        raise TbError("the read waited for a WbAck")
+    env.l2.hold_wb_ack = False
+    env.l2.release_wb_acks()
+    await env.load_until_hit(0, victim, 2)
     await finish(env)
 
 
@@ -729,12 +770,15 @@ async def test_read_arbitration_by_age(dut):
 class Traffic:
     """Random loads, misses and store buffer writes over a small line pool."""
 
-    def __init__(self, env, sets, tags_per_set, store_p=0.3, oldest_p=0.2):
+    def __init__(self, env, sets, tags_per_set, store_p=0.3, oldest_p=0.2, probe_p=0.0,
+                 head_p=0.0):
         self.env = env
         self.lines = [make_line(0x20000 + tag * 0x35, set_index)
                       for set_index in sets for tag in range(tags_per_set)]
         self.store_p = store_p
         self.oldest_p = oldest_p
+        self.probe_p = probe_p
+        self.head_p = head_p
         self.running = False
         self.tasks = []
 
@@ -744,6 +788,8 @@ class Traffic:
             self.tasks.append(cocotb.start_soon(self._guard(self._loads(pipe))))
         for _slot in range(3):
             self.tasks.append(cocotb.start_soon(self._guard(self._stores())))
+        if self.probe_p:
+            self.tasks.append(cocotb.start_soon(self._guard(self._probes())))
 
     async def stop(self):
         self.running = False
@@ -768,8 +814,17 @@ class Traffic:
             for op in [op for op in pending if op.done]:
                 pending.remove(op)
                 if op.result == "miss" and self.running and rng.random() < 0.7:
-                    env.issue_miss(op.line, oldest=rng.random() < self.oldest_p)
+                    oldest = rng.random() < self.oldest_p
+                    # With head_p set, an oldest miss also names its load as
+                    # the oldest one, which holds back its CompAck.
+                    if oldest and self.head_p and env.oldest_ptr is None:
+                        env.oldest_ptr = op.ptr
+                    env.issue_miss(op.line, oldest=oldest, idx=op.ptr)
+                if op.ptr == env.oldest_ptr and (op.result == "hit" or rng.random() < 0.1):
+                    env.oldest_ptr = None
             await env.tick()
+        if pipe == 0:
+            env.oldest_ptr = None
 
     async def _stores(self):
         env = self.env
@@ -779,16 +834,25 @@ class Traffic:
                 line = rng.choice(self.lines)
                 mask = rng.choice([FULL_MASK, rng.getrandbits(64), 0xFF << 8 * rng.randrange(8)])
                 data = new_data(env)
-                request = await env.csb(line, data, mask or 1)
+                head = rng.random() < self.head_p
+                request = await env.csb(line, data, mask or 1, head=head)
                 # A refused entry is sent again, as the store buffer does.
                 while request.status == CSB_WR_RETRY:
                     await env.tick(rng.randrange(3))
-                    request = await env.csb(line, data, mask or 1, request.idx)
+                    request = await env.csb(line, data, mask or 1, request.idx, head)
                 if request.status == CSB_WR_MSHR:
                     mshr = request.mshr
                     await env.wait_until(lambda: not env.mshr_busy(mshr) or not self.running,
                                          3000, "MSHR for a store")
             await env.tick(rng.randrange(1, 6))
+
+    async def _probes(self):
+        env = self.env
+        rng = env.rng
+        while self.running:
+            if rng.random() < self.probe_p and len(env.l2.probes) < 8:
+                env.l2.probe(rng.choice(self.lines), rng.random() < 0.6)
+            await env.tick()
 
     async def read_back(self):
         for line in self.lines:
@@ -798,7 +862,7 @@ class Traffic:
 @cocotb.test()
 async def test_reset_in_traffic(dut):
     env = await setup(dut, seed=22, latency=(2, 9), beat_gap=(0, 3), c_ready_p=0.7)
-    traffic = Traffic(env, sets=(4, 5), tags_per_set=env.cfg["ways"] + 2)
+    traffic = Traffic(env, sets=(4, 5), tags_per_set=env.cfg["ways"] + 2, probe_p=0.04)
     for round_index in range(3):
         traffic.start()
         await env.tick(env.rng.randrange(150, 400))
@@ -808,6 +872,7 @@ async def test_reset_in_traffic(dut):
             first["load"] = env.issue_load(0, traffic.lines[0], 3)
             first["miss"] = env.issue_miss(traffic.lines[1], oldest=True)
             first["csb"] = env.issue_csb(make_line(0x31337, 6), new_data(env), FULL_MASK)
+            first["probe"] = env.l2.probe(make_line(0x31338, 7), True)
             first["cycle"] = env.cycle + 1
 
         traffic.running = False
@@ -819,6 +884,9 @@ async def test_reset_in_traffic(dut):
         if first["miss"].accept_cycle != first["cycle"]:
             raise TbError(f"miss in the first cycle after reset accepted at "
                           f"{first['miss'].accept_cycle}, not {first['cycle']}")
+        if first["probe"].accept_cycle != first["cycle"]:
+            raise TbError(f"probe in the first cycle after reset accepted at "
+                          f"{first['probe'].accept_cycle}, not {first['cycle']}")
         if first["miss"].status != MISS_MSHR or first["csb"].status != CSB_WR_MSHR:
             raise TbError(f"first requests after reset answered {first['miss'].status}, "
                           f"{first['csb'].status}")
@@ -854,4 +922,442 @@ async def test_random_traffic(dut):
             raise TbError(f"random traffic produced no {key} answer")
     if len(env.l2.c_log) < 5:
         raise TbError(f"random traffic produced only {len(env.l2.c_log)} Writebacks")
+    await finish(env)
+
+
+# PROBES
+
+
+async def send_probe(env, line, invalidate, limit=300):
+    probe = env.l2.probe(line, invalidate)
+    await env.wait_until(lambda: probe.done, limit, f"answer to the probe of {line:#x}")
+    return probe
+
+
+def events_for(env, line, since):
+    return [entry for entry in env.event_log if entry[1] == line and entry[0] >= since]
+
+
+def acks_for(env, line, source, since=0):
+    return [entry[0] for entry in env.l2.e_log
+            if entry[1] == line and entry[2] == source and entry[0] >= since]
+
+
+async def steady_loads(env, line, flag, pipe=0):
+    """A load to the line in every cycle until the flag is set. The testbench
+    fails any of them that hits with its E1 at or after an invalidating event."""
+    while not flag["stop"]:
+        env.issue_load(pipe, line, env.rng.randrange(BANKS))
+        await env.tick()
+
+
+@cocotb.test()
+async def test_probe_array_states(dut):
+    env = await setup(dut, seed=30)
+    cases = [(state, invalidate) for state in ("S", "E", "M", "I") for invalidate in (True, False)]
+    for index, (state, invalidate) in enumerate(cases):
+        line = make_line(0x500 + index, 20 + index)
+        if state in ("S", "E"):
+            env.l2.exclusive_p = 1.0 if state == "E" else 0.0
+            await env.load_until_hit(0, line, 0)
+        elif state == "M":
+            await env.store(line, new_data(env), FULL_MASK)
+        start = env.cycle
+        flag = {"stop": False}
+        loads = cocotb.start_soon(steady_loads(env, line, flag))
+        probe = await send_probe(env, line, invalidate)
+        flag["stop"] = True
+        await loads
+        await env.tick(4)
+        name = f"{state} line, {'ProbeInvalidate' if invalidate else 'ProbeShared'}"
+        expected = C_PROBE_ACK_DATA if state == "M" else C_PROBE_ACK
+        if probe.answer != expected:
+            raise TbError(f"{name}: answered {probe.answer}, expected {expected}")
+        changes = state != "I" and (invalidate or state != "S")
+        events = events_for(env, line, start)
+        if changes and [entry[2] for entry in events] != [int(invalidate)]:
+            raise TbError(f"{name}: line events {events}, expected one with invalid={int(invalidate)}")
+        if not changes and events:
+            raise TbError(f"{name}: line events {events} without a state change")
+        op = await env.load(0, line, 1)
+        if op.result == "nogrant":
+            op = await env.load(0, line, 1)
+        present = state != "I" and not invalidate
+        if (op.result == "hit") != present:
+            raise TbError(f"{name}: load after the probe gave {op.result}")
+        if present and state != "S":
+            # Shared now, so a write needs an Upgrade.
+            sent = len(a_requests(env, line))
+            await env.store(line, new_data(env), 0xFF)
+            upgrade = a_requests(env, line)[sent:]
+            if [entry[1] for entry in upgrade] != [A_UPGRADE]:
+                raise TbError(f"{name}: write after the probe sent {upgrade}")
+            await read_all_banks(env, line)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_probe_mshr_before_grant(dut):
+    env = await setup(dut, seed=31)
+    for index, invalidate in enumerate((True, False)):
+        line = make_line(0x610 + index, 30 + index)
+        env.l2.hold = True
+        request = await env.miss(line, oldest=True)
+        if request.status != MISS_MSHR:
+            raise TbError(f"miss answered {request.status}")
+        await wait_for_a(env, line)
+        start = env.cycle
+        probe = await send_probe(env, line, invalidate)
+        if probe.answer != C_PROBE_ACK:
+            raise TbError(f"probe of a line being read answered {probe.answer}")
+        if events_for(env, line, start):
+            raise TbError("line event for a line that is only being read")
+        if not env.mshr_busy(request.mshr):
+            raise TbError("the probe ended the read")
+        env.l2.hold = False
+        env.l2.release()
+        await env.wait_until(lambda: not env.mshr_busy(request.mshr), 200, "fill")
+        grants = [entry[0] for entry in env.l2.grant_log if entry[2] == line]
+        if not grants or grants[-1] <= probe.answer_cycle:
+            raise TbError("grant before the probe answer")
+        await env.load_until_hit(0, line, 2)
+    # A probe on B just after the request: the L2 holds the grant until the
+    # answer has left.
+    line = make_line(0x620, 33)
+    request = env.issue_miss(line, oldest=True)
+    await wait_for_a(env, line)
+    probe = await send_probe(env, line, True)
+    await env.finish_request(request)
+    await env.wait_until(lambda: not env.mshr_busy(request.mshr), 200, "fill")
+    await env.load_until_hit(0, line, 5)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_probe_writeback_before_it_leaves(dut):
+    """Two dirty victims wait for C, one on the channel and one in the other
+    buffer. Probes to both are answered ProbeAck, each after its Writeback."""
+    env = await setup(dut, seed=32, wb_latency=(1, 3))
+    ways = env.cfg["ways"]
+    first_set = await fill_set(env, 14, ways, 0x700, dirty=True)
+    second_set = await fill_set(env, 15, ways, 0x740, dirty=True)
+    env.l2.c_ready_p = 0.0
+    await env.miss(make_line(0x7F0, 14), oldest=True)
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 100, "first Writeback on C")
+    first_victim = unsigned(env.dut.o_l2c_addr)
+    await env.miss(make_line(0x7F1, 15), oldest=True)
+    await env.tick(10)
+    second_victim = None
+    for line in second_set:
+        op = await env.load(0, line, 0)
+        if op.result == "miss":
+            second_victim = line
+    if first_victim not in first_set or second_victim is None:
+        raise TbError(f"victims {first_victim:#x} and {second_victim} not found")
+    probes = [env.l2.probe(second_victim, True), env.l2.probe(first_victim, False)]
+    await env.tick(30)
+    if any(probe.done for probe in probes):
+        raise TbError("a probe was answered while its Writeback waited")
+    env.l2.c_ready_p = 1.0
+    await env.wait_until(lambda: all(probe.done for probe in probes), 200, "probe answers")
+    for probe in probes:
+        writebacks = [entry[0] for entry in env.l2.c_log if entry[1] == probe.line]
+        if probe.answer != C_PROBE_ACK or not writebacks or writebacks[0] >= probe.answer_cycle:
+            raise TbError(f"probe of {probe.line:#x} answered {probe.answer} at "
+                          f"{probe.answer_cycle}, Writebacks at {writebacks}")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_probe_writeback_after_it_left(dut):
+    env = await setup(dut, seed=35, wb_latency=(1, 3))
+    ways = env.cfg["ways"]
+    lines = await fill_set(env, 16, ways, 0x780, dirty=True)
+    env.l2.hold_wb_ack = True
+    await env.load_until_hit(0, make_line(0x7F2, 16), 0)
+    await env.wait_until(lambda: env.l2.c_log, 100, "Writeback of the victim")
+    victim = env.l2.c_log[0][1]
+    if victim not in lines:
+        raise TbError(f"Writeback of {victim:#x}, which was not in the set")
+    probe = await send_probe(env, victim, True)
+    if probe.answer != C_PROBE_ACK:
+        raise TbError(f"probe after the Writeback answered {probe.answer}")
+    if probe.answer_cycle - probe.accept_cycle > 12:
+        raise TbError(f"probe answered {probe.answer_cycle - probe.accept_cycle} cycles after "
+                      "acceptance, waiting for something other than its Writeback")
+    if not env.l2.held_wb:
+        raise TbError("the WbAck was not held, so the test shows nothing")
+    env.l2.hold_wb_ack = False
+    env.l2.release_wb_acks()
+    await finish(env)
+
+
+@cocotb.test()
+async def test_probe_upgrade_then_same_set_misses(dut):
+    """A ProbeInvalidate takes the Shared copy of a line with an Upgrade out.
+    Misses to the same set must leave the Upgrade's way alone, and the
+    GrantData that answers the Upgrade fills it."""
+    env = await setup(dut, seed=33, exclusive_p=0.0)
+    ways = env.cfg["ways"]
+    set_index = 44
+    line = make_line(0x900, set_index)
+    await env.load_until_hit(0, line, 1)
+    env.l2.hold = True
+    first = await env.csb(line, new_data(env), 0xFF)
+    if first.status != CSB_WR_MSHR:
+        raise TbError(f"write to a Shared line answered {first.status}")
+    upgrade = await wait_for_a(env, line, 2)
+    if upgrade[1] != A_UPGRADE:
+        raise TbError(f"expected an Upgrade, got {upgrade}")
+    start = env.cycle
+    probe = await send_probe(env, line, True)
+    if probe.answer != C_PROBE_ACK:
+        raise TbError(f"probe of the Shared line answered {probe.answer}")
+    if [entry[2] for entry in events_for(env, line, start)] != [1]:
+        raise TbError(f"line events {events_for(env, line, start)}")
+    op = await env.load(0, line, 1)
+    if op.result == "hit":
+        raise TbError("load hit the invalidated copy")
+    for index in range(ways + 1):
+        other = make_line(0x980 + index, set_index)
+        request = await env.miss(other, oldest=True)
+        if request.status != MISS_MSHR:
+            raise TbError(f"same-set miss {index} answered {request.status}")
+        await wait_for_a(env, other)
+        await env.wait_until(lambda: any(m["source"] == request.mshr for m in env.l2.held), 50,
+                             "held grant")
+        env.l2.release(request.mshr)
+        await env.wait_until(lambda: not env.mshr_busy(request.mshr), 200, "same-set fill")
+    if not env.mshr_busy(first.mshr):
+        raise TbError("the Upgrade ended before its grant")
+    env.l2.hold = False
+    env.l2.release()
+    await env.wait_until(lambda: not env.mshr_busy(first.mshr), 200, "Upgrade grant")
+    kinds = [entry[3] for entry in env.l2.grant_log if entry[1] == first.mshr and entry[2] == line]
+    if kinds[-1:] != [D_GRANT_DATA]:
+        raise TbError(f"Upgrade answered by {kinds}, expected GrantData")
+    await env.store(line, new_data(env), FULL_MASK)
+    await read_all_banks(env, line)
+    await finish(env)
+
+
+# COMPACK TIMING
+
+
+async def fill_then_wait(env, request):
+    await env.wait_until(lambda: not env.mshr_busy(request.mshr), 300, "fill")
+    return env.cycle
+
+
+@cocotb.test()
+async def test_compack_store_buffer_head(dut):
+    env = await setup(dut, seed=34)
+    # head entry: CompAck after its next write
+    line = make_line(0xA00, 50)
+    data = new_data(env)
+    first = await env.csb(line, data, FULL_MASK, head=True)
+    if first.status != CSB_WR_MSHR:
+        raise TbError(f"head write answered {first.status}")
+    filled = await fill_then_wait(env, first)
+    probe = env.l2.probe(line, True)
+    await env.tick(12)
+    if acks_for(env, line, first.mshr):
+        raise TbError("CompAck before the head entry wrote")
+    if probe.valid_cycle is not None:
+        raise TbError("the L2 model probed between grant and CompAck")
+    write = await env.csb(line, data, FULL_MASK, entry=first.idx, head=True)
+    if write.status != CSB_WR_DONE:
+        raise TbError(f"head write after the fill answered {write.status}")
+    await env.wait_until(lambda: acks_for(env, line, first.mshr), 20, "CompAck after the write")
+    ack = acks_for(env, line, first.mshr)[0]
+    if not write.accept_cycle + 2 <= ack <= write.resp_cycle + 4:
+        raise TbError(f"CompAck at {ack}, write accepted {write.accept_cycle}, "
+                      f"answered {write.resp_cycle}")
+    await env.wait_until(lambda: probe.done, 100, "probe after CompAck")
+    if probe.answer != C_PROBE_ACK_DATA:
+        raise TbError(f"probe after the head's write answered {probe.answer}")
+    # not the head: CompAck at fill completion
+    line = make_line(0xA01, 51)
+    other = await env.csb(line, data, FULL_MASK, head=False)
+    filled = await fill_then_wait(env, other)
+    await env.wait_until(lambda: acks_for(env, line, other.mshr), 10, "CompAck at fill")
+    if acks_for(env, line, other.mshr)[0] - filled > 2:
+        raise TbError("CompAck of a non-head write came late")
+    await env.store(line, data, FULL_MASK, entry=other.idx)
+    # the head never comes back: CompAck after the bound
+    line = make_line(0xA02, 52)
+    idle = await env.csb(line, data, FULL_MASK, head=True)
+    filled = await fill_then_wait(env, idle)
+    await env.wait_until(lambda: acks_for(env, line, idle.mshr), ACK_WAIT_CYCLES + 20,
+                         "CompAck after the wait limit")
+    delay = acks_for(env, line, idle.mshr)[0] - filled
+    if not ACK_WAIT_CYCLES <= delay <= ACK_WAIT_CYCLES + 4:
+        raise TbError(f"CompAck {delay} cycles after the fill, limit {ACK_WAIT_CYCLES}")
+    env.release_csb(idle.idx)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_compack_oldest_load(dut):
+    env = await setup(dut, seed=36)
+    lq = env.cfg["lq"]
+    # the oldest load reads the line
+    pointer = lq + 5
+    env.oldest_ptr = pointer
+    line = make_line(0xB00, 53)
+    request = await env.finish_request(env.issue_miss(line, oldest=True, idx=pointer))
+    if request.status != MISS_MSHR:
+        raise TbError(f"oldest miss answered {request.status}")
+    await fill_then_wait(env, request)
+    probe = env.l2.probe(line, True)
+    # a younger load reading the line does not release it
+    younger = await env.load(0, line, 3, ptr=pointer + 1)
+    await env.tick(10)
+    if younger.result != "hit" or acks_for(env, line, request.mshr):
+        raise TbError(f"CompAck before the oldest load's read (younger load {younger.result})")
+    op = await env.load(0, line, 2, ptr=pointer)
+    if op.result != "hit":
+        raise TbError(f"oldest load after the fill gave {op.result}")
+    await env.wait_until(lambda: acks_for(env, line, request.mshr), 10, "CompAck after the read")
+    ack = acks_for(env, line, request.mshr)[0]
+    if ack <= op.e1_cycle + 1:
+        raise TbError(f"CompAck at {ack} before the read in E2 at {op.e1_cycle + 1}")
+    await env.wait_until(lambda: probe.done, 100, "probe after CompAck")
+    # the oldest load leaves before using the line
+    pointer = 9
+    env.oldest_ptr = pointer
+    line = make_line(0xB01, 54)
+    request = await env.finish_request(env.issue_miss(line, oldest=True, idx=pointer))
+    await fill_then_wait(env, request)
+    await env.tick(8)
+    if acks_for(env, line, request.mshr):
+        raise TbError("CompAck while the oldest load is still there")
+    left = env.cycle
+    env.oldest_ptr = pointer + 1
+    await env.wait_until(lambda: acks_for(env, line, request.mshr), 10, "CompAck after it left")
+    if acks_for(env, line, request.mshr)[0] - left > 5:
+        raise TbError("CompAck late after the oldest load left")
+    # a load that is not the oldest: CompAck at fill completion
+    env.oldest_ptr = 3
+    line = make_line(0xB02, 55)
+    request = await env.finish_request(env.issue_miss(line, oldest=False, idx=7))
+    filled = await fill_then_wait(env, request)
+    await env.wait_until(lambda: acks_for(env, line, request.mshr), 10, "CompAck at fill")
+    if acks_for(env, line, request.mshr)[0] - filled > 2:
+        raise TbError("CompAck of a younger load's grant came late")
+    env.oldest_ptr = None
+    await finish(env)
+
+
+@cocotb.test()
+async def test_random_probes(dut):
+    env = await setup(dut, seed=37)
+    phases = [
+        dict(latency=(2, 6), beat_gap=(0, 1), c_ready_p=1.0, a_ready_p=1.0, exclusive_p=0.5),
+        dict(latency=(10, 40), beat_gap=(0, 6), c_ready_p=0.3, a_ready_p=0.5, exclusive_p=0.2),
+        dict(latency=(1, 3), beat_gap=(0, 0), c_ready_p=0.8, a_ready_p=0.9, exclusive_p=0.9),
+    ]
+    traffic = Traffic(env, sets=(1, 2, 40), tags_per_set=env.cfg["ways"] + 3, store_p=0.5,
+                      probe_p=0.08, head_p=0.5, oldest_p=0.3)
+    for phase in phases:
+        for name, value in phase.items():
+            setattr(env.l2, name, value)
+        traffic.start()
+        await env.tick(3000)
+        await traffic.stop()
+        await env.quiesce()
+        await traffic.read_back()
+    answers = [probe.answer for probe in env.l2.probe_log]
+    if answers.count(C_PROBE_ACK_DATA) < 5 or answers.count(C_PROBE_ACK) < 20:
+        raise TbError(f"random probes gave {answers.count(C_PROBE_ACK_DATA)} ProbeAckData and "
+                      f"{answers.count(C_PROBE_ACK)} ProbeAck answers")
+    invalid = [entry for entry in env.event_log if entry[2]]
+    shared = [entry for entry in env.event_log if not entry[2]]
+    if len(invalid) < 20 or not shared:
+        raise TbError(f"random probes gave {len(invalid)} invalidating and {len(shared)} "
+                      "downgrading line events")
+    env.dut._log.info("probes %d, line events %d, longest wait for B ready %d cycles with C ready",
+                      len(answers), len(env.event_log), env.b_wait_max)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_write_while_compack_owed(dut):
+    """A write to a Shared line whose grant still owes its CompAck sends no
+    Upgrade until the CompAck has left, because the L2 allows one request
+    per line."""
+    env = await setup(dut, seed=38, exclusive_p=0.0)
+    pointer = 12
+    env.oldest_ptr = pointer
+    line = make_line(0xC00, 56)
+    request = await env.finish_request(env.issue_miss(line, oldest=True, idx=pointer))
+    await fill_then_wait(env, request)
+    refused = await env.csb(line, new_data(env), 0xFF)
+    if refused.status != CSB_WR_RETRY:
+        raise TbError(f"write before the CompAck answered {refused.status}")
+    if len(a_requests(env, line)) != 1:
+        raise TbError("a second request for the line went out before the CompAck")
+    env.release_csb(refused.idx)
+    env.oldest_ptr = None
+    await env.wait_until(lambda: acks_for(env, line, request.mshr), 10, "CompAck")
+    await env.store(line, new_data(env), 0xFF)
+    if [entry[1] for entry in a_requests(env, line)] != [A_READ_SHARED, A_UPGRADE]:
+        raise TbError(f"requests {a_requests(env, line)}")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_probe_before_upgrade_leaves(dut):
+    """A probe takes the Shared copy while the Upgrade waits behind another
+    request for channel A. The request that leaves is ReadUnique."""
+    env = await setup(dut, seed=39, exclusive_p=0.0)
+    line = make_line(0xD00, 57)
+    await env.load_until_hit(0, line, 1)
+    env.l2.a_ready_p = 0.0
+    blocker = make_line(0xD01, 58)
+    await env.miss(blocker, oldest=True)
+    await env.wait_until(lambda: unsigned(env.dut.o_l2a_valid), 50, "blocking request on A")
+    write = await env.csb(line, new_data(env), 0xFF)
+    if write.status != CSB_WR_MSHR:
+        raise TbError(f"write to the Shared line answered {write.status}")
+    probe = await send_probe(env, line, True)
+    if probe.answer != C_PROBE_ACK:
+        raise TbError(f"probe answered {probe.answer}")
+    env.l2.a_ready_p = 1.0
+    await env.wait_until(lambda: not env.mshr_busy(write.mshr), 200, "fill of the line")
+    sent = [entry[1] for entry in a_requests(env, line)]
+    if sent != [A_READ_SHARED, A_READ_UNIQUE]:
+        raise TbError(f"requests for the line {sent}, expected ReadShared then ReadUnique")
+    await env.store(line, new_data(env), FULL_MASK)
+    await read_all_banks(env, line)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_compack_oldest_load_joins(dut):
+    """The oldest load joins a younger load's MSHR before its grant. The
+    CompAck then waits for the oldest load's read."""
+    env = await setup(dut, seed=40)
+    line = make_line(0xE00, 59)
+    env.l2.hold = True
+    younger = await env.finish_request(env.issue_miss(line, oldest=False, idx=20))
+    if younger.status != MISS_MSHR:
+        raise TbError(f"younger miss answered {younger.status}")
+    await wait_for_a(env, line)
+    pointer = 4
+    env.oldest_ptr = pointer
+    joined = await env.finish_request(env.issue_miss(line, oldest=True, idx=pointer))
+    if joined.status != MISS_MSHR or joined.mshr != younger.mshr:
+        raise TbError(f"oldest miss answered {joined.status} MSHR {joined.mshr}")
+    env.l2.hold = False
+    env.l2.release()
+    await fill_then_wait(env, younger)
+    await env.tick(10)
+    if acks_for(env, line, younger.mshr):
+        raise TbError("CompAck before the oldest load read the line")
+    op = await env.load(0, line, 6, ptr=pointer)
+    if op.result != "hit":
+        raise TbError(f"oldest load gave {op.result}")
+    await env.wait_until(lambda: acks_for(env, line, younger.mshr), 10, "CompAck after the read")
+    env.oldest_ptr = None
     await finish(env)
