@@ -49,15 +49,19 @@ First review
      - high
      - An Upgrade reserves its line's way from allocation until its grant is
        written.
-     - ``dv/unit/l1d::test_upgrade_from_shared``; the probe half needs probes,
-       which are not built, and the channel model in ``model/``
+     - ``dv/unit/l1d::test_upgrade_from_shared``,
+       ``dv/unit/l1d::test_probe_upgrade_then_same_set_misses``,
+       ``dv/top/test_top_probes.py::upgrade_way_evicted``; the channel model
+       in ``model/``
    * - 4
      - A second agent takes the CSB head's line after each grant, before the
        CSB write reaches the controller, so a FENCE or AMO waits forever.
      - high
      - CompAck is held back for the CSB head, the sequencer and the oldest load
        until their next attempt (see second-review case 1 for the final rule).
-     - Not written yet: needs probes and the second agent.
+     - ``dv/top/test_top_probes.py::finding4_csb_head_line_contended``,
+       ``dv/unit/l1d::test_compack_store_buffer_head``; the sequencer half
+       waits for the sequencer
    * - 5
      - Younger loads hold the MSHRs, dirty victims hold the writeback buffers
        or fills hold the arbiter, and the oldest load takes about twice the L2
@@ -144,11 +148,13 @@ Second review
        deadlocks two cores whose CSBs hold two lines in opposite order, and a
        load whose replay forwards from a store never uses its line.
      - high
-     - CompAck is sent at fill completion. With probes, the CSB head, the
-       sequencer and the oldest load will send it after their next attempt on
-       the line, used or not.
-     - The channel model in ``model/``; the RTL sends CompAck at fill
-       completion (``dv/unit/l1d`` checks it). The deferred form needs probes.
+     - CompAck is sent at fill completion, except for the grants of the CSB
+       head, the sequencer and the oldest load, which send it after their
+       next attempt on the line, used or not, or 32 cycles after the fill.
+     - The channel model in ``model/``;
+       ``dv/top/test_top_probes.py::review2_case1_probes_on_fresh_grant``,
+       ``opposite_csb_order``, ``head_grant_probed``;
+       ``dv/unit/l1d::test_compack_oldest_load``
    * - 2
      - A loop spinning on LR restarts the 64-cycle reservation window on every
        iteration and holds off the probe that would release the lock.
@@ -179,12 +185,14 @@ Second review
      - medium
      - Non-oldest misses and CSB writes leave one way of each set unreserved,
        and the oldest load's MSHR is served first for writeback buffers,
-       victim reads and channel A. The second half (a read for a line whose
-       Writeback is not yet acknowledged) still waits for the WbAck, which is
-       listed in the README's known issues.
+       victim reads and channel A. A read for a line whose Writeback is in
+       flight goes out once the Writeback has left C, and the L2 must process
+       the two in that order.
      - ``dv/unit/l1d::test_last_way_kept_for_oldest``,
        ``dv/unit/l1d::test_last_buffer_kept_for_oldest``,
-       ``dv/top/test_perf.py::oldest_load_latency``
+       ``dv/unit/l1d::test_read_waits_for_writeback_on_c``,
+       ``dv/top/test_perf.py::oldest_load_latency``,
+       ``dv/top/test_top_probes.py::oldest_load_after_writeback``
    * - 6
      - With one LFST entry per store set, a load waits only for the last store
        of its set, and alternating store latencies flush every second
