@@ -37,8 +37,10 @@ Unit                    Holds and does
 ``mfl_store_set``       SSIT and LFST, lookup at allocation, training on ordering
                         violations, periodic clear of the SSIT.
 ``mfl_store_buffer``    Eight 64-byte write-combining entries written to the L1.
-``mfl_l1d``             Controller pipeline, read arbitration of the arrays, line
-                        events, and the instances of the parts below.
+``mfl_l1d``             Load data read grant, the CompAck inputs and the instances of
+                        the parts below.
+``mfl_l1d_ctrl``        Controller pipeline from the C0 arbiter to the C4 read data,
+                        including the hold of stores refused for a fill beat.
 ``mfl_l1d_state``       MESI state, dirty and PLRU flops, the way-valid bits of the
                         load pipes and the victim choice.
 ``mfl_l1d_arrays``      Tag and data RAMs behind the RAM wrappers.

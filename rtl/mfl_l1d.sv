@@ -1,4 +1,4 @@
-// L1 data cache controller: load port arbitration and the controller pipeline.
+// L1 data cache: load data read grant and the parts of the controller around its pipeline.
 module mfl_l1d
   import mfl_pkg::*;
 #(
@@ -107,77 +107,114 @@ module mfl_l1d
   localparam int PROBE_IDX_W = $clog2(PROBE_ENTRIES);
   localparam int REQ_IDX_W = (LQ_IDX_W > CSB_IDX_W) ? LQ_IDX_W : CSB_IDX_W;
 
-  typedef enum logic [2:0] {
-    OP_FILL   = 3'd0,
-    OP_WBREAD = 3'd1,
-    OP_MISS   = 3'd2,
-    OP_CSB    = 3'd3,
-    OP_PROBE  = 3'd4
-  } ctrl_op_e;
-
   // INTERNAL CONNECTIONS
-  logic                                     mshr_lookup_hit;
-  logic  [ MSHR_IDX_W-1:0]                  mshr_lookup_mshr;
-  logic  [   L1D_WAYS-1:0]                  mshr_lookup_reserved;
-  logic  [      MSHRS-1:0]                  mshr_lookup_wb_match;
-  logic  [      MSHRS-1:0]                  mshr_lookup_lines;
-  logic  [      MSHRS-1:0]                  mshr_grant;
-  logic  [      MSHRS-1:0][LINE_ADDR_W-1:0] mshr_lines;
-  logic  [      MSHRS-1:0]                  mshr_owed;
-  logic  [      MSHRS-1:0]                  wb_unsent;
-  logic  [      MSHRS-1:0]                  wb_sent;
-  logic                                     probe_req_valid;
-  logic  [LINE_ADDR_W-1:0]                  probe_req_line;
-  logic                                     probe_req_invalidate;
-  logic  [PROBE_IDX_W-1:0]                  probe_req_entry;
-  logic                                     wbc_want;
-  logic                                     wbc_start_ok;
-  logic                                     wbc_valid;
-  logic                                     wbc_ready;
-  logic  [LINE_ADDR_W-1:0]                  wbc_addr;
-  logic  [L2_SOURCE_W-1:0]                  wbc_source;
-  logic                                     wbc_beat;
-  logic  [     BEAT_W-1:0]                  wbc_data;
-  logic  [ MSHR_CNT_W-1:0]                  mshr_free_count;
-  logic  [ MSHR_IDX_W-1:0]                  mshr_free_mshr;
-  logic                                     wb_free;
-  logic                                     wb_spare;
-  logic  [   WB_IDX_W-1:0]                  wb_free_buffer;
-  logic                                     wbread_waiting;
-  logic                                     fill_req_valid;
-  logic  [ MSHR_IDX_W-1:0]                  fill_req_mshr;
-  logic  [LINE_ADDR_W-1:0]                  fill_req_line;
-  logic  [  WAY_IDX_W-1:0]                  fill_req_way;
-  mesi_e                                    fill_req_state;
-  logic                                     fill_req_tag_write;
-  logic                                     wbread_req_valid;
-  logic  [ MSHR_IDX_W-1:0]                  wbread_req_mshr;
-  logic                                     wbread_req_prio;
-  logic  [LINE_ADDR_W-1:0]                  wbread_req_line;
-  logic  [  WAY_IDX_W-1:0]                  wbread_req_way;
-  logic                                     fill_wr_valid;
-  logic  [  WAY_IDX_W-1:0]                  fill_wr_way;
-  logic  [  SET_IDX_W-1:0]                  fill_wr_set;
-  logic                                     fill_wr_beat;
-  logic  [     BEAT_W-1:0]                  fill_wr_data;
-  logic  [   L1D_WAYS-1:0][      TAG_W-1:0] ctrl_tags;
-  logic  [     LINE_W-1:0]                  ctrl_rd_data;
-  mesi_e [   L1D_WAYS-1:0]                  lookup_state;
-  logic                                     victim_valid;
-  logic  [  WAY_IDX_W-1:0]                  victim_way;
-  logic                                     clean_valid;
-  logic  [  WAY_IDX_W-1:0]                  clean_way;
+  logic                                       mshr_lookup_hit;
+  logic    [ MSHR_IDX_W-1:0]                  mshr_lookup_mshr;
+  logic    [   L1D_WAYS-1:0]                  mshr_lookup_reserved;
+  logic    [      MSHRS-1:0]                  mshr_lookup_wb_match;
+  logic    [      MSHRS-1:0]                  mshr_lookup_lines;
+  logic    [      MSHRS-1:0]                  mshr_grant;
+  logic    [      MSHRS-1:0][LINE_ADDR_W-1:0] mshr_lines;
+  logic    [      MSHRS-1:0]                  mshr_owed;
+  logic    [      MSHRS-1:0]                  wb_unsent;
+  logic    [      MSHRS-1:0]                  wb_sent;
+  logic                                       probe_req_valid;
+  logic    [LINE_ADDR_W-1:0]                  probe_req_line;
+  logic                                       probe_req_invalidate;
+  logic    [PROBE_IDX_W-1:0]                  probe_req_entry;
+  logic                                       wbc_want;
+  logic                                       wbc_start_ok;
+  logic                                       wbc_valid;
+  logic                                       wbc_ready;
+  logic    [LINE_ADDR_W-1:0]                  wbc_addr;
+  logic    [L2_SOURCE_W-1:0]                  wbc_source;
+  logic                                       wbc_beat;
+  logic    [     BEAT_W-1:0]                  wbc_data;
+  logic    [ MSHR_CNT_W-1:0]                  mshr_free_count;
+  logic    [ MSHR_IDX_W-1:0]                  mshr_free_mshr;
+  logic                                       wb_free;
+  logic                                       wb_spare;
+  logic    [   WB_IDX_W-1:0]                  wb_free_buffer;
+  logic                                       wbread_waiting;
+  logic                                       fill_req_valid;
+  logic    [ MSHR_IDX_W-1:0]                  fill_req_mshr;
+  logic    [LINE_ADDR_W-1:0]                  fill_req_line;
+  logic    [  WAY_IDX_W-1:0]                  fill_req_way;
+  mesi_e                                      fill_req_state;
+  logic                                       fill_req_tag_write;
+  logic                                       wbread_req_valid;
+  logic    [ MSHR_IDX_W-1:0]                  wbread_req_mshr;
+  logic                                       wbread_req_prio;
+  logic    [LINE_ADDR_W-1:0]                  wbread_req_line;
+  logic    [  WAY_IDX_W-1:0]                  wbread_req_way;
+  logic                                       fill_wr_valid;
+  logic    [  WAY_IDX_W-1:0]                  fill_wr_way;
+  logic    [  SET_IDX_W-1:0]                  fill_wr_set;
+  logic                                       fill_wr_beat;
+  logic    [     BEAT_W-1:0]                  fill_wr_data;
+  logic    [   L1D_WAYS-1:0][      TAG_W-1:0] ctrl_tags;
+  logic    [     LINE_W-1:0]                  ctrl_rd_data;
+  mesi_e   [   L1D_WAYS-1:0]                  lookup_state;
+  logic                                       victim_valid;
+  logic    [  WAY_IDX_W-1:0]                  victim_way;
+  logic                                       clean_valid;
+  logic    [  WAY_IDX_W-1:0]                  clean_way;
+  logic                                       ctrl_tag_rd_valid;
+  logic    [  SET_IDX_W-1:0]                  ctrl_tag_rd_set;
+  logic    [LINE_ADDR_W-1:0]                  c1_line;
+  logic                                       fill_req_accept;
+  logic                                       wbread_req_accept;
+  logic                                       probe_req_accept;
+  logic                                       c2_miss;
+  logic                                       c2_csb;
+  logic                                       c2_fill;
+  logic                                       c2_wbread;
+  logic                                       c2_probe;
+  logic    [LINE_ADDR_W-1:0]                  c2_line;
+  logic    [  SET_IDX_W-1:0]                  c2_set;
+  logic    [  REQ_IDX_W-1:0]                  c2_req_idx;
+  logic    [  CSB_IDX_W-1:0]                  c2_csb_entry;
+  logic                                       c2_oldest;
+  logic                                       c2_head;
+  logic    [ MSHR_IDX_W-1:0]                  c2_mshr;
+  logic    [  WAY_IDX_W-1:0]                  c2_way;
+  logic    [  WAY_IDX_W-1:0]                  c2_hit_way;
+  logic    [ MSHR_IDX_W-1:0]                  c2_mshr_hit_idx;
+  logic    [      MSHRS-1:0]                  c2_wb_match;
+  logic    [      MSHRS-1:0]                  c2_line_hits;
+  logic    [     LINE_W-1:0]                  c2_csb_data;
+  logic    [ LINE_BYTES-1:0]                  c2_csb_mask;
+  logic                                       store_write;
+  logic                                       alloc_valid;
+  l2a_op_e                                    alloc_opcode;
+  logic    [  WAY_IDX_W-1:0]                  alloc_way;
+  logic                                       evict_dirty;
+  logic    [LINE_ADDR_W-1:0]                  evict_line;
+  logic                                       promote_valid;
+  logic                                       wb_alloc_valid;
+  logic    [ MSHR_IDX_W-1:0]                  wb_alloc_mshr;
+  logic    [LINE_ADDR_W-1:0]                  wb_alloc_line;
+  logic                                       probe_data_read;
+  logic                                       probe_lost_valid;
+  logic                                       state_wr_valid;
+  logic    [  WAY_IDX_W-1:0]                  state_wr_way;
+  mesi_e                                      state_wr_state;
+  logic                                       touch_valid;
+  logic    [  WAY_IDX_W-1:0]                  touch_way;
+  logic                                       tag_wr_valid;
+  logic    [   L1D_WAYS-1:0]                  send_hold_ways;
+  logic                                       c3_rd_valid;
+  logic    [  WAY_IDX_W-1:0]                  c3_rd_way;
+  logic    [  SET_IDX_W-1:0]                  c3_rd_set;
+  logic                                       c4_wb_valid;
+  logic    [   WB_IDX_W-1:0]                  c4_wb_buffer;
+  logic                                       c4_probe_valid;
+  logic    [PROBE_IDX_W-1:0]                  c4_probe_entry;
 
   // LOAD DATA READ GRANT
   // Kept to a few gates after the way, bank and set inputs because the load
   // pipe drives them late in E2. The controller read comes from a flop.
-  logic                                     c3_rd_valid_r;
-  logic  [  WAY_IDX_W-1:0]                  c3_rd_way_r;
-  logic  [  SET_IDX_W-1:0]                  c3_rd_set_r;
-  logic  [   WB_IDX_W-1:0]                  c3_rd_buffer_r;
-  logic                                     c3_probe_r;
-  logic  [PROBE_IDX_W-1:0]                  c3_probe_entry_r;
-  logic  [ LOAD_PIPES-1:0]                  load_lead;
+  logic    [ LOAD_PIPES-1:0]                  load_lead;
 
   function automatic logic lq_older(input logic [LQ_PTR_W-1:0] first,
                                     input logic [LQ_PTR_W-1:0] second);
@@ -206,360 +243,136 @@ module mfl_l1d
           end
         end
       end
-      ctrl_block = c3_rd_valid_r && (c3_rd_way_r == i_data_rd_way[pipe]);
+      ctrl_block = c3_rd_valid && (c3_rd_way == i_data_rd_way[pipe]);
       o_data_rd_grant[pipe] = i_data_rd_valid[pipe] && !ctrl_block && !older_other_set;
     end
   end
 
-  // CONTROLLER PIPELINE REGISTERS
-  logic                       c1_valid_r;
-  ctrl_op_e                   c1_op_r;
-  logic     [LINE_ADDR_W-1:0] c1_line_r;
-  logic     [  REQ_IDX_W-1:0] c1_req_idx_r;
-  logic                       c1_oldest_r;
-  logic                       c1_head_r;
-  logic                       c1_invalidate_r;
-  logic     [ MSHR_IDX_W-1:0] c1_mshr_r;
-  logic     [  WAY_IDX_W-1:0] c1_way_r;
-  mesi_e                      c1_fill_state_r;
-  logic                       c1_fill_tag_write_r;
-  logic     [     LINE_W-1:0] c1_csb_data_r;
-  logic     [ LINE_BYTES-1:0] c1_csb_mask_r;
-
-  logic                       c2_valid_r;
-  ctrl_op_e                   c2_op_r;
-  logic     [LINE_ADDR_W-1:0] c2_line_r;
-  logic     [  REQ_IDX_W-1:0] c2_req_idx_r;
-  logic                       c2_oldest_r;
-  logic                       c2_head_r;
-  logic                       c2_invalidate_r;
-  logic     [      MSHRS-1:0] c2_line_hits_r;
-  logic     [ MSHR_IDX_W-1:0] c2_mshr_r;
-  logic     [  WAY_IDX_W-1:0] c2_way_r;
-  mesi_e                      c2_fill_state_r;
-  logic                       c2_fill_tag_write_r;
-  logic     [     LINE_W-1:0] c2_csb_data_r;
-  logic     [ LINE_BYTES-1:0] c2_csb_mask_r;
-  logic                       c2_hit_r;
-  logic     [  WAY_IDX_W-1:0] c2_hit_way_r;
-  mesi_e                      c2_hit_state_r;
-  mesi_e                      c2_way_state_r;
-  logic                       c2_mshr_hit_r;
-  logic     [ MSHR_IDX_W-1:0] c2_mshr_hit_idx_r;
-  logic     [      MSHRS-1:0] c2_wb_match_r;
-  logic                       c2_victim_valid_r;
-  logic     [  WAY_IDX_W-1:0] c2_victim_way_r;
-  mesi_e                      c2_victim_state_r;
-  logic     [      TAG_W-1:0] c2_victim_tag_r;
-  logic                       c2_way_spare_r;
-  logic                       c2_clean_valid_r;
-  logic     [  WAY_IDX_W-1:0] c2_clean_way_r;
-  mesi_e                      c2_clean_state_r;
-  logic     [      TAG_W-1:0] c2_clean_tag_r;
-
-  logic                       c4_wb_valid_r;
-  logic     [   WB_IDX_W-1:0] c4_wb_buffer_r;
-  logic                       c4_probe_valid_r;
-  logic     [PROBE_IDX_W-1:0] c4_probe_entry_r;
-
-  // ARBITER
-  // Priority: fill completion, the oldest load's miss, a probe, deferred
-  // victim read, the store buffer write, then other misses. An operation
-  // whose set is in C1 or C2 waits.
-  logic     [  SET_IDX_W-1:0] fill_set;
-  logic     [  SET_IDX_W-1:0] probe_set;
-  logic                       probe_go;
-  logic                       pick_probe;
-  logic     [  SET_IDX_W-1:0] wbread_set;
-  logic     [  SET_IDX_W-1:0] miss_set;
-  logic     [  SET_IDX_W-1:0] csb_set;
-  logic                       fill_go;
-  logic                       wbread_go;
-  logic                       miss_go;
-  logic                       csb_go;
-  logic                       pick_fill;
-  logic                       pick_oldest;
-  logic                       pick_wbread;
-  logic                       pick_miss;
-  logic                       pick_csb;
-  logic                       pick_any;
-  logic     [  SET_IDX_W-1:0] pick_set;
-
-  function automatic logic set_busy(input logic [SET_IDX_W-1:0] set, input logic c1_valid,
-                                    input logic [SET_IDX_W-1:0] c1_set, input logic c2_valid,
-                                    input logic [SET_IDX_W-1:0] c2_set);
-    return (c1_valid && c1_set == set) || (c2_valid && c2_set == set);
-  endfunction
-
-  assign fill_set = fill_req_line[SET_IDX_W-1:0];
-  assign wbread_set = wbread_req_line[SET_IDX_W-1:0];
-  assign miss_set = i_miss_req_line[SET_IDX_W-1:0];
-  assign csb_set = i_csb_wr_line[SET_IDX_W-1:0];
-  assign probe_set = probe_req_line[SET_IDX_W-1:0];
-
-  assign fill_go = fill_req_valid && !set_busy(
-      fill_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
-  );
-  assign wbread_go = wbread_req_valid && !set_busy(
-      wbread_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
-  );
-  assign miss_go = i_miss_req_valid && !set_busy(
-      miss_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
-  );
-  assign csb_go = i_csb_wr_valid && !set_busy(
-      csb_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
-  );
-  assign probe_go = probe_req_valid && !set_busy(
-      probe_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
-  );
-
-  assign pick_fill = fill_go;
-  assign pick_oldest = miss_go && i_miss_req_oldest && !fill_go;
-  assign pick_probe = probe_go && !fill_go && !pick_oldest;
-  assign pick_wbread = wbread_go && !fill_go && !pick_oldest && !probe_go;
-  assign pick_csb = csb_go && !fill_go && !pick_oldest && !probe_go && !wbread_go;
-  assign pick_miss = pick_oldest || (miss_go && !fill_go && !probe_go && !wbread_go && !csb_go);
-  assign pick_any = fill_go || probe_go || wbread_go || miss_go || csb_go;
-
-  always_comb begin
-    pick_set = csb_set;
-    if (pick_fill) begin
-      pick_set = fill_set;
-    end else if (pick_miss) begin
-      pick_set = miss_set;
-    end else if (pick_probe) begin
-      pick_set = probe_set;
-    end else if (pick_wbread) begin
-      pick_set = wbread_set;
-    end
-  end
-
-  assign o_miss_req_ready = pick_miss;
-  assign o_csb_wr_ready   = pick_csb;
-
-  // C0 TO C1
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c1_valid_r <= 1'b0;
-    end else begin
-      c1_valid_r <= pick_any;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pick_fill) begin
-      c1_op_r             <= OP_FILL;
-      c1_line_r           <= fill_req_line;
-      c1_mshr_r           <= fill_req_mshr;
-      c1_way_r            <= fill_req_way;
-      c1_fill_state_r     <= fill_req_state;
-      c1_fill_tag_write_r <= fill_req_tag_write;
-      c1_oldest_r         <= 1'b0;
-    end else if (pick_miss) begin
-      c1_op_r      <= OP_MISS;
-      c1_line_r    <= i_miss_req_line;
-      c1_req_idx_r <= REQ_IDX_W'(i_miss_req_idx);
-      c1_oldest_r  <= i_miss_req_oldest;
-    end else if (pick_probe) begin
-      c1_op_r         <= OP_PROBE;
-      c1_line_r       <= probe_req_line;
-      c1_req_idx_r    <= REQ_IDX_W'(probe_req_entry);
-      c1_invalidate_r <= probe_req_invalidate;
-      c1_oldest_r     <= 1'b0;
-    end else if (pick_wbread) begin
-      c1_op_r     <= OP_WBREAD;
-      c1_line_r   <= wbread_req_line;
-      c1_mshr_r   <= wbread_req_mshr;
-      c1_way_r    <= wbread_req_way;
-      c1_oldest_r <= wbread_req_prio;
-    end else if (pick_csb) begin
-      c1_op_r       <= OP_CSB;
-      c1_line_r     <= i_csb_wr_line;
-      c1_req_idx_r  <= REQ_IDX_W'(i_csb_wr_entry);
-      c1_csb_data_r <= i_csb_wr_data;
-      c1_csb_mask_r <= i_csb_wr_mask;
-      c1_head_r     <= i_csb_wr_head;
-      c1_oldest_r   <= 1'b0;
-    end
-  end
-
-  // C1 LOOKUP
-  logic [ L1D_WAYS-1:0] c1_hit_ways;
-  logic [WAY_IDX_W-1:0] c1_hit_way;
-  logic [ L1D_WAYS-1:0] c1_open_ways;
-
-  assign c1_open_ways = ~mshr_lookup_reserved;
-
-  always_comb begin
-    c1_hit_way = '0;
-    for (int way = 0; way < L1D_WAYS; way++) begin
-      c1_hit_ways[way] = (lookup_state[way] != MESI_I)
-          && (ctrl_tags[way] == c1_line_r[LINE_ADDR_W-1:SET_IDX_W]);
-      if (c1_hit_ways[way]) begin
-        c1_hit_way = WAY_IDX_W'(way);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c2_valid_r <= 1'b0;
-    end else begin
-      c2_valid_r <= c1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    c2_op_r             <= c1_op_r;
-    c2_line_r           <= c1_line_r;
-    c2_req_idx_r        <= c1_req_idx_r;
-    c2_oldest_r         <= c1_oldest_r;
-    c2_head_r           <= c1_head_r;
-    c2_invalidate_r     <= c1_invalidate_r;
-    c2_line_hits_r      <= mshr_lookup_lines;
-    c2_mshr_r           <= c1_mshr_r;
-    c2_way_r            <= c1_way_r;
-    c2_fill_state_r     <= c1_fill_state_r;
-    c2_fill_tag_write_r <= c1_fill_tag_write_r;
-    c2_way_state_r      <= lookup_state[c1_way_r];
-    c2_hit_r            <= |c1_hit_ways;
-    c2_hit_way_r        <= c1_hit_way;
-    c2_hit_state_r      <= lookup_state[c1_hit_way];
-    c2_mshr_hit_r       <= mshr_lookup_hit;
-    c2_mshr_hit_idx_r   <= mshr_lookup_mshr;
-    c2_wb_match_r       <= mshr_lookup_wb_match;
-    c2_victim_valid_r   <= victim_valid;
-    c2_victim_way_r     <= victim_way;
-    c2_victim_state_r   <= lookup_state[victim_way];
-    c2_victim_tag_r     <= ctrl_tags[victim_way];
-    c2_way_spare_r      <= |(c1_open_ways & (c1_open_ways - 1'b1));
-    c2_clean_valid_r    <= clean_valid;
-    c2_clean_way_r      <= clean_way;
-    c2_clean_state_r    <= lookup_state[clean_way];
-    c2_clean_tag_r      <= ctrl_tags[clean_way];
-    if (c1_valid_r && c1_op_r == OP_CSB) begin
-      c2_csb_data_r <= c1_csb_data_r;
-      c2_csb_mask_r <= c1_csb_mask_r;
-    end
-  end
-
-  // C2 DECISION
-  logic           [  SET_IDX_W-1:0] c2_set;
-  logic                             c2_miss;
-  logic                             c2_csb;
-  logic                             c2_fill;
-  logic                             c2_wbread;
-  logic                             c2_probe;
-  logic                             probe_data_read;
-  logic                             probe_lost_valid;
-  logic                             promote_valid;
-  logic                             store_hit;
-  logic                             fill_collision;
-  logic                             store_write;
-  logic                             alloc_valid;
-  l2a_op_e                          alloc_opcode;
-  logic           [  WAY_IDX_W-1:0] alloc_way;
-  logic                             evict_dirty;
-  logic           [LINE_ADDR_W-1:0] evict_line;
-  logic           [  WAY_IDX_W-1:0] rd_way;
-  logic                             wb_alloc_valid;
-  logic           [ MSHR_IDX_W-1:0] wb_alloc_mshr;
-  logic           [LINE_ADDR_W-1:0] wb_alloc_line;
-  logic                             state_wr_valid;
-  logic           [  WAY_IDX_W-1:0] state_wr_way;
-  mesi_e                            state_wr_state;
-  logic                             touch_valid;
-  logic           [  WAY_IDX_W-1:0] touch_way;
-  logic                             tag_wr_valid;
-  logic                             miss_resp_valid;
-  miss_status_e                     miss_resp_status;
-  logic           [ MSHR_IDX_W-1:0] miss_resp_mshr;
-  logic                             csb_resp_valid;
-  csb_wr_status_e                   csb_resp_status;
-  logic           [ MSHR_IDX_W-1:0] csb_resp_mshr;
-
-  assign c2_set    = c2_line_r[SET_IDX_W-1:0];
-  assign c2_miss   = c2_valid_r && c2_op_r == OP_MISS;
-  assign c2_csb    = c2_valid_r && c2_op_r == OP_CSB;
-  assign c2_fill   = c2_valid_r && c2_op_r == OP_FILL;
-  assign c2_wbread = c2_valid_r && c2_op_r == OP_WBREAD;
-  assign c2_probe  = c2_valid_r && c2_op_r == OP_PROBE;
-
-  mfl_l1d_decide #(
-      .L1D_WAYS(L1D_WAYS),
-      .MSHRS   (MSHRS)
-  ) u_decide (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_miss              (c2_miss),
-      .i_csb               (c2_csb),
-      .i_fill              (c2_fill),
-      .i_wbread            (c2_wbread),
-      .i_probe             (c2_probe),
-      .i_line              (c2_line_r),
-      .i_oldest            (c2_oldest_r),
-      .i_invalidate        (c2_invalidate_r),
-      .i_mshr              (c2_mshr_r),
-      .i_way               (c2_way_r),
-      .i_fill_state        (c2_fill_state_r),
-      .i_fill_tag_write    (c2_fill_tag_write_r),
-      .i_csb_mask          (c2_csb_mask_r),
-      .i_hit               (c2_hit_r),
-      .i_hit_way           (c2_hit_way_r),
-      .i_hit_state         (c2_hit_state_r),
-      .i_mshr_hit          (c2_mshr_hit_r),
-      .i_mshr_hit_idx      (c2_mshr_hit_idx_r),
-      .i_line_hits         (c2_line_hits_r),
-      .i_victim_valid      (c2_victim_valid_r),
-      .i_victim_way        (c2_victim_way_r),
-      .i_victim_state      (c2_victim_state_r),
-      .i_victim_tag        (c2_victim_tag_r),
-      .i_way_spare         (c2_way_spare_r),
-      .i_clean_valid       (c2_clean_valid_r),
-      .i_clean_way         (c2_clean_way_r),
-      .i_clean_state       (c2_clean_state_r),
-      .i_clean_tag         (c2_clean_tag_r),
-      .i_free_count        (mshr_free_count),
-      .i_free_mshr         (mshr_free_mshr),
-      .i_wb_free           (wb_free),
-      .i_wb_spare          (wb_spare),
-      .i_wbread_waiting    (wbread_waiting),
-      .i_owed              (mshr_owed),
-      .i_fill_wr_valid     (fill_wr_valid),
-      .i_fill_wr_way       (fill_wr_way),
-      .i_fill_wr_beat      (fill_wr_beat),
-      .o_miss_resp_valid   (miss_resp_valid),
-      .o_miss_resp_status  (miss_resp_status),
-      .o_miss_resp_mshr    (miss_resp_mshr),
-      .o_csb_resp_valid    (csb_resp_valid),
-      .o_csb_resp_status   (csb_resp_status),
-      .o_csb_resp_mshr     (csb_resp_mshr),
-      .o_store_hit         (store_hit),
-      .o_fill_collision    (fill_collision),
-      .o_store_write       (store_write),
-      .o_alloc_valid       (alloc_valid),
-      .o_alloc_opcode      (alloc_opcode),
-      .o_alloc_way         (alloc_way),
-      .o_evict_dirty       (evict_dirty),
-      .o_evict_line        (evict_line),
-      .o_promote_valid     (promote_valid),
-      .o_wb_alloc_valid    (wb_alloc_valid),
-      .o_wb_alloc_mshr     (wb_alloc_mshr),
-      .o_wb_alloc_line     (wb_alloc_line),
-      .o_rd_way            (rd_way),
-      .o_probe_data_read   (probe_data_read),
-      .o_probe_lost_valid  (probe_lost_valid),
-      .o_state_wr_valid    (state_wr_valid),
-      .o_state_wr_way      (state_wr_way),
-      .o_state_wr_state    (state_wr_state),
-      .o_touch_valid       (touch_valid),
-      .o_touch_way         (touch_way),
-      .o_tag_wr_valid      (tag_wr_valid),
-      .o_line_event_valid  (o_line_event_valid),
-      .o_line_event_line   (o_line_event_line),
-      .o_line_event_invalid(o_line_event_invalid)
+  // CONTROLLER PIPELINE
+  mfl_l1d_ctrl #(
+      .LQ_ENTRIES   (LQ_ENTRIES),
+      .L1D_WAYS     (L1D_WAYS),
+      .MSHRS        (MSHRS),
+      .WB_BUFFERS   (WB_BUFFERS),
+      .CSB_ENTRIES  (CSB_ENTRIES),
+      .PROBE_ENTRIES(PROBE_ENTRIES)
+  ) u_ctrl (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_fill_req_valid      (fill_req_valid),
+      .i_fill_req_mshr       (fill_req_mshr),
+      .i_fill_req_line       (fill_req_line),
+      .i_fill_req_way        (fill_req_way),
+      .i_fill_req_state      (fill_req_state),
+      .i_fill_req_tag_write  (fill_req_tag_write),
+      .o_fill_req_accept     (fill_req_accept),
+      .i_wbread_req_valid    (wbread_req_valid),
+      .i_wbread_req_mshr     (wbread_req_mshr),
+      .i_wbread_req_prio     (wbread_req_prio),
+      .i_wbread_req_line     (wbread_req_line),
+      .i_wbread_req_way      (wbread_req_way),
+      .o_wbread_req_accept   (wbread_req_accept),
+      .i_miss_req_valid      (i_miss_req_valid),
+      .o_miss_req_ready      (o_miss_req_ready),
+      .i_miss_req_idx        (i_miss_req_idx),
+      .i_miss_req_line       (i_miss_req_line),
+      .i_miss_req_oldest     (i_miss_req_oldest),
+      .i_csb_wr_valid        (i_csb_wr_valid),
+      .i_csb_wr_head         (i_csb_wr_head),
+      .o_csb_wr_ready        (o_csb_wr_ready),
+      .i_csb_wr_entry        (i_csb_wr_entry),
+      .i_csb_wr_line         (i_csb_wr_line),
+      .i_csb_wr_data         (i_csb_wr_data),
+      .i_csb_wr_mask         (i_csb_wr_mask),
+      .i_probe_req_valid     (probe_req_valid),
+      .i_probe_req_line      (probe_req_line),
+      .i_probe_req_invalidate(probe_req_invalidate),
+      .i_probe_req_entry     (probe_req_entry),
+      .o_probe_req_accept    (probe_req_accept),
+      .o_tag_rd_valid        (ctrl_tag_rd_valid),
+      .o_tag_rd_set          (ctrl_tag_rd_set),
+      .i_tag_rd_tags         (ctrl_tags),
+      .o_lookup_line         (c1_line),
+      .i_lookup_state        (lookup_state),
+      .i_victim_valid        (victim_valid),
+      .i_victim_way          (victim_way),
+      .i_clean_valid         (clean_valid),
+      .i_clean_way           (clean_way),
+      .i_mshr_lookup_hit     (mshr_lookup_hit),
+      .i_mshr_lookup_mshr    (mshr_lookup_mshr),
+      .i_mshr_lookup_reserved(mshr_lookup_reserved),
+      .i_mshr_lookup_wb_match(mshr_lookup_wb_match),
+      .i_mshr_lookup_lines   (mshr_lookup_lines),
+      .i_free_count          (mshr_free_count),
+      .i_free_mshr           (mshr_free_mshr),
+      .i_wb_free             (wb_free),
+      .i_wb_spare            (wb_spare),
+      .i_wb_free_buffer      (wb_free_buffer),
+      .i_wbread_waiting      (wbread_waiting),
+      .i_owed                (mshr_owed),
+      .i_fill_wr_valid       (fill_wr_valid),
+      .i_fill_wr_way         (fill_wr_way),
+      .i_fill_wr_beat        (fill_wr_beat),
+      .o_c2_miss             (c2_miss),
+      .o_c2_csb              (c2_csb),
+      .o_c2_fill             (c2_fill),
+      .o_c2_wbread           (c2_wbread),
+      .o_c2_probe            (c2_probe),
+      .o_c2_line             (c2_line),
+      .o_c2_req_idx          (c2_req_idx),
+      .o_c2_oldest           (c2_oldest),
+      .o_c2_head             (c2_head),
+      .o_c2_mshr             (c2_mshr),
+      .o_c2_way              (c2_way),
+      .o_c2_hit_way          (c2_hit_way),
+      .o_c2_mshr_hit_idx     (c2_mshr_hit_idx),
+      .o_c2_wb_match         (c2_wb_match),
+      .o_c2_line_hits        (c2_line_hits),
+      .o_c2_csb_data         (c2_csb_data),
+      .o_c2_csb_mask         (c2_csb_mask),
+      .o_store_write         (store_write),
+      .o_alloc_valid         (alloc_valid),
+      .o_alloc_opcode        (alloc_opcode),
+      .o_alloc_way           (alloc_way),
+      .o_evict_dirty         (evict_dirty),
+      .o_evict_line          (evict_line),
+      .o_promote_valid       (promote_valid),
+      .o_wb_alloc_valid      (wb_alloc_valid),
+      .o_wb_alloc_mshr       (wb_alloc_mshr),
+      .o_wb_alloc_line       (wb_alloc_line),
+      .o_probe_data_read     (probe_data_read),
+      .o_probe_lost_valid    (probe_lost_valid),
+      .o_state_wr_valid      (state_wr_valid),
+      .o_state_wr_way        (state_wr_way),
+      .o_state_wr_state      (state_wr_state),
+      .o_touch_valid         (touch_valid),
+      .o_touch_way           (touch_way),
+      .o_tag_wr_valid        (tag_wr_valid),
+      .o_send_hold_ways      (send_hold_ways),
+      .o_c3_rd_valid         (c3_rd_valid),
+      .o_c3_rd_way           (c3_rd_way),
+      .o_c3_rd_set           (c3_rd_set),
+      .o_c4_wb_valid         (c4_wb_valid),
+      .o_c4_wb_buffer        (c4_wb_buffer),
+      .o_c4_probe_valid      (c4_probe_valid),
+      .o_c4_probe_entry      (c4_probe_entry),
+      .o_miss_resp_valid     (o_miss_resp_valid),
+      .o_miss_resp_idx       (o_miss_resp_idx),
+      .o_miss_resp_status    (o_miss_resp_status),
+      .o_miss_resp_mshr      (o_miss_resp_mshr),
+      .o_csb_wr_resp_valid   (o_csb_wr_resp_valid),
+      .o_csb_wr_resp_entry   (o_csb_wr_resp_entry),
+      .o_csb_wr_resp_status  (o_csb_wr_resp_status),
+      .o_csb_wr_resp_mshr    (o_csb_wr_resp_mshr),
+      .o_line_event_valid    (o_line_event_valid),
+      .o_line_event_line     (o_line_event_line),
+      .o_line_event_invalid  (o_line_event_invalid)
   );
 
+  assign c2_set       = c2_line[SET_IDX_W-1:0];
+  assign c2_csb_entry = CSB_IDX_W'(c2_req_idx);
+
+  // PROBE WAIT BOUND
   // Cycles a probe has waited for B ready while C was ready, for the bound
   // check at the end.
   localparam int PROBE_WAIT_LIMIT = 64;
@@ -571,75 +384,6 @@ module mfl_l1d
       probe_wait_r <= '0;
     end else if (i_l2c_ready && probe_wait_r != '1) begin
       probe_wait_r <= probe_wait_r + 1'b1;
-    end
-  end
-
-  // C2 TO C3 AND C4
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c3_rd_valid_r       <= 1'b0;
-      c3_probe_r          <= 1'b0;
-      c4_wb_valid_r       <= 1'b0;
-      c4_probe_valid_r    <= 1'b0;
-      o_miss_resp_valid   <= 1'b0;
-      o_csb_wr_resp_valid <= 1'b0;
-    end else begin
-      c3_rd_valid_r       <= wb_alloc_valid || probe_data_read;
-      c3_probe_r          <= probe_data_read;
-      c4_wb_valid_r       <= c3_rd_valid_r && !c3_probe_r;
-      c4_probe_valid_r    <= c3_rd_valid_r && c3_probe_r;
-      o_miss_resp_valid   <= miss_resp_valid;
-      o_csb_wr_resp_valid <= csb_resp_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    c3_rd_way_r          <= rd_way;
-    c3_rd_set_r          <= c2_set;
-    c3_rd_buffer_r       <= wb_free_buffer;
-    c3_probe_entry_r     <= PROBE_IDX_W'(c2_req_idx_r);
-    c4_wb_buffer_r       <= c3_rd_buffer_r;
-    c4_probe_entry_r     <= c3_probe_entry_r;
-    o_miss_resp_idx      <= LQ_IDX_W'(c2_req_idx_r);
-    o_miss_resp_status   <= miss_resp_status;
-    o_miss_resp_mshr     <= miss_resp_mshr;
-    o_csb_wr_resp_entry  <= CSB_IDX_W'(c2_req_idx_r);
-    o_csb_wr_resp_status <= csb_resp_status;
-    o_csb_wr_resp_mshr   <= csb_resp_mshr;
-  end
-
-  // STORES REFUSED FOR A FILL BEAT
-  // Such a store holds back read requests whose fill would use its way until it
-  // is answered otherwise. Only grants requested before its refusal can then
-  // meet it, so it is refused at most twice per request then outstanding. The
-  // hold relies on the store buffer sending a refused entry again.
-  logic [CSB_ENTRIES-1:0]                starved_r;
-  logic [CSB_ENTRIES-1:0][WAY_IDX_W-1:0] starved_way_r;
-  logic [   L1D_WAYS-1:0]                send_hold_ways;
-  logic [  CSB_IDX_W-1:0]                c2_csb_entry;
-
-  assign c2_csb_entry = CSB_IDX_W'(c2_req_idx_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      starved_r <= '0;
-    end else if (c2_csb) begin
-      starved_r[c2_csb_entry] <= store_hit && fill_collision;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (c2_csb) begin
-      starved_way_r[c2_csb_entry] <= c2_hit_way_r;
-    end
-  end
-
-  always_comb begin
-    send_hold_ways = '0;
-    for (int entry = 0; entry < CSB_ENTRIES; entry++) begin
-      if (starved_r[entry]) begin
-        send_hold_ways[starved_way_r[entry]] = 1'b1;
-      end
     end
   end
 
@@ -659,7 +403,7 @@ module mfl_l1d
       .i_load_touch_valid(load_touch_valid),
       .i_load_touch_set  (i_data_rd_set),
       .i_load_touch_way  (i_data_rd_way),
-      .i_lookup_set      (c1_line_r[SET_IDX_W-1:0]),
+      .i_lookup_set      (c1_line[SET_IDX_W-1:0]),
       .i_lookup_reserved (mshr_lookup_reserved),
       .o_lookup_state    (lookup_state),
       .o_victim_valid    (victim_valid),
@@ -685,22 +429,22 @@ module mfl_l1d
       .i_load_tag_rd_valid(i_tag_rd_valid),
       .i_load_tag_rd_set  (i_tag_rd_set),
       .o_load_tag_rd_tags (o_tag_rd_tags),
-      .i_ctrl_tag_rd_valid(pick_any),
-      .i_ctrl_tag_rd_set  (pick_set),
+      .i_ctrl_tag_rd_valid(ctrl_tag_rd_valid),
+      .i_ctrl_tag_rd_set  (ctrl_tag_rd_set),
       .o_ctrl_tag_rd_tags (ctrl_tags),
       .i_tag_wr_valid     (tag_wr_valid),
       .i_tag_wr_set       (c2_set),
-      .i_tag_wr_way       (c2_way_r),
-      .i_tag_wr_tag       (c2_line_r[LINE_ADDR_W-1:SET_IDX_W]),
+      .i_tag_wr_way       (c2_way),
+      .i_tag_wr_tag       (c2_line[LINE_ADDR_W-1:SET_IDX_W]),
       .i_load_rd_valid    (i_data_rd_valid),
       .i_load_rd_lead     (load_lead),
       .i_load_rd_way      (i_data_rd_way),
       .i_load_rd_set      (i_data_rd_set),
       .i_load_rd_bank     (i_data_rd_bank),
       .o_load_rd_data     (o_data_rd_data),
-      .i_ctrl_rd_valid    (c3_rd_valid_r),
-      .i_ctrl_rd_way      (c3_rd_way_r),
-      .i_ctrl_rd_set      (c3_rd_set_r),
+      .i_ctrl_rd_valid    (c3_rd_valid),
+      .i_ctrl_rd_way      (c3_rd_way),
+      .i_ctrl_rd_set      (c3_rd_set),
       .o_ctrl_rd_data     (ctrl_rd_data),
       .i_fill_wr_valid    (fill_wr_valid),
       .i_fill_wr_way      (fill_wr_way),
@@ -708,10 +452,10 @@ module mfl_l1d
       .i_fill_wr_beat     (fill_wr_beat),
       .i_fill_wr_data     (fill_wr_data),
       .i_store_wr_valid   (store_write),
-      .i_store_wr_way     (c2_hit_way_r),
+      .i_store_wr_way     (c2_hit_way),
       .i_store_wr_set     (c2_set),
-      .i_store_wr_data    (c2_csb_data_r),
-      .i_store_wr_mask    (c2_csb_mask_r)
+      .i_store_wr_data    (c2_csb_data),
+      .i_store_wr_mask    (c2_csb_mask)
   );
 
   // MSHRS, WRITEBACK BUFFERS AND L2 CHANNELS
@@ -722,7 +466,7 @@ module mfl_l1d
   ) u_mshr (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_lookup_line       (c1_line_r),
+      .i_lookup_line       (c1_line),
       .o_lookup_hit        (mshr_lookup_hit),
       .o_lookup_mshr       (mshr_lookup_mshr),
       .o_lookup_reserved   (mshr_lookup_reserved),
@@ -735,20 +479,20 @@ module mfl_l1d
       .o_wb_free_buffer    (wb_free_buffer),
       .o_wbread_waiting    (wbread_waiting),
       .i_alloc_valid       (alloc_valid),
-      .i_alloc_oldest      (c2_oldest_r),
-      .i_alloc_line        (c2_line_r),
+      .i_alloc_oldest      (c2_oldest),
+      .i_alloc_line        (c2_line),
       .i_alloc_opcode      (alloc_opcode),
       .i_alloc_way         (alloc_way),
-      .i_alloc_wb_match    (c2_wb_match_r),
+      .i_alloc_wb_match    (c2_wb_match),
       .i_alloc_victim_dirty(evict_dirty),
       .i_alloc_victim_line (evict_line),
       .i_promote_valid     (promote_valid),
-      .i_promote_mshr      (c2_mshr_hit_idx_r),
+      .i_promote_mshr      (c2_mshr_hit_idx),
       .i_wb_alloc_valid    (wb_alloc_valid),
       .i_wb_alloc_mshr     (wb_alloc_mshr),
       .i_wb_alloc_line     (wb_alloc_line),
-      .i_wb_data_valid     (c4_wb_valid_r),
-      .i_wb_data_buffer    (c4_wb_buffer_r),
+      .i_wb_data_valid     (c4_wb_valid),
+      .i_wb_data_buffer    (c4_wb_buffer),
       .i_wb_data           (ctrl_rd_data),
       .o_fill_req_valid    (fill_req_valid),
       .o_fill_req_mshr     (fill_req_mshr),
@@ -756,17 +500,17 @@ module mfl_l1d
       .o_fill_req_way      (fill_req_way),
       .o_fill_req_state    (fill_req_state),
       .o_fill_req_tag_write(fill_req_tag_write),
-      .i_fill_req_accept   (pick_fill),
+      .i_fill_req_accept   (fill_req_accept),
       .i_fill_done_valid   (c2_fill),
-      .i_fill_done_mshr    (c2_mshr_r),
+      .i_fill_done_mshr    (c2_mshr),
       .o_wbread_req_valid  (wbread_req_valid),
       .o_wbread_req_mshr   (wbread_req_mshr),
       .o_wbread_req_prio   (wbread_req_prio),
       .o_wbread_req_line   (wbread_req_line),
       .o_wbread_req_way    (wbread_req_way),
-      .i_wbread_req_accept (pick_wbread),
+      .i_wbread_req_accept (wbread_req_accept),
       .i_wbread_done_valid (c2_wbread),
-      .i_wbread_done_mshr  (c2_mshr_r),
+      .i_wbread_done_mshr  (c2_mshr),
       .o_fill_wr_valid     (fill_wr_valid),
       .o_fill_wr_way       (fill_wr_way),
       .o_fill_wr_set       (fill_wr_set),
@@ -777,7 +521,7 @@ module mfl_l1d
       .o_lines             (mshr_lines),
       .i_owed              (mshr_owed),
       .i_probe_lost_valid  (probe_lost_valid),
-      .i_probe_lost_mshr   (c2_mshr_hit_idx_r),
+      .i_probe_lost_mshr   (c2_mshr_hit_idx),
       .o_wb_unsent         (wb_unsent),
       .o_wb_sent           (wb_sent),
       .i_send_hold_ways    (send_hold_ways),
@@ -818,13 +562,13 @@ module mfl_l1d
       .o_req_line      (probe_req_line),
       .o_req_invalidate(probe_req_invalidate),
       .o_req_entry     (probe_req_entry),
-      .i_req_accept    (pick_probe),
+      .i_req_accept    (probe_req_accept),
       .i_resolve_valid (c2_probe),
-      .i_resolve_entry (PROBE_IDX_W'(c2_req_idx_r)),
+      .i_resolve_entry (PROBE_IDX_W'(c2_req_idx)),
       .i_resolve_data  (probe_data_read),
-      .i_resolve_wait  (c2_wb_match_r & wb_unsent),
-      .i_data_valid    (c4_probe_valid_r),
-      .i_data_entry    (c4_probe_entry_r),
+      .i_resolve_wait  (c2_wb_match & wb_unsent),
+      .i_data_valid    (c4_probe_valid),
+      .i_data_entry    (c4_probe_entry),
       .i_data          (ctrl_rd_data),
       .i_wb_sent       (wb_sent),
       .i_wb_want       (wbc_want),
@@ -851,9 +595,9 @@ module mfl_l1d
   logic alloc_oldest_load;
   logic merge_oldest_load;
 
-  assign alloc_csb_head = c2_csb && c2_head_r;
-  assign alloc_oldest_load = c2_miss && c2_oldest_r && i_oldest_valid
-      && (i_oldest_lq_ptr[LQ_IDX_W-1:0] == LQ_IDX_W'(c2_req_idx_r));
+  assign alloc_csb_head = c2_csb && c2_head;
+  assign alloc_oldest_load = c2_miss && c2_oldest && i_oldest_valid
+      && (i_oldest_lq_ptr[LQ_IDX_W-1:0] == LQ_IDX_W'(c2_req_idx));
   assign merge_oldest_load = alloc_oldest_load && promote_valid;
 
   mfl_l1d_ack #(
@@ -872,14 +616,14 @@ module mfl_l1d
       .i_alloc_oldest_load(alloc_oldest_load),
       .i_alloc_lq_ptr     (i_oldest_lq_ptr),
       .i_merge_oldest_load(merge_oldest_load),
-      .i_merge_mshr       (c2_mshr_hit_idx_r),
+      .i_merge_mshr       (c2_mshr_hit_idx),
       .i_grant            (mshr_grant),
       .i_fill_done_valid  (c2_fill),
-      .i_fill_done_mshr   (c2_mshr_r),
+      .i_fill_done_mshr   (c2_mshr),
       .i_lines            (mshr_lines),
       .i_csb_use_valid    (c2_csb),
       .i_csb_use_entry    (c2_csb_entry),
-      .i_csb_use_hits     (c2_line_hits_r),
+      .i_csb_use_hits     (c2_line_hits),
       .i_load_rd_valid    (i_data_rd_valid),
       .i_load_rd_lq_ptr   (i_data_rd_lq_ptr),
       .i_oldest_valid     (i_oldest_valid),
@@ -891,25 +635,6 @@ module mfl_l1d
   );
 
   // ASSERTIONS
-  one_answer_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(o_miss_resp_valid && o_csb_wr_resp_valid));
-  miss_ready_valid_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_miss_req_ready |-> i_miss_req_valid);
-  csb_ready_valid_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_csb_wr_ready |-> i_csb_wr_valid);
-  pipe_sets_apart_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      c1_valid_r && c2_valid_r |-> c1_line_r[SET_IDX_W-1:0] != c2_set);
-  tag_write_invalid_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tag_wr_valid |-> c2_way_state_r == MESI_I);
-  fill_way_reserved_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      c2_fill && !c2_fill_tag_write_r |-> c2_way_state_r == MESI_S);
-  probe_not_granted_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      c2_probe |-> (c2_line_hits_r & mshr_owed) == '0);
   probe_wait_bound_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       probe_wait_r <= PROBE_WAIT_W'(PROBE_WAIT_LIMIT));

@@ -185,6 +185,15 @@ package mfl_pkg;
     STA_TLB_MISS = 2'd2
   } sta_status_e;
 
+  // L1 CONTROLLER OPERATIONS
+  typedef enum logic [2:0] {
+    OP_FILL   = 3'd0,
+    OP_WBREAD = 3'd1,
+    OP_MISS   = 3'd2,
+    OP_CSB    = 3'd3,
+    OP_PROBE  = 3'd4
+  } ctrl_op_e;
+
   // CONTROLLER RESPONSES TO MISS AND STORE-BUFFER REQUESTS
   typedef enum logic [1:0] {
     MISS_PRESENT   = 2'd0,  // line is in the L1 now, replay

@@ -1,0 +1,621 @@
+// L1 controller pipeline from the C0 arbiter to the C4 read data.
+module mfl_l1d_ctrl
+  import mfl_pkg::*;
+#(
+    parameter  int LQ_ENTRIES    = BUILD_CFG.lq_entries,
+    parameter  int L1D_WAYS      = BUILD_CFG.l1d_ways,
+    parameter  int MSHRS         = BUILD_CFG.mshrs,
+    parameter  int WB_BUFFERS    = BUILD_CFG.wb_buffers,
+    parameter  int CSB_ENTRIES   = BUILD_CFG.csb_entries,
+    parameter  int PROBE_ENTRIES = 4,
+    localparam int LQ_IDX_W      = $clog2(LQ_ENTRIES),
+    localparam int MSHR_IDX_W    = $clog2(MSHRS),
+    localparam int MSHR_CNT_W    = $clog2(MSHRS + 1),
+    localparam int WAY_IDX_W     = $clog2(L1D_WAYS),
+    localparam int CSB_IDX_W     = $clog2(CSB_ENTRIES),
+    localparam int WB_IDX_W      = (WB_BUFFERS > 1) ? $clog2(WB_BUFFERS) : 1,
+    localparam int PROBE_IDX_W   = $clog2(PROBE_ENTRIES),
+    localparam int REQ_IDX_W     = (LQ_IDX_W > CSB_IDX_W) ? LQ_IDX_W : CSB_IDX_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // MSHR REQUESTS
+    input  logic                    i_fill_req_valid,
+    input  logic  [ MSHR_IDX_W-1:0] i_fill_req_mshr,
+    input  logic  [LINE_ADDR_W-1:0] i_fill_req_line,
+    input  logic  [  WAY_IDX_W-1:0] i_fill_req_way,
+    input  mesi_e                   i_fill_req_state,
+    input  logic                    i_fill_req_tag_write,
+    output logic                    o_fill_req_accept,
+    input  logic                    i_wbread_req_valid,
+    input  logic  [ MSHR_IDX_W-1:0] i_wbread_req_mshr,
+    input  logic                    i_wbread_req_prio,
+    input  logic  [LINE_ADDR_W-1:0] i_wbread_req_line,
+    input  logic  [  WAY_IDX_W-1:0] i_wbread_req_way,
+    output logic                    o_wbread_req_accept,
+
+    // MISS REQUESTS
+    input  logic                   i_miss_req_valid,
+    output logic                   o_miss_req_ready,
+    input  logic [   LQ_IDX_W-1:0] i_miss_req_idx,
+    input  logic [LINE_ADDR_W-1:0] i_miss_req_line,
+    input  logic                   i_miss_req_oldest,
+
+    // STORE BUFFER WRITES
+    input  logic                   i_csb_wr_valid,
+    input  logic                   i_csb_wr_head,
+    output logic                   o_csb_wr_ready,
+    input  logic [  CSB_IDX_W-1:0] i_csb_wr_entry,
+    input  logic [LINE_ADDR_W-1:0] i_csb_wr_line,
+    input  logic [     LINE_W-1:0] i_csb_wr_data,
+    input  logic [ LINE_BYTES-1:0] i_csb_wr_mask,
+
+    // PROBE REQUESTS
+    input  logic                   i_probe_req_valid,
+    input  logic [LINE_ADDR_W-1:0] i_probe_req_line,
+    input  logic                   i_probe_req_invalidate,
+    input  logic [PROBE_IDX_W-1:0] i_probe_req_entry,
+    output logic                   o_probe_req_accept,
+
+    // TAG READ AND C1 LOOKUP
+    output logic                               o_tag_rd_valid,
+    output logic  [  SET_IDX_W-1:0]            o_tag_rd_set,
+    input  logic  [   L1D_WAYS-1:0][TAG_W-1:0] i_tag_rd_tags,
+    output logic  [LINE_ADDR_W-1:0]            o_lookup_line,
+    input  mesi_e [   L1D_WAYS-1:0]            i_lookup_state,
+    input  logic                               i_victim_valid,
+    input  logic  [  WAY_IDX_W-1:0]            i_victim_way,
+    input  logic                               i_clean_valid,
+    input  logic  [  WAY_IDX_W-1:0]            i_clean_way,
+    input  logic                               i_mshr_lookup_hit,
+    input  logic  [ MSHR_IDX_W-1:0]            i_mshr_lookup_mshr,
+    input  logic  [   L1D_WAYS-1:0]            i_mshr_lookup_reserved,
+    input  logic  [      MSHRS-1:0]            i_mshr_lookup_wb_match,
+    input  logic  [      MSHRS-1:0]            i_mshr_lookup_lines,
+
+    // MSHR FILE
+    input logic [MSHR_CNT_W-1:0] i_free_count,
+    input logic [MSHR_IDX_W-1:0] i_free_mshr,
+    input logic                  i_wb_free,
+    input logic                  i_wb_spare,
+    input logic [  WB_IDX_W-1:0] i_wb_free_buffer,
+    input logic                  i_wbread_waiting,
+    input logic [     MSHRS-1:0] i_owed,
+
+    // FILL BEAT WRITE
+    input logic                 i_fill_wr_valid,
+    input logic [WAY_IDX_W-1:0] i_fill_wr_way,
+    input logic                 i_fill_wr_beat,
+
+    // OPERATION IN C2
+    output logic                   o_c2_miss,
+    output logic                   o_c2_csb,
+    output logic                   o_c2_fill,
+    output logic                   o_c2_wbread,
+    output logic                   o_c2_probe,
+    output logic [LINE_ADDR_W-1:0] o_c2_line,
+    output logic [  REQ_IDX_W-1:0] o_c2_req_idx,
+    output logic                   o_c2_oldest,
+    output logic                   o_c2_head,
+    output logic [ MSHR_IDX_W-1:0] o_c2_mshr,
+    output logic [  WAY_IDX_W-1:0] o_c2_way,
+    output logic [  WAY_IDX_W-1:0] o_c2_hit_way,
+    output logic [ MSHR_IDX_W-1:0] o_c2_mshr_hit_idx,
+    output logic [      MSHRS-1:0] o_c2_wb_match,
+    output logic [      MSHRS-1:0] o_c2_line_hits,
+    output logic [     LINE_W-1:0] o_c2_csb_data,
+    output logic [ LINE_BYTES-1:0] o_c2_csb_mask,
+
+    // C2 DECISION
+    output logic                      o_store_write,
+    output logic                      o_alloc_valid,
+    output l2a_op_e                   o_alloc_opcode,
+    output logic    [  WAY_IDX_W-1:0] o_alloc_way,
+    output logic                      o_evict_dirty,
+    output logic    [LINE_ADDR_W-1:0] o_evict_line,
+    output logic                      o_promote_valid,
+    output logic                      o_wb_alloc_valid,
+    output logic    [ MSHR_IDX_W-1:0] o_wb_alloc_mshr,
+    output logic    [LINE_ADDR_W-1:0] o_wb_alloc_line,
+    output logic                      o_probe_data_read,
+    output logic                      o_probe_lost_valid,
+    output logic                      o_state_wr_valid,
+    output logic    [  WAY_IDX_W-1:0] o_state_wr_way,
+    output mesi_e                     o_state_wr_state,
+    output logic                      o_touch_valid,
+    output logic    [  WAY_IDX_W-1:0] o_touch_way,
+    output logic                      o_tag_wr_valid,
+    output logic    [   L1D_WAYS-1:0] o_send_hold_ways,
+
+    // C3 READ AND C4 DATA
+    output logic                   o_c3_rd_valid,
+    output logic [  WAY_IDX_W-1:0] o_c3_rd_way,
+    output logic [  SET_IDX_W-1:0] o_c3_rd_set,
+    output logic                   o_c4_wb_valid,
+    output logic [   WB_IDX_W-1:0] o_c4_wb_buffer,
+    output logic                   o_c4_probe_valid,
+    output logic [PROBE_IDX_W-1:0] o_c4_probe_entry,
+
+    // ANSWERS
+    output logic                            o_miss_resp_valid,
+    output logic           [  LQ_IDX_W-1:0] o_miss_resp_idx,
+    output miss_status_e                    o_miss_resp_status,
+    output logic           [MSHR_IDX_W-1:0] o_miss_resp_mshr,
+    output logic                            o_csb_wr_resp_valid,
+    output logic           [ CSB_IDX_W-1:0] o_csb_wr_resp_entry,
+    output csb_wr_status_e                  o_csb_wr_resp_status,
+    output logic           [MSHR_IDX_W-1:0] o_csb_wr_resp_mshr,
+
+    // LINE EVENTS
+    output logic                   o_line_event_valid,
+    output logic [LINE_ADDR_W-1:0] o_line_event_line,
+    output logic                   o_line_event_invalid
+);
+
+  // CONTROLLER PIPELINE REGISTERS
+  logic                       c1_valid_r;
+  ctrl_op_e                   c1_op_r;
+  logic     [LINE_ADDR_W-1:0] c1_line_r;
+  logic     [  REQ_IDX_W-1:0] c1_req_idx_r;
+  logic                       c1_oldest_r;
+  logic                       c1_head_r;
+  logic                       c1_invalidate_r;
+  logic     [ MSHR_IDX_W-1:0] c1_mshr_r;
+  logic     [  WAY_IDX_W-1:0] c1_way_r;
+  mesi_e                      c1_fill_state_r;
+  logic                       c1_fill_tag_write_r;
+  logic     [     LINE_W-1:0] c1_csb_data_r;
+  logic     [ LINE_BYTES-1:0] c1_csb_mask_r;
+
+  logic                       c2_valid_r;
+  ctrl_op_e                   c2_op_r;
+  logic     [LINE_ADDR_W-1:0] c2_line_r;
+  logic     [  REQ_IDX_W-1:0] c2_req_idx_r;
+  logic                       c2_oldest_r;
+  logic                       c2_head_r;
+  logic                       c2_invalidate_r;
+  logic     [      MSHRS-1:0] c2_line_hits_r;
+  logic     [ MSHR_IDX_W-1:0] c2_mshr_r;
+  logic     [  WAY_IDX_W-1:0] c2_way_r;
+  mesi_e                      c2_fill_state_r;
+  logic                       c2_fill_tag_write_r;
+  logic     [     LINE_W-1:0] c2_csb_data_r;
+  logic     [ LINE_BYTES-1:0] c2_csb_mask_r;
+  logic                       c2_hit_r;
+  logic     [  WAY_IDX_W-1:0] c2_hit_way_r;
+  mesi_e                      c2_hit_state_r;
+  mesi_e                      c2_way_state_r;
+  logic                       c2_mshr_hit_r;
+  logic     [ MSHR_IDX_W-1:0] c2_mshr_hit_idx_r;
+  logic     [      MSHRS-1:0] c2_wb_match_r;
+  logic                       c2_victim_valid_r;
+  logic     [  WAY_IDX_W-1:0] c2_victim_way_r;
+  mesi_e                      c2_victim_state_r;
+  logic     [      TAG_W-1:0] c2_victim_tag_r;
+  logic                       c2_way_spare_r;
+  logic                       c2_clean_valid_r;
+  logic     [  WAY_IDX_W-1:0] c2_clean_way_r;
+  mesi_e                      c2_clean_state_r;
+  logic     [      TAG_W-1:0] c2_clean_tag_r;
+
+  logic                       c3_rd_valid_r;
+  logic     [  WAY_IDX_W-1:0] c3_rd_way_r;
+  logic     [  SET_IDX_W-1:0] c3_rd_set_r;
+  logic     [   WB_IDX_W-1:0] c3_rd_buffer_r;
+  logic                       c3_probe_r;
+  logic     [PROBE_IDX_W-1:0] c3_probe_entry_r;
+
+  logic                       c4_wb_valid_r;
+  logic     [   WB_IDX_W-1:0] c4_wb_buffer_r;
+  logic                       c4_probe_valid_r;
+  logic     [PROBE_IDX_W-1:0] c4_probe_entry_r;
+
+  // ARBITER
+  // Priority: fill completion, the oldest load's miss, a probe, deferred
+  // victim read, the store buffer write, then other misses. An operation
+  // whose set is in C1 or C2 waits.
+  logic     [  SET_IDX_W-1:0] fill_set;
+  logic     [  SET_IDX_W-1:0] probe_set;
+  logic                       probe_go;
+  logic                       pick_probe;
+  logic     [  SET_IDX_W-1:0] wbread_set;
+  logic     [  SET_IDX_W-1:0] miss_set;
+  logic     [  SET_IDX_W-1:0] csb_set;
+  logic                       fill_go;
+  logic                       wbread_go;
+  logic                       miss_go;
+  logic                       csb_go;
+  logic                       pick_fill;
+  logic                       pick_oldest;
+  logic                       pick_wbread;
+  logic                       pick_miss;
+  logic                       pick_csb;
+  logic                       pick_any;
+  logic     [  SET_IDX_W-1:0] pick_set;
+
+  function automatic logic set_busy(input logic [SET_IDX_W-1:0] set, input logic c1_valid,
+                                    input logic [SET_IDX_W-1:0] c1_set, input logic c2_valid,
+                                    input logic [SET_IDX_W-1:0] c2_set);
+    return (c1_valid && c1_set == set) || (c2_valid && c2_set == set);
+  endfunction
+
+  assign fill_set = i_fill_req_line[SET_IDX_W-1:0];
+  assign wbread_set = i_wbread_req_line[SET_IDX_W-1:0];
+  assign miss_set = i_miss_req_line[SET_IDX_W-1:0];
+  assign csb_set = i_csb_wr_line[SET_IDX_W-1:0];
+  assign probe_set = i_probe_req_line[SET_IDX_W-1:0];
+
+  assign fill_go = i_fill_req_valid && !set_busy(
+      fill_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+  );
+  assign wbread_go = i_wbread_req_valid && !set_busy(
+      wbread_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+  );
+  assign miss_go = i_miss_req_valid && !set_busy(
+      miss_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+  );
+  assign csb_go = i_csb_wr_valid && !set_busy(
+      csb_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+  );
+  assign probe_go = i_probe_req_valid && !set_busy(
+      probe_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+  );
+
+  assign pick_fill = fill_go;
+  assign pick_oldest = miss_go && i_miss_req_oldest && !fill_go;
+  assign pick_probe = probe_go && !fill_go && !pick_oldest;
+  assign pick_wbread = wbread_go && !fill_go && !pick_oldest && !probe_go;
+  assign pick_csb = csb_go && !fill_go && !pick_oldest && !probe_go && !wbread_go;
+  assign pick_miss = pick_oldest || (miss_go && !fill_go && !probe_go && !wbread_go && !csb_go);
+  assign pick_any = fill_go || probe_go || wbread_go || miss_go || csb_go;
+
+  always_comb begin
+    pick_set = csb_set;
+    if (pick_fill) begin
+      pick_set = fill_set;
+    end else if (pick_miss) begin
+      pick_set = miss_set;
+    end else if (pick_probe) begin
+      pick_set = probe_set;
+    end else if (pick_wbread) begin
+      pick_set = wbread_set;
+    end
+  end
+
+  assign o_miss_req_ready = pick_miss;
+  assign o_csb_wr_ready   = pick_csb;
+
+  // C0 TO C1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c1_valid_r <= 1'b0;
+    end else begin
+      c1_valid_r <= pick_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_fill) begin
+      c1_op_r             <= OP_FILL;
+      c1_line_r           <= i_fill_req_line;
+      c1_mshr_r           <= i_fill_req_mshr;
+      c1_way_r            <= i_fill_req_way;
+      c1_fill_state_r     <= i_fill_req_state;
+      c1_fill_tag_write_r <= i_fill_req_tag_write;
+      c1_oldest_r         <= 1'b0;
+    end else if (pick_miss) begin
+      c1_op_r      <= OP_MISS;
+      c1_line_r    <= i_miss_req_line;
+      c1_req_idx_r <= REQ_IDX_W'(i_miss_req_idx);
+      c1_oldest_r  <= i_miss_req_oldest;
+    end else if (pick_probe) begin
+      c1_op_r         <= OP_PROBE;
+      c1_line_r       <= i_probe_req_line;
+      c1_req_idx_r    <= REQ_IDX_W'(i_probe_req_entry);
+      c1_invalidate_r <= i_probe_req_invalidate;
+      c1_oldest_r     <= 1'b0;
+    end else if (pick_wbread) begin
+      c1_op_r     <= OP_WBREAD;
+      c1_line_r   <= i_wbread_req_line;
+      c1_mshr_r   <= i_wbread_req_mshr;
+      c1_way_r    <= i_wbread_req_way;
+      c1_oldest_r <= i_wbread_req_prio;
+    end else if (pick_csb) begin
+      c1_op_r       <= OP_CSB;
+      c1_line_r     <= i_csb_wr_line;
+      c1_req_idx_r  <= REQ_IDX_W'(i_csb_wr_entry);
+      c1_csb_data_r <= i_csb_wr_data;
+      c1_csb_mask_r <= i_csb_wr_mask;
+      c1_head_r     <= i_csb_wr_head;
+      c1_oldest_r   <= 1'b0;
+    end
+  end
+
+  // C1 LOOKUP
+  logic [ L1D_WAYS-1:0] c1_hit_ways;
+  logic [WAY_IDX_W-1:0] c1_hit_way;
+  logic [ L1D_WAYS-1:0] c1_open_ways;
+
+  assign c1_open_ways = ~i_mshr_lookup_reserved;
+
+  always_comb begin
+    c1_hit_way = '0;
+    for (int way = 0; way < L1D_WAYS; way++) begin
+      c1_hit_ways[way] = (i_lookup_state[way] != MESI_I)
+          && (i_tag_rd_tags[way] == c1_line_r[LINE_ADDR_W-1:SET_IDX_W]);
+      if (c1_hit_ways[way]) begin
+        c1_hit_way = WAY_IDX_W'(way);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c2_valid_r <= 1'b0;
+    end else begin
+      c2_valid_r <= c1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c2_op_r             <= c1_op_r;
+    c2_line_r           <= c1_line_r;
+    c2_req_idx_r        <= c1_req_idx_r;
+    c2_oldest_r         <= c1_oldest_r;
+    c2_head_r           <= c1_head_r;
+    c2_invalidate_r     <= c1_invalidate_r;
+    c2_line_hits_r      <= i_mshr_lookup_lines;
+    c2_mshr_r           <= c1_mshr_r;
+    c2_way_r            <= c1_way_r;
+    c2_fill_state_r     <= c1_fill_state_r;
+    c2_fill_tag_write_r <= c1_fill_tag_write_r;
+    c2_way_state_r      <= i_lookup_state[c1_way_r];
+    c2_hit_r            <= |c1_hit_ways;
+    c2_hit_way_r        <= c1_hit_way;
+    c2_hit_state_r      <= i_lookup_state[c1_hit_way];
+    c2_mshr_hit_r       <= i_mshr_lookup_hit;
+    c2_mshr_hit_idx_r   <= i_mshr_lookup_mshr;
+    c2_wb_match_r       <= i_mshr_lookup_wb_match;
+    c2_victim_valid_r   <= i_victim_valid;
+    c2_victim_way_r     <= i_victim_way;
+    c2_victim_state_r   <= i_lookup_state[i_victim_way];
+    c2_victim_tag_r     <= i_tag_rd_tags[i_victim_way];
+    c2_way_spare_r      <= |(c1_open_ways & (c1_open_ways - 1'b1));
+    c2_clean_valid_r    <= i_clean_valid;
+    c2_clean_way_r      <= i_clean_way;
+    c2_clean_state_r    <= i_lookup_state[i_clean_way];
+    c2_clean_tag_r      <= i_tag_rd_tags[i_clean_way];
+    if (c1_valid_r && c1_op_r == OP_CSB) begin
+      c2_csb_data_r <= c1_csb_data_r;
+      c2_csb_mask_r <= c1_csb_mask_r;
+    end
+  end
+
+  // C2 DECISION
+  logic           [ SET_IDX_W-1:0] c2_set;
+  logic                            c2_miss;
+  logic                            c2_csb;
+  logic                            c2_fill;
+  logic                            c2_wbread;
+  logic                            c2_probe;
+  logic                            probe_data_read;
+  logic                            store_hit;
+  logic                            fill_collision;
+  logic           [ WAY_IDX_W-1:0] rd_way;
+  logic                            wb_alloc_valid;
+  logic                            tag_wr_valid;
+  logic                            miss_resp_valid;
+  miss_status_e                    miss_resp_status;
+  logic           [MSHR_IDX_W-1:0] miss_resp_mshr;
+  logic                            csb_resp_valid;
+  csb_wr_status_e                  csb_resp_status;
+  logic           [MSHR_IDX_W-1:0] csb_resp_mshr;
+
+  assign c2_set    = c2_line_r[SET_IDX_W-1:0];
+  assign c2_miss   = c2_valid_r && c2_op_r == OP_MISS;
+  assign c2_csb    = c2_valid_r && c2_op_r == OP_CSB;
+  assign c2_fill   = c2_valid_r && c2_op_r == OP_FILL;
+  assign c2_wbread = c2_valid_r && c2_op_r == OP_WBREAD;
+  assign c2_probe  = c2_valid_r && c2_op_r == OP_PROBE;
+
+  mfl_l1d_decide #(
+      .L1D_WAYS(L1D_WAYS),
+      .MSHRS   (MSHRS)
+  ) u_decide (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_miss              (c2_miss),
+      .i_csb               (c2_csb),
+      .i_fill              (c2_fill),
+      .i_wbread            (c2_wbread),
+      .i_probe             (c2_probe),
+      .i_line              (c2_line_r),
+      .i_oldest            (c2_oldest_r),
+      .i_invalidate        (c2_invalidate_r),
+      .i_mshr              (c2_mshr_r),
+      .i_way               (c2_way_r),
+      .i_fill_state        (c2_fill_state_r),
+      .i_fill_tag_write    (c2_fill_tag_write_r),
+      .i_csb_mask          (c2_csb_mask_r),
+      .i_hit               (c2_hit_r),
+      .i_hit_way           (c2_hit_way_r),
+      .i_hit_state         (c2_hit_state_r),
+      .i_mshr_hit          (c2_mshr_hit_r),
+      .i_mshr_hit_idx      (c2_mshr_hit_idx_r),
+      .i_line_hits         (c2_line_hits_r),
+      .i_victim_valid      (c2_victim_valid_r),
+      .i_victim_way        (c2_victim_way_r),
+      .i_victim_state      (c2_victim_state_r),
+      .i_victim_tag        (c2_victim_tag_r),
+      .i_way_spare         (c2_way_spare_r),
+      .i_clean_valid       (c2_clean_valid_r),
+      .i_clean_way         (c2_clean_way_r),
+      .i_clean_state       (c2_clean_state_r),
+      .i_clean_tag         (c2_clean_tag_r),
+      .i_free_count        (i_free_count),
+      .i_free_mshr         (i_free_mshr),
+      .i_wb_free           (i_wb_free),
+      .i_wb_spare          (i_wb_spare),
+      .i_wbread_waiting    (i_wbread_waiting),
+      .i_owed              (i_owed),
+      .i_fill_wr_valid     (i_fill_wr_valid),
+      .i_fill_wr_way       (i_fill_wr_way),
+      .i_fill_wr_beat      (i_fill_wr_beat),
+      .o_miss_resp_valid   (miss_resp_valid),
+      .o_miss_resp_status  (miss_resp_status),
+      .o_miss_resp_mshr    (miss_resp_mshr),
+      .o_csb_resp_valid    (csb_resp_valid),
+      .o_csb_resp_status   (csb_resp_status),
+      .o_csb_resp_mshr     (csb_resp_mshr),
+      .o_store_hit         (store_hit),
+      .o_fill_collision    (fill_collision),
+      .o_store_write       (o_store_write),
+      .o_alloc_valid       (o_alloc_valid),
+      .o_alloc_opcode      (o_alloc_opcode),
+      .o_alloc_way         (o_alloc_way),
+      .o_evict_dirty       (o_evict_dirty),
+      .o_evict_line        (o_evict_line),
+      .o_promote_valid     (o_promote_valid),
+      .o_wb_alloc_valid    (wb_alloc_valid),
+      .o_wb_alloc_mshr     (o_wb_alloc_mshr),
+      .o_wb_alloc_line     (o_wb_alloc_line),
+      .o_rd_way            (rd_way),
+      .o_probe_data_read   (probe_data_read),
+      .o_probe_lost_valid  (o_probe_lost_valid),
+      .o_state_wr_valid    (o_state_wr_valid),
+      .o_state_wr_way      (o_state_wr_way),
+      .o_state_wr_state    (o_state_wr_state),
+      .o_touch_valid       (o_touch_valid),
+      .o_touch_way         (o_touch_way),
+      .o_tag_wr_valid      (tag_wr_valid),
+      .o_line_event_valid  (o_line_event_valid),
+      .o_line_event_line   (o_line_event_line),
+      .o_line_event_invalid(o_line_event_invalid)
+  );
+
+  // C2 TO C3 AND C4
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c3_rd_valid_r       <= 1'b0;
+      c3_probe_r          <= 1'b0;
+      c4_wb_valid_r       <= 1'b0;
+      c4_probe_valid_r    <= 1'b0;
+      o_miss_resp_valid   <= 1'b0;
+      o_csb_wr_resp_valid <= 1'b0;
+    end else begin
+      c3_rd_valid_r       <= wb_alloc_valid || probe_data_read;
+      c3_probe_r          <= probe_data_read;
+      c4_wb_valid_r       <= c3_rd_valid_r && !c3_probe_r;
+      c4_probe_valid_r    <= c3_rd_valid_r && c3_probe_r;
+      o_miss_resp_valid   <= miss_resp_valid;
+      o_csb_wr_resp_valid <= csb_resp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c3_rd_way_r          <= rd_way;
+    c3_rd_set_r          <= c2_set;
+    c3_rd_buffer_r       <= i_wb_free_buffer;
+    c3_probe_entry_r     <= PROBE_IDX_W'(c2_req_idx_r);
+    c4_wb_buffer_r       <= c3_rd_buffer_r;
+    c4_probe_entry_r     <= c3_probe_entry_r;
+    o_miss_resp_idx      <= LQ_IDX_W'(c2_req_idx_r);
+    o_miss_resp_status   <= miss_resp_status;
+    o_miss_resp_mshr     <= miss_resp_mshr;
+    o_csb_wr_resp_entry  <= CSB_IDX_W'(c2_req_idx_r);
+    o_csb_wr_resp_status <= csb_resp_status;
+    o_csb_wr_resp_mshr   <= csb_resp_mshr;
+  end
+
+  // STORES REFUSED FOR A FILL BEAT
+  // Such a store holds back read requests whose fill would use its way until it
+  // is answered otherwise. Only grants requested before its refusal can then
+  // meet it, so it is refused at most twice per request then outstanding. The
+  // hold relies on the store buffer sending a refused entry again.
+  logic [CSB_ENTRIES-1:0]                starved_r;
+  logic [CSB_ENTRIES-1:0][WAY_IDX_W-1:0] starved_way_r;
+  logic [  CSB_IDX_W-1:0]                c2_csb_entry;
+
+  assign c2_csb_entry = CSB_IDX_W'(c2_req_idx_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      starved_r <= '0;
+    end else if (c2_csb) begin
+      starved_r[c2_csb_entry] <= store_hit && fill_collision;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c2_csb) begin
+      starved_way_r[c2_csb_entry] <= c2_hit_way_r;
+    end
+  end
+
+  always_comb begin
+    o_send_hold_ways = '0;
+    for (int entry = 0; entry < CSB_ENTRIES; entry++) begin
+      if (starved_r[entry]) begin
+        o_send_hold_ways[starved_way_r[entry]] = 1'b1;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign o_fill_req_accept   = pick_fill;
+  assign o_wbread_req_accept = pick_wbread;
+  assign o_probe_req_accept  = pick_probe;
+  assign o_tag_rd_valid      = pick_any;
+  assign o_tag_rd_set        = pick_set;
+  assign o_lookup_line       = c1_line_r;
+  assign o_c2_miss           = c2_miss;
+  assign o_c2_csb            = c2_csb;
+  assign o_c2_fill           = c2_fill;
+  assign o_c2_wbread         = c2_wbread;
+  assign o_c2_probe          = c2_probe;
+  assign o_c2_line           = c2_line_r;
+  assign o_c2_req_idx        = c2_req_idx_r;
+  assign o_c2_oldest         = c2_oldest_r;
+  assign o_c2_head           = c2_head_r;
+  assign o_c2_mshr           = c2_mshr_r;
+  assign o_c2_way            = c2_way_r;
+  assign o_c2_hit_way        = c2_hit_way_r;
+  assign o_c2_mshr_hit_idx   = c2_mshr_hit_idx_r;
+  assign o_c2_wb_match       = c2_wb_match_r;
+  assign o_c2_line_hits      = c2_line_hits_r;
+  assign o_c2_csb_data       = c2_csb_data_r;
+  assign o_c2_csb_mask       = c2_csb_mask_r;
+  assign o_wb_alloc_valid    = wb_alloc_valid;
+  assign o_probe_data_read   = probe_data_read;
+  assign o_tag_wr_valid      = tag_wr_valid;
+  assign o_c3_rd_valid       = c3_rd_valid_r;
+  assign o_c3_rd_way         = c3_rd_way_r;
+  assign o_c3_rd_set         = c3_rd_set_r;
+  assign o_c4_wb_valid       = c4_wb_valid_r;
+  assign o_c4_wb_buffer      = c4_wb_buffer_r;
+  assign o_c4_probe_valid    = c4_probe_valid_r;
+  assign o_c4_probe_entry    = c4_probe_entry_r;
+
+  // ASSERTIONS
+  one_answer_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_miss_resp_valid && o_csb_wr_resp_valid));
+  miss_ready_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_miss_req_ready |-> i_miss_req_valid);
+  csb_ready_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_csb_wr_ready |-> i_csb_wr_valid);
+  pipe_sets_apart_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c1_valid_r && c2_valid_r |-> c1_line_r[SET_IDX_W-1:0] != c2_set);
+  tag_write_invalid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_wr_valid |-> c2_way_state_r == MESI_I);
+  fill_way_reserved_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c2_fill && !c2_fill_tag_write_r |-> c2_way_state_r == MESI_S);
+  probe_not_granted_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c2_probe |-> (c2_line_hits_r & i_owed) == '0);
+
+endmodule
