@@ -19,6 +19,7 @@ SOURCES = [
     "rtl/mfl_l1d_decide.sv",
     "rtl/mfl_l1d_probe.sv",
     "rtl/mfl_l1d_ack.sv",
+    "rtl/mfl_l1d_ctrl.sv",
     "rtl/mfl_l1d.sv",
 ]
 
