@@ -15,6 +15,10 @@ TIMEOUT_S = 600
 # CI runs the fixed seeds. A non-zero offset moves every seed, for soak runs.
 SEED_OFFSET = int(os.environ.get("MFL_SEED_OFFSET", "0"))
 
+# The second agent probes and writes the lines of every random test, and a
+# probe waits on B in the first cycle after each reset.
+PROBES = {"probe_rate": 0.02, "probe_after_reset_rate": 1.0}
+
 
 def describe(env):
     counters = env.counters
@@ -23,7 +27,8 @@ def describe(env):
             f"{counters.flushes_injected} injected flushes, {counters.wrong_paths} wrong paths, "
             f"{counters.exceptions} exceptions, {counters.replays} replays, "
             f"{counters.tlb_misses} DTLB misses, {counters.l2_reads} reads, "
-            f"{counters.l2_upgrades} upgrades, {counters.l2_writebacks} writebacks")
+            f"{counters.l2_upgrades} upgrades, {counters.l2_writebacks} writebacks; second agent "
+            f"{env.l2.stats}")
 
 
 async def mixed_run(dut, seed, knobs, count, pool_options=None, stream_options=None):
@@ -43,13 +48,13 @@ async def mixed_run(dut, seed, knobs, count, pool_options=None, stream_options=N
 @cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
 async def plain_mix(dut):
     """Loads and stores of every size and alignment over eight lines, no injected events."""
-    await mixed_run(dut, 101, Knobs(), 3000)
+    await mixed_run(dut, 101, Knobs(**PROBES), 3000)
 
 
 @cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
 async def dense_aliasing(dut):
     """Two lines only, back-to-back issue and late store data, so loads meet stores in every stage."""
-    knobs = Knobs(issue_delay=(1, 2), std_delay=(1, 16), oldest_first_rate=0.2, retire_rate=0.6)
+    knobs = Knobs(issue_delay=(1, 2), std_delay=(1, 16), oldest_first_rate=0.2, retire_rate=0.6, **PROBES)
     await mixed_run(dut, 102, knobs, 3000, pool_options={"lines": 2},
                     stream_options={"load_rate": 0.5, "dep_rate": 0.2, "data_dep_rate": 0.15})
 
@@ -57,7 +62,7 @@ async def dense_aliasing(dut):
 @cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
 async def full_queues(dut):
     """Slow retire and late store data, so the LQ and SQ fill and allocation waits on the free counts."""
-    knobs = Knobs(alloc_rate=1.0, retire_rate=0.15, std_delay=(1, 40), issue_delay=(1, 12))
+    knobs = Knobs(alloc_rate=1.0, retire_rate=0.15, std_delay=(1, 40), issue_delay=(1, 12), **PROBES)
     await mixed_run(dut, 109, knobs, 2500, pool_options={"lines": 6},
                     stream_options={"load_rate": 0.45})
 
@@ -67,14 +72,14 @@ async def set_conflicts_with_l2_backpressure(dut):
     """Twelve lines on each of two sets, so dirty lines are evicted in mid-traffic, with random
     ready on channels A and C, slow grants with gaps between beats, and mostly Shared grants."""
     knobs = Knobs(l2a_ready_rate=0.35, l2c_ready_rate=0.35, l2_beat_gap_rate=0.6,
-                  l2_latency=(4, 60), l2_wback_latency=(1, 30), l2_exclusive_rate=0.25)
+                  l2_latency=(4, 60), l2_wback_latency=(1, 30), l2_exclusive_rate=0.25, **PROBES)
     await mixed_run(dut, 103, knobs, 2500, pool_options={"lines": 24, "sets": 2, "pages": 12})
 
 
 @cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
 async def dtlb_misses_and_faults(dut):
     """DTLB misses with refills, remapped pages with a synonym, page and access faults, misaligned ops."""
-    knobs = Knobs(tlb_miss_rate=0.15, tlb_walk=(0, 24), tlb_spurious_refill_rate=0.02)
+    knobs = Knobs(tlb_miss_rate=0.15, tlb_walk=(0, 24), tlb_spurious_refill_rate=0.02, **PROBES)
     await mixed_run(dut, 104, knobs, 2500,
                     pool_options={"remap": True, "synonym": True, "faults": True},
                     stream_options={"misalign_rate": 0.03, "fault_rate": 0.04})
@@ -85,7 +90,7 @@ async def partial_flushes(dut):
     """Partial flushes at random ids and mispredicted paths, with allocation and issue in flush
     cycles and the whole ROB of 256 ids in use."""
     knobs = Knobs(flush_rate=0.03, wrong_path_rate=0.04, alloc_in_flush_rate=0.7,
-                  issue_in_flush_rate=0.7, order_flush_delay=(0, 4), rob_window=256)
+                  issue_in_flush_rate=0.7, order_flush_delay=(0, 4), rob_window=256, **PROBES)
     await mixed_run(dut, 105, knobs, 3000)
 
 
@@ -93,7 +98,7 @@ async def partial_flushes(dut):
 async def everything_at_once(dut):
     """All of the above together, with gaps in the ROB ids so that they wrap often."""
     knobs = Knobs(flush_rate=0.02, wrong_path_rate=0.02, tlb_miss_rate=0.05,
-                  l2a_ready_rate=0.6, l2c_ready_rate=0.6, l2_beat_gap_rate=0.4, rob_gap=(0, 3))
+                  l2a_ready_rate=0.6, l2c_ready_rate=0.6, l2_beat_gap_rate=0.4, rob_gap=(0, 3), **PROBES)
     await mixed_run(dut, 106, knobs, 3000,
                     pool_options={"lines": 30, "sets": 3, "pages": 10, "remap": True, "faults": True},
                     stream_options={"misalign_rate": 0.01, "fault_rate": 0.02})
@@ -106,7 +111,7 @@ async def reset_mid_traffic(dut):
     rng = random.Random(seed)
     pool = AddressPool.small(rng, lines=10)
     knobs = Knobs(alloc_rate=1.0, flush_rate=0.01, l2a_ready_rate=0.7, l2c_ready_rate=0.7,
-                  tlb_miss_rate=0.05)
+                  tlb_miss_rate=0.05, **PROBES)
     env = LsuEnv(dut, BUILD, seed, knobs, pages=pool.pages, log=dut._log)
     await env.start()
     for stop in (150, 37, 400, 2, 900):
@@ -127,7 +132,8 @@ async def access_in_first_cycle(dut):
     """A store and a load to one address, allocated in the first cycle after reset and issued in the second."""
     seed = 108 + SEED_OFFSET
     rng = random.Random(seed)
-    knobs = Knobs(alloc_rate=1.0, issue_rate=1.0, oldest_first_rate=1.0, issue_delay=(1, 1), std_delay=(1, 1))
+    knobs = Knobs(alloc_rate=1.0, issue_rate=1.0, oldest_first_rate=1.0, issue_delay=(1, 1), std_delay=(1, 1),
+                  **PROBES)
     env = LsuEnv(dut, BUILD, seed, knobs, log=dut._log)
     await env.start()
     for _ in range(3):

@@ -50,6 +50,7 @@ BUILDS = {
 LOAD, STA, STD = 0, 1, 2
 EXT_ZERO, EXT_SIGN, EXT_NANBOX = 0, 1, 2
 A_READ_SHARED, A_READ_UNIQUE, A_UPGRADE = 0, 1, 2
+B_PROBE_INVALIDATE, B_PROBE_SHARED = 0, 1
 C_WRITEBACK, C_PROBE_ACK, C_PROBE_ACK_DATA = 0, 1, 2
 D_GRANT_DATA, D_GRANT, D_WB_ACK = 0, 1, 2
 GRANT_SHARED, GRANT_EXCLUSIVE = 0, 1
@@ -110,6 +111,17 @@ class Knobs:
     l2a_ready_rate: float = 1.0
     l2c_ready_rate: float = 1.0
     l2_exclusive_rate: float = 0.5    # a ReadShared is granted Exclusive
+
+    # Second agent behind the L2. Off by default, so that tests written before
+    # probes keep their stimulus.
+    probe_rate: float = 0.0           # the agent starts an access to a line, per cycle
+    probe_write_share: float = 0.6    # the access writes the line rather than reads it
+    probe_held_share: float = 0.7     # the line is one the directory lists in the L1
+    probe_force_rate: float = 0.2     # a probe is sent although the directory needs none
+    probe_after_reset_rate: float = 0.0  # a probe waits on B in the first cycle after reset
+    probe_wait_limit: int = 64        # cycles with C ready that a probe may wait for o_l2b_ready
+    probe_answer_limit: int = 1000    # probe accepted to the last beat of its answer
+    compack_limit: int = None         # last beat of a grant to its CompAck, None for the build's bound
 
     # Limits
     watchdog: int = 5000              # cycles without a retire or a completion

@@ -179,9 +179,10 @@ class DutPort:
         put("i_tlb_resp_access_fault", pack(drive.tlb_access_fault, 1))
         put("i_tlb_refill", drive.tlb_refill)
         put("i_l2a_ready", drive.a_ready)
-        put("i_l2b_valid", 0)
-        put("i_l2b_opcode", 0)
-        put("i_l2b_addr", 0)
+        put("i_l2b_valid", drive.b_valid)
+        if drive.b_valid:
+            put("i_l2b_opcode", drive.b_opcode)
+            put("i_l2b_addr", drive.b_addr)
         put("i_l2c_ready", drive.c_ready)
         put("i_l2d_valid", drive.d_valid)
         if drive.d_valid:

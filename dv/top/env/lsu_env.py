@@ -129,6 +129,8 @@ class LsuEnv:
         lines = sorted(self.epoch_lines)
         pool = AddressPool(lines, self.pages)
         await self.run(readback(pool))
+        # The second agent stops, so that memory settles
+        self.l2.agent_paused = True
         await self.idle(settle)
         await self.run(sweep(pool, self.cfg.l1d_ways))
         quiet = 0
@@ -136,8 +138,10 @@ class LsuEnv:
             await self.idle(1)
             quiet = quiet + 1 if self.l2.idle() else 0
         lines_pa = set(self.model.written_lines()) | self.l2.written
+        self.l2.agent_paused = False
         for line in sorted(lines_pa):
-            seen, expected = self.l2.line(line), self.model.line(line)
+            seen = self.l2.line(line)
+            expected = self.l2.expected_line(line, self.model, seen)
             if seen != expected:
                 diff = [i for i in range(LINE_BYTES) if seen[i] != expected[i]]
                 self.sb.fail(self.cycle, f"memory line {line << 6:#x} differs from the model at bytes "

@@ -71,6 +71,7 @@ class Expect:
     pa: int = None
     value: int = None         # load result, extended
     data: int = None          # store data register, of which the store writes the low bytes
+    older: tuple = ()         # per loaded byte, own stores to it older than the load
 
 
 class PageMap:
@@ -123,10 +124,12 @@ class RefModel:
         self.seed = seed
         self.pages = pages or PageMap()
         self.mem = {}
+        self.stores_to = {}
 
     def fork(self):
         other = RefModel(self.seed, self.pages)
         other.mem = dict(self.mem)
+        other.stores_to = dict(self.stores_to)
         return other
 
     def read_byte(self, pa):
@@ -156,10 +159,12 @@ class RefModel:
             return Expect(cause=cause, tval=op.addr, data=None if op.is_load else value)
         pa = self.pages.translate(op.addr)
         if op.is_load:
-            return Expect(pa=pa, value=extend(self.read(pa, op.nbytes), op.size, op.ext))
+            older = tuple(self.stores_to.get(pa + i, 0) for i in range(op.nbytes))
+            return Expect(pa=pa, value=extend(self.read(pa, op.nbytes), op.size, op.ext), older=older)
         value = (op.data if data is None else data) & MASK64
         for i in range(op.nbytes):
             self.mem[pa + i] = (value >> (8 * i)) & 0xFF
+            self.stores_to[pa + i] = self.stores_to.get(pa + i, 0) + 1
         return Expect(pa=pa, data=value)
 
     def evaluate(self, ops):
@@ -186,3 +191,34 @@ def overlap(pa_a, size_a, pa_b, size_b):
 
 def covers(pa_outer, size_outer, pa_inner, size_inner):
     return pa_outer <= pa_inner and pa_inner + (1 << size_inner) <= pa_outer + (1 << size_outer)
+
+
+def store_dependences(ops, pages, window=None):
+    """For each operation of a program, the index of the youngest older store to any of a load's bytes.
+
+    Entries are None for stores, for loads that no older store reaches and
+    for operations that fault. With `window` only stores at most that many
+    operations older count. This is the store a perfect store-set
+    prediction would name, and it comes from program order alone.
+    """
+    model = RefModel(0, pages)
+    found = []
+    stores = []
+    for i, op in enumerate(ops):
+        if model.cause(op) is not None:
+            found.append(None)
+            continue
+        pa = pages.translate(op.addr)
+        if not op.is_load:
+            stores.append((i, pa, op.size))
+            found.append(None)
+            continue
+        match = None
+        for index, store_pa, size in reversed(stores):
+            if window is not None and i - index > window:
+                break
+            if overlap(store_pa, size, pa, op.size):
+                match = index
+                break
+        found.append(match)
+    return found

@@ -77,6 +77,9 @@ class Drive:
         self.tlb_access_fault = [0] * ports
         self.tlb_refill = 0
         self.a_ready = 0
+        self.b_valid = 0
+        self.b_opcode = 0
+        self.b_addr = 0
         self.c_ready = 0
         self.d_valid = 0
         self.d_opcode = 0

@@ -1,5 +1,7 @@
+from collections import deque
+
 from .config import LOAD, STA, STD
-from .model import covers, overlap
+from .model import covers, extend, overlap
 
 
 class CheckError(AssertionError):
@@ -14,12 +16,19 @@ class Scoreboard:
     still live while their outputs of that cycle are checked. Rules that an
     output of that cycle may still break, because a flush in the same cycle
     excuses it, are kept and settled at the end of the cycle.
+
+    With the L2's second agent writing, a load byte may also hold a value
+    the agent wrote after the load's youngest older own store, and loads of
+    one byte in program order must not see an older value after a newer
+    one. The L2 model (`agent`) keeps the agent's writes and is told of
+    every committed store.
     """
 
     def __init__(self, cfg, counters, log=None):
         self.cfg = cfg
         self.counters = counters
         self.log = log
+        self.agent = None
         self.reset()
 
     def reset(self):
@@ -35,6 +44,8 @@ class Scoreboard:
         self.sq_owner = {}
         self.order_uop = None
         self.first_cycle = None
+        self.uncommitted = deque()     # STDs in allocation order, until retired or removed
+        self.floor = {}                # pa -> (older own stores, oldest version a later load may see)
 
     def fail(self, c, message):
         raise CheckError(f"cycle {c}: {message}")
@@ -61,6 +72,8 @@ class Scoreboard:
             self.sq_owner[uop.sq] = uop
         elif uop.sq != uop.partner.sq:
             self.fail(c, f"{uop} got SQ index {uop.sq}, its STA has {uop.partner.sq}")
+        else:
+            self.uncommitted.append(uop)
 
     def issued(self, c, uop):
         if uop.kind == LOAD:
@@ -82,8 +95,6 @@ class Scoreboard:
                 self.fail(c, f"first cycle after reset shows free counts {obs.lq_free}, {obs.sq_free}")
             if not all(obs.ld_ready) or not obs.sta_ready or not obs.std_ready:
                 self.fail(c, "an issue ready is low in the first cycle after reset")
-        if obs.lq_hold:
-            self.fail(c, f"hold bits {obs.lq_hold:#x} set, but no hold source is built")
         if obs.seq_cmpl_valid:
             self.fail(c, "sequencer completion, but FENCE, AMO, LR and SC are never allocated")
         if obs.lq_free > cfg.lq_entries - core.lq_live:
@@ -121,10 +132,12 @@ class Scoreboard:
             expect = uop.expect
             if expect.cause is not None:
                 self.fail(c, f"{uop} delivered {obs.data[pipe]:#x}, expected exception cause {expect.cause}")
-            if obs.data[pipe] != expect.value and self._unseen_store(c, uop, core) is None:
+            versions = self._agent_versions(uop, obs.data[pipe], c)
+            if (((versions is None and obs.data[pipe] != expect.value) or versions == [])
+                    and self._unseen_store(c, uop, core) is None):
                 self.fail(c, f"{uop} returned {obs.data[pipe]:#018x}, expected {expect.value:#018x} "
                              f"(pa {expect.pa:#x}), and every older store to its bytes resolved "
-                             f"in time for it to be seen")
+                             f"in time for it to be seen{self._agent_note(expect)}")
             uop.data = c
             uop.value = obs.data[pipe]
             uop.cmpl = c
@@ -247,9 +260,11 @@ class Scoreboard:
             if uop.data is None:
                 self.fail(c, f"ordering-flush request for {uop}, which has returned no value")
             store = self._violated_store(c, uop, core)
-            if store is None:
-                self.fail(c, f"ordering-flush request for {uop} (data at {uop.data}) with no older "
-                             f"overlapping store whose STA completed at or after that cycle")
+            if store is None and not self._line_taken(c, uop, core):
+                self.fail(c, f"ordering-flush request for {uop} (issued {uop.issue}, data at {uop.data}) with "
+                             f"no older overlapping store whose STA completed at or after that cycle, and no "
+                             f"older load to its line delivered after it"
+                             f"{self._line_note(uop, core)}")
             core.order = uop
             core.order_due = None
         self.order_uop = uop
@@ -271,9 +286,94 @@ class Scoreboard:
         return None
 
     def retiring_load(self, c, uop):
-        if uop.value != uop.expect.value:
+        versions = self._agent_versions(uop, uop.value, uop.data)
+        if (versions is None and uop.value != uop.expect.value) or versions == []:
             self.fail(c, f"{uop} retires with {uop.value:#018x} returned at cycle {uop.data}, expected "
-                         f"{uop.expect.value:#018x}; no ordering flush was requested for it in time")
+                         f"{uop.expect.value:#018x}; no ordering flush was requested for it in time"
+                         f"{self._agent_note(uop.expect)}")
+        if versions:
+            self._coherent(c, uop, versions)
+
+    # SECOND AGENT
+    def _agent_versions(self, uop, value, delivered):
+        """Per byte, the versions a load value can be, when the agent wrote any of its bytes.
+
+        None when the agent never wrote them, so the model's value is the
+        only one, and an empty list when some byte matches no version.
+        """
+        agent = self.agent
+        if agent is None or not agent.history:
+            return None
+        expect = uop.expect
+        nbytes = uop.op.nbytes
+        pa = expect.pa
+        if not any(pa + i in agent.history for i in range(nbytes)):
+            return None
+        mask = (1 << (8 * nbytes)) - 1
+        raw = value & mask
+        if extend(raw, uop.op.size, uop.op.ext) != value:
+            return []
+        own = expect.value & mask
+        older = expect.older or (0,) * nbytes
+        found = []
+        for i in range(nbytes):
+            shift = 8 * i
+            versions = agent.versions(pa + i, (raw >> shift) & 0xFF, (own >> shift) & 0xFF, older[i],
+                                      uop.issue, delivered)
+            if not versions:
+                return []
+            found.append(versions)
+        return found
+
+    def _line_taken(self, c, load, core):
+        """The load-load rule: an older load to the load's line delivered after it, so the line may
+        have left the L1 in between.
+
+        The line leaves by a ProbeInvalidate or by an eviction, and a clean
+        eviction is not seen at the ports, nor is the older load's line read
+        again when it forwards. So only the older load is required.
+        """
+        if load.expect.pa is None:
+            return False
+        line = load.expect.pa >> 6
+        return any(u.kind == LOAD and u.seq < load.seq and u.removed is None and u.expect.pa is not None
+                   and u.expect.pa >> 6 == line and u.data is not None and load.data <= u.data <= c
+                   for u in core.rob)
+
+    def _line_note(self, load, core):
+        if self.agent is None or load.expect.pa is None:
+            return ""
+        line = load.expect.pa >> 6
+        older = [(u, u.issue, u.data) for u in core.rob
+                 if u.kind == LOAD and u.seq < load.seq and u.expect.pa is not None and u.expect.pa >> 6 == line]
+        trail = [entry for entry in self.agent.log if entry[3] == line][-8:]
+        return f"; older loads of the line (issue, data) {older}; its last messages {trail}"
+
+    def _agent_note(self, expect):
+        agent = self.agent
+        if agent is None or expect.pa is None:
+            return ""
+        writes = [(pa, [(w.time, w.value) for w in agent.history[pa]])
+                  for pa in range(expect.pa, expect.pa + 8) if pa in agent.history]
+        return f"; agent writes (cycle, byte) {writes}" if writes else ""
+
+    def _coherent(self, c, uop, versions):
+        """Loads of one byte in program order never see an older version after a newer one."""
+        expect = uop.expect
+        older = expect.older or (0,) * len(versions)
+        for i, found in enumerate(versions):
+            pa = expect.pa + i
+            previous = self.floor.get(pa)
+            if previous is not None and previous[0] == older[i]:
+                feasible = [v for v in found if v >= previous[1]]
+                if not feasible:
+                    self.fail(c, f"{uop} read byte {pa:#x} as version {sorted(found)} (-1 the own store or "
+                                 f"memory, k the agent's k-th write) after the older {previous[2]} read "
+                                 f"version {previous[1]}: new then old")
+                floor = min(feasible)
+            else:
+                floor = min(found)
+            self.floor[pa] = (older[i], floor, uop)
 
     def _violated_store(self, c, load, core):
         """An older store that the load can have missed, or None."""
@@ -298,6 +398,12 @@ class Scoreboard:
     def end_cycle(self, c, core, flushed):
         if flushed:
             self.flush_cycles.add(c)
+        uncommitted = self.uncommitted
+        while uncommitted and (uncommitted[0].retire is not None or uncommitted[0].removed is not None):
+            std = uncommitted.popleft()
+            if std.retire is not None and self.agent is not None:
+                expect = std.partner.expect
+                self.agent.store_committed(expect.pa, std.op.nbytes, expect.data)
         for subject, message in self.deferred:
             if isinstance(subject, int):
                 if any(subject - 1 <= f <= c for f in self.flush_cycles):

@@ -160,17 +160,32 @@ def test_l2_checks_upgrade_compack_and_writeback_rules():
         l2_cycle(l2, cfg, 0, c_beat=(C_WRITEBACK, 0x80, 0, 0, 0))
 
 
-def test_l2_writeback_updates_memory_and_blocks_reads_until_wback_ack():
-    l2, cfg = l2_model(wback_latency=5)
-    l2_cycle(l2, cfg, 0, a=(A_READ_UNIQUE, 0x90, 0))
-    for c in range(1, 4):
-        l2_cycle(l2, cfg, c)
-    l2_cycle(l2, cfg, 4, e=(0x90, 0))
-    l2_cycle(l2, cfg, 5, c_beat=(C_WRITEBACK, 0x90, 1, 0, 0x1234))
-    l2_cycle(l2, cfg, 6, c_beat=(C_WRITEBACK, 0x90, 1, 1, 0x5678))
+def test_l2_writeback_updates_memory_and_serves_a_read_after_it():
+    def written_back(last_beat):
+        l2, cfg = l2_model(wback_latency=5)
+        l2_cycle(l2, cfg, 0, a=(A_READ_UNIQUE, 0x90, 0))
+        for c in range(1, 4):
+            l2_cycle(l2, cfg, c)
+        l2_cycle(l2, cfg, 4, e=(0x90, 0))
+        l2.store_committed(0x90 * 64, 2, 0x1234)
+        l2.store_committed(0x90 * 64 + 32, 2, 0x5678)
+        old = l2.line(0x90)
+        beats = [int.from_bytes(b"\x34\x12" + old[2:32], "little"),
+                 int.from_bytes(b"\x78\x56" + old[34:], "little")]
+        l2_cycle(l2, cfg, 5, c_beat=(C_WRITEBACK, 0x90, 1, 0, beats[0]))
+        if last_beat:
+            l2_cycle(l2, cfg, 6, c_beat=(C_WRITEBACK, 0x90, 1, 1, beats[1]))
+        return l2, cfg
+
+    l2, cfg = written_back(False)
+    with pytest.raises(CheckError, match="one beat only"):
+        l2_cycle(l2, cfg, 6, a=(A_READ_SHARED, 0x90, 2))
+    l2, cfg = written_back(True)
     assert l2.line(0x90)[:2] == b"\x34\x12" and l2.line(0x90)[32:34] == b"\x78\x56"
-    with pytest.raises(CheckError, match="not yet acknowledged"):
-        l2_cycle(l2, cfg, 7, a=(A_READ_SHARED, 0x90, 2))
+    l2_cycle(l2, cfg, 7, a=(A_READ_SHARED, 0x90, 2))
+    drives = [l2_cycle(l2, cfg, c) for c in range(8, 14)]
+    beats = [d for d in drives if d.d_valid and d.d_opcode == D_GRANT_DATA]
+    assert beats and beats[0].d_data.to_bytes(32, "little")[:2] == b"\x34\x12"
 
 
 def test_l2_upgrade_of_a_shared_line_gets_a_dataless_grant():
