@@ -145,6 +145,193 @@ The tests are in ``dv/top/test_directed.py``.
        cycle after reset, its loads miss and return the L2's data, and
        memory matches the model. Requirements, reset.
 
+Store-set predictor
+-------------------
+
+The predictor tests are in ``dv/top/test_top_predictor.py``, which also holds
+their pytest entry. They run the normal core stub with every micro-op issued
+as early as it may (the knobs of the directed tests), so an aliasing load is
+ready in the cycle after its allocation and only its hold bit can keep it
+back. The stub's hold and allocation-stall checks apply throughout, and a
+scripted issue waits while its load is held. A loop test trains on its first
+1,000 ops (whole iterations) and measures the ops after them. Each test keeps
+its PCs apart from the others in the low twelve bits, so that one test's
+training is not read by the next. Passes, held cycles and flush counts of
+each phase are printed on ``FIGURE`` lines.
+
+The same file runs the core stub against the environment's stand-in block,
+with hold bits and free counts driven by the test, to show that its own
+checks can fail: the stub never selects a held load while the stream still
+completes, a scripted issue of a held load is caught, and four cycles in a
+row of zero free counts are caught while three pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Pass criterion, and what it answers
+   * - ``issue_after_allocation``
+     - A loop of six ops: a pointer load, two pairs of a store whose address
+       waits for it and a load of the store's bytes, and one free load. Two
+       micro-ops allocated a cycle, 500 iterations measured.
+     - The first 1,000 ops raise ordering flushes and issue aliasing loads in
+       the cycle after allocation. After them, below one ordering flush per
+       1,000 loads. Design review, finding 7.
+   * - ``late_store_passes``
+     - The same loop, with each store's data waiting for a chain of four
+       loads, so a load sent again after its ordering flush finds the store
+       without data. 300 iterations measured.
+     - Nine in ten stores of the measured pairs have no data in the cycle
+       after their load's allocation. After training, no aliasing load makes
+       a pass that did not deliver and entered a pipe before its store's STD
+       issued. Passes per load are printed. Design review, finding 8.
+   * - ``set_resolving_out_of_order``
+     - A loop storing a[i] and loading a[i-1], one PC each, with the address
+       of every even store waiting for a chain of two loads. 800 iterations
+       measured.
+     - The first 1,000 ops raise ordering flushes, and after them there are
+       fewer than one per 1,000 loads. Second review, case 6.
+   * - ``training_with_partial_flush``
+     - A load runs two cycles before an older STA to its bytes. A partial
+       flush from the load, the store or a younger load is sent from the
+       STA's issue to three cycles after its completion, while the ROB
+       answers the ordering-flush request four cycles late. New PCs at each
+       point, then two eager runs of the same pair.
+     - The load ran ahead of the STA, the flush landed on its cycle, a
+       younger flush left the violation standing, every value equals the
+       model and memory matches at the end. Flushes of the eager runs are
+       printed. Design review, finding 12.
+   * - ``reset_with_trained_tables``
+     - A loop trains, then reset in mid-traffic, in the cycle of an ordering
+       flush and one and three cycles after one. The loop runs again from
+       the first cycle after each reset.
+     - Allocation in the first cycle, every value equals the model and memory
+       matches at the end. The tables may keep or lose their training, so
+       the flush counts after reset are only printed.
+   * - ``allocation_in_first_cycle``
+     - A store and an aliasing load with PCs trained before the reset,
+       allocated in the first cycle after reset in one group, four times.
+     - The group is allocated in the first cycle and the load returns the
+       model's value, whether it is held or flushed.
+   * - ``random_aliasing``, ``random_aliasing_with_flushes``
+     - 3,000 random loads and stores over three or four lines with 64
+       recurring PCs, eager issue and late store data. The second adds
+       partial flushes, mispredicted paths, allocation in flush cycles,
+       remapped pages and DTLB misses.
+     - The scoreboard's checks and the memory compare. The run must raise an
+       ordering flush and hold a load, or it did not exercise the predictor.
+
+Probes and coherence races
+--------------------------
+
+The probe tests are in ``dv/top/test_top_probes.py``, which also holds their
+pytest entry and the environment checks of the probe rules. The scripted
+core stub runs as in the directed tests, and the L2's second agent is driven
+from hooks that start an access in a chosen cycle or on an event seen at the
+ports (a request taken on A, a Writeback shown on C). Every probe must be
+answered, and the scoreboard's agent rules apply throughout. A sweep must
+reach each outcome it is aimed at, or the test fails. Each counterexample of
+the channel model has a test of its name here. The controller model's two
+(``state_with_tag`` and ``busy_until_free``) keep the tests that the
+protocol models notes name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Pass criterion, and what it answers
+   * - ``probe_during_fill``
+     - A load misses, and ProbeInvalidate (with a write) or ProbeShared is
+       sent from 0 to 15 cycles after its read is taken, before the grant.
+     - ProbeAck without data, and the load returns the agent's bytes, which
+       the grant after the answer carries. Interface, Probes.
+   * - ``probe_on_dirty_victim``
+     - A miss evicts a dirty line. The agent writes a dirty line of the set
+       from the miss's issue on, writes the victim while its Writeback waits
+       on C (held for six cycles), and writes it 0 to 11 cycles after the
+       Writeback was taken, with the WbAck 24 cycles late.
+     - ProbeAckData in the array, ProbeAck after the Writeback in the
+       buffer and after it left. All three are reached, and the line reads
+       back with the agent's bytes over the store. Interface, Probes.
+   * - ``probe_on_store_buffer_entry``
+     - A committed store, alone or behind five others, and the agent's write
+       of the same bytes from 6 cycles before its retire to 30 after.
+     - If the ProbeAckData carries the store, the agent's value stays, and
+       otherwise the store's. Both orders are reached. Memory matches at
+       the end. Interface, Where requests meet (probe and a store-buffer
+       entry).
+   * - ``probe_between_same_address_loads``
+     - A younger load reads a line, the agent writes it, and the older load
+       to the same bytes runs 2 to 24 cycles later, on both pipes. Also with
+       ProbeShared.
+     - If the older load returns the new value, the younger is run again
+       and returns it too. Both outcomes are reached. Requirements, corner
+       cases.
+   * - ``upgrade_dataless_after_loss``
+     - A store to a Shared line sends an Upgrade, and ProbeInvalidate takes
+       the copy 0 to 11 cycles after the Upgrade is taken, or while it is
+       held on A.
+     - ProbeAck, then GrantData for the Upgrade (a held Upgrade may become
+       a ReadUnique). The store's bytes and the agent's other bytes are both
+       in the line. Protocol models, counterexample of the same name.
+   * - ``upgrade_way_evicted``
+     - As above with a grant latency of 40, while twice as many lines as
+       ways are read in the same set.
+     - Every line of the set reads back the model's values. Design review,
+       finding 3, and the protocol models' counterexample of the same name.
+   * - ``finding4_csb_head_line_contended``
+     - Forty stores to one line while the agent writes the line's last
+       doubleword every 6 cycles.
+     - Each store appears in data from the L1 within 16 + 2 x (L2 latency +
+       24) + 6 cycles of its commit (102 at a latency of 16), and at least
+       ten probes reach the line. Design review, finding 4.
+   * - ``head_grant_probed``
+     - As above, but the agent writes the line as soon as each CompAck
+       allows.
+     - Each store appears in data from the L1 within 16 + 2 x (L2 latency +
+       24) cycles of its commit. Protocol models, counterexample of the same
+       name.
+   * - ``review2_case1_probes_on_fresh_grant``
+     - Forty loads and stores to one line, each load's address waiting for
+       the load before, and the agent writes the line as soon as each
+       grant's CompAck allows.
+     - At least eight probes follow a CompAck within two cycles, the program
+       completes within the watchdog of 1,500 cycles and memory matches.
+       Second review, case 1.
+   * - ``opposite_csb_order``
+     - Stores to line 1 then line 0, thirty times, while the agent writes
+       line 0 then line 1 every 4 cycles.
+     - Both lines drain and memory holds the last stores. Protocol models,
+       counterexample of the same name.
+   * - ``lr_window_restart``
+     - Skipped: LR is not built and the environment has no LR micro-op.
+     - Protocol models, counterexample of the same name.
+   * - ``oldest_load_latency_with_probes``
+     - The ``oldest_load_latency`` measurement while the agent writes dirty
+       lines of sixteen other sets every 3 cycles.
+     - L2 latency plus 24 cycles for the oldest load.
+   * - ``oldest_load_after_writeback``
+     - A younger miss evicts dirty line X and the oldest load to X issues 0
+       to 10 cycles after it. The WbAck comes 16 cycles after the Writeback,
+       as late as a grant, and the L2 grants the read after it.
+     - L2 latency plus 24 cycles for the oldest load whose read follows the
+       Writeback. Second review, case 5.
+   * - ``read_passes_writeback``
+     - As above, with C held low for the first 24 cycles from the miss and
+       the oldest load issued 4 to 16 cycles after it, so the Writeback
+       waits on C while the oldest load needs the line.
+     - The read follows the Writeback's last beat and the load returns the
+       written data. Protocol models, counterexample of the same name.
+   * - ``random_probe_storm``
+     - 2,000 random operations over six lines, the agent at 12% of the
+       cycles, ready low on A and C one cycle in three, and a reset in
+       mid-traffic.
+     - The scoreboard's checks and the memory compare.
+
 Program streams
 ---------------
 
@@ -198,20 +385,24 @@ requirement's target is missed.
        reading the bytes of one of the last four stores within eight ops.
        The stub allocates and retires four micro-ops a cycle and issues each
        micro-op in the cycle after its allocation. Replay passes per load
-       (wakeups beyond the first) and ordering flushes are printed beside
-       the rates. The same run without aliasing is printed as a reference.
+       (wakeups beyond the first), held cycles per load, allocation-stall
+       cycles and ordering flushes are printed beside the rates. The same
+       run without aliasing, with its replay passes, is printed as a
+       reference.
      - Large 1.8 loads and 0.9 stores a cycle, small 0.9 loads
    * - ``ordering_flush_rate``
      - A loop of 12 ops with fixed PCs, whose store addresses wait for the
        load before them and whose aliasing loads are ready at once, about
        one op allocated a cycle. Flushes counted over the ops after the
-       first 1,008 (a whole number of iterations).
+       first 1,008 (a whole number of iterations). The flushes of the first
+       1,008 ops, replay passes and held cycles per load are printed too.
      - Below 1 per 1,000 loads
    * - ``oldest_load_latency``
      - Sixteen sets full of dirty lines, then 96 loads to new lines in those
        sets issued in random order with an L2 latency of 30 cycles. A load's
        latency runs from the later of its issue and the cycle every older
-       load had completed to its data.
+       load had completed to its data. Held load-cycles are printed, to show
+       whether the predictor delayed any of the loads.
      - L2 latency plus 24 cycles
 
 What is not checked here
@@ -219,9 +410,13 @@ What is not checked here
 
 * AMO, LR, SC and FENCE, because they are not built. The finding 10 test is
   skipped with that reason.
-* Probes and the load-load ordering check, because probes are not built.
-* The store-set predictor, which is not built, so the flush rate and the
-  aliasing throughput are measured without it.
+* The LR probe window, because LR is not built.
+* Which loads the store-set predictor holds, and for which store. The
+  tests judge it by the flush rate, the passes of aliasing loads and the
+  values.
+* The directed tests of ``dv/top/test_directed.py`` use PC 0 for every
+  operation, so once one of them trains the predictor every later load of
+  those tests shares one store set.
 * Internal timing that the ports do not show, such as the cycle of a
   store-buffer write, is covered by sweeps and not observed directly.
 
@@ -238,15 +433,11 @@ written with the part it needs.
    * - Case
      - Test
      - Needs
-   * - Deferred CompAck and a contended line (first review, finding 4)
-     - A second agent writes the CSB head's line every few cycles. CSB drain,
-       FENCE and AMO completion must stay within a bound.
-     - Probes, second agent, sequencer
-   * - CSBs of two cores holding two lines in opposite order (second review,
-       case 1)
-     - Two lines owned alternately by the L1 and the second agent, each with
-       stores queued in opposite order. Both CSBs must drain.
-     - Probes, second agent
+   * - FENCE and AMO completion on a contended line (first review,
+       finding 4; the store-buffer drain is tested above)
+     - A second agent writes the CSB head's line every few cycles. FENCE and
+       AMO completion must stay within a bound.
+     - Sequencer
    * - LR spin loop against a waiting probe (second review, case 2)
      - A loop of LR to a line that the second agent then writes. The probe is
        answered within 64 cycles of its arrival and the loop ends.
@@ -255,11 +446,3 @@ written with the part it needs.
      - A flush from the AMO's id in each cycle around ``o_seq_perform_valid``.
        Memory changes exactly once.
      - Sequencer
-   * - Stores of one store set resolving out of order (second review, case 6)
-     - A loop storing a[i] and loading a[i-1], with every second store's
-       address late. Below one flush per 1,000 loads after training.
-     - Store-set predictor
-   * - Oldest load needing a line just written back (second review, case 5)
-     - A younger miss evicts dirty line X just before the oldest load misses
-       on X. L2 latency plus 24 cycles.
-     - Read after an accepted Writeback

@@ -40,10 +40,12 @@ Core stub
   stub sends it again after the flush.
 * Loads, STAs and STDs issue out of order, each no earlier than a random
   number of cycles after allocation, at a random rate and in a random or
-  oldest-first order, within the readies and the hold bits. A load or STA
-  whose base depends on an earlier load issues no earlier than the cycle
-  after that load's wakeup without cancel, and an STD whose data comes from a
-  load does the same. Micro-ops that a flush removes may issue in its cycle.
+  oldest-first order, within the readies and the hold bits. A load whose
+  hold bit is set in a cycle is never selected in it, and the stub counts
+  the cycles each ready load spent held. A load or STA whose base depends on
+  an earlier load issues no earlier than the cycle after that load's wakeup
+  without cancel, and an STD whose data comes from a load does the same.
+  Micro-ops that a flush removes may issue in its cycle.
 * Retire is in program order, up to four a cycle, each micro-op from the
   cycle after its completion. The stub never retires the load named by a
   pending ordering-flush request, or anything younger.
@@ -68,21 +70,70 @@ The L2 keeps memory per 64-byte line, starting from the default fill, and a
 directory of the L1's copy (I, S or E, where E also stands for M). It answers
 reads after a random latency, ReadShared with Shared or Exclusive at random,
 sends GrantData beats with random gaps, takes Writebacks and answers them with
-WbAck, and drives random ready on channels A and C. It fails the test on any
-message the state does not allow:
+WbAck, and drives random ready on channels A and C. A Writeback is applied to
+memory when its last beat is taken, so a read of the line taken after that
+returns the written data, and its WbAck is sent before the grant of such a
+read. It fails the test on any message the state does not allow:
 
 * a read or Upgrade from a source that has one outstanding, or for a line
   that has one outstanding
-* a read or Upgrade for a line whose grant still waits for CompAck, or whose
-  Writeback is not yet acknowledged
-* an Upgrade for a line that is not S
-* a CompAck that matches no waiting grant
-* a Writeback of a line that is not E or M, beats out of order, or a ProbeAck
-* ``o_l2b_ready`` high
+* any request for a line whose grant still waits for CompAck, or for a line
+  whose Writeback has sent only its first beat
+* an Upgrade for a line that is not S, unless it was already shown on A
+  when the answer to a ProbeInvalidate of the line was taken (an Upgrade
+  first shown after that answer should have been a ReadUnique)
+* a CompAck that matches no waiting grant, or that comes later than the
+  microarchitecture's bound of 32 + ``MSHRS`` + 2 cycles after the fill
+  completes, where the environment takes the fill to complete within 8
+  cycles of the last beat (58 cycles from the last beat in the large build,
+  46 in the small)
+* a Writeback of a line that is not E or M, or beats out of order
+* a byte of a Writeback or ProbeAckData that holds neither the value granted
+  to the L1 nor the value of a committed store to it that has not already
+  come back, in program order
 
 Clean lines leave the L1 silently, so a read for a line the directory shows S
-or E is taken as such a drop. Probes are not sent, because the block does not
-build them.
+or E is taken as such a drop.
+
+Second agent and probes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A second agent sits behind the L2 and reads and writes lines as another core
+would. With ``probe_rate`` set, it starts an access in a cycle at that rate,
+mostly to lines the directory lists in the L1 and otherwise to any line the
+L1 has read. It is off by default, so tests written before probes keep their
+stimulus. Directed tests start accesses of their own, at chosen moments, from
+hooks that run in every cycle.
+
+A write needs the line Invalid in the L1, so the L2 sends ProbeInvalidate
+when the directory lists the L1 or a Writeback of the line has sent one beat.
+A read sends ProbeShared to an E line. Some probes are sent where the
+directory needs none, to lines the L1 may have dropped or is reading. A write
+takes effect in memory when the probe's answer has come (or at once when no
+probe was needed), and it is recorded per byte with the set of own-store
+counts that memory can hold at that moment. The L2 follows the interface's
+rules: one transaction per line, so no probe between a grant and its CompAck
+and no grant while a probe to the line is queued or unanswered, and an
+Upgrade whose copy a ProbeInvalidate took is answered with GrantData. At most
+one agent access goes ahead of a request of the L1 for the same line, and
+the request is granted next, so the agent cannot starve the L1. An Upgrade
+of an E line whose ProbeShared has been taken but not yet answered is
+accepted, because the L1 holds the line Shared by then. It fails the test
+when:
+
+* an answer on C does not name the oldest unanswered probe, or comes with no
+  probe unanswered
+* a probe waits more than 64 cycles with C ready for ``o_l2b_ready`` (the
+  microarchitecture's bound), or more than 1,000 cycles for its answer (the
+  environment's limit)
+* ProbeAckData comes for a line that was not E or M when the probe was
+  taken, or whose Writeback was taken after the probe (a line in a
+  writeback buffer is answered ProbeAck)
+* a line is written back after the L1 answered a ProbeInvalidate for it,
+  which catches a ProbeAck that goes ahead of the line's Writeback
+
+With ``probe_after_reset_rate`` set, a probe to a line the L1 cannot hold
+waits on B in the first cycle after each reset.
 
 Expected values
 ---------------
@@ -97,7 +148,23 @@ misaligned access gives cause 4 or 6 before translation, then a page fault
 An operation that faults has no effect, and micro-ops removed by a flush are
 never applied, so the model sees exactly the operations that retire.
 Mispredicted paths get their own values from a copy of the model at the
-branch point. The model predicts results, never timing.
+branch point. The model predicts results, never timing. It is applied to a
+whole program before the program runs, so no value it gives can depend on
+a hold bit or on the predictor's state.
+
+The model also gives, for each loaded byte, the number of own stores to it
+older than the load. With the second agent, a load byte may hold the
+youngest older own store (or memory), or a value the agent wrote after that
+store in the byte's coherence order. A write is after the store when memory
+held the store, by the store counts recorded with the write, and is taken
+only if it came no later than the delivery and no later write came before
+the load issued. The own value is refused when a write that is surely after
+the store came before the load issued.
+
+For the predictor tests the model also names, for each load, the youngest
+older store to any of its bytes in program order (``store_dependences``).
+That is the store a perfect prediction would name, and the tests use it to
+pick out the aliasing loads and their stores.
 
 Checks
 ------
@@ -106,7 +173,11 @@ Checks
   the model is accepted only while an older store to its bytes has not
   resolved in time for the load to see it (its STA completed less than one
   cycle before the data). Such a load must then be flushed, and the value of
-  every load that retires must equal the model's.
+  every load that retires must equal the model's. Bytes the agent wrote
+  follow the rule above.
+* Loads of one byte that retire with the same youngest older own store must
+  see versions (the own value, then the agent's writes in time order) that
+  never go back, so no load sees new data and then old.
 * Every completion is checked against the model's exception cause and tval.
   Each micro-op completes exactly once, and only after its issue.
 * Each issued load wakes on its pipe three cycles later. A wakeup without
@@ -120,19 +191,30 @@ Checks
 * An ordering-flush request must name a live load that has returned a value,
   with an older store to its bytes whose STA completed in or after the load's
   data cycle and no later than the request, and which no younger covering
-  store hid from the load. The request must stay up until a flush at or
-  before it and may only move to an older load.
+  store hid from the load, or else an older load to the same line that
+  delivered in or after the named load's data cycle and no later than the
+  request (the load-load check). The line may have left by a ProbeInvalidate
+  or by an eviction, and a clean eviction is not seen at the ports, so no
+  sign of its leaving is required. The request must stay up until a flush at
+  or before it and may only move to an older load.
 * The free counts never exceed the entries not in use, LQ and SQ indices are
   never handed out twice while held, and an STD gets its STA's SQ index.
+* No load is issued in a cycle in which its hold bit is set. The core stub
+  fails the test if it ever issues one, which also catches a scripted issue
+  that ignores the bits.
+* Both free counts read zero while the LQ has unused entries, which only
+  predictor training may cause, for at most three cycles in a row.
 * While ``i_rst_n`` is low every ready and valid output and both free counts
   are low. In the first cycle after reset the free counts show full queues and
   every issue ready is high.
-* The hold bits and the sequencer completion stay low, because neither source
-  is built.
+* The sequencer completion stays low, because its source is not built.
 * At the end of a test the environment reads back every line that its stores
   touched, waits for the store buffer to drain, loads twice as many other
   lines as there are ways into each of those sets to force every dirty line
-  out, and compares every written line of the L2 with the model.
+  out, and compares every written line of the L2 with the model. The agent
+  stops for the compare. A byte the agent wrote must hold its last write if
+  memory held every own store to it before that write, the last own store if
+  one was committed after it, and either where the order is not known.
 * A watchdog fails a test after 5,000 cycles without an allocation, a
   completion or a retire.
 
@@ -140,12 +222,19 @@ The environment's own unit tests (``dv/top/env/test_env.py``) check the model,
 the L2 rules and the whole environment against a small behavioural stand-in
 for the block, including three faults planted in that stand-in (no store
 forwarding, a late wakeup, a lost ordering flush) which the scoreboard must
-catch.
+catch. The stand-in answers no probes. The probe rules of the L2 and the
+load-load check are tested without a simulator in
+``dv/top/test_top_probes.py``: a wrong or missing answer, ProbeAckData for a
+Shared line, a byte no store wrote, a Writeback after ProbeAck, a late
+CompAck, a probe left waiting, and a load that sees old data after new must
+each fail.
 
 Random tests
 ------------
 
-Every test runs on a fixed seed in both builds.
+Every test runs on a fixed seed in both builds. In every test the second
+agent starts an access in 2% of the cycles, and a probe waits on B in the
+first cycle after each reset (``PROBES`` in the test file).
 
 ========================================  ==========================================================
 Test                                      Covers
@@ -177,10 +266,18 @@ Test                                      Covers
 Not checked
 -----------
 
-* Probes, the load-load ordering check and the second L2 agent, because probes
-  are not built. The L2 model sends nothing on channel B.
-* FENCE, AMO, LR and SC, which the stub never allocates, and the store-set
-  predictor, whose hold bits are only checked to stay clear.
+* The order in which the L2 sees own stores and agent writes is followed
+  only through data that leaves the L1. Where a store value equals the
+  granted byte, or two committed stores to a byte hold one value, the set of
+  possible store counts grows and the agent checks become looser, never
+  stricter.
+* A load that issued before an agent write may return the value before it,
+  even if it read the line after the probe, because the environment cannot
+  see when a load reads.
+* FENCE, AMO, LR and SC, which the stub never allocates.
+* Which loads the store-set predictor holds and for how long. There is no
+  model of the tables, so the predictor is judged by its outcomes: the
+  ordering-flush rate, the passes a load makes and the values.
 * Latency. The environment records every stamp but checks no hit latency and
   no throughput, which the performance tests measure.
 * Which load an ordering flush names among several violators, and whether

@@ -22,9 +22,15 @@ class ScriptedCore(CoreStub):
     allocation. Micro-ops left out of the script follow the knobs.
     """
 
+    # Scripted programs give every op a PC of its own that no later program
+    # reuses, so the store-set predictor never holds a scripted load on
+    # training left by an earlier program.
+    FRESH_PC_BASE = 0x40_0000
+
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.clear_script()
+        self.next_pc = self.FRESH_PC_BASE
 
     def clear_script(self):
         self.armed = False
@@ -54,6 +60,10 @@ class ScriptedCore(CoreStub):
         if not getattr(self, "armed", False):
             self.clear_script()
         self.armed = False
+        for op in ops:
+            if op.pc == 0:
+                op.pc = self.next_pc
+                self.next_pc += 4
         super().load_program(ops, expects, results)
         self.t0 = None
         self.scripted_done = set()

@@ -4,6 +4,9 @@ from .config import LOAD, MASK64, STA, STD
 
 KIND_NAMES = {LOAD: "LOAD", STA: "STA", STD: "STD"}
 
+# Cycles in a row that store-set training may hold both free counts at zero
+TRAINING_STALL = 3
+
 
 class Uop:
     """One allocation of a micro-op. A flush ends it, and a re-send is a new Uop."""
@@ -11,7 +14,7 @@ class Uop:
     __slots__ = (
         "index", "op", "expect", "kind", "seq", "rob", "wrong", "lq", "sq", "dest", "partner",
         "alloc", "ready_at", "issue", "pipe", "wakeups", "cancels", "avail", "data", "value",
-        "cmpl", "cause", "tval", "retire", "removed",
+        "cmpl", "cause", "tval", "retire", "removed", "held",
     )
 
     def __init__(self, index, op, expect, kind, seq, rob_ids, wrong=False):
@@ -40,6 +43,7 @@ class Uop:
         self.tval = None
         self.retire = None
         self.removed = None
+        self.held = 0
 
     def __repr__(self):
         where = "wrong path" if self.wrong else f"op {self.index}"
@@ -55,12 +59,13 @@ class OpResult:
     For a store, `issue`, `complete` and `retire` belong to the STA and the
     `std_` fields to the STD. `attempts` counts allocations, which flushes
     repeat. `cause` is the exception taken, after which the operation was
-    skipped.
+    skipped. `held` counts the cycles a load was ready to issue but had its
+    hold bit set.
     """
 
     __slots__ = (
         "op", "expect", "attempts", "alloc", "issue", "wakeups", "cancels", "data", "complete",
-        "retire", "std_issue", "std_complete", "std_retire", "value", "cause", "pipe",
+        "retire", "std_issue", "std_complete", "std_retire", "value", "cause", "pipe", "held",
     )
 
     def __init__(self, op, expect):
@@ -80,6 +85,7 @@ class OpResult:
         self.value = None
         self.cause = None
         self.pipe = None
+        self.held = 0
 
     @property
     def done(self):
@@ -117,6 +123,9 @@ class Counters:
         self.l2_reads = 0
         self.l2_upgrades = 0
         self.l2_writebacks = 0
+        self.held_load_cycles = 0
+        self.alloc_stall_cycles = 0
+        self.longest_alloc_stall = 0
 
     def as_dict(self):
         return dict(vars(self))
@@ -141,10 +150,11 @@ class CoreStub:
     """Rename, scheduler and ROB around the block.
 
     It allocates a program's micro-ops in order, issues them out of order as
-    their operands and the readies allow, retires them in order after their
-    completion, and flushes for exceptions, ordering-flush requests, injected
-    partial flushes and mispredicted paths. After a flush it sends the removed
-    micro-ops again, and after an exception it skips the faulting operation.
+    their operands, the readies and the hold bits allow, retires them in
+    order after their completion, and flushes for exceptions, ordering-flush
+    requests, injected partial flushes and mispredicted paths. After a flush
+    it sends the removed micro-ops again, and after an exception it skips the
+    faulting operation.
     """
 
     def __init__(self, cfg, knobs, rng, sb, counters, make_wrong_path=None):
@@ -173,6 +183,8 @@ class CoreStub:
         self.wp = None
         self.plan = None
         self.last_progress = 0
+        self.hold_now = 0
+        self.stall_run = 0
 
     def load_program(self, ops, expects, results):
         self.ops = ops
@@ -201,6 +213,8 @@ class CoreStub:
     def decide(self, c, obs, drive):
         rng = self.rng
         knobs = self.knobs
+        self.hold_now = obs.lq_hold
+        self._allocation_stall(c, obs)
 
         if self.order is not None and self.order_due is None:
             self.order_due = c + rng.randint(*knobs.order_flush_delay)
@@ -249,6 +263,18 @@ class CoreStub:
 
         self.plan = (retiring, flush, group, picks)
         self._drive(drive, retiring, flush, group, picks)
+
+    def _allocation_stall(self, c, obs):
+        # Both counts at zero while the LQ has unused entries can only be training
+        if obs.lq_free == 0 and obs.sq_free == 0 and self.lq_live < self.cfg.lq_entries:
+            self.stall_run += 1
+            self.counters.alloc_stall_cycles += 1
+            self.counters.longest_alloc_stall = max(self.counters.longest_alloc_stall, self.stall_run)
+            if self.stall_run > TRAINING_STALL:
+                self.sb.fail(c, f"both free counts read zero for {self.stall_run} cycles in a row with "
+                                f"{self.lq_live} of {self.cfg.lq_entries} LQ entries in use")
+        else:
+            self.stall_run = 0
 
     def _flush_point_ok(self, point):
         for uop in self.rob:
@@ -339,7 +365,10 @@ class CoreStub:
             if flush_seq is not None and uop.seq >= flush_seq and rng.random() >= knobs.issue_in_flush_rate:
                 continue
             if uop.kind == LOAD:
-                if not (obs.lq_hold >> uop.lq) & 1:
+                if (obs.lq_hold >> uop.lq) & 1:
+                    uop.held += 1
+                    self.counters.held_load_cycles += 1
+                else:
                     loads.append(uop)
             elif uop.kind == STA:
                 stas.append(uop)
@@ -469,10 +498,13 @@ class CoreStub:
         result.complete = uop.cmpl
         result.value = uop.value
         result.pipe = uop.pipe
+        result.held = uop.held
 
     def _issue(self, c, uop, pipe, flush):
         if flush is not None and uop.seq >= flush[0]:
             self.counters.issued_in_flush += 1
+        if uop.kind == LOAD and (self.hold_now >> uop.lq) & 1:
+            self.sb.fail(c, f"{uop} issued while its hold bit is set")
         self.waiting.remove(uop)
         uop.issue = c
         uop.pipe = pipe

@@ -133,3 +133,67 @@ def sweep(pool, ways, base=SWEEP_BASE, pc=0x9000):
 def wrong_path(rng, count, pool):
     """A short mispredicted path: loads and stores over the pool, never retired."""
     return random_mix(rng, count, pool, dep_rate=0.0, data_dep_rate=0.0, pc_base=0xF000)
+
+
+def _producer_chain(ops, rng, load_lines, depth, pc):
+    """`depth` loads to warm lines, each based on the one before, as a pointer walk. Returns the last index."""
+    last = None
+    for k in range(depth):
+        ops.append(MemOp("load", rng.choice(load_lines) + 8 * rng.randrange(8), 3, dep=last, pc=pc + 4 * k))
+        last = len(ops) - 1
+    return last
+
+
+def aliasing_loop(rng, iterations, load_lines, store_lines, pairs=2, address_depth=1, data_depth=0,
+                  spare_loads=1, pc_base=0x3000):
+    """A loop whose every store is read back by one load of the same iteration.
+
+    Each iteration walks a short pointer chain over `load_lines`, then
+    sends `pairs` pairs of a store to a new doubleword of `store_lines` and
+    a word or doubleword load inside it, then `spare_loads` loads that
+    meet no store. A store's address waits for the chain when
+    `address_depth` is non-zero and its data waits for a chain of
+    `data_depth` loads, so the aliasing load is ready before its store. PCs
+    repeat every iteration and dependences stay inside one, so iterations
+    can be cut into separate programs.
+    """
+    slots = [line + 8 * k for line in store_lines for k in range(8)]
+    ops = []
+    cursor = rng.randrange(len(slots))
+    for _ in range(iterations):
+        address_dep = _producer_chain(ops, rng, load_lines, address_depth, pc_base)
+        data_dep = _producer_chain(ops, rng, load_lines, data_depth, pc_base + 0x40)
+        for k in range(pairs):
+            cursor = (cursor + 1 + rng.randrange(7)) % len(slots)
+            address = slots[cursor]
+            pc = pc_base + 0x80 + 8 * k
+            ops.append(MemOp("store", address, 3, data=rng.getrandbits(64), dep=address_dep,
+                             data_dep=data_dep, pc=pc))
+            size = rng.choice((2, 3))
+            ops.append(MemOp("load", address + rng.randrange(0, 8, 1 << size), size, ext=1, pc=pc + 4))
+        for k in range(spare_loads):
+            ops.append(MemOp("load", rng.choice(load_lines) + 8 * rng.randrange(8), 3, pc=pc_base + 0xC0 + 4 * k))
+    return ops
+
+
+def alternating_store_loop(rng, iterations, load_lines, array_lines, late_depth=2, first=0, pc_base=0x5000):
+    """A loop that stores a[i] and loads a[i-1], with the address of every second store late.
+
+    The store of each iteration has one PC, so all of them fall in one
+    store set, and the load of iteration i reads the store of iteration
+    i-1. The stores of even iterations take their address from a chain of
+    `late_depth` loads, so they resolve after the next, early store.
+    `first` is the iteration number the program starts at, to continue a
+    loop in a second program.
+    """
+    slots = [line + 8 * k for line in array_lines for k in range(8)]
+    ops = []
+    for i in range(first, first + iterations):
+        late = i % 2 == 0
+        dep = _producer_chain(ops, rng, load_lines, late_depth if late else 0, pc_base)
+        if not late:
+            ops.append(MemOp("load", rng.choice(load_lines) + 8 * rng.randrange(8), 3, pc=pc_base))
+        ops.append(MemOp("store", slots[i % len(slots)], 3, data=rng.getrandbits(64), dep=dep,
+                         pc=pc_base + 0x40))
+        ops.append(MemOp("load", slots[(i - 1) % len(slots)], 3, pc=pc_base + 0x44))
+    return ops
