@@ -273,8 +273,9 @@ Port                     Dir  Width               Meaning
 =======================  ===  ==================  ====================================
 
 The ROB retires memory micro-ops in program order, up to four a cycle, lane 0
-oldest, each after its own completion without exception. STA and STD retire
-separately. A retire in a flush cycle is honoured.
+oldest, each no earlier than the cycle after its own completion without
+exception. STA and STD retire separately. A retire in a flush cycle is
+honoured.
 
 A flush in cycle t removes every micro-op whose ROB id is the same as or
 younger than ``i_flush_rob_id``, wherever it is (LQ, uncommitted SQ entries,
