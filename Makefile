@@ -56,7 +56,7 @@ mutants:
 
 # What CI runs: the checks and tests, and the mutants of the units that have a
 # testbench of their own.
-CI_MUTANT_UNITS := store_queue load_queue l1d
+CI_MUTANT_UNITS := store_queue load_queue l1d store_buffer
 
 ci: lint elab test
 	$(MAKE) mutants MUTANT_UNITS="$(CI_MUTANT_UNITS)"

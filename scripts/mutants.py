@@ -2,7 +2,8 @@
 """Draw one-line RTL faults and run each against the test that should catch it.
 
 draw: picks lines with shuf (seeded) across the unit files, half in control
-logic, and appends rows to mutants/table.csv. Rows are never rewritten.
+logic (the odd one of an odd count), and appends rows to mutants/table.csv.
+Rows are never rewritten.
 run:  applies each row to a copy of rtl/ and runs its test; a failing test is
 a kill. These faults are deliberate test bugs and never enter the product.
 """
@@ -53,9 +54,16 @@ UNITS = {
     "mfl_alloc.sv": ("alloc", TOP_TESTS),
     "mfl_store_pipe.sv": ("store_pipe", TOP_TESTS),
     "mfl_load_pipe.sv": ("load_pipe", TOP_TESTS),
-    "mfl_store_buffer.sv": ("store_buffer", TOP_TESTS),
+    "mfl_store_buffer.sv": ("store_buffer", "dv/unit/store_buffer"),
     "mfl_store_queue.sv": ("store_queue", "dv/unit/store_queue"),
+    "mfl_store_forward.sv": ("store_queue", "dv/unit/store_queue"),
+    "mfl_store_set.sv": ("store_set", "dv/unit/store_set"),
     "mfl_load_queue.sv": ("load_queue", "dv/unit/load_queue"),
+    "mfl_lq_age_pick.sv": ("load_queue", "dv/unit/load_queue"),
+    "mfl_lq_hold.sv": ("load_queue", "dv/unit/load_queue"),
+    "mfl_lq_miss.sv": ("load_queue", "dv/unit/load_queue"),
+    "mfl_lq_order.sv": ("load_queue", "dv/unit/load_queue"),
+    "mfl_lq_resolved.sv": ("load_queue", "dv/unit/load_queue"),
     "mfl_l1d.sv": ("l1d", "dv/unit/l1d"),
     "mfl_l1d_arrays.sv": ("l1d", "dv/unit/l1d"),
     "mfl_mshr.sv": ("l1d", "dv/unit/l1d"),
@@ -118,11 +126,13 @@ def draw(args):
     taken = {(r["file"], r["old"]) for r in rows}
     pool = [c for c in candidates() if (c[1], c[3]) not in taken]
     picked = []
-    for kind in ("control", "data"):
+    for kind, count in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
+        if count == 0:
+            continue
         index = [i for i, c in enumerate(pool) if c[2] == kind]
         picked += [pool[index[i]] for i in shuf([str(i) for i in range(len(index))],
-                                                args.count // 2, args.seed)]
-    next_id = len(rows) + 1
+                                                count, args.seed)]
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for unit, file, kind, old, new, test in picked:
         rows.append(dict(id=f"M{next_id:02d}", unit=unit, file=file, old=old.strip(),
                          new=new.strip(), test=test, survivor="", **{"class": kind}))

@@ -13,6 +13,9 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from store_buffer_model import (DWORD_BYTES, DWORDS_PER_LINE, INVALID, LINE_BYTES, OWNED, SHARED,
                                 WR_DONE, WR_MSHR, WR_RETRY, Controller, Memory, Write)
 
+# Cycle watchdog of every test, about ten times the longest run
+WATCHDOG_US = 400
+
 PARAMETERS = json.loads(os.environ["CSB_PARAMETERS"])
 PIPES = PARAMETERS["LOAD_PIPES"]
 ENTRIES = PARAMETERS["CSB_ENTRIES"]
@@ -279,7 +282,7 @@ async def random_traffic(dut, seed, lines, cycles, drain_rate, probe_rate, inval
     return harness
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_few_lines(dut):
     """Random drains to six lines with probes, misses, refusals and retries, so lines often have two entries."""
     harness = await random_traffic(dut, 11, lines=6, cycles=4000, drain_rate=0.8, probe_rate=0.03,
@@ -289,7 +292,7 @@ async def random_few_lines(dut):
         assert harness.cover[point] > 0, f"not exercised: {point}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_many_lines(dut):
     """Random drains to 40 lines, mostly hits, with some probes and a full buffer."""
     harness = await random_traffic(dut, 12, lines=40, cycles=4000, drain_rate=0.95, probe_rate=0.01,
@@ -298,7 +301,7 @@ async def random_many_lines(dut):
         assert harness.cover[point] > 0, f"not exercised: {point}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def hit_stream_rate(dut):
     """With every write a hit and a controller that is always ready, the drain takes one store a cycle.
 
@@ -342,7 +345,7 @@ async def write_of(harness, line, limit):
     return None
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def line_event_closes_open_entry(dut):
     """An open entry closes and writes soon after its line event, where it would otherwise stay open 16 cycles."""
     harness, rng = make(dut, 14, retry_rate=0.0)
@@ -371,7 +374,7 @@ async def line_event_closes_open_entry(dut):
     assert statuses[0] == WR_MSHR and statuses[-1] == WR_DONE, statuses
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def probe_between_stores_of_a_line(dut):
     """Stores before and after a probe of their line land in program order, in two entries of the line."""
     harness, rng = make(dut, 15, retry_rate=0.0, fill_latency=(20, 20))
@@ -398,7 +401,7 @@ async def probe_between_stores_of_a_line(dut):
     assert [w.mask for w in done] == [(1 << 32) - 1, ((1 << 48) - 1) << 16], [hex(w.mask) for w in done]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_under_traffic(dut):
     """Reset in mid-traffic empties the buffer, and a store is taken in the first cycle after reset."""
     harness, rng = make(dut, 16)
