@@ -222,9 +222,22 @@ module mfl_mshr
 
   // LOOKUP
   logic [MSHRS-1:0] lookup_hits;
+  logic [L1D_WAYS-1:0] oldest_read_ways;
+
+  // The oldest load reads its filled line before the CompAck leaves. Until
+  // then its way is kept from victims in every set, because a victim read in
+  // C3 takes that way's data RAM port and would replay the load.
+  always_comb begin
+    oldest_read_ways = '0;
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (prio_r[mshr] && valid_r[mshr] && !busy_r[mshr] && i_owed[mshr]) begin
+        oldest_read_ways[way_r[mshr]] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
-    o_lookup_reserved = '0;
+    o_lookup_reserved = oldest_read_ways;
     o_lookup_mshr     = '0;
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       o_lookup_lines[mshr] = valid_r[mshr] && (line_r[mshr] == i_lookup_line);
@@ -344,7 +357,8 @@ module mfl_mshr
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       fill_cand[mshr] = fill_ready_r[mshr] && !fill_inflight_r[mshr];
-      wbread_cand[mshr] = wb_pending_r[mshr] && !wb_buffered_r[mshr] && !wbread_inflight_r[mshr];
+      wbread_cand[mshr] = wb_pending_r[mshr] && !wb_buffered_r[mshr] && !wbread_inflight_r[mshr]
+          && !oldest_read_ways[way_r[mshr]];
       // A dirty victim still in the data RAM holds the request back, because
       // the fill would overwrite it.
       send_cand[mshr] = send_r[mshr] && (wait_r[mshr] == '0)
@@ -526,7 +540,20 @@ module mfl_mshr
     end
   end
 
-  assign o_busy = busy_r;
+  // An entry frees after its busy bit has fallen, once CompAck and WbAck are
+  // done. It shows busy for one more cycle after that, because loads told
+  // MISS_FULL ask again only when a busy bit falls.
+  logic [MSHRS-1:0] freed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freed_r <= '0;
+    end else begin
+      freed_r <= valid_r & ~valid_nxt;
+    end
+  end
+
+  assign o_busy = busy_r | freed_r;
   assign o_lines = line_r;
   assign o_wb_unsent = wb_pending_r & ~wb_sent_r;
 

@@ -448,6 +448,9 @@ class L1dEnv:
         self.expect_a = {}  # MSHR -> (line, allowed opcodes)
         self.granted_sources = set()  # MSHRs whose grant has been fully sent
         self.busy = 0
+        self.filled_mshrs = set()  # busy bit fell, CompAck not yet seen
+        self.acked_mshrs = set()  # busy bit fell and CompAck seen, entry may free
+        self.free_marks = set()  # MSHRs showing busy in the cycle after they freed
         self.counts = dict(hits=0, misses=0, nogrant=0, unexplained_nogrant=0,
                            retry=0, done=0, full=0, present=0, merge=0, alloc=0)
         self.ready_seen = {"miss": [], "csb": []}
@@ -495,6 +498,9 @@ class L1dEnv:
         self.mshr_line = {}
         self.expect_a = {}
         self.granted_sources = set()
+        self.filled_mshrs = set()
+        self.acked_mshrs = set()
+        self.free_marks = set()
         self.busy = 0
         self.line_gone = {}
         self.oldest_ptr = None
@@ -727,21 +733,42 @@ class L1dEnv:
                          unsigned(dut.o_csb_wr_resp_mshr))
 
         # MSHR busy levels
+        # An entry that frees after its fill shows busy for exactly one cycle,
+        # and only once its CompAck has been sent.
         busy = unsigned(dut.o_mshr_busy)
         for mshr in range(self.cfg["mshrs"]):
             bit = 1 << mshr
-            if busy & bit and not self.busy & bit and mshr not in self.mshr_line:
-                raise TbError(f"MSHR {mshr} became busy without an answer naming it")
-            if self.busy & bit and not busy & bit:
+            rose = busy & bit and not self.busy & bit
+            fell = self.busy & bit and not busy & bit
+            if mshr in self.free_marks:
+                self.free_marks.discard(mshr)
+                if busy & bit and mshr not in self.mshr_line:
+                    raise TbError(f"MSHR {mshr} showed busy for more than a cycle after it freed")
+                continue
+            if rose and mshr not in self.mshr_line:
+                if mshr not in self.acked_mshrs:
+                    raise TbError(f"MSHR {mshr} became busy without an answer naming it")
+                self.acked_mshrs.discard(mshr)
+                self.free_marks.add(mshr)
+                continue
+            if rose:
+                self.acked_mshrs.discard(mshr)
+                self.filled_mshrs.discard(mshr)
+            if fell:
                 if mshr not in self.granted_sources:
                     raise TbError(f"MSHR {mshr} cleared before its grant arrived")
                 self.granted_sources.discard(mshr)
                 self.mshr_line.pop(mshr, None)
+                self.filled_mshrs.add(mshr)
         self.busy = busy
 
         # channel E
         if unsigned(dut.o_l2e_valid):
-            self.l2.on_e(unsigned(dut.o_l2e_addr), unsigned(dut.o_l2e_source))
+            source = unsigned(dut.o_l2e_source)
+            self.l2.on_e(unsigned(dut.o_l2e_addr), source)
+            if source in self.filled_mshrs:
+                self.filled_mshrs.discard(source)
+                self.acked_mshrs.add(source)
 
         # line events
         if unsigned(dut.o_line_event_valid):

@@ -1361,3 +1361,132 @@ async def test_compack_oldest_load_joins(dut):
     await env.wait_until(lambda: acks_for(env, line, younger.mshr), 10, "CompAck after the read")
     env.oldest_ptr = None
     await finish(env)
+
+
+@cocotb.test()
+async def test_oldest_load_after_held_compack(dut):
+    """A younger load is refused while the oldest load's filled MSHR still
+    owes its CompAck, and becomes the oldest once that load has read its line.
+    Like the load queue, it asks again only when a busy bit falls or no MSHR
+    is busy, and the other MSHRs wait for their grants meanwhile. Its data
+    must come within the L2 latency plus 24 cycles of it becoming the oldest."""
+    latency = 30
+    env = await setup(dut, seed=41, latency=(latency, latency), beat_gap=(0, 0))
+    mshrs = env.cfg["mshrs"]
+
+    # all but three MSHRs wait for grants that the L2 holds back
+    env.l2.hold = True
+    blockers = [make_line(0xF00 + index, index) for index in range(mshrs - 3)]
+    for index, line in enumerate(blockers):
+        request = await env.finish_request(env.issue_miss(line, idx=30 + index))
+        if request.status != MISS_MSHR:
+            raise TbError(f"blocking miss {index} answered {request.status}")
+    for index in range(len(blockers)):
+        await wait_for_a(env, blockers[index])
+    env.l2.hold = False
+
+    # the oldest load's grant is filled and held for its read
+    first_ptr, second_ptr = 2, 3
+    env.oldest_ptr = first_ptr
+    first_line = make_line(0xF40, 40)
+    first = await env.finish_request(env.issue_miss(first_line, oldest=True, idx=first_ptr))
+    if first.status != MISS_MSHR:
+        raise TbError(f"oldest miss answered {first.status}")
+    await fill_then_wait(env, first)
+
+    second_line = make_line(0xF41, 41)
+    refused = await env.finish_request(env.issue_miss(second_line, idx=second_ptr))
+    if refused.status != MISS_FULL:
+        raise TbError(f"younger miss with two MSHRs free answered {refused.status}")
+    op = await env.load(0, first_line, 1, ptr=first_ptr)
+    if op.result != "hit":
+        raise TbError(f"oldest load after its fill gave {op.result}")
+    env.oldest_ptr = second_ptr
+    start = env.cycle
+
+    # the refused load sleeps until a busy bit falls or none is busy
+    bound = latency + 24
+    data = None
+    while data is None and env.cycle - start <= bound:
+        before = env.busy
+        await env.tick()
+        if not (before & ~env.busy) and env.busy:
+            continue
+        request = await env.finish_request(env.issue_miss(second_line, oldest=True, idx=second_ptr))
+        if request.status == MISS_FULL:
+            continue
+        if request.status == MISS_MSHR:
+            await env.wait_until(lambda: not env.mshr_busy(request.mshr), 2 * bound, "fill")
+        op = await env.load(0, second_line, 5, ptr=second_ptr)
+        if op.result == "hit":
+            data = env.cycle
+    if data is None or data - start > bound:
+        waited = "no data" if data is None else f"data after {data - start} cycles"
+        raise TbError(f"load that became the oldest at {start}: {waited}, bound {bound}")
+    env.dut._log.info("load that became the oldest had its data after %d cycles (bound %d)",
+                      data - start, bound)
+
+    env.oldest_ptr = None
+    env.l2.release()
+    await finish(env)
+
+
+def plru_victim_touches(way, ways):
+    """Ways to read, in order, so that tree-PLRU points its set at `way`: at
+    each level, deepest first, one way of the subtree beside `way`."""
+    levels = ways.bit_length() - 1
+    touches = []
+    for level in range(levels - 1, -1, -1):
+        shift = levels - 1 - level
+        touches.append(((way >> shift) ^ 1) << shift)
+    return touches
+
+
+@cocotb.test()
+async def test_oldest_fill_way_kept_from_victims(dut):
+    """While the oldest load's filled line waits for its read, a younger miss
+    in another set does not evict from the same way. Its victim read would
+    take that way's data RAM port from the oldest load."""
+    env = await setup(dut, seed=42)
+    ways = env.cfg["ways"]
+    crowded_set = 46
+    crowded = await fill_set(env, crowded_set, ways, 0x1500, dirty=True)
+    by_way = await way_map(env, crowded)
+
+    pointer = 6
+    env.oldest_ptr = pointer
+    line = make_line(0x1540, 47)
+    request = await env.finish_request(env.issue_miss(line, oldest=True, idx=pointer))
+    if request.status != MISS_MSHR:
+        raise TbError(f"oldest miss answered {request.status}")
+    await fill_then_wait(env, request)
+    younger_read = await env.load(0, line, 0, ptr=pointer + 1)
+    if younger_read.result != "hit":
+        raise TbError(f"younger load of the filled line gave {younger_read.result}")
+    held_way = younger_read.way
+
+    # make the held way the next victim of the crowded set
+    for way in plru_victim_touches(held_way, ways):
+        if (await env.load(0, by_way[way], 0, ptr=pointer + 2)).result != "hit":
+            raise TbError(f"{by_way[way]:#x} expected present")
+    if acks_for(env, line, request.mshr):
+        raise TbError("CompAck before the oldest load read its line")
+
+    since = env.cycle
+    younger = await env.finish_request(env.issue_miss(make_line(0x1541, crowded_set), idx=pointer + 3))
+    if younger.status != MISS_MSHR:
+        raise TbError(f"younger miss answered {younger.status}")
+    await env.tick(2)
+    evicted = [entry[1] for entry in env.event_log if entry[0] >= since and entry[2]]
+    if len(evicted) != 1 or evicted[0] not in by_way.values():
+        raise TbError(f"eviction events {evicted} for one younger miss")
+    victim_way = [way for way, resident in by_way.items() if resident == evicted[0]][0]
+    if victim_way == held_way:
+        raise TbError(f"younger miss evicted way {held_way} while the oldest load's fill there "
+                      "waited for its read")
+
+    op = await env.load(0, line, 3, ptr=pointer)
+    if op.result != "hit":
+        raise TbError(f"oldest load gave {op.result}")
+    env.oldest_ptr = None
+    await finish(env)
