@@ -485,15 +485,15 @@ The oldest unfinished load's miss must be served within the L2 latency plus
   allocation order, with the oldest load's MSHR moved to the front, and its
   miss request comes right after fill completions at the arbiter.
 * While the oldest load's filled line still owes its CompAck, its way is
-  reserved in every set and no deferred victim read is picked for it. A
+  reserved in every set and no deferred victim read of that way is picked. A
   victim read in C3 takes the read port of that way's data RAM and would
   replay the load.
-* An MSHR frees once its CompAck and its victim's WbAck are done, which can
-  be up to 32 cycles after its busy bit fell. Its busy bit is raised again in
-  the cycle after it frees, because a load answered MISS_FULL asks again only
-  when a busy bit falls. A load refused while the oldest load's grant was
-  held would otherwise sleep until an unrelated fill, after it had become
-  the oldest itself.
+* An MSHR frees once its CompAck and its victim's WbAck are done, which is
+  often well after its busy bit fell (up to 32 cycles for a held CompAck). Its
+  busy bit is raised again in the cycle after it frees, because a load
+  answered MISS_FULL asks again only when a busy bit falls. A load refused
+  while the oldest load's grant was held would otherwise sleep until an
+  unrelated fill, after it had become the oldest itself.
 
 A CSB write that meets a fill beat on one data RAM is answered CSB_WR_RETRY.
 Until that entry gets another answer, no new read request is sent for the same
