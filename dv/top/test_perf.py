@@ -29,8 +29,6 @@ BASE = 0x8000_0000
 # is kept current.
 KNOWN_ISSUES = {
     ("throughput_aliasing_stream", "large"): "below 1.8 loads and 0.9 stores a cycle",
-    ("oldest_load_latency", "large"): "one load over the bound since probes were added",
-    ("oldest_load_latency", "small"): "one load over the bound since probes were added",
 }
 
 
