@@ -263,6 +263,43 @@ Test                                      Covers
                                           the first cycle after reset and issued in the second
 ========================================  ==========================================================
 
+Unit testbenches
+----------------
+
+The units whose rules are hardest to reach from the ports have a cocotb
+testbench of their own in ``dv/unit``, with a Python model written from the
+unit's rules. Each runs on both builds in ``make test``, and the mutants of
+its unit run against it in CI.
+
+==================  ======================================================================
+Unit                What the tests cover
+==================  ======================================================================
+Store queue         fill in either order, youngest-older select and its E1 timing against
+                    the STA write, wrap and age, retire interleavings, drain backpressure
+                    and a drain during a search, flushes, DTLB-miss replay, store-set links
+                    and readiness, random runs with full queues and reset in traffic
+Load queue          allocation and retire, flush points, sleep and wake, the miss flow,
+                    replay order, violations (also with a full queue), the page-mismatch
+                    replay, hold bits and their flush and replay rules, the load-load
+                    check, violation training, reset in traffic, random runs
+Store buffer        random traffic checked byte by byte against a program-order memory
+                    with probes, misses, refusals and retries, the hit-stream rate, the
+                    close on a line event, a probe between stores of a line, reset in
+                    traffic
+Store-set           lookup and hold at allocation, bypass inside a group, prediction two
+predictor           cycles later, training of new, existing and two ids with the allocation
+                    block, periodic clear, flush, reset with trained tables, allocation in
+                    the first cycle after reset, random runs
+L1                  hits and misses, stores, Upgrade and ReadUnique, dirty victims and
+                    writeback buffers, read after a Writeback, secondary misses, the
+                    oldest-load rules, fill against the previous occupant, fill-beat
+                    collisions, probes against every place a line can be, CompAck timing,
+                    reset in traffic, random runs with and without probes
+==================  ======================================================================
+
+The unit models were written by the engineers of the units. The top-level
+model and tests were written from the specification alone.
+
 Not checked
 -----------
 
