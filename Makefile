@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module mfl_lsu lint/verilator.vlt
 
-.PHONY: lint elab test model synth mutants ci clean
+.PHONY: lint elab test model synth mutants ci clean formal
 
 lint:
 	@set -e; for build in $(BUILDS); do \
@@ -29,6 +29,11 @@ test:
 
 model:
 	bash model/run.sh
+
+# Bounded proofs of the SQ forwarding and of the drain to the L1, and the
+# same harnesses in Verilator with random stimulus.
+formal:
+	bash formal/run.sh
 
 clean:
 	rm -rf build

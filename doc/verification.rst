@@ -193,3 +193,127 @@ Not checked
   a repeated write of the same bytes in the same order goes unnoticed.
 * Dirty lines that the sweep at the end of a test fails to evict would show
   as a memory mismatch, not as a separate failure.
+
+Formal proofs
+-------------
+
+Two harnesses in ``formal/`` check the store path with SymbiYosys at small
+sizes, and ``make formal`` runs them together with a Verilator run of each.
+Both drive ``mfl_store_queue`` with ``SQ_ENTRIES`` = 4 and one load pipe
+through ``mfl_sq_driver``, which turns free inputs into legal traffic and
+keeps its own shadow of every SQ slot:
+
+* up to two stores a cycle, each an STA lane followed by its STD lane, within
+  the free count and never in a flush cycle
+* STA writes (translated or faulting) and STD writes in either order, to any
+  slot that still waits for them, including slots that a flush removes in the
+  same cycle
+* retire in program order, up to four micro-ops a cycle, each once its write
+  has landed
+* flushes from any STA that has not retired, so never between an STA and its
+  STD
+* drain ready, controller answers, MSHR busy bits and line events chosen
+  freely each cycle
+
+Expected values come from the shadow alone. Yosys reads the units with their
+own assertions left out, because its SystemVerilog reader takes no
+implication. Those assertions therefore run only in the Verilator runs, where
+they also check that the driver keeps the input rules of each unit. The
+harness properties are written once, as clocked assertions of one expression
+(``!i_rst_n || !checking_r || ...``), which Yosys proves and Verilator runs
+unchanged.
+
+The forwarding harness (``mfl_sq_forward_check``) issues a load search every
+cycle with any size and offset and a snapshot anywhere from the head to the
+tail. The shadow picks the youngest slot older than the snapshot whose page
+offset matches and whose bytes overlap the load, among slots with a
+translated address, counting an STA written in the same cycle. The drain
+harness (``mfl_drain_check``) adds ``mfl_store_buffer`` with ``CSB_ENTRIES``
+= 4 and ``MSHRS`` = 2 and a controller model that answers each accepted
+write done, MSHR or retry any number of cycles later. One byte address is
+watched, chosen freely during reset. Every STD byte carries the low five bits
+of its store's allocation number and its own byte index, so a byte that
+reaches the L1 names the store and the lane it came from. Allocation waits
+while the live store numbers would span more than 28, so the five bits never
+name two live stores.
+
+======================================  =================================================
+Property                                Checks
+======================================  =================================================
+``a_forward_hit``                       E1 hit equals the shadow's
+``a_forward_select``                    on a hit, the SQ pointer (with wrap) and the
+                                        cover bit equal the shadow's
+``a_forward_read``                      in E2, data valid, page number and every byte of
+                                        the store's mask equal the selected slot's
+``a_queue_pointers``                    head, tail, free count and data-valid bits equal
+                                        the shadow's
+``a_drain_request``                     the drain request and committed-empty follow the
+                                        shadow's committed head
+``a_sq_drain_once``                     the SQ drain request is up exactly while the
+                                        shadow's head is committed, and carries its
+                                        dword, mask and aligned data
+``a_sq_pointers``                       SQ head and tail equal the shadow's
+``a_l1_write_once_in_order``            a done write of the watched byte carries a store
+                                        that left the SQ and is not yet written, with its
+                                        own byte, and no older one follows it
+``a_no_store_lost``                     an empty CSB leaves no store to the watched byte
+                                        unwritten
+``a_search_newest_unwritten``           a CSB search of the watched dword returns the
+                                        byte of the newest store not yet written, or
+                                        nothing once all are written
+======================================  =================================================
+
+A write of a younger store retires the older pending stores to the same byte,
+because the CSB merges them before the write. Exactly-once is therefore
+checked per byte value: no store is written twice, none after a younger one,
+and none is left when the CSB is empty.
+
+Results
+~~~~~~~
+
+Both proofs are bounded model checks, run by ``make formal`` with smtbmc and
+Bitwuzla on one thread. A depth of N covers every trace of N cycles from
+reset, the first of which is the reset cycle. No property is proved for
+unbounded time.
+
+==================================  =========  ================================  ======  =====
+Run                                 Engine     Depth or length                   Result  Time
+==================================  =========  ================================  ======  =====
+``mfl_sq_forward_check``, all five  smtbmc     13 cycles, bounded                pass    175 s
+``mfl_drain_check``, all five       smtbmc     11 cycles, bounded                pass    186 s
+``mfl_sq_forward_check``            Verilator  3 seeds of 200,000 random cycles  pass    22 s
+``mfl_drain_check``                 Verilator  3 seeds of 200,000 random cycles  pass    24 s
+==================================  =========  ================================  ======  =====
+
+The times are wall-clock times of one ``make formal`` run on an eight-core
+machine shared with other work, and the Verilator times include the build.
+The whole target took 6 minutes 47 seconds.
+
+A depth of 13 holds a store from allocation to drain several times over and
+lets the queue wrap. A depth of 11 holds one store from allocation, through
+its CSB entry closing on a line event, to a done answer, with little room for
+a retry before it. Each further cycle of depth costs about twice as much
+solver time, which the time budget of the target does not allow. An
+unbounded proof with abc pdr was tried on the forwarding harness and was
+stopped after seven minutes without a result, and k-induction was not
+tried, because the shadow and the unit can disagree in unreachable states
+that no output shows.
+
+The harnesses were checked against faults planted in copies of the RTL (these
+are deliberate test faults, not part of the design). Selecting the cover bit
+from the same-lap group only is caught by ``a_forward_select`` in Verilator
+within 30 cycles. A retry answer that frees the CSB entry is caught by
+``a_no_store_lost`` at depth 9 in SymbiYosys.
+
+Not covered
+~~~~~~~~~~~
+
+* DTLB misses and STA replay, AMO and SC entries, store-set links and the
+  second load pipe, which the driver never produces.
+* An STD allocated in the group after its STA. The driver always sends both
+  in one group.
+* Progress: no property says that a committed store reaches the L1 within a
+  bound. A store held back forever is seen only when the CSB empties.
+* Traces longer than the depths above, except in the Verilator runs.
+* Addresses in the Verilator runs come from eight dwords on two pages, so
+  that stores and loads meet. The formal runs leave every address bit free.
