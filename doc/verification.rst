@@ -212,10 +212,11 @@ keeps its own shadow of every SQ slot:
   has landed
 * flushes from any STA that has not retired, so never between an STA and its
   STD
-* drain ready, controller answers, MSHR busy bits and line events chosen
-  freely each cycle
+* the drain ready of the forwarding harness, and the controller answers, MSHR
+  busy bits and line events of the drain harness, chosen freely each cycle
 
-Expected values come from the shadow alone. Yosys reads the units with their
+A formal trace starts with one reset cycle, and the Verilator runs also reset
+at random under traffic. Expected values come from the shadow alone. Yosys reads the units with their
 own assertions left out, because its SystemVerilog reader takes no
 implication. Those assertions therefore run only in the Verilator runs, where
 they also check that the driver keeps the input rules of each unit. The
@@ -223,8 +224,8 @@ harness properties are written once, as clocked assertions of one expression
 (``!i_rst_n || !checking_r || ...``), which Yosys proves and Verilator runs
 unchanged.
 
-The forwarding harness (``mfl_sq_forward_check``) issues a load search every
-cycle with any size and offset and a snapshot anywhere from the head to the
+The forwarding harness (``mfl_sq_forward_check``) can issue a load search in
+any cycle, with any size and offset and a snapshot anywhere from the head to the
 tail. The shadow picks the youngest slot older than the snapshot whose page
 offset matches and whose bytes overlap the load, among slots with a
 translated address, counting an STA written in the same cycle. The drain
@@ -263,6 +264,20 @@ Property                                Checks
                                         nothing once all are written
 ======================================  =================================================
 
+Each harness also has two cover properties, which a cover task of the same
+target must reach, so that a pass cannot come from stimulus that never gets
+there:
+
+=================================  ==========================================================
+Cover                              Reached
+=================================  ==========================================================
+``c_forward_full``                 a hit that covers the load, with data
+``c_forward_far_lap``              a hit on a store of the lap after the head
+``c_search_unwritten``             a CSB search that returns an unwritten byte
+``c_write_with_other_pending``     a write of the watched byte while another store to it
+                                   waits
+=================================  ==========================================================
+
 A write of a younger store retires the older pending stores to the same byte,
 because the CSB merges them before the write. Exactly-once is therefore
 checked per byte value: no store is written twice, none after a younger one,
@@ -279,15 +294,19 @@ unbounded time.
 ==================================  =========  ================================  ======  =====
 Run                                 Engine     Depth or length                   Result  Time
 ==================================  =========  ================================  ======  =====
-``mfl_sq_forward_check``, all five  smtbmc     13 cycles, bounded                pass    175 s
-``mfl_drain_check``, all five       smtbmc     11 cycles, bounded                pass    186 s
-``mfl_sq_forward_check``            Verilator  3 seeds of 200,000 random cycles  pass    22 s
-``mfl_drain_check``                 Verilator  3 seeds of 200,000 random cycles  pass    24 s
+``sq_forward_cover``, both covers   smtbmc     12 cycles                         pass    16 s
+``sq_forward_bmc``, all five        smtbmc     13 cycles, bounded                pass    137 s
+``drain_cover``, both covers        smtbmc     11 cycles                         pass    38 s
+``drain_bmc``, all five             smtbmc     11 cycles, bounded                pass    225 s
+``verilator_sq_forward_check``      Verilator  3 seeds of 200,000 random cycles  pass    2 s
+``verilator_drain_check``           Verilator  3 seeds of 200,000 random cycles  pass    25 s
 ==================================  =========  ================================  ======  =====
 
 The times are wall-clock times of one ``make formal`` run on an eight-core
-machine shared with other work, and the Verilator times include the build.
-The whole target took 6 minutes 47 seconds.
+machine shared with other work. The Verilator times include the build, which
+the forwarding run found up to date from an earlier run. The whole target
+took 7 minutes 22 seconds, and an earlier run of the same proofs without the
+cover tasks took 175 and 186 seconds for the two bounded checks.
 
 A depth of 13 holds a store from allocation to drain several times over and
 lets the queue wrap. A depth of 11 holds one store from allocation, through

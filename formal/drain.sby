@@ -1,16 +1,20 @@
 [tasks]
 bmc
+cover
 prove
 
 [options]
 bmc: mode bmc
 bmc: depth 11
 prove: mode prove
+cover: mode cover
+cover: depth 11
 multiclock off
 timeout 480
 
 [engines]
 bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 prove: abc pdr
 
 [script]

@@ -465,12 +465,13 @@ module mfl_drain_check
                    (fwd_mask[watch_lane_r] == search_expect_r &&
                     (!search_expect_r || fwd_data[8*watch_lane_r+:8] == search_byte_r)));
 
-  c_write_with_younger_pending :
-  cover property (@(posedge i_clk) i_rst_n && checking_r && l1_write && pending_r != '0);
+  c_write_with_other_pending :
+  cover property (@(posedge i_clk) i_rst_n && checking_r && l1_write && write_ok &&
+                  (pending_r & ~(TAGS'(1) << write_tag)) != '0);
 
-  c_search_hit_at_write :
-  cover property (@(posedge i_clk) i_rst_n && checking_r && l1_write && search_checked_r &&
-                  search_expect_r);
+  c_search_unwritten :
+  cover property (@(posedge i_clk) i_rst_n && checking_r && search_checked_r && search_expect_r &&
+                  fwd_mask[watch_lane_r]);
 
 `ifdef FORMAL
   // FORMAL RESET

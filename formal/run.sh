@@ -6,7 +6,9 @@ work=$root/build/formal
 mkdir -p "$work"
 
 tasks=(
+  "sq_forward cover"
   "sq_forward bmc"
+  "drain cover"
   "drain bmc"
 )
 seeds=(1 2 3)
