@@ -312,11 +312,13 @@ A depth of 13 holds a store from allocation to drain several times over and
 lets the queue wrap. A depth of 11 holds one store from allocation, through
 its CSB entry closing on a line event, to a done answer, with little room for
 a retry before it. Each further cycle of depth costs about twice as much
-solver time, which the time budget of the target does not allow. An
-unbounded proof with abc pdr was tried on the forwarding harness and was
-stopped after seven minutes without a result, and k-induction was not
-tried, because the shadow and the unit can disagree in unreachable states
-that no output shows.
+solver time, which the time budget of the target does not allow. Two
+unbounded attempts on the forwarding harness gave no result, so neither is
+part of the target. The ``prove`` task (abc pdr) was stopped after seven
+minutes. K-induction with smtbmc at depth 8 passed its base case, but its
+induction step failed on ``a_queue_pointers`` from a start state in which
+the shadow and the unit disagree, which reset never reaches. Closing it
+would need invariants that tie the shadow to state inside the unit.
 
 The harnesses were checked against faults planted in copies of the RTL (these
 are deliberate test faults, not part of the design). Selecting the cover bit
