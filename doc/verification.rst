@@ -322,9 +322,10 @@ would need invariants that tie the shadow to state inside the unit.
 
 The harnesses were checked against faults planted in copies of the RTL (these
 are deliberate test faults, not part of the design). Selecting the cover bit
-from the same-lap group only is caught by ``a_forward_select`` in Verilator
-within 30 cycles. A retry answer that frees the CSB entry is caught by
-``a_no_store_lost`` at depth 9 in SymbiYosys.
+from the same-lap group only is caught by ``a_forward_select``, in step 5
+of the trace in SymbiYosys and within 30 cycles in Verilator. A retry answer
+that frees the CSB entry is caught by ``a_no_store_lost`` in step 9 in
+SymbiYosys. In Verilator the store buffer's own assertions catch it first.
 
 Not covered
 ~~~~~~~~~~~
