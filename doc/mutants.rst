@@ -13,9 +13,20 @@ fault of each line is the first operator of a fixed list that applies to it.
 The table was committed before any run. A row leaves it only when its mutant
 does not build or its line is gone, and later draws only add rows.
 
-Rows of the units with their own testbench (store queue, load queue, L1) run
-against that testbench. Rows of the other units run against the top-level
-random and directed tests.
+Three rows have left the table because their lines are gone: M13 (the
+tie-off of ``o_l2b_ready``, removed when probes were built), and M09 and M25
+(two compares of the LQ's store search, rewritten when the ordering checks
+moved into their own modules). One row was drawn in the place of each, M31,
+M32 and M33 with seeds 20261221, 20261222 and 20261223, over the unit files
+of the time, including the new ones. Row M02 moved with its line into the
+controller file when the L1 was split.
+
+Rows of the units with their own testbench (store queue, load queue, store
+buffer, L1) run against that testbench. Rows of the other units run against
+the top-level random and directed tests. The store buffer's rows moved to its
+own testbench when it was written, and each is killed there (M04 by the
+testbench's cycle watchdog, because the fault stops the buffer from freeing
+an entry).
 
 Results
 -------
@@ -26,9 +37,9 @@ test in its row:
 ======================  =====  ======  ========  ======
 Unit                    Rows   Killed  Survived  Result
 ======================  =====  ======  ========  ======
-store queue             3      2       1         M07 open
-load queue              4      4       0
-L1 (controller, state,  14     12      2         M19, M26 waived
+store queue             4      3       1         M07 open
+load queue              2      2       0
+L1 (controller, state,  15     13      2         M19, M26 waived
 arrays, MSHRs)
 store pipe              4      4       0
 store buffer            3      3       0
@@ -48,5 +59,7 @@ against, so a new survivor, or a recorded one that is now killed, fails it:
   never read while its entry is free, but no equivalence proof has been run,
   so it is listed in the README's known issues.
 
-CI runs the rows of the store queue, the load queue and the L1, whose own
-testbenches pass. The other rows run only in ``make mutants`` for now.
+CI runs the rows of the store queue, the load queue, the store buffer and
+the L1, whose own testbenches pass. The other rows run only in
+``make mutants`` for now. The store-set predictor has a testbench of its own
+but no row yet, because the table was drawn before it was written.

@@ -56,13 +56,27 @@ there is no register header.
   sleep and replay of loads that wait for a store's data or drain.
 - Store-load ordering: a store that resolves its address finds younger loads
   that read stale bytes and requests a flush from the oldest.
+- A store-set predictor (1,024-entry SSIT in RAM macros, 64-entry LFST) read
+  at allocation and trained on ordering flushes. Loads that are known to wait
+  for a store of their set are held through registered per-entry hold bits,
+  so the scheduler does not spend pipe slots on them.
 - Partial flush to any ROB id in one cycle, precise misaligned, page-fault and
   access-fault exceptions with tval, and DTLB-miss sleep until a refill.
-- A committed store buffer of eight 64-byte write-combining entries.
+- A committed store buffer of eight 64-byte write-combining entries, with up
+  to two entries per line so that the drain does not stall behind a line
+  being written.
 - A 64-set VIPT L1 with MESI state, PLRU replacement, dirty victims written
   back through two buffers, and non-blocking MSHRs with secondary-miss merge,
-  ReadShared, ReadUnique and Upgrade. The oldest load is served first, so its
-  miss completes within the L2 latency plus 24 cycles.
+  ReadShared, ReadUnique and Upgrade. The oldest load is served first.
+- Probes on channel B (ProbeInvalidate and ProbeShared) against lines in the
+  array, in MSHRs, in writeback buffers and under an Upgrade, answered in
+  order on channel C. CompAck is held for the store-buffer head and the
+  oldest load until their next attempt, so a contended line cannot starve
+  them. A read may follow its line's Writeback before the WbAck.
+- Load-load ordering: a probe invalidation or eviction marks executed loads
+  of the line, and a marked load with an older load to the line that runs
+  later is flushed, so two loads to one address never see new data and then
+  old.
 
 ## Build and test
 
@@ -73,23 +87,24 @@ make ci
 ```
 
 It runs `make lint elab test` and then the mutants of the units that have a
-testbench of their own (store queue, load queue, L1).
+testbench of their own (store queue, load queue, store buffer, L1).
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `lint/verilator.vlt` |
 | `make elab` | Yosys reads each whole build and fails on latches, loops and multiple drivers |
-| `make test` | pytest over `dv/`: unit testbenches of the SQ, LQ and L1, and the top-level random, directed, program and measurement tests, both builds, from random initial state with assertions on |
+| `make test` | pytest over `dv/`: unit testbenches of the SQ, LQ, store buffer, store-set predictor and L1, and the top-level random, directed, probe, predictor, program and measurement tests, both builds, from random initial state with assertions on |
 | `make model` | Rumur on the two protocol models in `model/` (outside CI) |
+| `make formal` | SymbiYosys bounded proofs of SQ forwarding and exactly-once drain at four-entry queues, and Verilator runs of the same harnesses (outside CI) |
 | `make mutants` | the deliberate one-line RTL faults of `mutants/table.csv` against their tests (outside CI) |
 | `make synth` | synthesis with the stock OpenROAD flow on ASAP7 and a pre-placement timing check (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, cocotb 2.1 with pytest,
-Rumur, gcc-riscv64-unknown-elf and qemu-user, and OpenROAD-flow-scripts for
-ASAP7. Spike is not served by any package registry the project can use, so
-program streams come from qemu-riscv64 (Debian package qemu-user), whose
-per-instruction register log gives the same memory stream and loaded values
-as Spike's commit log.
+Rumur, SymbiYosys with Bitwuzla, gcc-riscv64-unknown-elf and qemu-user, and
+OpenROAD-flow-scripts for ASAP7. Spike is not served by any package registry
+the project can use, so program streams come from qemu-riscv64 (Debian package
+qemu-user), whose per-instruction register log gives the same memory stream
+and loaded values as Spike's commit log.
 
 ## Measured results
 
@@ -100,18 +115,21 @@ Every test of `make test` runs on both builds.
 |---|---|---|---|
 | Load-to-use on an L1 hit (`make test`, `dv/top/test_perf.py::load_to_use_hit`) | 4 cycles | 4 cycles | 4 |
 | Load-to-use on a covering store forward (`make test`, `load_to_use_forward`) | 4 cycles | 4 cycles | 4 |
-| Loads and stores a cycle, 10,000-op L1-hit stream with 20% aliasing (`make test`, `throughput_aliasing_stream`) | 1.53 loads, 0.79 stores | 0.98 loads | 1.8 and 0.9 (large), 0.9 (small) |
-| The same stream without aliasing (reported by the same test) | 1.71 loads, 0.85 stores | 0.99 loads | none |
-| Ordering flushes per 1,000 loads after 1,000 ops of recurring aliasing pairs (`make test`, `ordering_flush_rate`) | 215 | 222 | below 1 |
-| Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 50 cycles | 50 cycles | 54 |
-| Cells and area after synthesis, ASAP7 (`make synth`) | 342,537 cells, 61,365 um2, 88 macros | not run | none |
-| Worst setup and hold slack before placement, slow and fast corners, 2.5 ns, ideal clocks (`make synth`) | +95 ps setup, +19 ps hold | not run | no negative slack |
-| Protocol models (`make model`) | channels: 4,880,221 states, no error, 142 s; controller: 3,529,419 states, no error, 119 s | | under 5 minutes each |
-| Mutants (`make mutants`) | 30 drawn: 27 killed, 2 waived, 1 open | | every survivor tested, proved or waived (at most two) |
+| Loads and stores a cycle, 10,000-op L1-hit stream with 20% aliasing (`make test`, `throughput_aliasing_stream`) | 1.48 loads, 0.76 stores | 0.99 loads | 1.8 and 0.9 (large), 0.9 (small) |
+| The same stream without aliasing (reported by the same test) | 1.84 loads, 0.92 stores | 0.99 loads | none |
+| Ordering flushes per 1,000 loads after 1,000 ops of recurring aliasing pairs (`make test`, `ordering_flush_rate`) | 0.0 | 0.0 | below 1 |
+| Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 52 cycles | 51 cycles | 54 |
+| The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 52 cycles | 51 cycles | 54 |
+| Oldest load whose line a younger miss has just written back, L2 latency 16 (`make test`, `oldest_load_after_writeback`) | 36 cycles | 36 cycles | 40 |
+| Store-buffer drain with the second agent writing the head's line every 6 cycles (`make test`, `finding4_csb_head_line_contended`) | 63 cycles worst | 63 cycles worst | the test's bound, 102 |
+| Cells and area after synthesis, ASAP7 (`make synth`) | SYNTH_CELLS | not run | none |
+| Worst setup and hold slack before placement, slow and fast corners, 2.5 ns, ideal clocks (`make synth`) | SYNTH_SLACK | not run | no negative slack |
+| Protocol models (`make model`) | channels: 5,113,631 states, no error, 160 s; controller: 3,498,297 states, no error, 166 s; eight counterexamples reproduced | | under 5 minutes each |
+| Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties, bounded to depth 13; drain exactly once: 5 properties, bounded to depth 11; covers reached; 7 min 22 s | | proofs at small sizes |
+| Mutants (`make mutants`) | 30 drawn: 27 killed, 2 waived, 1 open (three earlier rows left when their lines were rewritten, three drawn in their place) | | every survivor tested, proved or waived (at most two) |
 
 The timing figures come from the synthesized netlist without placement or
-wires, so they are optimistic. The worst path runs from the flush input
-through the load pipe's kill to the DTLB request output.
+wires, so they are optimistic.
 
 ## Known issues
 
@@ -119,48 +137,54 @@ Failing tests and missed targets. The measurement tests below run in
 `make test` and must still miss their target (a pass is reported as an error,
 so this list stays current); any failed value check in them still fails.
 
-- `throughput_aliasing_stream`, large build: 1.53 loads and 0.79 stores a
-  cycle against 1.8 and 0.9. Without aliasing the block reaches 1.71 and
-  0.85. The aliasing loads issue before their stores resolve and cause 97
-  ordering flushes, which the store-set predictor is meant to prevent.
-  Without aliasing the SQ is the next limit: the allocation falls short
-  mostly in cycles with at most one free SQ entry, while stores wait to drain
-  into the store buffer.
-- `ordering_flush_rate`, both builds: 215 and 222 flushes per 1,000 loads
-  against below one, because the store-set predictor is not built.
+- `throughput_aliasing_stream`, large build: 1.48 loads and 0.76 stores a
+  cycle against 1.8 and 0.9, after two attempts (1.53 and 0.79 before the
+  store-set predictor, the best figure so far). The stream draws each
+  aliasing pair at random, so a load and the store it reads do not recur
+  together, and a predictor indexed by PC cannot learn them: 104 ordering
+  flushes remain, and their allocation stalls are the limit. Without aliasing
+  the block reaches 1.84 and 0.92, and on recurring pairs the predictor
+  removes every flush after warm-up (`ordering_flush_rate`).
 - Layout (`make pnr`) is not set up, so there is no timing after placement
-  and routing. The full design, at about 340,000 cells, is well past the size
-  that routes whole, so layout must go unit by unit or at reduced sizes.
+  and routing. The full design is well past the size that routes whole, so
+  layout must go unit by unit or at reduced sizes.
 
 Features not built yet:
 
 - FENCE, AMO, LR and SC sequencing (`o_seq_cmpl_*` and `o_seq_perform_*` stay
-  low, and rename must not allocate those kinds). Design-review finding 10 and
-  second-review cases 2 and 3 wait for it; their test is skipped with that
-  reason.
-- The store-set predictor and the hold bits (`o_lq_hold` stays clear).
-  Findings 7, 8 and 12 and second-review case 6 wait for it.
-- Probes on channel B (`o_l2b_ready` stays low), the load-load ordering check
-  that goes with them, and the deferred CompAck for the CSB head, the sequencer
-  and the oldest load (CompAck is sent at fill completion). Finding 4 and the
-  probe halves of finding 3 and second-review case 1 wait for them.
-- Second-review case 5, second half: a read for a line whose Writeback is not
-  yet acknowledged still waits for the WbAck, so an oldest load that needs a
-  line a younger miss has just written back takes two L2 round trips.
-- The coverage and formal targets, the remaining top-level mutants in CI, the
-  gate-level simulation of the netlist and `make pnr`.
+  low, and rename must not allocate those kinds), with the barrier holds, the
+  store buffer's barrier drain, the LR/SC reservation and the held CompAck of
+  the sequencer. Design-review finding 10, second-review cases 2 and 3 and the
+  protocol counterexample `lr_window_restart` wait for it; their tests are
+  skipped with that reason.
+- The coverage target, formal proofs and the remaining top-level mutants in
+  CI, the gate-level simulation of the netlist and `make pnr`. `make formal`
+  runs outside CI and its proofs are bounded.
 
 Weaknesses found and left open:
 
 - Mutant M07 (the reset value of a free SQ entry's address-valid bit)
   survives. The bit is never read while the entry is free, but no
   equivalence proof has been run.
-- Misses of the large build with dirty victims run slower than before the
-  oldest-load rules, because a younger load whose dirty victim finds no
-  writeback buffer is refused and asks again.
-- The page-mismatch narrowing of the load's SQ search changes the plan's
-  fix for design-review finding 1. Its review is recorded in
-  `doc/design_review.rst`.
-- The unit testbenches of the SQ and LQ use models written by the same
-  engineers as the RTL. The top-level model and tests were written from the
-  specification alone.
+- The store-set predictor clears an LFST entry whose store a flush removes,
+  so the set forgets its older surviving stores until its next store, and a
+  violation that arrives during training is not learned. Both cost only
+  flushes.
+- A probe marks loads that took their data from the SQ as well, which is
+  safe but can cost an ordering flush that was not needed.
+- A held CompAck is sent 32 cycles after its fill at the latest, and the
+  bound of 64 cycles on a probe's wait for `o_l2b_ready` is an estimate that
+  the random tests check (longest seen: 8 cycles) but nothing proves.
+- An MSHR's busy bit stays high for one cycle after the entry frees, so that
+  loads refused for lack of an MSHR ask again. Waking those loads from the LQ
+  would be cleaner.
+- A probe's data read can still refuse the oldest load's read of the same
+  data RAM for a cycle.
+- If the oldest load is partly covered by the store at the SQ head while the
+  store buffer is full of entries waiting for their MSHRs, it waits a whole
+  L2 round trip for the drain and can miss again, past its latency bound
+  (found in the review of the store-buffer change, no test yet).
+- The testbench sees only through values whether a committed store reached
+  the L1 exactly once, and it cannot tell which loads the predictor holds.
+- The unit testbenches use models written by the same engineers as the RTL.
+  The top-level model and tests were written from the specification alone.
