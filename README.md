@@ -122,14 +122,18 @@ Every test of `make test` runs on both builds.
 | The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 52 cycles | 51 cycles | 54 |
 | Oldest load whose line a younger miss has just written back, L2 latency 16 (`make test`, `oldest_load_after_writeback`) | 36 cycles | 36 cycles | 40 |
 | Store-buffer drain with the second agent writing the head's line every 6 cycles (`make test`, `finding4_csb_head_line_contended`) | 63 cycles worst | 63 cycles worst | the test's bound, 102 |
-| Cells and area after synthesis, ASAP7 (`make synth`) | SYNTH_CELLS | not run | none |
-| Worst setup and hold slack before placement, slow and fast corners, 2.5 ns, ideal clocks (`make synth`) | SYNTH_SLACK | not run | no negative slack |
+| Cells and area after synthesis, ASAP7 (`make synth`) | 440,657 cells, 74,852 um2, 92 macros | not run | none |
+| Worst setup and hold slack before placement, slow and fast corners, 2.5 ns, ideal clocks (`make synth`) | +91 ps setup, +19 ps hold | not run | no negative slack |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 160 s; controller: 3,498,297 states, no error, 166 s; eight counterexamples reproduced | | under 5 minutes each |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties, bounded to depth 13; drain exactly once: 5 properties, bounded to depth 11; covers reached; 7 min 22 s | | proofs at small sizes |
 | Mutants (`make mutants`) | 30 drawn: 27 killed, 2 waived, 1 open (three earlier rows left when their lines were rewritten, three drawn in their place) | | every survivor tested, proved or waived (at most two) |
 
 The timing figures come from the synthesized netlist without placement or
-wires, so they are optimistic.
+wires, so they are optimistic. The worst path runs from the flush input
+through the load pipe's kill to the DTLB request output. The synthesis
+figures were taken on the tree before its last two L1 changes: the split of
+the controller file, which was proved equivalent, and the MSHR release fix
+for the oldest load, which adds a flop per MSHR.
 
 ## Known issues
 
