@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module mfl_lsu lint/verilator.vlt
 
-.PHONY: lint elab test model synth mutants ci clean formal
+.PHONY: lint elab test model synth mutants ci clean formal coverage
 
 lint:
 	@set -e; for build in $(BUILDS); do \
@@ -29,6 +29,17 @@ test:
 
 model:
 	bash model/run.sh
+
+# Line and branch coverage of the whole test suite, merged per build. The
+# simulators under build/coverage/sim are kept between runs, every run folder
+# is not.
+coverage:
+	mkdir -p build/coverage
+	find build/coverage -mindepth 1 -maxdepth 1 ! -name sim -exec rm -rf {} +
+	@MFL_COVERAGE=1 $(PYTHON) -m pytest -q -n $(JOBS) dv; tests=$$?; \
+	  $(PYTHON) scripts/coverage_report.py build/coverage; report=$$?; \
+	  if [ $$tests -ne 0 ]; then echo "coverage: the test suite failed"; fi; \
+	  [ $$tests -eq 0 ] && [ $$report -eq 0 ]
 
 # Bounded proofs of the SQ forwarding and of the drain to the L1, and the
 # same harnesses in Verilator with random stimulus.

@@ -16,6 +16,13 @@ BUILDS = ("large", "small")
 RTL_ROOT = Path(os.environ.get("MFL_RTL_ROOT", ROOT / "rtl"))
 BUILD_ROOT = Path(os.environ.get("MFL_BUILD_ROOT", ROOT / "build"))
 
+# A coverage run builds with line and branch points, in a tree of its own so
+# that it never shares a simulator with the plain build.
+COVERAGE = os.environ.get("MFL_COVERAGE") == "1"
+if COVERAGE:
+    BUILD_ROOT = BUILD_ROOT / "coverage"
+COVERAGE_ARGS = ["--coverage-line", str(ROOT / "dv" / "coverage.vlt")] if COVERAGE else []
+
 
 def source_path(name):
     """Path of a source named relative to the repository root."""
@@ -77,7 +84,7 @@ def run(name, toplevel, test_module, test_dir, build="large", sources=None,
                 "-Wno-lint",
                 "-Wno-style",
                 "-O1",
-            ],
+            ] + COVERAGE_ARGS,
             timescale=("1ns", "1ps"),
             log_file=build_dir / "build.log",
         )
@@ -88,6 +95,11 @@ def run(name, toplevel, test_module, test_dir, build="large", sources=None,
         sys.path.insert(0, str(test_dir))
     env = {"MFL_BUILD": build}
     env.update(extra_env or {})
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        coverage_file = run_dir / "coverage.dat"
+        coverage_file.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     results = runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
@@ -95,7 +107,7 @@ def run(name, toplevel, test_module, test_dir, build="large", sources=None,
         build_dir=build_dir,
         testcase=testcase,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
         extra_env=env,
         results_xml=str(run_dir / "results.xml"),
     )

@@ -1,0 +1,191 @@
+#!/usr/bin/env python3
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+BUILDS = ("large", "small")
+TARGET = 90.0
+
+HIERARCHY = re.compile("\x01h\x02[^\x01']*")
+SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)$")
+
+
+class CoverageError(Exception):
+    pass
+
+
+def build_sources(build):
+    sources = []
+    for line in (ROOT / "rtl" / f"mfl_lsu_{build}.f").read_text().splitlines():
+        line = line.strip()
+        if line.endswith(".sv"):
+            sources.append(line)
+    return sources
+
+
+def find_runs(root):
+    runs = {build: [] for build in BUILDS}
+    results = sorted(path for path in root.glob("*/*/*/results.xml") if path.parts[-4] != "sim")
+    if not results:
+        raise CoverageError(f"no test runs under {root}")
+    for result in results:
+        build = result.parent.parent.name
+        if build not in runs:
+            raise CoverageError(f"{result.parent}: unknown build")
+        data = result.parent / "coverage.dat"
+        if not data.is_file() or data.stat().st_size == 0:
+            raise CoverageError(f"{result.parent}: no coverage data")
+        runs[build].append(data)
+    for build, files in runs.items():
+        if not files:
+            raise CoverageError(f"no test runs of the {build} build")
+    return runs
+
+
+def verilator_coverage(*args):
+    result = subprocess.run(["verilator_coverage", *map(str, args)], capture_output=True, text=True)
+    if result.returncode != 0:
+        raise CoverageError(f"verilator_coverage {' '.join(map(str, args))}: {result.stderr.strip()}")
+    return result.stdout
+
+
+def merge(build, files, work):
+    # Drop the instance path from every point before merging. A unit testbench
+    # and the top level then count towards the same point of a module, as the
+    # instances of one simulation already do.
+    work.mkdir(parents=True, exist_ok=True)
+    points = []
+    for index, source in enumerate(files):
+        target = work / f"run{index}.dat"
+        text = source.read_text(errors="strict")
+        if not text.startswith("# SystemC::Coverage"):
+            raise CoverageError(f"{source}: not a coverage file")
+        target.write_text(HIERARCHY.sub("\x01h\x02*", text))
+        points.append(target)
+    merged = work / "merged.dat"
+    verilator_coverage("--write", merged, *points)
+    for target in points:
+        target.unlink()
+    return merged
+
+
+def read_info(path):
+    """Per source file: line hits, and branch hits as a list."""
+    files = {}
+    current = None
+    for line in path.read_text().splitlines():
+        tag, _, value = line.partition(":")
+        if tag == "TN" or line == "end_of_record":
+            continue
+        if tag == "SF":
+            current = files.setdefault(value, {"lines": {}, "branches": [], "found": 0, "hit": 0})
+        elif current is None:
+            raise CoverageError(f"{path}: record before SF: {line}")
+        elif tag == "DA":
+            number, count = value.split(",")
+            current["lines"][int(number)] = max(int(count), current["lines"].get(int(number), 0))
+        elif tag == "BRDA":
+            number, _, rest = value.partition(",")
+            count = rest.rsplit(",", 1)[1]
+            current["branches"].append((int(number), int(count)))
+        elif tag == "BRF":
+            current["found"] = int(value)
+        elif tag == "BRH":
+            current["hit"] = int(value)
+        else:
+            raise CoverageError(f"{path}: unparsed line: {line}")
+    for name, record in files.items():
+        hits = sum(1 for _, count in record["branches"] if count > 0)
+        if (record["found"], record["hit"]) != (len(record["branches"]), hits):
+            raise CoverageError(f"{path}: BRF/BRH of {name} disagree with its BRDA lines")
+    return files
+
+
+def tool_summary(text):
+    totals = {}
+    for line in text.splitlines():
+        match = SUMMARY.match(line)
+        if match:
+            totals[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    if set(totals) != {"line", "branch"}:
+        raise CoverageError("verilator_coverage printed no line and branch summary")
+    return totals
+
+
+def relative(name):
+    path = Path(name)
+    try:
+        return str(path.resolve().relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report(build, merged, work):
+    lines_info = work / "lines.info"
+    branches_info = work / "branches.info"
+    verilator_coverage("--annotate-min", "1", "--write-info", lines_info, merged)
+    verilator_coverage("--annotate-min", "1", "--filter-type", "branch", "--write-info", branches_info, merged)
+    verilator_coverage("--annotate-min", "1", "--annotate", work / "annotated", merged)
+    summary = tool_summary(verilator_coverage("--filter-type", "branch", merged))
+    lines = {relative(name): record for name, record in read_info(lines_info).items()}
+    branches = {relative(name): record for name, record in read_info(branches_info).items()}
+
+    # Cross-check the parsed branches against the tool's own count.
+    found = sum(len(record["branches"]) for record in branches.values())
+    hit = sum(1 for record in branches.values() for _, count in record["branches"] if count > 0)
+    if (hit, found) != summary["branch"]:
+        raise CoverageError(f"{build}: parsed {hit}/{found} branches, verilator_coverage {summary['branch']}")
+
+    rows = []
+    totals = [0, 0, 0, 0]
+    for name in build_sources(build):
+        line_counts = list(lines.get(name, {"lines": {}})["lines"].values())
+        branch_counts = [count for _, count in branches.get(name, {"branches": []})["branches"]]
+        counts = [sum(1 for count in line_counts if count > 0), len(line_counts),
+                  sum(1 for count in branch_counts if count > 0), len(branch_counts)]
+        totals = [total + count for total, count in zip(totals, counts)]
+        rows.append((name, counts))
+    foreign = sorted(name for name in lines if not name.startswith("rtl/"))
+
+    print(f"\ncoverage, {build} build ({len(build_sources(build))} RTL files)")
+    print(f"  {'file':<28}{'lines':>18}{'branches':>18}")
+    for name, (line_hit, line_found, branch_hit, branch_found) in rows + [("total", totals)]:
+        cells = []
+        for hit, found in ((line_hit, line_found), (branch_hit, branch_found)):
+            cells.append(f"{hit:>5}/{found:<5} {percent(hit, found):5.1f}%" if found else f"{'no points':>17}")
+        print(f"  {name:<28}{cells[0]:>18}{cells[1]:>18}")
+    if foreign:
+        print(f"  not counted (not RTL): {', '.join(foreign)}")
+    if totals[1] == 0 or totals[3] == 0:
+        raise CoverageError(f"{build}: no line or branch points in the RTL")
+    return percent(totals[0], totals[1]), percent(totals[2], totals[3])
+
+
+def main():
+    root = Path(sys.argv[1]).resolve()
+    failed = False
+    try:
+        runs = find_runs(root)
+        for build in BUILDS:
+            work = root / "report" / build
+            merged = merge(build, runs[build], work)
+            print(f"\n{build}: {len(runs[build])} runs merged into {relative(merged)}")
+            line_percent, branch_percent = report(build, merged, work)
+            for kind, value in (("lines", line_percent), ("branches", branch_percent)):
+                if value < TARGET:
+                    print(f"coverage: {build} {kind} {value:.1f}% is below {TARGET:.0f}%")
+                    failed = True
+    except (CoverageError, OSError, ValueError, IndexError, UnicodeDecodeError) as error:
+        print(f"coverage: {error}")
+        return 1
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
