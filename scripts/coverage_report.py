@@ -9,6 +9,8 @@ BUILDS = ("large", "small")
 TARGET = 90.0
 
 HIERARCHY = re.compile("\x01h\x02[^\x01']*")
+PARAMETER_SET = re.compile("(\x01page\x02v_[a-z]+/[a-z0-9_]+?)__[^\x01']*")
+POINT = re.compile(r"^C '((?:\x01[a-zA-Z]+\x02[^\x01']*)+)' (\d+)$")
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)$")
 
 
@@ -52,9 +54,9 @@ def verilator_coverage(*args):
 
 
 def merge(build, files, work):
-    # Drop the instance path from every point before merging. A unit testbench
-    # and the top level then count towards the same point of a module, as the
-    # instances of one simulation already do.
+    # Drop the instance path and the parameter set from every point before
+    # merging. A unit testbench and the top level then count towards the same
+    # point of a module, as the instances of one simulation already do.
     work.mkdir(parents=True, exist_ok=True)
     points = []
     for index, source in enumerate(files):
@@ -62,7 +64,7 @@ def merge(build, files, work):
         text = source.read_text(errors="strict")
         if not text.startswith("# SystemC::Coverage"):
             raise CoverageError(f"{source}: not a coverage file")
-        target.write_text(HIERARCHY.sub("\x01h\x02*", text))
+        target.write_text(PARAMETER_SET.sub(r"\1", HIERARCHY.sub("\x01h\x02*", text)))
         points.append(target)
     merged = work / "merged.dat"
     verilator_coverage("--write", merged, *points)
@@ -103,6 +105,21 @@ def read_info(path):
     return files
 
 
+def read_branches(path):
+    """Per source file: the count of every branch point."""
+    files = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if line.startswith("#"):
+            continue
+        match = POINT.match(line)
+        if not match:
+            raise CoverageError(f"{path}:{number}: unparsed line")
+        fields = dict(field.split("\x02", 1) for field in match.group(1).split("\x01")[1:])
+        if fields.get("t") == "branch":
+            files.setdefault(fields["f"], []).append(int(match.group(2)))
+    return files
+
+
 def tool_summary(text):
     totals = {}
     for line in text.splitlines():
@@ -127,18 +144,20 @@ def percent(hit, total):
 
 
 def report(build, merged, work):
+    # Lines come from the lcov export, which marks a source line with the
+    # highest count of the points that span it. Its branch records repeat a
+    # point on every line of its span, so branches are counted from the
+    # merged points instead.
     lines_info = work / "lines.info"
-    branches_info = work / "branches.info"
     verilator_coverage("--annotate-min", "1", "--write-info", lines_info, merged)
-    verilator_coverage("--annotate-min", "1", "--filter-type", "branch", "--write-info", branches_info, merged)
     verilator_coverage("--annotate-min", "1", "--annotate", work / "annotated", merged)
-    summary = tool_summary(verilator_coverage("--filter-type", "branch", merged))
+    summary = tool_summary(verilator_coverage(merged))
     lines = {relative(name): record for name, record in read_info(lines_info).items()}
-    branches = {relative(name): record for name, record in read_info(branches_info).items()}
+    branches = {relative(name): counts for name, counts in read_branches(merged).items()}
 
     # Cross-check the parsed branches against the tool's own count.
-    found = sum(len(record["branches"]) for record in branches.values())
-    hit = sum(1 for record in branches.values() for _, count in record["branches"] if count > 0)
+    found = sum(len(counts) for counts in branches.values())
+    hit = sum(1 for counts in branches.values() for count in counts if count > 0)
     if (hit, found) != summary["branch"]:
         raise CoverageError(f"{build}: parsed {hit}/{found} branches, verilator_coverage {summary['branch']}")
 
@@ -146,7 +165,7 @@ def report(build, merged, work):
     totals = [0, 0, 0, 0]
     for name in build_sources(build):
         line_counts = list(lines.get(name, {"lines": {}})["lines"].values())
-        branch_counts = [count for _, count in branches.get(name, {"branches": []})["branches"]]
+        branch_counts = branches.get(name, [])
         counts = [sum(1 for count in line_counts if count > 0), len(line_counts),
                   sum(1 for count in branch_counts if count > 0), len(branch_counts)]
         totals = [total + count for total, count in zip(totals, counts)]
