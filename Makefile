@@ -31,8 +31,7 @@ model:
 	bash model/run.sh
 
 # Line and branch coverage of the whole test suite, merged per build. The
-# simulators under build/coverage/sim are kept between runs, every run folder
-# is not.
+# simulators under build/coverage/sim are kept and the run folders cleared.
 coverage:
 	mkdir -p build/coverage
 	find build/coverage -mindepth 1 -maxdepth 1 ! -name sim -exec rm -rf {} +

@@ -473,3 +473,89 @@ Not covered
 * Traces longer than the depths above, except in the Verilator runs.
 * Addresses in the Verilator runs come from eight dwords on two pages, so
   that stores and loads meet. The formal runs leave every address bit free.
+
+Coverage
+--------
+
+``make coverage`` runs the whole ``make test`` suite again on simulators
+built with Verilator's ``--coverage-line``. Setting ``MFL_COVERAGE=1``
+selects this build in ``dv/common/runner.py``, which places its simulators
+and runs under ``build/coverage`` and leaves the plain build as it is. Each
+simulation writes its counts when it ends. ``scripts/coverage_report.py``
+merges the runs of each build with ``verilator_coverage`` and prints line
+and branch coverage per RTL file and in total. The target is not part of
+``make ci``.
+
+The target fails when the line or the branch total of either build is below
+90%, when a test fails, or when a step cannot run: a run that left no
+coverage data, a build with no runs, a line of the merged data or of the
+lcov export that cannot be parsed, or a branch count that disagrees with the
+summary of ``verilator_coverage``.
+
+We count as follows:
+
+* A line is a source line spanned by one of Verilator's line or branch
+  points, which cover the statements of ``always`` blocks and functions.
+  It is covered when a point that spans it was reached at least once.
+  Continuous assignments carry no line points.
+* A branch is one arm of an ``if`` or of a ``?:``, the latter in continuous
+  assignments too. The arm of an ``if`` without an ``else`` is counted as
+  well. Case items are line points, so they count as lines only.
+* Before merging, the script drops the instance path and the parameter set
+  from every point. A point is then counted once per source location, and
+  the unit testbenches and the top-level tests add to the same points, as
+  several instances of one simulation already do in Verilator.
+* Toggle and expression coverage are not measured, and neither are the
+  cover points of the test plan.
+
+Exclusions are made with ``coverage_off`` in ``dv/coverage.vlt``, which only
+the coverage build reads.
+
+=========================  ================================================================
+Excluded                   Reason
+=========================  ================================================================
+``mfl_lq_age_pick.sv``     With counters on the ``?:`` arms of the select tree, Verilator
+(whole file)               settles ``node_valid`` over several passes, and the immediate
+                           assertion ``a_second_after_first`` fails on a value that has not
+                           settled. The load queue testbench stops at time 0 and most
+                           top-level tests fail. With the file excluded they pass, as they
+                           do in the plain build. Excluding only the assertion block did
+                           not help.
+=========================  ================================================================
+
+Results
+~~~~~~~
+
+Both builds meet the target in ``make coverage``, run with ``JOBS=3``. All
+120 tests passed, and 11 runs were merged per build. The run took 4 minutes
+43 seconds with the simulators already built, and 15 minutes 50 seconds in
+an earlier run that built all twelve of them.
+
+=======  ===================  ===================  =============================================
+Build    Lines                Branches             Lowest files (lines, branches)
+=======  ===================  ===================  =============================================
+large    2,163 of 2,185,      549 of 574, 95.6%    ``mfl_lq_resolved.sv`` (96.8%, 66.7%),
+         99.0%                                     ``mfl_alloc.sv`` (93.3%, 75.0%),
+                                                   ``mfl_pkg.sv`` (75.0%, no branches)
+small    2,157 of 2,185,      544 of 574, 94.8%    ``mfl_l1d.sv`` (73.1%, 37.5%),
+         98.7%                                     ``mfl_lq_resolved.sv`` (96.8%, 66.7%),
+                                                   ``mfl_alloc.sv`` (93.3%, 75.0%)
+=======  ===================  ===================  =============================================
+
+``mfl_lsu.sv`` has no points, because it holds only instances and continuous
+assignments. Most of the lines that were never reached sit in the pointer
+and ROB-id functions of ``mfl_alloc.sv``, ``mfl_store_queue.sv``,
+``mfl_store_set.sv``, ``mfl_store_pipe.sv``, ``mfl_load_pipe.sv`` and
+``mfl_lq_resolved.sv`` (compares and pointer increments), where one arm is
+never reached, and in
+the size cases of the alignment function in ``mfl_pkg.sv``. In the small
+build the second-pipe ordering in ``mfl_l1d.sv`` (the ``lq_older`` function
+and the lead of one pipe over the other) is not reached. The default arm of
+the answer-state case in ``mfl_load_queue.sv`` is never taken in either
+build. The annotated sources are written to ``build/coverage/report``.
+
+The exclusion above leaves the select tree of the load queue unmeasured. It
+also shows a weakness of ``a_second_after_first`` itself. As an immediate
+assertion in combinational logic it can fire on a value that has not
+settled when Verilator orders the tree differently, so it should be made
+deferred or clocked.
