@@ -511,25 +511,27 @@ We count as follows:
 Exclusions are made with ``coverage_off`` in ``dv/coverage.vlt``, which only
 the coverage build reads.
 
-=========================  ================================================================
-Excluded                   Reason
-=========================  ================================================================
-``mfl_lq_age_pick.sv``     With counters on the ``?:`` arms of the select tree, Verilator
-(whole file)               settles ``node_valid`` over several passes, and the immediate
-                           assertion ``a_second_after_first`` fails on a value that has not
-                           settled. The load queue testbench stops at time 0 and most
-                           top-level tests fail. With the file excluded they pass, as they
-                           do in the plain build. Excluding only the assertion block did
-                           not help.
-=========================  ================================================================
+====================================  =======================================================
+Excluded                              Reason
+====================================  =======================================================
+``mfl_lq_age_pick.sv``, whole file    With counters on the ``?:`` arms of the select tree,
+                                      Verilator settles ``node_valid`` over several passes,
+                                      and the immediate assertion ``a_second_after_first``
+                                      fails on a value that has not settled. In a coverage
+                                      run without the exclusion the load queue testbench
+                                      stopped at time 0 and most top-level tests failed.
+                                      With the file excluded they pass, as they do in the
+                                      plain build. Excluding only the assertion block did
+                                      not help.
+====================================  =======================================================
 
 Results
 ~~~~~~~
 
 Both builds meet the target in ``make coverage``, run with ``JOBS=3``. All
 120 tests passed, and 11 runs were merged per build. The run took 4 minutes
-43 seconds with the simulators already built, and 15 minutes 50 seconds in
-an earlier run that built all twelve of them.
+43 seconds with the simulators already built. An earlier run of the same
+tests, which built all twelve simulators, took 15 minutes 50 seconds.
 
 =======  ===================  ===================  =============================================
 Build    Lines                Branches             Lowest files (lines, branches)
@@ -547,8 +549,7 @@ assignments. Most of the lines that were never reached sit in the pointer
 and ROB-id functions of ``mfl_alloc.sv``, ``mfl_store_queue.sv``,
 ``mfl_store_set.sv``, ``mfl_store_pipe.sv``, ``mfl_load_pipe.sv`` and
 ``mfl_lq_resolved.sv`` (compares and pointer increments), where one arm is
-never reached, and in
-the size cases of the alignment function in ``mfl_pkg.sv``. In the small
+never reached, and in the size cases of ``misaligned`` in ``mfl_pkg.sv``. In the small
 build the second-pipe ordering in ``mfl_l1d.sv`` (the ``lq_older`` function
 and the lead of one pipe over the other) is not reached. The default arm of
 the answer-state case in ``mfl_load_queue.sv`` is never taken in either
