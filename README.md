@@ -95,6 +95,7 @@ testbench of their own (store queue, load queue, store buffer, L1).
 | `make elab` | Yosys reads each whole build and fails on latches, loops and multiple drivers |
 | `make test` | pytest over `dv/`: unit testbenches of the SQ, LQ, store buffer, store-set predictor and L1, and the top-level random, directed, probe, predictor, program and measurement tests, both builds, from random initial state with assertions on |
 | `make model` | Rumur on the two protocol models in `model/` (outside CI) |
+| `make coverage` | the `make test` suite again with Verilator line and branch coverage, merged per build, against 90% (outside CI) |
 | `make formal` | SymbiYosys bounded proofs of SQ forwarding and exactly-once drain at four-entry queues, and Verilator runs of the same harnesses (outside CI) |
 | `make mutants` | the deliberate one-line RTL faults of `mutants/table.csv` against their tests (outside CI) |
 | `make synth` | synthesis with the stock OpenROAD flow on ASAP7 and a pre-placement timing check (outside CI) |
@@ -125,6 +126,7 @@ Every test of `make test` runs on both builds.
 | Cells and area after synthesis, ASAP7 (`make synth`) | 440,657 cells, 74,852 um2, 92 macros | not run | none |
 | Worst setup and hold slack before placement, slow and fast corners, 2.5 ns, ideal clocks (`make synth`) | +91 ps setup, +19 ps hold | not run | no negative slack |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 160 s; controller: 3,498,297 states, no error, 166 s; eight counterexamples reproduced | | under 5 minutes each |
+| Line and branch coverage of the RTL, all tests merged (`make coverage`) | 99.0% lines, 95.6% branches | 98.7% lines, 94.8% branches | 90% each |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties, bounded to depth 13; drain exactly once: 5 properties, bounded to depth 11; covers reached; 7 min 22 s | | proofs at small sizes |
 | Mutants (`make mutants`) | 30 drawn: 27 killed, 2 waived, 1 open (three earlier rows left when their lines were rewritten, three drawn in their place) | | every survivor tested, proved or waived (at most two) |
 
@@ -161,12 +163,17 @@ Features not built yet:
   the sequencer. Design-review finding 10, second-review cases 2 and 3 and the
   protocol counterexample `lr_window_restart` wait for it; their tests are
   skipped with that reason.
-- The coverage target, formal proofs and the remaining top-level mutants in
-  CI, the gate-level simulation of the netlist and `make pnr`. `make formal`
-  runs outside CI and its proofs are bounded.
+- Coverage, formal proofs and the remaining top-level mutants in CI, the
+  test plan's cover points in the coverage figures, the gate-level
+  simulation of the netlist and `make pnr`. `make coverage` and
+  `make formal` run outside CI, and the formal proofs are bounded.
 
 Weaknesses found and left open:
 
+- The coverage build leaves out `mfl_lq_age_pick.sv`, because with coverage
+  counters its immediate assertion `a_second_after_first` fires at time 0
+  (a deferred form fired as well). The select tree is therefore unmeasured,
+  and the assertion needs a clocked form.
 - Mutant M07 (the reset value of a free SQ entry's address-valid bit)
   survives. The bit is never read while the entry is free, but no
   equivalence proof has been run.
