@@ -77,18 +77,18 @@ Port                 Dir  Width                     Meaning
 ===================  ===  ========================  =========================================
 
 Rename sends up to four micro-ops a cycle in program order, lane 0 oldest.
-A LOAD or LR takes an LQ entry. An STA, AMO or SC takes an SQ entry. An STD
-takes no entry of its own but names the SQ entry of its store. Rename cracks
-each store into its STA (or AMO or SC) and its STD and sends them as adjacent
-memory micro-ops, the STD immediately after, in the same group or at the start
-of the next one. A FENCE takes no entry.
+A LOAD takes an LQ entry. An STA, AMO, SC, LR or FENCE takes an SQ entry. An
+STD takes no entry of its own but names the SQ entry of its store. Rename
+cracks each store into its STA (or AMO or SC) and its STD and sends them as
+adjacent memory micro-ops, the STD immediately after, in the same group or at
+the start of the next one. LR and FENCE have no STD.
 The indices are returned combinationally in the same cycle, the LQ index for
-a LOAD or LR lane and the SQ index for an STA, AMO, SC or STD lane. The other
-index outputs of a lane carry no meaning.
+a LOAD lane and the SQ index for an STA, AMO, SC, LR, FENCE or STD lane. The
+other index outputs of a lane carry no meaning.
 
 Rename must send only a group that fits the free counts of the same cycle
-(the number of LOAD and LR lanes at most ``o_lq_free``, the number of STA,
-AMO and SC lanes at most ``o_sq_free``). Entries freed in a cycle are counted
+(the number of LOAD lanes at most ``o_lq_free``, the number of STA, AMO, SC,
+LR and FENCE lanes at most ``o_sq_free``). Entries freed in a cycle are counted
 from the next cycle. A group allocated in a cycle with ``i_flush_valid`` high
 is dropped whole, and rename must send it again after the flush if it still
 wants it.
@@ -104,6 +104,7 @@ is held while:
 * its predicted store (the last store of its set allocated before it) is
   still in the SQ and lacks its data, or lacks its address, or an older store
   of the same set still in the SQ lacks its address.
+* a FENCE, AMO, LR or SC allocated before it has not completed.
 
 A flush releases every load still waiting for its prediction, and such a load
 runs without one. A load is released in the cycle after the last condition
@@ -145,7 +146,8 @@ Port                     Dir  Width (per pipe)            Meaning
 A load is issued once, in a cycle t with valid and ready high, and the LSU
 owns it from then until it completes. The effective address is base plus the
 sign-extended offset. Ready is low only in cycles that the LSU has claimed for
-a replay of an earlier load, and that claim is made one cycle ahead.
+a replay of an earlier load or for a sequencer result on pipe 0, and that
+claim is made one cycle ahead.
 
 Every pass of a load through a pipe drives ``o_ld_wakeup_valid`` with its
 destination three cycles after it entered (t+3 for the issue pass). In the
@@ -184,8 +186,8 @@ Port                      Dir  Width         Meaning
 ``i_sta_issue_base``      in   64            base register value
 ``i_sta_issue_imm``       in   12            signed offset
 ``i_sta_issue_size``      in   2             access size
-``i_sta_issue_amo_func``  in   4             AMO function (not built)
-``i_sta_issue_dest``      in   ``PREG_W``    AMO, SC destination (not built)
+``i_sta_issue_amo_func``  in   4             AMO function
+``i_sta_issue_dest``      in   ``PREG_W``    AMO, SC or LR destination
 ``i_std_issue_valid``     in   1             store-data micro-op issued
 ``o_std_issue_ready``     out  1             from a flop
 ``i_std_issue_sq_idx``    in   ``SQ_IDX_W``  SQ index of its store
@@ -198,7 +200,7 @@ Port                      Dir  Width         Meaning
 ``o_sta_cmpl_tval``       out  64
 ``o_std_cmpl_valid``      out  1             STD completion
 ``o_std_cmpl_rob_id``     out  ``ROB_ID_W``
-``o_seq_cmpl_valid``      out  1             FENCE, AMO, LR, SC completion (not built)
+``o_seq_cmpl_valid``      out  1             FENCE, AMO, LR, SC completion
 ``o_seq_cmpl_rob_id``     out  ``ROB_ID_W``
 ``o_seq_cmpl_exc``        out  1
 ``o_seq_cmpl_cause``      out  5
@@ -220,11 +222,69 @@ A store becomes committed once both its STA and its STD have retired.
 Committed stores are written to the L1 exactly once, and stores to one
 address reach it in program order.
 
-An AMO or SC runs at the ROB head. One cycle before it changes memory the
-LSU raises ``o_seq_perform_valid`` with its ROB id. A flush in that cycle that
-removes it cancels the write. From the next cycle on the ROB must not flush the
-atomic: it retires the atomic and its STD first, so the atomic takes effect
-exactly once, even when an interrupt arrives while it is at the head.
+FENCE, AMO, LR and SC
+---------------------
+
+These four kinds run in the sequencer, one at a time and only at the ROB
+head. Each takes an SQ entry at allocation. The address of an LR, SC or AMO
+is issued on the STA port like a store address, with its size (word or
+double), its destination register and, for an AMO, its function. Such an
+issue is translated and checked but completes nothing on ``o_sta_cmpl``. A
+DTLB miss waits for a refill as for a store. The STD of an SC or AMO carries
+its operand and completes on ``o_std_cmpl`` as usual. A FENCE is never issued.
+
+The sequencer starts the micro-op once ``i_rob_head_valid`` is high with its
+ROB id, every older store has been written to the L1, its address has been
+issued (LR, SC, AMO) and its STD has issued (SC, AMO). Then:
+
+* A FENCE completes. It treats its predecessor and successor sets as the full
+  sets.
+* A micro-op whose address faulted completes with the exception and has no
+  other effect. The causes are those of a load for an LR (misaligned 4,
+  access fault 5, page fault 13) and those of a store for an SC or AMO (6, 7,
+  15), with the virtual address as tval. Every LR, SC and AMO must be
+  naturally aligned.
+* An LR obtains its line in a unique state (Exclusive or Modified), reads it
+  and sets the reservation to the line.
+* An SC succeeds when the reservation is set to its line. It then writes its
+  low 4 or 8 bytes and returns 0. Otherwise it writes nothing and returns 1.
+  Every SC clears the reservation.
+* An AMO obtains its line in a unique state, reads the old value, writes the
+  result of its function (swap, add, xor, and, or, min, max, minu, maxu on 32
+  or 64 bits) and returns the old value.
+
+The value returned (LR and AMO sign-extended from 32 bits for a word) is
+delivered on load pipe 0 as a pass that is never cancelled: the LSU claims
+pipe 0 in some cycle e (``o_ld_issue_ready[0]`` is low), drives
+``o_ld_wakeup_valid[0]`` with the destination at e+3, and at e+4 drives
+``o_ld_data_valid[0]``, ``o_ld_data_dest[0]`` and ``o_ld_data[0]`` with
+``o_ld_cmpl_valid[0]`` low and ``o_seq_cmpl_valid`` high. A FENCE and a
+faulting micro-op complete on ``o_seq_cmpl_valid`` alone. The ROB retires the
+micro-op no earlier than the cycle after its completion, an SC or AMO together
+with or before its STD.
+
+Loads younger than a FENCE, AMO, LR or SC that has not completed are held
+(``o_lq_hold``) and do not read memory, so no load performs before the
+barrier. Loads never forward from an SC or AMO entry, whose data is an
+operand and not the value in memory, and its address starts no ordering
+check.
+
+An AMO or succeeding SC announces its write: ``o_seq_perform_valid`` is high
+with its ROB id for one cycle, and memory changes at the end of the next
+cycle. A flush in the announcement cycle that removes the micro-op cancels the
+write. From the next cycle on the ROB must not flush it: it retires the atomic
+and its STD, so the atomic takes effect exactly once, even when an interrupt
+arrives while it is at the head. Before the announcement (and for an LR, a
+failing SC or a FENCE, until completion) a flush may remove the micro-op at
+any time, and memory is not changed.
+
+The reservation is cleared by every SC, by a probe of its line (either kind),
+by an eviction of its line, by reset, and when a flush removes an LR or SC
+that the sequencer had started and not completed. For 64 cycles after an LR
+sets it, the line is kept: a probe to it waits, and it is not chosen as a
+victim. An LR opens or restarts this window only when no probe to its line is
+waiting, so a loop that spins on LR lets a probe in at the latest 64 cycles
+after it arrived.
 
 Ordering flush
 --------------
@@ -269,7 +329,7 @@ Port                     Dir  Width               Meaning
 ``i_flush_valid``        in   1                   partial flush
 ``i_flush_rob_id``       in   ``ROB_ID_W``        first removed ROB id
 ``i_rob_head_valid``     in   1                   ROB head holds a memory micro-op
-``i_rob_head_rob_id``    in   ``ROB_ID_W``        its ROB id (used by the sequencer, not built)
+``i_rob_head_rob_id``    in   ``ROB_ID_W``        its ROB id
 =======================  ===  ==================  ====================================
 
 The ROB retires memory micro-ops in program order, up to four a cycle, lane 0
@@ -481,7 +541,7 @@ Two stores to one line in the store buffer     Merged in program order. A line h
                                                after the older, so the stores reach the L1 in
                                                program order.
 Stores to different lines                      May reach the L1 out of program order, which RVWMO
-                                               allows; a FENCE (not built) will wait for all.
+                                               allows; a FENCE waits for all.
 Probe and a line in the array, an MSHR or a    As in the probe table and rules above.
 writeback buffer
 Probe and a store-buffer entry for the line    The open entry of the line closes. A write that
@@ -494,6 +554,15 @@ Probe and a load that read the line            A ProbeInvalidate marks the load.
 Probe and a grant for the same line            Never together: the L2 keeps one transaction per
                                                line with this L1. A probe between a grant and its
                                                CompAck is a protocol violation.
+Probe and an AMO or SC to the same line        The probe waits until the write is done and then
+                                               takes the new data.
+Probe and the reserved line                    The probe waits while the LR window is open, then
+                                               clears the reservation, so a later SC fails.
+Flush and an AMO or SC at the head             Removed in or before the announcement cycle: no
+                                               write. Later flushes of it are a protocol violation.
+Load younger than a pending FENCE, AMO, LR     The load is held and reads memory only after the
+or SC                                          barrier completes, so it sees the AMO's or SC's
+                                               write and every older store.
 =============================================  ======================================================
 
 Reset
@@ -502,8 +571,8 @@ Reset
 Reset is synchronous and active low, for the one clock domain. While
 ``i_rst_n`` is low every ready and valid output and both free counts are low,
 and no port accepts a transfer. Reset clears the LQ, the SQ, every pipe, the
-store buffer, every MSHR and writeback buffer, the ordering-flush request and
-the whole cache state, so every line is Invalid. Stores that were not yet
+store buffer, every MSHR and writeback buffer, the ordering-flush request,
+the sequencer, the reservation and the whole cache state, so every line is Invalid. Stores that were not yet
 written to the L1 are lost, and dirty lines are lost. The L2 must be reset in
 the same cycles. The first cycle after ``i_rst_n`` rises accepts traffic: the
 free counts show full queues and the issue readies are high.
@@ -514,9 +583,3 @@ counts, issue of an index that is not allocated or already issued, a retire
 that does not match the oldest entry, a dataless Grant after a lost copy, or a
 probe between a grant and its CompAck.
 
-Not built
----------
-
-* FENCE, AMO, LR and SC sequencing, so ``o_seq_cmpl_valid`` stays low and
-  rename must not allocate those kinds.
-* Barrier holds, which come with the sequencer.

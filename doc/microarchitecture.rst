@@ -37,6 +37,10 @@ Unit                    Holds and does
 ``mfl_store_set``       SSIT and LFST, lookup at allocation, training on ordering
                         violations, periodic clear of the SSIT.
 ``mfl_store_buffer``    Eight 64-byte write-combining entries written to the L1.
+``mfl_atomic``          FENCE, AMO, LR and SC at the ROB head: barrier drain, requests
+                        to the L1, perform handshake, result on pipe 0, completion.
+``mfl_amo_alu``         AMO and SC write data from the old dword, inside the
+                        controller pipeline.
 ``mfl_l1d``             Load data read grant, the CompAck inputs and the instances of
                         the parts below.
 ``mfl_l1d_ctrl``        Controller pipeline from the C0 arbiter to the C4 read data,
@@ -598,6 +602,124 @@ holding that victim. Its read leaves on A once each of those Writebacks has
 left C, without waiting for the WbAck. The MSHR of the victim itself stays
 valid until the WbAck.
 
+Sequencer
+---------
+
+FENCE, AMO, LR and SC take SQ entries, so the SQ is the one program-order list
+of barriers and rename's free count bounds them. A FENCE that took no entry
+left rename no bound on pending fences and the sequencer would have needed its
+own queue and free count. An LR needs no LQ entry because its value returns
+through the sequencer.
+
+Each such entry has a pending bit from allocation until the sequencer
+completes it. The SQ keeps the oldest pending entry in flops
+(``sq_barrier_valid``, ``sq_barrier_ptr``), and a load whose SQ snapshot is
+younger than that pointer is held and, if it reaches E2, sleeps with
+WAIT_BARRIER until the pointer no longer covers it. The flops lag allocation
+by two cycles, and a load allocated with the barrier reaches E2 three cycles
+after allocation at the earliest, so the E2 check catches a load that was
+issued before its hold bit rose.
+
+The sequencer works on the SQ head only. It starts when the head is pending,
+its ROB id is at the ROB head, and the CSB is empty (an atomic at the SQ head
+has no committed store ahead of it). While the head is pending and the CSB is
+not empty it asks the CSB to close every entry (``seq_csb_close``). A FENCE
+completes at once. An LR, SC or AMO waits for its address (and its STD), then
+completes with its exception if the address faulted, or sends one request to
+the L1 and repeats it after ATOM_MSHR (when that MSHR's busy bit falls) or
+ATOM_RETRY. The value returned goes to pipe 0 in a slot claimed from the LQ.
+The completion clears the head's pending bit with ``seq_done``.
+
+In the controller an LR, SC or AMO is one more operation at the arbiter,
+after fill completions and before the oldest load's miss. It needs the line
+Exclusive or Modified in the array. Otherwise it allocates an MSHR like a CSB
+write (ReadUnique, or Upgrade for a Shared line), may take the MSHR before the
+oldest load's last one, and its CompAck is held until its next request for the
+line enters the controller, or 32 cycles after the fill. On a unique hit the
+controller reads the dword, raises ``atom_perform`` for an AMO or succeeding
+SC, computes the new dword in ``mfl_amo_alu`` and writes it in the next cycle
+unless ``atom_cancel`` was high in the perform cycle. The set stays busy for
+the whole operation, so a probe to the line waits until the write is done. An
+SC is decided by the reservation alone: a set reservation implies the line is
+unique in the array, because every probe and eviction of the line clears it.
+
+The reservation is a valid bit and a line address in the controller. An LR
+sets it and opens the 64-cycle window unless a probe to its line is in the
+probe queue. While the window is open a probe to the line does not leave the
+probe queue and the line's way is not a victim. The sequencer clears the
+reservation with ``atom_resv_clear`` when a flush removes an LR or SC it had
+started, once its request has left the L1.
+
+==================================  ==========================  ===========================================
+Signal (source to destinations)     Width                       Meaning
+==================================  ==========================  ===========================================
+``sq_head_valid``                   1                           from the head entry's flops: the SQ holds
+``sq_head_kind``                    3                           an entry at its head, its kind,
+``sq_head_rob_id``                  ``ROB_ID_W``                ROB id,
+``sq_head_pending``                 1                           FENCE, AMO, LR or SC not completed,
+``sq_head_addr_valid``              1                           address written (translated or faulted),
+``sq_head_fault``                   1                           address faulted,
+``sq_head_cause``                   5                           with this store cause (6, 7 or 15),
+``sq_head_va``                      ``VA_W``                    virtual address,
+``sq_head_dword``                   ``DWORD_ADDR_W``            physical dword address,
+``sq_head_size``                    2                           access size,
+``sq_head_amo_func``                4                           AMO function,
+``sq_head_dest``                    ``PREG_W``                  destination register,
+``sq_head_data_valid``              1                           STD written,
+``sq_head_data``                    ``XLEN``                    STD data
+(SQ to sequencer)
+``seq_done`` (sequencer to SQ)      1                           pulse: the head's pending bit clears
+``sq_barrier_valid``                1                           flops: the oldest pending entry of the SQ
+``sq_barrier_ptr``                  ``SQ_PTR_W``
+(SQ to LQ and load pipes)
+``sq_sta_issue_kind``               3                           combinational: kind of the entry named by
+(SQ to store pipe)                                              ``i_sta_issue_sq_idx``
+``sq_sta_replay_kind``              3                           kind of the entry of a DTLB-miss replay
+(SQ to store pipe)
+``sq_sta_amo_func``                 4                           with ``sq_sta_valid``: written to the entry
+``sq_sta_dest``                     ``PREG_W``
+(store pipe to SQ)
+``seq_slot_req``                    1                           flop: the sequencer has a result for pipe 0
+(sequencer to LQ)
+``seq_slot_grant``                  1                           flop: pipe 0 takes no issue and no replay in
+(LQ to sequencer)                                               this cycle; never in two cycles in a row
+``seq_wakeup_valid``                1                           flops: the slot's wakeup (grant plus 3),
+``seq_wakeup_dest``                 ``PREG_W``                  ORed onto pipe 0's ports in the top
+``seq_data_valid``                  1                           flops: the slot's data (grant plus 4), with
+``seq_data_dest``                   ``PREG_W``                  ``o_seq_cmpl_valid``
+``seq_data``                        ``XLEN``
+(sequencer to top)
+``seq_csb_close``                   1                           every open CSB entry closes and is written
+(sequencer to CSB)
+``atom_req_valid``                  1                           request to the controller, held until
+``atom_req_ready``                  1                           accepted (ready does not depend on valid)
+``atom_req_kind``                   3                           LR, SC or AMO
+``atom_req_dword``                  ``DWORD_ADDR_W``            physical dword address
+``atom_req_mask``                   ``DWORD_BYTES``             bytes of the access in the dword
+``atom_req_func``                   4                           AMO function
+``atom_req_data``                   ``XLEN``                    STD data (SC and AMO), low word for word size
+(sequencer to L1, ready back)
+``atom_resp_valid``                 1                           one answer per accepted request
+``atom_resp_status``                2                           ATOM_DONE, ATOM_MSHR or ATOM_RETRY
+``atom_resp_mshr``                  ``MSHR_IDX_W``              with ATOM_MSHR: wait for this busy bit
+``atom_resp_data``                  ``XLEN``                    with ATOM_DONE: the dword before the write
+``atom_resp_sc_fail``               1                           with ATOM_DONE for an SC: no reservation
+(L1 to sequencer)
+``atom_perform`` (L1 to             1                           the controller writes the dword at the end of
+sequencer)                                                      the next cycle (AMO, succeeding SC)
+``atom_cancel`` (sequencer          1                           sampled in the ``atom_perform`` cycle: the
+to L1)                                                          write is dropped
+``atom_resv_clear`` (sequencer      1                           pulse: the reservation is cleared; sent only
+to L1)                                                          with no request of the sequencer in the L1
+==================================  ==========================  ===========================================
+
+The answer ATOM_DONE to an AMO or SC comes no earlier than the cycle of its
+write, so the write is in the array before the sequencer completes the
+micro-op and releases the loads behind it. ``o_seq_perform_valid`` is
+``atom_perform`` of a request whose micro-op no flush has removed, and
+``atom_cancel`` is high while the sequencer's micro-op has been removed or a
+flush in the current cycle removes it.
+
 Signals between units
 ---------------------
 
@@ -690,20 +812,3 @@ Decisions that differ from the plan
 * An Upgrade whose Shared copy a probe takes before the request leaves is
   sent as ReadUnique, so the L1 never asks to upgrade a line it does not hold.
 * A read for a line whose Writeback has left C goes out before the WbAck.
-
-Rules for parts not built yet
------------------------------
-
-These rules were settled by the design reviews and the protocol models, and
-the parts that carry them must follow them.
-
-* CompAck for the sequencer. Its grants are to be held like those of the CSB
-  head and the oldest load. Holding every CompAck until its line is used
-  deadlocks two cores whose CSBs hold two lines in opposite order, so other
-  grants keep CompAck at fill completion.
-* LR window. An LR neither starts nor extends its 64-cycle window while a probe
-  to its line is waiting, and the waiting probe is served when the window
-  ends. Otherwise a loop spinning on LR holds off the probe that would release
-  the lock.
-* Atomics at the ROB head. The sequencer announces a write on
-  ``o_seq_perform_valid`` one cycle ahead, as the interface states.

@@ -207,10 +207,23 @@ package mfl_pkg;
     CSB_WR_RETRY = 2'd2   // structural hazard, retry at once
   } csb_wr_status_e;
 
+  // L1 RESPONSES TO SEQUENCER REQUESTS
+  typedef enum logic [1:0] {
+    ATOM_DONE  = 2'd0,  // performed, data and SC outcome valid
+    ATOM_MSHR  = 2'd1,  // ownership requested, retry when the MSHR's busy bit falls
+    ATOM_RETRY = 2'd2   // structural hazard, retry at once
+  } atom_status_e;
+
+  localparam int LR_WINDOW_CYCLES = 64;  // reserved line kept against probes after an LR
+
   // HELPERS
   // PC[0] is always zero and PC[1] is set only by compressed instructions.
   function automatic logic [SSIT_IDX_W-1:0] ssit_index(input logic [VA_W-1:0] pc);
     return pc[SSIT_IDX_W:1] ^ pc[2*SSIT_IDX_W:SSIT_IDX_W+1];
+  endfunction
+
+  function automatic logic is_seq_kind(input uop_kind_e kind);
+    return kind inside {UOP_LR, UOP_SC, UOP_AMO, UOP_FENCE};
   endfunction
 
   function automatic logic [DWORD_BYTES-1:0] byte_mask(input logic [DWORD_OFFSET_W-1:0] offset,
