@@ -270,8 +270,8 @@ operand and not the value in memory, and its address starts no ordering
 check.
 
 An AMO or succeeding SC announces its write: ``o_seq_perform_valid`` is high
-with its ROB id for one cycle, and memory changes at the end of the next
-cycle. A flush in the announcement cycle that removes the micro-op cancels the
+with its ROB id for one cycle, and the write takes place from the next cycle
+on and is done before the completion. A flush in the announcement cycle that removes the micro-op cancels the
 write. From the next cycle on the ROB must not flush it: it retires the atomic
 and its STD, so the atomic takes effect exactly once, even when an interrupt
 arrives while it is at the head. Before the announcement (and for an LR, a

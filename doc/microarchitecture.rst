@@ -624,9 +624,9 @@ The sequencer works on the SQ head only. It starts when the head is pending,
 its ROB id is at the ROB head, and the CSB is empty (an atomic at the SQ head
 has no committed store ahead of it). While the head is pending and the CSB is
 not empty it asks the CSB to close every entry (``seq_csb_close``). A FENCE
-completes at once. An LR, SC or AMO waits for its address (and its STD), then
-completes with its exception if the address faulted, or sends one request to
-the L1 and repeats it after ATOM_MSHR (when that MSHR's busy bit falls) or
+completes at once. An LR, SC or AMO waits for its address. If the address
+faulted it completes with the exception. Otherwise it waits for its STD (SC,
+AMO) and sends one request to the L1 and repeats it after ATOM_MSHR (when that MSHR's busy bit falls) or
 ATOM_RETRY. The value returned goes to pipe 0 in a slot claimed from the LQ.
 The completion clears the head's pending bit with ``seq_done``.
 
@@ -637,8 +637,8 @@ write (ReadUnique, or Upgrade for a Shared line), may take the MSHR before the
 oldest load's last one, and its CompAck is held until its next request for the
 line enters the controller, or 32 cycles after the fill. On a unique hit the
 controller reads the dword, raises ``atom_perform`` for an AMO or succeeding
-SC, computes the new dword in ``mfl_amo_alu`` and writes it in the next cycle
-unless ``atom_cancel`` was high in the perform cycle. The set stays busy for
+SC, computes the new dword in ``mfl_amo_alu`` and writes it from the next cycle
+on unless ``atom_cancel`` was high in the perform cycle. The set stays busy for
 the whole operation, so a probe to the line waits until the write is done. An
 SC is decided by the reservation alone: a set reservation implies the line is
 unique in the array, because every probe and eviction of the line clears it.
@@ -705,8 +705,9 @@ Signal (source to destinations)     Width                       Meaning
 ``atom_resp_data``                  ``XLEN``                    with ATOM_DONE: the dword before the write
 ``atom_resp_sc_fail``               1                           with ATOM_DONE for an SC: no reservation
 (L1 to sequencer)
-``atom_perform`` (L1 to             1                           the controller writes the dword at the end of
-sequencer)                                                      the next cycle (AMO, succeeding SC)
+``atom_perform`` (L1 to             1                           the controller writes the dword from the next
+sequencer)                                                      cycle on (AMO, succeeding SC); a fill beat
+                                                                on the same RAM may delay it, never cancel it
 ``atom_cancel`` (sequencer          1                           sampled in the ``atom_perform`` cycle: the
 to L1)                                                          write is dropped
 ``atom_resv_clear`` (sequencer      1                           pulse: the reservation is cleared; sent only

@@ -191,7 +191,8 @@ package mfl_pkg;
     OP_WBREAD = 3'd1,
     OP_MISS   = 3'd2,
     OP_CSB    = 3'd3,
-    OP_PROBE  = 3'd4
+    OP_PROBE  = 3'd4,
+    OP_ATOM   = 3'd5
   } ctrl_op_e;
 
   // CONTROLLER RESPONSES TO MISS AND STORE-BUFFER REQUESTS
