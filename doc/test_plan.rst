@@ -1,42 +1,33 @@
 Top-level test plan
 ===================
 
-The top-level directed tests, the program-stream tests and the measurements
-drive ``mfl_lsu`` through the environment of ``dv/top/env`` (core stub, DTLB
-and L2 models, reference model and scoreboard). They were written from the
-interface specification, the requirements and the architecture, without
-reading the RTL. Every test runs on both builds, from random initial state
-with assertions on, in ``make test`` (``dv/top/test_top_directed.py``).
-
-Every load value, completion, wakeup and L2 message is checked by the
-scoreboard as it happens, against the reference model. The checks listed
-below come on top of that. A test that finds a rule broken fails, and so
-does one whose stimulus did not land where it was aimed (for example a
-scripted issue that slipped).
-
-How the tests aim
------------------
+The directed, predictor, probe, program and measurement tests drive
+``mfl_lsu`` through the environment of the top-level verification notes,
+whose scoreboard checks every value, completion, wakeup and L2 message
+against the reference model. The pass criteria below come on top of those checks. A test
+also fails when its stimulus did not land where it was aimed, for example a
+scripted issue that slipped.
 
 Directed tests use a scripted core stub (``dv/top/scripted.py``). It
-allocates a short program as the normal stub does and then issues chosen
-micro-ops at chosen cycles on chosen pipes, holds the retirement of chosen
-stores and sends partial flushes from chosen micro-ops. Cycles of a script
-count from the first cycle after the whole program was allocated. Micro-ops
-outside the script, and every micro-op sent again after a flush, follow the
-knobs: allocation and issue as early as possible, retire as soon as
-completed, an ordering flush in the cycle its request appears, a fixed L2
-latency of 16 cycles and Exclusive grants, so that stores hit. Lines are
-brought into the L1 with loads before a test aims at them.
-
-Some internal events are not visible at the ports. We sweep over them with a
-step of one cycle and a range wide enough to contain them, and where a port
-shows the event (the SQ free count, channel A) the test checks that the sweep
-covered it.
+allocates a short program as the normal stub does, then issues chosen
+micro-ops at chosen cycles on chosen pipes, holds chosen retirements and
+sends partial flushes from chosen micro-ops. Script cycles count from the
+first cycle after the whole program was allocated. Everything else follows
+eager knobs: allocation and issue as early as possible, retire on
+completion, an ordering flush in the cycle of its request, an L2 latency of
+16 cycles and Exclusive grants, so that stores hit. Lines are brought into
+the L1 with loads before a test aims at them. Events that the ports do not
+show are swept in steps of one cycle over a range wide enough to contain
+them, and where a port shows the event (the SQ free count, channel A) the
+test checks that the sweep covered it.
 
 Directed tests
 --------------
 
-The tests are in ``dv/top/test_directed.py``.
+These are in ``dv/top/test_directed.py``, run by
+``dv/top/test_top_directed.py``. They use PC 0 for every operation, so once
+one of them trains the predictor, every later load of the file shares one
+store set.
 
 .. list-table::
    :header-rows: 1
@@ -44,126 +35,107 @@ The tests are in ``dv/top/test_directed.py``.
 
    * - Test
      - Stimulus
-     - Pass criterion, and what it answers
+     - Pass criterion
    * - ``sta_load_distance``
-     - Store and younger load to overlapping bytes, STA-to-load issue
-       distance from -3 to +3 cycles, on every load pipe. Four shapes: a
-       covering doubleword store with data, a byte load inside it, a word
-       store partly covering a doubleword load, and a covering store whose
-       STD comes six cycles after the STA.
-     - Retired value equals the model. At a distance of +1 or more the load
-       is never flushed. At 0 or less it is flushed exactly once, and the
-       ordering-flush request appears no earlier than the STA completion.
-       Design review, finding 1.
+     - A store and a younger load to overlapping bytes, STA-to-load issue
+       distance -3 to +3, on every pipe. A covering doubleword store, a byte
+       load inside it, a word store partly covering a doubleword load, and a
+       covering store whose STD comes six cycles after the STA.
+     - At +1 or more the load is never flushed. At 0 or less it is flushed
+       exactly once, and the request appears no earlier than the STA
+       completion. Design review, finding 1.
    * - ``drain_against_load``
-     - Committed store, retired at a fixed cycle, and a load to its bytes
-       issued from 2 cycles before to 33 cycles after the retire, on every
-       pipe. Covering store, partly covering store, and a covering store
-       behind five others that keep the store buffer more than half full.
-     - The load returns the store's bytes and is not flushed. The SQ free
-       count shows the drain inside the swept window. Design review,
-       finding 2.
+     - A store retired at a fixed cycle and a load to its bytes issued from
+       2 cycles before to 33 after, on every pipe. Covering and partly
+       covering stores, and a covering store behind five others that keep
+       the store buffer more than half full.
+     - The load returns the store's bytes without a flush, and the SQ free
+       count shows the drain inside the window. Design review, finding 2.
    * - ``fill_against_previous_occupant``
-     - A set is filled with clean (then dirty) lines and a miss to a new line
-       evicts one. A first run finds the victim. Each sweep point resets the
-       block, rebuilds the same set and issues a load to the victim with its
-       address stage from 4 cycles before to 10 after the first GrantData
-       beat.
-     - The miss request stays on its cycle, and both loads return the
-       model's values. Memory matches the model at the end. Design review,
-       finding 6.
+     - A full set (clean, then dirty) and a miss that evicts one line,
+       whose victim a first run finds. Each sweep point resets the block, rebuilds the set and loads the victim
+       with its address stage from 4 cycles before to 10 after the first
+       GrantData beat.
+     - The miss request stays on its cycle and memory matches at the end.
+       Design review, finding 6.
    * - ``amo_and_failing_sc_then_load``
-     - An AMO, or a failing SC, then a load to its address before it
+     - An AMO or a failing SC, then a load to its address before it
        retires.
-     - Skipped while the interface specification lists AMO and SC as not
-       built. Design review, finding 10.
+     - Fails with an error, because the interface specification no longer
+       lists AMO and SC as not built and the environment has no AMO or SC
+       micro-op. Design review, finding 10.
    * - ``fill_beat_against_store_write``
      - Every way of set s holds an Exclusive line and gets a store. A miss
-       to the empty set s+1 fills one of those ways, its request swept over
-       45 cycles against the stores.
-     - Read-back loads of every doubleword of both sets' lines and the final
-       memory compare equal the model, so no byte of the fill or the stores
-       is lost. Interface specification, Where requests meet (fill beat
-       and a committed store on one data RAM), a case of the second review.
+       to the empty set s+1 fills one of those ways, swept over 45 cycles.
+     - Read-back loads of both sets and the final memory compare match, so
+       no byte is lost. Second review, case 4.
    * - ``flush_with_store_resolve``
-     - A load runs two cycles before an older STA to its bytes, so the STA's
-       search finds it. A partial flush from the load, from the store, or
-       from a younger micro-op is sent from the STA's issue to its
-       completion.
+     - A load runs two cycles before an older STA to its bytes. A flush from
+       the load, the store or a younger micro-op is sent from the STA's
+       issue to its completion.
      - A flush that removes the load or the store leaves no ordering-flush
-       request after its cycle, until the load has run again. A younger
-       flush leaves the violation standing and the load runs again.
-       Requirements, corner cases.
+       request until the load has run again. A younger flush leaves the
+       violation standing. Requirements, corner cases.
    * - ``std_during_sleep_decision``
      - A covering store with its address resolved, its STD issued from one
        cycle before to six after the load, on every pipe.
-     - The load returns the STD's data, never hangs and is not flushed.
-       Requirements, corner cases (STD during the load's pass).
+     - The load returns the STD's data, without a hang or a flush.
+       Requirements, corner cases.
    * - ``std_during_replay``
-     - The load reads through a synonym page that misses in the DTLB. After
-       the refill it replays and meets the store without data. The STD is
-       swept from 3 cycles before the refill to 8 after it.
-     - The load returns the STD's data after at least one replay, and never
-       hangs. Requirements, corner cases.
+     - A load through a synonym page that misses in the DTLB replays after
+       the refill and meets the store without data. The STD is swept from 3
+       cycles before the refill to 8 after.
+     - The load returns the STD's data after at least one replay, without a
+       hang. Requirements, corner cases.
    * - ``partial_cover_waits_for_drain``
-     - Byte, half and word stores partly covering a doubleword load, whose
-       retire is held for 30 cycles, on every pipe.
-     - The merged value equals the model and is delivered only after the
-       store has committed. The first pass is cancelled. Requirements, store
-       queue.
+     - Byte, half and word stores partly covering a doubleword load, retire
+       held for 30 cycles, on every pipe.
+     - The first pass is cancelled and the merged value is delivered only
+       after the store has committed. Requirements, store queue.
    * - ``covered_store_without_data``
      - A covering store whose STD comes 6, 12 or 30 cycles after the STA,
        with a doubleword or a half load.
-     - The load returns the STD's data, after the STD, without a flush.
+     - The load returns the STD's data after the STD, without a flush.
        Requirements, store queue.
    * - ``page_number_mismatch``
-     - A store on one virtual page, a load at the same page offset on a
-       page mapped to another physical page, and a load through a synonym of
-       the store's page, issue distance -2 to +4 on every pipe.
-     - The load to the other physical page returns memory and is never
-       flushed. The synonym load returns the store's data and is flushed
-       exactly when it ran before the STA's address write. Architecture,
-       disambiguation and forwarding.
+     - A store, a load at the same page offset on another physical page, and
+       a load through a synonym of the store's page, issue distance -2 to +4
+       on every pipe.
+     - The first load returns memory and is never flushed. The synonym load
+       returns the store's data and is flushed exactly when it ran before
+       the STA's address write. Microarchitecture notes, Load pipe.
    * - ``exceptions_with_tval``
      - Misaligned half, word and doubleword loads and stores, page faults,
-       access faults, both faults on one page, and misaligned accesses on
-       faulting pages, on every pipe. A misaligned store followed by a load
-       to its doubleword.
+       access faults, both on one page, misaligned accesses on faulting
+       pages, on every pipe, and a misaligned store followed by a load to its
+       doubleword.
      - Cause and tval as specified, misaligned before page fault before
-       access fault. The faulting store is never seen by the load and never
-       reaches memory. Requirements, outputs.
+       access fault. The faulting store is never seen and never reaches
+       memory. Requirements, outputs.
    * - ``dtlb_miss_and_refill``
-     - Loads and an STA to pages absent from the DTLB, with walks of 0
-       cycles (refill in the cycle of the miss answer) and 7 cycles.
-     - Loads replay after their refill and return the model's values, the
-       STA completes late with its ready low at re-entry. Interface, DTLB.
+     - Loads and an STA to absent pages, with walks of 0 cycles (refill in
+       the cycle of the miss answer) and 7 cycles.
+     - Loads replay after their refill. The STA completes late with its
+       ready low at re-entry. Interface specification, DTLB.
    * - ``reset_in_flight``
      - Reset between GrantData beats, inside a Writeback, with stores in the
-       store buffer, with a load waiting for its STD and with an
+       store buffer, with a load waiting for its STD, and with an
        ordering-flush request pending.
-     - Outputs low during reset. A new program is allocated in the first
-       cycle after reset, its loads miss and return the L2's data, and
-       memory matches the model. Requirements, reset.
+     - A new program is allocated in the first cycle after reset, its loads
+       miss and return the L2's data, and memory matches. Requirements,
+       reset.
 
 Store-set predictor
 -------------------
 
-The predictor tests are in ``dv/top/test_top_predictor.py``, which also holds
-their pytest entry. They run the normal core stub with every micro-op issued
-as early as it may (the knobs of the directed tests), so an aliasing load is
-ready in the cycle after its allocation and only its hold bit can keep it
-back. The stub's hold and allocation-stall checks apply throughout, and a
-scripted issue waits while its load is held. A loop test trains on its first
-1,000 ops (whole iterations) and measures the ops after them. Each test keeps
-its PCs apart from the others in the low twelve bits, so that one test's
-training is not read by the next. Passes, held cycles and flush counts of
-each phase are printed on ``FIGURE`` lines.
-
-The same file runs the core stub against the environment's stand-in block,
-with hold bits and free counts driven by the test, to show that its own
-checks can fail: the stub never selects a held load while the stream still
-completes, a scripted issue of a held load is caught, and four cycles in a
-row of zero free counts are caught while three pass.
+These are in ``dv/top/test_top_predictor.py`` with their pytest entry. The
+normal core stub issues every micro-op as early as it may, so an aliasing
+load is ready in the cycle after its allocation and only its hold bit can
+keep it back. A scripted issue waits while its load is held. A loop test
+trains on its first 1,000 ops (whole iterations) and measures the ops after
+them. Each test keeps its PCs apart from the others in the low twelve bits.
+Passes, held cycles and flush counts of each phase are printed on
+``FIGURE`` lines.
 
 .. list-table::
    :header-rows: 1
@@ -171,71 +143,66 @@ row of zero free counts are caught while three pass.
 
    * - Test
      - Stimulus
-     - Pass criterion, and what it answers
+     - Pass criterion
    * - ``issue_after_allocation``
-     - A loop of six ops: a pointer load, two pairs of a store whose address
-       waits for it and a load of the store's bytes, and one free load. Two
-       micro-ops allocated a cycle, 500 iterations measured.
-     - The first 1,000 ops raise ordering flushes and issue aliasing loads in
-       the cycle after allocation. After them, below one ordering flush per
-       1,000 loads. Design review, finding 7.
+     - A loop of a pointer load, two pairs of a store whose address waits
+       for it and a load of its bytes, and one free load. Two micro-ops
+       allocated a cycle, 500 iterations measured.
+     - Training raises ordering flushes with aliasing loads issued in the
+       cycle after allocation. After it, fewer than one flush per 1,000
+       loads. Design review, finding 7.
    * - ``late_store_passes``
-     - The same loop, with each store's data waiting for a chain of four
-       loads, so a load sent again after its ordering flush finds the store
-       without data. 300 iterations measured.
-     - Nine in ten stores of the measured pairs have no data in the cycle
-       after their load's allocation. After training, no aliasing load makes
-       a pass that did not deliver and entered a pipe before its store's STD
-       issued. Passes per load are printed. Design review, finding 8.
+     - The same loop, each store's data waiting for a chain of four loads.
+       300 iterations measured.
+     - Nine in ten measured stores have no data in the cycle after their
+       load's allocation. After training no aliasing load makes a pass that
+       did not deliver and entered a pipe before its store's STD issued.
+       Design review, finding 8.
    * - ``set_resolving_out_of_order``
-     - A loop storing a[i] and loading a[i-1], one PC each, with the address
-       of every even store waiting for a chain of two loads. 800 iterations
+     - A loop storing a[i] and loading a[i-1], one PC each, with every even
+       store's address waiting for a chain of two loads. 800 iterations
        measured.
-     - The first 1,000 ops raise ordering flushes, and after them there are
-       fewer than one per 1,000 loads. Second review, case 6.
+     - Training raises ordering flushes, and after it there are fewer than
+       one per 1,000 loads. Second review, case 6.
    * - ``training_with_partial_flush``
-     - A load runs two cycles before an older STA to its bytes. A partial
-       flush from the load, the store or a younger load is sent from the
-       STA's issue to three cycles after its completion, while the ROB
-       answers the ordering-flush request four cycles late. New PCs at each
-       point, then two eager runs of the same pair.
-     - The load ran ahead of the STA, the flush landed on its cycle, a
-       younger flush left the violation standing, every value equals the
-       model and memory matches at the end. Flushes of the eager runs are
-       printed. Design review, finding 12.
+     - A load runs two cycles before an older STA to its bytes. A flush from
+       the load, the store or a younger load is sent from the STA's issue
+       to three cycles after its completion, and the ROB answers the
+       ordering-flush request four cycles late. New PCs at each point, then
+       two eager runs of the same pair.
+     - The load ran ahead, the flush landed on its cycle, a younger flush
+       left the violation standing, and memory matches. Design review,
+       finding 12.
    * - ``reset_with_trained_tables``
      - A loop trains, then reset in mid-traffic, in the cycle of an ordering
-       flush and one and three cycles after one. The loop runs again from
+       flush, and one and three cycles after one. The loop runs again from
        the first cycle after each reset.
-     - Allocation in the first cycle, every value equals the model and memory
-       matches at the end. The tables may keep or lose their training, so
-       the flush counts after reset are only printed.
+     - Allocation in the first cycle and memory matches. The tables may keep
+       or lose their training, so flushes after reset are only printed.
    * - ``allocation_in_first_cycle``
-     - A store and an aliasing load with PCs trained before the reset,
-       allocated in the first cycle after reset in one group, four times.
+     - A store and an aliasing load with trained PCs, allocated in one group
+       in the first cycle after reset, four times.
      - The group is allocated in the first cycle and the load returns the
-       model's value, whether it is held or flushed.
+       model's value, held or flushed.
    * - ``random_aliasing``, ``random_aliasing_with_flushes``
      - 3,000 random loads and stores over three or four lines with 64
        recurring PCs, eager issue and late store data. The second adds
        partial flushes, mispredicted paths, allocation in flush cycles,
        remapped pages and DTLB misses.
-     - The scoreboard's checks and the memory compare. The run must raise an
-       ordering flush and hold a load, or it did not exercise the predictor.
+     - The run raises an ordering flush and holds a load, or it did not
+       exercise the predictor.
 
 Probes and coherence races
 --------------------------
 
-The probe tests are in ``dv/top/test_top_probes.py``, which also holds their
-pytest entry and the environment checks of the probe rules. The scripted
-core stub runs as in the directed tests, and the L2's second agent is driven
-from hooks that start an access in a chosen cycle or on an event seen at the
-ports (a request taken on A, a Writeback shown on C). Every probe must be
-answered, and the scoreboard's agent rules apply throughout. A sweep must
-reach each outcome it is aimed at, or the test fails. Each counterexample of
-the channel model has a test of its name here. The controller model's two
-(``state_with_tag`` and ``busy_until_free``) keep the tests that the
-protocol models notes name.
+These are in ``dv/top/test_top_probes.py`` with their pytest entry. The
+scripted stub runs as in the directed tests, and the second agent starts
+accesses from hooks in a chosen cycle or on an event at the ports (a request
+taken on A, a Writeback shown on C). A sweep must reach each outcome it aims
+at. Each counterexample of the channel model has a test of its name here,
+which ``test_probe_tests_cover_every_counterexample`` checks. The controller
+model's two (``state_with_tag`` and ``busy_until_free``) keep the tests that
+the protocol models notes name.
 
 .. list-table::
    :header-rows: 1
@@ -243,128 +210,150 @@ protocol models notes name.
 
    * - Test
      - Stimulus
-     - Pass criterion, and what it answers
+     - Pass criterion
    * - ``probe_during_fill``
      - A load misses, and ProbeInvalidate (with a write) or ProbeShared is
-       sent from 0 to 15 cycles after its read is taken, before the grant.
-     - ProbeAck without data, and the load returns the agent's bytes, which
-       the grant after the answer carries. Interface, Probes.
+       sent 0 to 15 cycles after its read is taken, before the grant.
+     - ProbeAck without data, and the load returns the agent's bytes from
+       the grant that follows. Interface specification, L2 channels.
    * - ``probe_on_dirty_victim``
      - A miss evicts a dirty line. The agent writes a dirty line of the set
-       from the miss's issue on, writes the victim while its Writeback waits
-       on C (held for six cycles), and writes it 0 to 11 cycles after the
-       Writeback was taken, with the WbAck 24 cycles late.
-     - ProbeAckData in the array, ProbeAck after the Writeback in the
-       buffer and after it left. All three are reached, and the line reads
-       back with the agent's bytes over the store. Interface, Probes.
+       from the miss's issue, the victim while its Writeback waits on C
+       (held six cycles), and the victim 0 to 11 cycles after the Writeback
+       was taken, with the WbAck 24 cycles late.
+     - ProbeAckData from the array, and ProbeAck with the Writeback in the
+       buffer and after it left, all three reached. The line reads back the
+       agent's bytes over the store. Interface specification, L2 channels.
    * - ``probe_on_store_buffer_entry``
      - A committed store, alone or behind five others, and the agent's write
-       of the same bytes from 6 cycles before its retire to 30 after.
-     - If the ProbeAckData carries the store, the agent's value stays, and
-       otherwise the store's. Both orders are reached. Memory matches at
-       the end. Interface, Where requests meet (probe and a store-buffer
-       entry).
+       of its bytes from 6 cycles before its retire to 30 after.
+     - The agent's value stays if the ProbeAckData carries the store, and
+       otherwise the store's. Both orders are reached. Interface
+       specification, Where requests meet.
    * - ``probe_between_same_address_loads``
      - A younger load reads a line, the agent writes it, and the older load
-       to the same bytes runs 2 to 24 cycles later, on both pipes. Also with
+       to the same bytes runs 2 to 24 cycles later, on both pipes, also with
        ProbeShared.
-     - If the older load returns the new value, the younger is run again
-       and returns it too. Both outcomes are reached. Requirements, corner
+     - If the older load returns the new value, the younger runs again and
+       returns it too. Both outcomes are reached. Requirements, corner
        cases.
    * - ``upgrade_dataless_after_loss``
      - A store to a Shared line sends an Upgrade, and ProbeInvalidate takes
        the copy 0 to 11 cycles after the Upgrade is taken, or while it is
        held on A.
-     - ProbeAck, then GrantData for the Upgrade (a held Upgrade may become
-       a ReadUnique). The store's bytes and the agent's other bytes are both
-       in the line. Protocol models, counterexample of the same name.
+     - ProbeAck, then GrantData for the Upgrade (a held Upgrade may become a
+       ReadUnique), with the store's and the agent's bytes in the line.
    * - ``upgrade_way_evicted``
      - As above with a grant latency of 40, while twice as many lines as
-       ways are read in the same set.
+       ways are read in the set.
      - Every line of the set reads back the model's values. Design review,
-       finding 3, and the protocol models' counterexample of the same name.
+       finding 3.
    * - ``finding4_csb_head_line_contended``
-     - Forty stores to one line while the agent writes the line's last
-       doubleword every 6 cycles.
-     - Each store appears in data from the L1 within 16 + 2 x (L2 latency +
-       24) + 6 cycles of its commit (102 at a latency of 16), and at least
-       ten probes reach the line. Design review, finding 4.
+     - Forty stores to one line while the agent writes its last doubleword
+       every 6 cycles.
+     - Each store appears in L1 data within 16 + 2 x (L2 latency + 24) + 6
+       cycles of its commit (102 at a latency of 16), and at least ten
+       probes reach the line. Design review, finding 4.
    * - ``head_grant_probed``
-     - As above, but the agent writes the line as soon as each CompAck
-       allows.
-     - Each store appears in data from the L1 within 16 + 2 x (L2 latency +
-       24) cycles of its commit. Protocol models, counterexample of the same
-       name.
+     - As above, with the agent writing as soon as each CompAck allows.
+     - Each store appears within 16 + 2 x (L2 latency + 24) cycles of its
+       commit.
    * - ``review2_case1_probes_on_fresh_grant``
      - Forty loads and stores to one line, each load's address waiting for
-       the load before, and the agent writes the line as soon as each
-       grant's CompAck allows.
-     - At least eight probes follow a CompAck within two cycles, the program
-       completes within the watchdog of 1,500 cycles and memory matches.
-       Second review, case 1.
+       the load before, and the agent writing as soon as each CompAck
+       allows.
+     - At least eight probes follow a CompAck within two cycles, and the
+       program completes within a watchdog of 1,500 cycles. Second review,
+       case 1.
    * - ``opposite_csb_order``
      - Stores to line 1 then line 0, thirty times, while the agent writes
        line 0 then line 1 every 4 cycles.
-     - Both lines drain and memory holds the last stores. Protocol models,
-       counterexample of the same name.
+     - Both lines drain and memory holds the last stores.
    * - ``lr_window_restart``
-     - Skipped: LR is not built and the environment has no LR micro-op.
-     - Protocol models, counterexample of the same name.
+     - Skipped, because the environment has no LR micro-op.
+     - Second review, case 2.
    * - ``oldest_load_latency_with_probes``
-     - The ``oldest_load_latency`` measurement while the agent writes dirty
-       lines of sixteen other sets every 3 cycles.
-     - L2 latency plus 24 cycles for the oldest load.
+     - ``oldest_load_latency`` while the agent writes dirty lines of sixteen
+       other sets every 3 cycles.
+     - The oldest load completes within L2 latency plus 24 cycles.
    * - ``oldest_load_after_writeback``
      - A younger miss evicts dirty line X and the oldest load to X issues 0
-       to 10 cycles after it. The WbAck comes 16 cycles after the Writeback,
-       as late as a grant, and the L2 grants the read after it.
-     - L2 latency plus 24 cycles for the oldest load whose read follows the
-       Writeback. Second review, case 5.
+       to 10 cycles later. The WbAck comes 16 cycles after the Writeback and
+       the L2 grants the read after it.
+     - The oldest load completes within L2 latency plus 24 cycles. Second
+       review, case 5.
    * - ``read_passes_writeback``
-     - As above, with C held low for the first 24 cycles from the miss and
-       the oldest load issued 4 to 16 cycles after it, so the Writeback
-       waits on C while the oldest load needs the line.
+     - As above, with C held low for 24 cycles from the miss and the oldest
+       load issued 4 to 16 cycles after it.
      - The read follows the Writeback's last beat and the load returns the
-       written data. Protocol models, counterexample of the same name.
+       written data.
    * - ``random_probe_storm``
-     - 2,000 random operations over six lines, the agent at 12% of the
+     - 2,000 random operations over six lines, the agent in 12% of the
        cycles, ready low on A and C one cycle in three, and a reset in
        mid-traffic.
      - The scoreboard's checks and the memory compare.
+
+Sequencer cases
+---------------
+
+The reviews assign these cases to the sequencer's tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Case
+     - Test
+     - What the test must show
+   * - The sequencer's held CompAck (design review, finding 4)
+     - The atomic tests of ``dv/unit/l1d``
+     - A grant for the sequencer sends its CompAck after the sequencer's
+       next attempt on the line, or 32 cycles after the fill, so a contended
+       line cannot starve a FENCE or AMO.
+   * - A load after an AMO or failing SC (design review, finding 10)
+     - ``dv/top/test_top_atomics.py::test_amo_sc_entry_not_forwarded``
+     - The load returns the memory value, never the operand in the SQ
+       entry.
+   * - LR spin loop against a waiting probe (second review, case 2)
+     - ``dv/top/test_top_atomic_programs.py::test_lr_spin_lock_release``,
+       ``lr_window_restart``
+     - The probe is answered within 64 cycles of its arrival and the loop
+       ends.
+   * - Interrupt flush at the ROB head during an AMO (second review, case 3)
+     - ``dv/top/test_top_atomics.py::test_perform_flush_sweep``
+     - With a flush from the AMO's id in each cycle around
+       ``o_seq_perform_valid``, memory changes exactly once.
 
 Program streams
 ---------------
 
 ``dv/top/test_programs.py`` runs five small RISC-V programs from
-``dv/tests/cases`` (a memcpy, a linked-list walk, a stack spill and reload
-loop, a byte, half, word and double sign and zero extension mix with
-NaN-boxed floating-point loads, and a loop of stores and loads to a small
-array with recurring aliasing pairs). Each is compiled with
+``dv/tests/cases``: a memcpy, a linked-list walk, a stack spill and reload
+loop, a mix of sign and zero extension with NaN-boxed floating-point loads,
+and a loop with recurring aliasing pairs. Each is compiled with
 gcc-riscv64-unknown-elf for rv64gc and run on qemu-riscv64 in user mode,
-which logs the registers before every instruction. The converter
-(``dv/top/programs/stream.py``) decodes each load and store from the
-program image at its PC and takes the address from the base register, the
-store data from the source register and the loaded value from the register
-state after the instruction. It fails on any line it cannot parse, on a
-trace that ends at a memory access and on a load whose traced value differs
-from the program image updated by the traced stores. The programs check
-themselves and must exit with 0. Everything is generated at test time.
+which logs the registers before every instruction. The programs check
+themselves and must exit with 0, and everything is generated at test time.
 
-The stream runs through the normal core stub, out of order, with DTLB
-misses, on remapped pages, after the program's initial memory has been
-written into the L2 model and the reference model. Every loaded value must
-equal the model's and, separately, the simulator's. Memory must match the
-model at the end. The converter has its own unit tests
-(``dv/top/programs/test_stream.py``), which assemble every load and store
-form of RV64GC and check the decode, and check that damaged traces are
-refused.
+The converter (``dv/top/programs/stream.py``) decodes each load and store
+from the program image at its PC, and takes the address from the base
+register, the store data from the source register and the loaded value from
+the registers after the instruction. It fails on a line it cannot parse, on
+a trace that ends at a memory access and on a traced load value that differs
+from the image updated by the traced stores. Its own tests
+(``dv/top/programs/test_stream.py``) decode every load and store form of
+RV64GC and check that damaged traces are refused.
+
+The stream runs through the normal core stub, out of order, with DTLB misses
+on remapped pages, after the program's initial memory has been written into
+the L2 model and the reference model. Every loaded value must equal both
+the model's and the simulator's, and memory must match at the end.
 
 Measurements
 ------------
 
-``dv/top/test_perf.py`` prints each figure on a line starting with
-``FIGURE``, with the test name and the build, and fails when the
-requirement's target is missed.
+``dv/top/test_perf.py`` prints each figure on a ``FIGURE`` line with the
+test name and the build, and fails when the requirement's target is missed.
 
 .. list-table::
    :header-rows: 1
@@ -374,8 +363,8 @@ requirement's target is missed.
      - Method
      - Target
    * - ``load_to_use_hit``
-     - L1-hit loads of every size on every pipe. Issue to data, and the
-       wakeup at issue plus 3 without cancel.
+     - L1-hit loads of every size on every pipe, from issue to data, with
+       the wakeup at issue plus 3 and no cancel.
      - 4 cycles
    * - ``load_to_use_forward``
      - Loads fully covered by an older store with data, held in the SQ.
@@ -383,66 +372,20 @@ requirement's target is missed.
    * - ``throughput_aliasing_stream``
      - 10,000 ops on warm lines, two loads to one store, 20% of the loads
        reading the bytes of one of the last four stores within eight ops.
-       The stub allocates and retires four micro-ops a cycle and issues each
-       micro-op in the cycle after its allocation. Replay passes per load
-       (wakeups beyond the first), held cycles per load, allocation-stall
-       cycles and ordering flushes are printed beside the rates. The same
-       run without aliasing, with its replay passes, is printed as a
-       reference.
+       Four micro-ops a cycle are allocated and retired, and each issues in
+       the cycle after its allocation. Replay passes and held cycles per
+       load, allocation stalls and ordering flushes are printed, and the
+       same run without aliasing as a reference.
      - Large 1.8 loads and 0.9 stores a cycle, small 0.9 loads
    * - ``ordering_flush_rate``
-     - A loop of 12 ops with fixed PCs, whose store addresses wait for the
-       load before them and whose aliasing loads are ready at once, about
-       one op allocated a cycle. Flushes counted over the ops after the
-       first 1,008 (a whole number of iterations). The flushes of the first
-       1,008 ops, replay passes and held cycles per load are printed too.
+     - A loop of 12 ops with fixed PCs, store addresses waiting for the load
+       before them and aliasing loads ready at once, about one op allocated
+       a cycle. Flushes are counted after the first 1,008 ops (whole
+       iterations).
      - Below 1 per 1,000 loads
    * - ``oldest_load_latency``
      - Sixteen sets full of dirty lines, then 96 loads to new lines in those
-       sets issued in random order with an L2 latency of 30 cycles. A load's
-       latency runs from the later of its issue and the cycle every older
-       load had completed to its data. Held load-cycles are printed, to show
-       whether the predictor delayed any of the loads.
+       sets in random order, L2 latency 30. Latency runs from the later of
+       a load's issue and the completion of every older load to its data.
+       Held load-cycles are printed.
      - L2 latency plus 24 cycles
-
-What is not checked here
-------------------------
-
-* AMO, LR, SC and FENCE, because they are not built. The finding 10 test is
-  skipped with that reason.
-* The LR probe window, because LR is not built.
-* Which loads the store-set predictor holds, and for which store. The
-  tests judge it by the flush rate, the passes of aliasing loads and the
-  values.
-* The directed tests of ``dv/top/test_directed.py`` use PC 0 for every
-  operation, so once one of them trains the predictor every later load of
-  those tests shares one store set.
-* Internal timing that the ports do not show, such as the cycle of a
-  store-buffer write, is covered by sweeps and not observed directly.
-
-Planned tests
--------------
-
-These cases from the reviews need parts that are not built yet. Each is to be
-written with the part it needs.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 45 25
-
-   * - Case
-     - Test
-     - Needs
-   * - FENCE and AMO completion on a contended line (first review,
-       finding 4; the store-buffer drain is tested above)
-     - A second agent writes the CSB head's line every few cycles. FENCE and
-       AMO completion must stay within a bound.
-     - Sequencer
-   * - LR spin loop against a waiting probe (second review, case 2)
-     - A loop of LR to a line that the second agent then writes. The probe is
-       answered within 64 cycles of its arrival and the loop ends.
-     - LR, SC, probes
-   * - Interrupt flush at the ROB head during an AMO (second review, case 3)
-     - A flush from the AMO's id in each cycle around ``o_seq_perform_valid``.
-       Memory changes exactly once.
-     - Sequencer

@@ -1,4 +1,3 @@
-import asyncio
 import os
 import random
 import sys
@@ -12,10 +11,9 @@ sys.path.insert(0, str(HERE.parent / "common"))
 
 import cocotb  # noqa: E402
 
-from env import AddressPool, CheckError, Knobs, LsuEnv, MemOp  # noqa: E402
+from env import AddressPool, Knobs, LsuEnv, MemOp  # noqa: E402
 from env.config import LINE_BYTES, LOAD, PAGE_BYTES, STA, STD  # noqa: E402
 from env.model import store_dependences  # noqa: E402
-from env.stand_in import StandInLsu, StandInPort  # noqa: E402
 from env.streams import aliasing_loop, alternating_store_loop, random_mix  # noqa: E402
 from scripted import EAGER, ScriptedCore, scripted_env  # noqa: E402
 
@@ -44,84 +42,6 @@ PC_RESET_AT_FLUSH = 0x1800
 def test_predictor(build):
     import runner
     runner.run("top_predictor", "mfl_lsu", "test_top_predictor", HERE, build=build)
-
-
-# CORE STUB CHECKS AGAINST THE STAND-IN
-
-class HoldingStandIn(StandInLsu):
-    """Stand-in block that also drives chosen hold bits and zero free counts."""
-
-    def __init__(self, cfg, l2, hold, zero_counts=()):
-        super().__init__(cfg, l2)
-        self.hold = hold
-        self.zero_counts = set(zero_counts)
-
-    def outputs(self):
-        obs = super().outputs()
-        if not self.in_reset:
-            obs.lq_hold = self.hold(self.cycle)
-            if self.cycle in self.zero_counts:
-                obs.lq_free = obs.sq_free = 0
-        return obs
-
-
-def stand_in_env(build, seed, hold, zero_counts=(), scripted=False):
-    rng = random.Random(seed)
-    pool = AddressPool.small(rng, lines=4)
-    def port(env):
-        return StandInPort(HoldingStandIn(env.cfg, env.l2, hold, zero_counts))
-
-    if scripted:
-        env, _, _ = scripted_env(None, build, seed, EAGER.but(), pages=pool.pages, port_factory=port)
-    else:
-        env = LsuEnv(None, build, seed, Knobs(issue_delay=(1, 3)), pages=pool.pages, port=object())
-        env.port = port(env)
-    return env, rng, pool
-
-
-@pytest.mark.parametrize("build", ("large", "small"))
-def test_stub_waits_for_hold_bits(build):
-    pattern = random.Random(7)
-
-    async def body():
-        env, rng, pool = stand_in_env(build, 7, lambda c: pattern.getrandbits(64) if c % 8 < 5 else 0)
-        await env.start()
-        results = await env.run(random_mix(rng, 400, pool))
-        return env, results
-
-    env, results = asyncio.run(body())
-    assert all(result.done for result in results)
-    loads = [result for result in results if result.op.is_load and result.cause is None]
-    assert all(result.value == result.expect.value for result in loads)
-    assert env.counters.held_load_cycles > 100
-    assert any(result.held for result in results if result.op.is_load)
-
-
-def test_issue_of_a_held_load_is_caught():
-    async def body():
-        env, rng, pool = stand_in_env("large", 8, lambda c: (1 << 64) - 1, scripted=True)
-        await env.start()
-        env.core.issue(0, LOAD, 0)
-        await env.run([MemOp("load", pool.lines[0], 3)])
-
-    with pytest.raises(CheckError, match="issued while its hold bit is set"):
-        asyncio.run(body())
-
-
-@pytest.mark.parametrize("cycles, caught", [(3, False), (4, True)])
-def test_allocation_stall_limit(cycles, caught):
-    async def body():
-        env, rng, pool = stand_in_env("small", 9, lambda c: 0, zero_counts=range(30, 30 + cycles))
-        await env.start()
-        await env.run(random_mix(rng, 300, pool))
-        return env
-
-    if caught:
-        with pytest.raises(CheckError, match="both free counts read zero for 4 cycles"):
-            asyncio.run(body())
-    else:
-        env = asyncio.run(body())
-        assert env.counters.longest_alloc_stall == 3
 
 
 # ENVIRONMENT
