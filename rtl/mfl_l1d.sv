@@ -65,6 +65,23 @@ module mfl_l1d
     output csb_wr_status_e                   o_csb_wr_resp_status,
     output logic           [ MSHR_IDX_W-1:0] o_csb_wr_resp_mshr,
 
+    // ATOMICS
+    input  logic                            i_atom_req_valid,
+    output logic                            o_atom_req_ready,
+    input  uop_kind_e                       i_atom_req_kind,
+    input  logic         [DWORD_ADDR_W-1:0] i_atom_req_dword,
+    input  logic         [ DWORD_BYTES-1:0] i_atom_req_mask,
+    input  amo_func_e                       i_atom_req_func,
+    input  logic         [        XLEN-1:0] i_atom_req_data,
+    output logic                            o_atom_resp_valid,
+    output atom_status_e                    o_atom_resp_status,
+    output logic         [  MSHR_IDX_W-1:0] o_atom_resp_mshr,
+    output logic         [        XLEN-1:0] o_atom_resp_data,
+    output logic                            o_atom_resp_sc_fail,
+    output logic                            o_atom_perform,
+    input  logic                            i_atom_cancel,
+    input  logic                            i_atom_resv_clear,
+
     // L2 CHANNEL A
     output logic                      o_l2a_valid,
     input  logic                      i_l2a_ready,
@@ -165,6 +182,16 @@ module mfl_l1d
   logic                                       fill_req_accept;
   logic                                       wbread_req_accept;
   logic                                       probe_req_accept;
+  logic                                       resv_hold_valid;
+  logic    [LINE_ADDR_W-1:0]                  resv_hold_line;
+  logic    [LINE_ADDR_W-1:0]                  probe_match_line;
+  logic                                       probe_match_waiting;
+  logic    [   L1D_WAYS-1:0]                  lookup_reserved;
+  logic                                       c2_atom;
+  logic    [  WAY_IDX_W-1:0]                  store_wr_way;
+  logic    [  SET_IDX_W-1:0]                  store_wr_set;
+  logic    [     LINE_W-1:0]                  store_wr_data;
+  logic    [ LINE_BYTES-1:0]                  store_wr_mask;
   logic                                       c2_miss;
   logic                                       c2_csb;
   logic                                       c2_fill;
@@ -178,12 +205,9 @@ module mfl_l1d
   logic                                       c2_head;
   logic    [ MSHR_IDX_W-1:0]                  c2_mshr;
   logic    [  WAY_IDX_W-1:0]                  c2_way;
-  logic    [  WAY_IDX_W-1:0]                  c2_hit_way;
   logic    [ MSHR_IDX_W-1:0]                  c2_mshr_hit_idx;
   logic    [      MSHRS-1:0]                  c2_wb_match;
   logic    [      MSHRS-1:0]                  c2_line_hits;
-  logic    [     LINE_W-1:0]                  c2_csb_data;
-  logic    [ LINE_BYTES-1:0]                  c2_csb_mask;
   logic                                       store_write;
   logic                                       alloc_valid;
   l2a_op_e                                    alloc_opcode;
@@ -284,6 +308,25 @@ module mfl_l1d
       .i_csb_wr_line         (i_csb_wr_line),
       .i_csb_wr_data         (i_csb_wr_data),
       .i_csb_wr_mask         (i_csb_wr_mask),
+      .i_atom_req_valid      (i_atom_req_valid),
+      .o_atom_req_ready      (o_atom_req_ready),
+      .i_atom_req_kind       (i_atom_req_kind),
+      .i_atom_req_dword      (i_atom_req_dword),
+      .i_atom_req_mask       (i_atom_req_mask),
+      .i_atom_req_func       (i_atom_req_func),
+      .i_atom_req_data       (i_atom_req_data),
+      .o_atom_resp_valid     (o_atom_resp_valid),
+      .o_atom_resp_status    (o_atom_resp_status),
+      .o_atom_resp_mshr      (o_atom_resp_mshr),
+      .o_atom_resp_data      (o_atom_resp_data),
+      .o_atom_resp_sc_fail   (o_atom_resp_sc_fail),
+      .o_atom_perform        (o_atom_perform),
+      .i_atom_cancel         (i_atom_cancel),
+      .i_atom_resv_clear     (i_atom_resv_clear),
+      .o_resv_hold_valid     (resv_hold_valid),
+      .o_resv_hold_line      (resv_hold_line),
+      .o_probe_match_line    (probe_match_line),
+      .i_probe_match_waiting (probe_match_waiting),
       .i_probe_req_valid     (probe_req_valid),
       .i_probe_req_line      (probe_req_line),
       .i_probe_req_invalidate(probe_req_invalidate),
@@ -293,6 +336,7 @@ module mfl_l1d
       .o_tag_rd_set          (ctrl_tag_rd_set),
       .i_tag_rd_tags         (ctrl_tags),
       .o_lookup_line         (c1_line),
+      .o_lookup_reserved     (lookup_reserved),
       .i_lookup_state        (lookup_state),
       .i_victim_valid        (victim_valid),
       .i_victim_way          (victim_way),
@@ -313,24 +357,27 @@ module mfl_l1d
       .i_fill_wr_valid       (fill_wr_valid),
       .i_fill_wr_way         (fill_wr_way),
       .i_fill_wr_beat        (fill_wr_beat),
+      .i_ctrl_rd_data        (ctrl_rd_data),
       .o_c2_miss             (c2_miss),
       .o_c2_csb              (c2_csb),
       .o_c2_fill             (c2_fill),
       .o_c2_wbread           (c2_wbread),
       .o_c2_probe            (c2_probe),
+      .o_c2_atom             (c2_atom),
       .o_c2_line             (c2_line),
       .o_c2_req_idx          (c2_req_idx),
       .o_c2_oldest           (c2_oldest),
       .o_c2_head             (c2_head),
       .o_c2_mshr             (c2_mshr),
       .o_c2_way              (c2_way),
-      .o_c2_hit_way          (c2_hit_way),
       .o_c2_mshr_hit_idx     (c2_mshr_hit_idx),
       .o_c2_wb_match         (c2_wb_match),
       .o_c2_line_hits        (c2_line_hits),
-      .o_c2_csb_data         (c2_csb_data),
-      .o_c2_csb_mask         (c2_csb_mask),
       .o_store_write         (store_write),
+      .o_store_wr_way        (store_wr_way),
+      .o_store_wr_set        (store_wr_set),
+      .o_store_wr_data       (store_wr_data),
+      .o_store_wr_mask       (store_wr_mask),
       .o_alloc_valid         (alloc_valid),
       .o_alloc_opcode        (alloc_opcode),
       .o_alloc_way           (alloc_way),
@@ -374,8 +421,8 @@ module mfl_l1d
 
   // PROBE WAIT BOUND
   // Cycles a probe has waited for B ready while C was ready, for the bound
-  // check at the end.
-  localparam int PROBE_WAIT_LIMIT = 64;
+  // check at the end. A probe to the reserved line adds one LR window.
+  localparam int PROBE_WAIT_LIMIT = 64 + LR_WINDOW_CYCLES;
   localparam int PROBE_WAIT_W = $clog2(PROBE_WAIT_LIMIT + 2);
   logic [PROBE_WAIT_W-1:0] probe_wait_r;
 
@@ -404,7 +451,7 @@ module mfl_l1d
       .i_load_touch_set  (i_data_rd_set),
       .i_load_touch_way  (i_data_rd_way),
       .i_lookup_set      (c1_line[SET_IDX_W-1:0]),
-      .i_lookup_reserved (mshr_lookup_reserved),
+      .i_lookup_reserved (lookup_reserved),
       .o_lookup_state    (lookup_state),
       .o_victim_valid    (victim_valid),
       .o_victim_way      (victim_way),
@@ -452,10 +499,10 @@ module mfl_l1d
       .i_fill_wr_beat     (fill_wr_beat),
       .i_fill_wr_data     (fill_wr_data),
       .i_store_wr_valid   (store_write),
-      .i_store_wr_way     (c2_hit_way),
-      .i_store_wr_set     (c2_set),
-      .i_store_wr_data    (c2_csb_data),
-      .i_store_wr_mask    (c2_csb_mask)
+      .i_store_wr_way     (store_wr_way),
+      .i_store_wr_set     (store_wr_set),
+      .i_store_wr_data    (store_wr_data),
+      .i_store_wr_mask    (store_wr_mask)
   );
 
   // MSHRS, WRITEBACK BUFFERS AND L2 CHANNELS
@@ -563,6 +610,10 @@ module mfl_l1d
       .o_req_invalidate(probe_req_invalidate),
       .o_req_entry     (probe_req_entry),
       .i_req_accept    (probe_req_accept),
+      .i_hold_valid    (resv_hold_valid),
+      .i_hold_line     (resv_hold_line),
+      .i_match_line    (probe_match_line),
+      .o_match_waiting (probe_match_waiting),
       .i_resolve_valid (c2_probe),
       .i_resolve_entry (PROBE_IDX_W'(c2_req_idx)),
       .i_resolve_data  (probe_data_read),
@@ -613,6 +664,7 @@ module mfl_l1d
       .i_alloc_mshr       (mshr_free_mshr),
       .i_alloc_csb_head   (alloc_csb_head),
       .i_alloc_csb_entry  (c2_csb_entry),
+      .i_alloc_atom       (c2_atom),
       .i_alloc_oldest_load(alloc_oldest_load),
       .i_alloc_lq_ptr     (i_oldest_lq_ptr),
       .i_merge_oldest_load(merge_oldest_load),
@@ -624,6 +676,8 @@ module mfl_l1d
       .i_csb_use_valid    (c2_csb),
       .i_csb_use_entry    (c2_csb_entry),
       .i_csb_use_hits     (c2_line_hits),
+      .i_atom_use_valid   (c2_atom),
+      .i_atom_use_hits    (c2_line_hits),
       .i_load_rd_valid    (i_data_rd_valid),
       .i_load_rd_lq_ptr   (i_data_rd_lq_ptr),
       .i_oldest_valid     (i_oldest_valid),

@@ -22,6 +22,7 @@ module mfl_l1d_ack
     input logic [MSHR_IDX_W-1:0] i_alloc_mshr,
     input logic                  i_alloc_csb_head,
     input logic [ CSB_IDX_W-1:0] i_alloc_csb_entry,
+    input logic                  i_alloc_atom,
     input logic                  i_alloc_oldest_load,
     input logic [  LQ_PTR_W-1:0] i_alloc_lq_ptr,
 
@@ -39,6 +40,8 @@ module mfl_l1d_ack
     input logic                                i_csb_use_valid,
     input logic [ CSB_IDX_W-1:0]               i_csb_use_entry,
     input logic [     MSHRS-1:0]               i_csb_use_hits,
+    input logic                                i_atom_use_valid,
+    input logic [     MSHRS-1:0]               i_atom_use_hits,
     input logic [LOAD_PIPES-1:0]               i_load_rd_valid,
     input logic [LOAD_PIPES-1:0][LQ_PTR_W-1:0] i_load_rd_lq_ptr,
     input logic                                i_oldest_valid,
@@ -56,6 +59,7 @@ module mfl_l1d_ack
   logic [     MSHRS-1:0]                owed_r;  // granted, CompAck not yet sent
   logic [     MSHRS-1:0]                csb_wait_r;  // held for the store buffer head
   logic [     MSHRS-1:0]                load_wait_r;  // held for the oldest load
+  logic [     MSHRS-1:0]                atom_wait_r;  // held for the next atomic request
   logic [     MSHRS-1:0]                filled_r;  // fill complete, held for its requester
   logic [     MSHRS-1:0]                due_r;
   logic [     MSHRS-1:0][CSB_IDX_W-1:0] csb_entry_r;
@@ -82,6 +86,7 @@ module mfl_l1d_ack
   logic [MSHRS-1:0] load_gone;
   logic [MSHRS-1:0] load_used;
   logic [MSHRS-1:0] csb_used;
+  logic [MSHRS-1:0] atom_used;
   logic [MSHRS-1:0] timed_out;
   logic [MSHRS-1:0] release_now;
 
@@ -96,10 +101,11 @@ module mfl_l1d_ack
       end
       csb_used[mshr] = i_csb_use_valid && i_csb_use_hits[mshr]
           && (i_csb_use_entry == csb_entry_r[mshr]);
+      atom_used[mshr] = i_atom_use_valid && i_atom_use_hits[mshr];
       timed_out[mshr] = timer_r[mshr] == TIMER_W'(ACK_WAIT_CYCLES);
       release_now[mshr] = filled_r[mshr] && (timed_out[mshr]
           || (load_wait_r[mshr] && (load_gone[mshr] || load_used[mshr]))
-          || (csb_wait_r[mshr] && csb_used[mshr]));
+          || (csb_wait_r[mshr] && csb_used[mshr]) || (atom_wait_r[mshr] && atom_used[mshr]));
     end
   end
 
@@ -125,6 +131,7 @@ module mfl_l1d_ack
       owed_r      <= '0;
       csb_wait_r  <= '0;
       load_wait_r <= '0;
+      atom_wait_r <= '0;
       filled_r    <= '0;
       due_r       <= '0;
     end else begin
@@ -133,6 +140,7 @@ module mfl_l1d_ack
           owed_r[mshr]      <= 1'b0;
           csb_wait_r[mshr]  <= i_alloc_csb_head;
           load_wait_r[mshr] <= i_alloc_oldest_load;
+          atom_wait_r[mshr] <= i_alloc_atom;
           filled_r[mshr]    <= 1'b0;
           due_r[mshr]       <= 1'b0;
         end else begin
@@ -146,12 +154,13 @@ module mfl_l1d_ack
           if (load_wait_r[mshr] && load_gone[mshr] && !filled_r[mshr]) begin
             load_wait_r[mshr] <= 1'b0;
           end
-          if (i_merge_oldest_load && i_merge_mshr == MSHR_IDX_W'(mshr) && !csb_wait_r[mshr]) begin
+          if (i_merge_oldest_load && i_merge_mshr == MSHR_IDX_W'(mshr) && !csb_wait_r[mshr]
+              && !atom_wait_r[mshr]) begin
             load_wait_r[mshr] <= 1'b1;
           end
 
           if (i_fill_done_valid && i_fill_done_mshr == MSHR_IDX_W'(mshr)) begin
-            if (csb_wait_r[mshr] || (load_wait_r[mshr] && !load_gone[mshr])) begin
+            if (csb_wait_r[mshr] || atom_wait_r[mshr] || (load_wait_r[mshr] && !load_gone[mshr])) begin
               filled_r[mshr] <= 1'b1;
             end else begin
               due_r[mshr] <= 1'b1;
@@ -160,6 +169,7 @@ module mfl_l1d_ack
             filled_r[mshr]    <= 1'b0;
             csb_wait_r[mshr]  <= 1'b0;
             load_wait_r[mshr] <= 1'b0;
+            atom_wait_r[mshr] <= 1'b0;
             due_r[mshr]       <= 1'b1;
           end else if (send[mshr]) begin
             due_r[mshr] <= 1'b0;
@@ -175,7 +185,7 @@ module mfl_l1d_ack
         csb_entry_r[mshr] <= i_alloc_csb_entry;
         lq_ptr_r[mshr]    <= i_alloc_lq_ptr;
       end else if (i_merge_oldest_load && i_merge_mshr == MSHR_IDX_W'(mshr)
-                   && !csb_wait_r[mshr] && !load_wait_r[mshr]) begin
+                   && !csb_wait_r[mshr] && !atom_wait_r[mshr] && !load_wait_r[mshr]) begin
         lq_ptr_r[mshr] <= i_alloc_lq_ptr;
       end
       if (!filled_r[mshr]) begin
@@ -262,6 +272,10 @@ module mfl_l1d_ack
     merge_before_fill_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_merge_oldest_load && i_merge_mshr == MSHR_IDX_W'(mshr) |-> !filled_r[mshr] && !due_r[mshr]);
+    one_requester_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {csb_wait_r[mshr], atom_wait_r[mshr]}
+    ));
     alloc_settled_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_alloc_valid && i_alloc_mshr == MSHR_IDX_W'(mshr)

@@ -15,7 +15,8 @@ module mfl_l1d_ctrl
     localparam int CSB_IDX_W     = $clog2(CSB_ENTRIES),
     localparam int WB_IDX_W      = (WB_BUFFERS > 1) ? $clog2(WB_BUFFERS) : 1,
     localparam int PROBE_IDX_W   = $clog2(PROBE_ENTRIES),
-    localparam int REQ_IDX_W     = (LQ_IDX_W > CSB_IDX_W) ? LQ_IDX_W : CSB_IDX_W
+    localparam int REQ_IDX_W     = (LQ_IDX_W > CSB_IDX_W) ? LQ_IDX_W : CSB_IDX_W,
+    localparam int WINDOW_W      = $clog2(LR_WINDOW_CYCLES + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -51,6 +52,29 @@ module mfl_l1d_ctrl
     input  logic [     LINE_W-1:0] i_csb_wr_data,
     input  logic [ LINE_BYTES-1:0] i_csb_wr_mask,
 
+    // ATOMIC REQUESTS
+    input  logic                            i_atom_req_valid,
+    output logic                            o_atom_req_ready,
+    input  uop_kind_e                       i_atom_req_kind,
+    input  logic         [DWORD_ADDR_W-1:0] i_atom_req_dword,
+    input  logic         [ DWORD_BYTES-1:0] i_atom_req_mask,
+    input  amo_func_e                       i_atom_req_func,
+    input  logic         [        XLEN-1:0] i_atom_req_data,
+    output logic                            o_atom_resp_valid,
+    output atom_status_e                    o_atom_resp_status,
+    output logic         [  MSHR_IDX_W-1:0] o_atom_resp_mshr,
+    output logic         [        XLEN-1:0] o_atom_resp_data,
+    output logic                            o_atom_resp_sc_fail,
+    output logic                            o_atom_perform,
+    input  logic                            i_atom_cancel,
+    input  logic                            i_atom_resv_clear,
+
+    // RESERVATION AGAINST PROBES
+    output logic                   o_resv_hold_valid,
+    output logic [LINE_ADDR_W-1:0] o_resv_hold_line,
+    output logic [LINE_ADDR_W-1:0] o_probe_match_line,
+    input  logic                   i_probe_match_waiting,
+
     // PROBE REQUESTS
     input  logic                   i_probe_req_valid,
     input  logic [LINE_ADDR_W-1:0] i_probe_req_line,
@@ -63,6 +87,7 @@ module mfl_l1d_ctrl
     output logic  [  SET_IDX_W-1:0]            o_tag_rd_set,
     input  logic  [   L1D_WAYS-1:0][TAG_W-1:0] i_tag_rd_tags,
     output logic  [LINE_ADDR_W-1:0]            o_lookup_line,
+    output logic  [   L1D_WAYS-1:0]            o_lookup_reserved,
     input  mesi_e [   L1D_WAYS-1:0]            i_lookup_state,
     input  logic                               i_victim_valid,
     input  logic  [  WAY_IDX_W-1:0]            i_victim_way,
@@ -83,10 +108,11 @@ module mfl_l1d_ctrl
     input logic                  i_wbread_waiting,
     input logic [     MSHRS-1:0] i_owed,
 
-    // FILL BEAT WRITE
+    // FILL BEAT WRITE AND C4 READ DATA
     input logic                 i_fill_wr_valid,
     input logic [WAY_IDX_W-1:0] i_fill_wr_way,
     input logic                 i_fill_wr_beat,
+    input logic [   LINE_W-1:0] i_ctrl_rd_data,
 
     // OPERATION IN C2
     output logic                   o_c2_miss,
@@ -94,21 +120,25 @@ module mfl_l1d_ctrl
     output logic                   o_c2_fill,
     output logic                   o_c2_wbread,
     output logic                   o_c2_probe,
+    output logic                   o_c2_atom,
     output logic [LINE_ADDR_W-1:0] o_c2_line,
     output logic [  REQ_IDX_W-1:0] o_c2_req_idx,
     output logic                   o_c2_oldest,
     output logic                   o_c2_head,
     output logic [ MSHR_IDX_W-1:0] o_c2_mshr,
     output logic [  WAY_IDX_W-1:0] o_c2_way,
-    output logic [  WAY_IDX_W-1:0] o_c2_hit_way,
     output logic [ MSHR_IDX_W-1:0] o_c2_mshr_hit_idx,
     output logic [      MSHRS-1:0] o_c2_wb_match,
     output logic [      MSHRS-1:0] o_c2_line_hits,
-    output logic [     LINE_W-1:0] o_c2_csb_data,
-    output logic [ LINE_BYTES-1:0] o_c2_csb_mask,
+
+    // DATA RAM WRITE OF A STORE OR AN ATOMIC
+    output logic                  o_store_write,
+    output logic [ WAY_IDX_W-1:0] o_store_wr_way,
+    output logic [ SET_IDX_W-1:0] o_store_wr_set,
+    output logic [    LINE_W-1:0] o_store_wr_data,
+    output logic [LINE_BYTES-1:0] o_store_wr_mask,
 
     // C2 DECISION
-    output logic                      o_store_write,
     output logic                      o_alloc_valid,
     output l2a_op_e                   o_alloc_opcode,
     output logic    [  WAY_IDX_W-1:0] o_alloc_way,
@@ -154,90 +184,116 @@ module mfl_l1d_ctrl
 );
 
   // CONTROLLER PIPELINE REGISTERS
-  logic                       c1_valid_r;
-  ctrl_op_e                   c1_op_r;
-  logic     [LINE_ADDR_W-1:0] c1_line_r;
-  logic     [  REQ_IDX_W-1:0] c1_req_idx_r;
-  logic                       c1_oldest_r;
-  logic                       c1_head_r;
-  logic                       c1_invalidate_r;
-  logic     [ MSHR_IDX_W-1:0] c1_mshr_r;
-  logic     [  WAY_IDX_W-1:0] c1_way_r;
-  mesi_e                      c1_fill_state_r;
-  logic                       c1_fill_tag_write_r;
-  logic     [     LINE_W-1:0] c1_csb_data_r;
-  logic     [ LINE_BYTES-1:0] c1_csb_mask_r;
+  logic                        c1_valid_r;
+  ctrl_op_e                    c1_op_r;
+  logic      [LINE_ADDR_W-1:0] c1_line_r;
+  logic      [  REQ_IDX_W-1:0] c1_req_idx_r;
+  logic                        c1_oldest_r;
+  logic                        c1_head_r;
+  logic                        c1_invalidate_r;
+  logic      [ MSHR_IDX_W-1:0] c1_mshr_r;
+  logic      [  WAY_IDX_W-1:0] c1_way_r;
+  mesi_e                       c1_fill_state_r;
+  logic                        c1_fill_tag_write_r;
+  logic      [     LINE_W-1:0] c1_csb_data_r;
+  logic      [ LINE_BYTES-1:0] c1_csb_mask_r;
 
-  logic                       c2_valid_r;
-  ctrl_op_e                   c2_op_r;
-  logic     [LINE_ADDR_W-1:0] c2_line_r;
-  logic     [  REQ_IDX_W-1:0] c2_req_idx_r;
-  logic                       c2_oldest_r;
-  logic                       c2_head_r;
-  logic                       c2_invalidate_r;
-  logic     [      MSHRS-1:0] c2_line_hits_r;
-  logic     [ MSHR_IDX_W-1:0] c2_mshr_r;
-  logic     [  WAY_IDX_W-1:0] c2_way_r;
-  mesi_e                      c2_fill_state_r;
-  logic                       c2_fill_tag_write_r;
-  logic     [     LINE_W-1:0] c2_csb_data_r;
-  logic     [ LINE_BYTES-1:0] c2_csb_mask_r;
-  logic                       c2_hit_r;
-  logic     [  WAY_IDX_W-1:0] c2_hit_way_r;
-  mesi_e                      c2_hit_state_r;
-  mesi_e                      c2_way_state_r;
-  logic                       c2_mshr_hit_r;
-  logic     [ MSHR_IDX_W-1:0] c2_mshr_hit_idx_r;
-  logic     [      MSHRS-1:0] c2_wb_match_r;
-  logic                       c2_victim_valid_r;
-  logic     [  WAY_IDX_W-1:0] c2_victim_way_r;
-  mesi_e                      c2_victim_state_r;
-  logic     [      TAG_W-1:0] c2_victim_tag_r;
-  logic                       c2_way_spare_r;
-  logic                       c2_clean_valid_r;
-  logic     [  WAY_IDX_W-1:0] c2_clean_way_r;
-  mesi_e                      c2_clean_state_r;
-  logic     [      TAG_W-1:0] c2_clean_tag_r;
+  logic                        c2_valid_r;
+  ctrl_op_e                    c2_op_r;
+  logic      [LINE_ADDR_W-1:0] c2_line_r;
+  logic      [  REQ_IDX_W-1:0] c2_req_idx_r;
+  logic                        c2_oldest_r;
+  logic                        c2_head_r;
+  logic                        c2_invalidate_r;
+  logic      [      MSHRS-1:0] c2_line_hits_r;
+  logic      [ MSHR_IDX_W-1:0] c2_mshr_r;
+  logic      [  WAY_IDX_W-1:0] c2_way_r;
+  mesi_e                       c2_fill_state_r;
+  logic                        c2_fill_tag_write_r;
+  logic      [     LINE_W-1:0] c2_csb_data_r;
+  logic      [ LINE_BYTES-1:0] c2_csb_mask_r;
+  logic                        c2_hit_r;
+  logic      [  WAY_IDX_W-1:0] c2_hit_way_r;
+  mesi_e                       c2_hit_state_r;
+  mesi_e                       c2_way_state_r;
+  logic                        c2_mshr_hit_r;
+  logic      [ MSHR_IDX_W-1:0] c2_mshr_hit_idx_r;
+  logic      [      MSHRS-1:0] c2_wb_match_r;
+  logic                        c2_victim_valid_r;
+  logic      [  WAY_IDX_W-1:0] c2_victim_way_r;
+  mesi_e                       c2_victim_state_r;
+  logic      [      TAG_W-1:0] c2_victim_tag_r;
+  logic                        c2_way_spare_r;
+  logic                        c2_clean_valid_r;
+  logic      [  WAY_IDX_W-1:0] c2_clean_way_r;
+  mesi_e                       c2_clean_state_r;
+  logic      [      TAG_W-1:0] c2_clean_tag_r;
 
-  logic                       c3_rd_valid_r;
-  logic     [  WAY_IDX_W-1:0] c3_rd_way_r;
-  logic     [  SET_IDX_W-1:0] c3_rd_set_r;
-  logic     [   WB_IDX_W-1:0] c3_rd_buffer_r;
-  logic                       c3_probe_r;
-  logic     [PROBE_IDX_W-1:0] c3_probe_entry_r;
+  logic                        c3_rd_valid_r;
+  logic      [  WAY_IDX_W-1:0] c3_rd_way_r;
+  logic      [  SET_IDX_W-1:0] c3_rd_set_r;
+  logic      [   WB_IDX_W-1:0] c3_rd_buffer_r;
+  logic                        c3_probe_r;
+  logic                        c3_atom_r;
+  logic      [PROBE_IDX_W-1:0] c3_probe_entry_r;
 
-  logic                       c4_wb_valid_r;
-  logic     [   WB_IDX_W-1:0] c4_wb_buffer_r;
-  logic                       c4_probe_valid_r;
-  logic     [PROBE_IDX_W-1:0] c4_probe_entry_r;
+  logic                        c4_wb_valid_r;
+  logic      [   WB_IDX_W-1:0] c4_wb_buffer_r;
+  logic                        c4_probe_valid_r;
+  logic      [PROBE_IDX_W-1:0] c4_probe_entry_r;
+
+  // ATOMIC REQUEST AND ITS STAGES
+  uop_kind_e                   atom_kind_r;
+  logic      [DWORD_BYTES-1:0] atom_mask_r;
+  amo_func_e                   atom_func_r;
+  logic      [       XLEN-1:0] atom_data_r;
+  logic      [ BANK_IDX_W-1:0] atom_bank_r;
+  logic      [  WAY_IDX_W-1:0] atom_way_r;
+  logic                        atom_write_r;  // AMO or succeeding SC
+  logic                        atom_cancel_r;
+  logic                        c4_atom_r;
+  logic                        c5_atom_r;
+  logic                        wr_atom_r;
+  logic      [       XLEN-1:0] atom_old_r;
+  logic      [       XLEN-1:0] atom_new_r;
+  logic      [       XLEN-1:0] atom_new;
+  logic                        atom_fill_collision;
+  logic                        atom_finish;
 
   // ARBITER
   // Priority: fill completion, the oldest load's miss, a probe, deferred
   // victim read, the store buffer write, then other misses. An operation
   // whose set is in C1 or C2 waits.
-  logic     [  SET_IDX_W-1:0] fill_set;
-  logic     [  SET_IDX_W-1:0] probe_set;
-  logic                       probe_go;
-  logic                       pick_probe;
-  logic     [  SET_IDX_W-1:0] wbread_set;
-  logic     [  SET_IDX_W-1:0] miss_set;
-  logic     [  SET_IDX_W-1:0] csb_set;
-  logic                       fill_go;
-  logic                       wbread_go;
-  logic                       miss_go;
-  logic                       csb_go;
-  logic                       pick_fill;
-  logic                       pick_oldest;
-  logic                       pick_wbread;
-  logic                       pick_miss;
-  logic                       pick_csb;
-  logic                       pick_any;
-  logic     [  SET_IDX_W-1:0] pick_set;
+  logic      [  SET_IDX_W-1:0] fill_set;
+  logic      [  SET_IDX_W-1:0] probe_set;
+  logic                        probe_go;
+  logic                        pick_probe;
+  logic      [  SET_IDX_W-1:0] wbread_set;
+  logic      [  SET_IDX_W-1:0] miss_set;
+  logic      [  SET_IDX_W-1:0] csb_set;
+  logic                        fill_go;
+  logic                        wbread_go;
+  logic                        miss_go;
+  logic                        csb_go;
+  logic                        pick_fill;
+  logic                        pick_oldest;
+  logic                        pick_wbread;
+  logic                        pick_miss;
+  logic                        pick_csb;
+  logic                        pick_any;
+  logic      [  SET_IDX_W-1:0] pick_set;
+  logic      [  SET_IDX_W-1:0] atom_set;
+  logic                        pick_atom;
+  logic                        atom_busy_r;  // from acceptance to the answer
+  logic                        atom_hold;  // past C2 and before its write
+  logic      [  SET_IDX_W-1:0] atom_set_r;
 
+  // An atomic keeps its set busy past C2 until its write is done.
   function automatic logic set_busy(input logic [SET_IDX_W-1:0] set, input logic c1_valid,
                                     input logic [SET_IDX_W-1:0] c1_set, input logic c2_valid,
-                                    input logic [SET_IDX_W-1:0] c2_set);
-    return (c1_valid && c1_set == set) || (c2_valid && c2_set == set);
+                                    input logic [SET_IDX_W-1:0] c2_set, input logic held,
+                                    input logic [SET_IDX_W-1:0] held_set);
+    return (c1_valid && c1_set == set) || (c2_valid && c2_set == set) || (held && held_set == set);
   endfunction
 
   assign fill_set = i_fill_req_line[SET_IDX_W-1:0];
@@ -245,35 +301,82 @@ module mfl_l1d_ctrl
   assign miss_set = i_miss_req_line[SET_IDX_W-1:0];
   assign csb_set = i_csb_wr_line[SET_IDX_W-1:0];
   assign probe_set = i_probe_req_line[SET_IDX_W-1:0];
+  assign atom_set = i_atom_req_dword[DWORD_OFFSET_W+:SET_IDX_W];
 
   assign fill_go = i_fill_req_valid && !set_busy(
-      fill_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+      fill_set,
+      c1_valid_r,
+      c1_line_r[SET_IDX_W-1:0],
+      c2_valid_r,
+      c2_line_r[SET_IDX_W-1:0],
+      atom_hold,
+      atom_set_r
   );
   assign wbread_go = i_wbread_req_valid && !set_busy(
-      wbread_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+      wbread_set,
+      c1_valid_r,
+      c1_line_r[SET_IDX_W-1:0],
+      c2_valid_r,
+      c2_line_r[SET_IDX_W-1:0],
+      atom_hold,
+      atom_set_r
   );
   assign miss_go = i_miss_req_valid && !set_busy(
-      miss_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+      miss_set,
+      c1_valid_r,
+      c1_line_r[SET_IDX_W-1:0],
+      c2_valid_r,
+      c2_line_r[SET_IDX_W-1:0],
+      atom_hold,
+      atom_set_r
   );
   assign csb_go = i_csb_wr_valid && !set_busy(
-      csb_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+      csb_set,
+      c1_valid_r,
+      c1_line_r[SET_IDX_W-1:0],
+      c2_valid_r,
+      c2_line_r[SET_IDX_W-1:0],
+      atom_hold,
+      atom_set_r
   );
   assign probe_go = i_probe_req_valid && !set_busy(
-      probe_set, c1_valid_r, c1_line_r[SET_IDX_W-1:0], c2_valid_r, c2_line_r[SET_IDX_W-1:0]
+      probe_set,
+      c1_valid_r,
+      c1_line_r[SET_IDX_W-1:0],
+      c2_valid_r,
+      c2_line_r[SET_IDX_W-1:0],
+      atom_hold,
+      atom_set_r
   );
 
+  // The atomic port is ready whenever the atomic would win, so ready does not
+  // depend on its valid.
+  assign o_atom_req_ready = !atom_busy_r && !fill_go && !set_busy(
+      atom_set,
+      c1_valid_r,
+      c1_line_r[SET_IDX_W-1:0],
+      c2_valid_r,
+      c2_line_r[SET_IDX_W-1:0],
+      1'b0,
+      atom_set_r
+  );
+  assign pick_atom = i_atom_req_valid && o_atom_req_ready;
+
   assign pick_fill = fill_go;
-  assign pick_oldest = miss_go && i_miss_req_oldest && !fill_go;
-  assign pick_probe = probe_go && !fill_go && !pick_oldest;
-  assign pick_wbread = wbread_go && !fill_go && !pick_oldest && !probe_go;
-  assign pick_csb = csb_go && !fill_go && !pick_oldest && !probe_go && !wbread_go;
-  assign pick_miss = pick_oldest || (miss_go && !fill_go && !probe_go && !wbread_go && !csb_go);
-  assign pick_any = fill_go || probe_go || wbread_go || miss_go || csb_go;
+  assign pick_oldest = miss_go && i_miss_req_oldest && !fill_go && !pick_atom;
+  assign pick_probe = probe_go && !fill_go && !pick_atom && !pick_oldest;
+  assign pick_wbread = wbread_go && !fill_go && !pick_atom && !pick_oldest && !probe_go;
+  assign pick_csb = csb_go && !fill_go && !pick_atom && !pick_oldest && !probe_go && !wbread_go;
+  assign pick_miss = pick_oldest
+      || (miss_go && !fill_go && !pick_atom && !probe_go && !wbread_go && !csb_go);
+  assign pick_any = fill_go || pick_atom || probe_go || wbread_go || miss_go || csb_go;
 
   always_comb begin
     pick_set = csb_set;
     if (pick_fill) begin
       pick_set = fill_set;
+    end else if (pick_atom) begin
+      pick_set = atom_set;
     end else if (pick_miss) begin
       pick_set = miss_set;
     end else if (pick_probe) begin
@@ -304,6 +407,10 @@ module mfl_l1d_ctrl
       c1_fill_state_r     <= i_fill_req_state;
       c1_fill_tag_write_r <= i_fill_req_tag_write;
       c1_oldest_r         <= 1'b0;
+    end else if (pick_atom) begin
+      c1_op_r     <= OP_ATOM;
+      c1_line_r   <= i_atom_req_dword[DWORD_ADDR_W-1:DWORD_OFFSET_W];
+      c1_oldest_r <= 1'b0;
     end else if (pick_miss) begin
       c1_op_r      <= OP_MISS;
       c1_line_r    <= i_miss_req_line;
@@ -333,11 +440,29 @@ module mfl_l1d_ctrl
   end
 
   // C1 LOOKUP
-  logic [ L1D_WAYS-1:0] c1_hit_ways;
-  logic [WAY_IDX_W-1:0] c1_hit_way;
-  logic [ L1D_WAYS-1:0] c1_open_ways;
+  // While the LR window is open the reserved line's way is kept from victims
+  // and counts as reserved for the spare-way rule.
+  logic [   L1D_WAYS-1:0] c1_hit_ways;
+  logic [  WAY_IDX_W-1:0] c1_hit_way;
+  logic [   L1D_WAYS-1:0] c1_open_ways;
+  logic                   resv_valid_r;
+  logic [LINE_ADDR_W-1:0] resv_line_r;
+  logic [  WAY_IDX_W-1:0] resv_way_r;
+  logic [   WINDOW_W-1:0] window_r;
+  logic                   window_open;
+  logic [   L1D_WAYS-1:0] window_ways;
 
-  assign c1_open_ways = ~i_mshr_lookup_reserved;
+  assign window_open = resv_valid_r && (window_r != '0);
+
+  always_comb begin
+    window_ways = '0;
+    if (window_open && resv_line_r[SET_IDX_W-1:0] == c1_line_r[SET_IDX_W-1:0]) begin
+      window_ways[resv_way_r] = 1'b1;
+    end
+  end
+
+  assign o_lookup_reserved = i_mshr_lookup_reserved | window_ways;
+  assign c1_open_ways = ~o_lookup_reserved;
 
   always_comb begin
     c1_hit_way = '0;
@@ -399,8 +524,18 @@ module mfl_l1d_ctrl
   logic                            c2_fill;
   logic                            c2_wbread;
   logic                            c2_probe;
+  logic                            c2_atom;
+  logic                            resv_match;
+  logic                            atom_writing;
+  logic                            atom_quick_valid;
+  atom_status_e                    atom_quick_status;
+  logic           [MSHR_IDX_W-1:0] atom_quick_mshr;
+  logic                            atom_sc_fail;
+  logic                            atom_run;
+  logic                            atom_modify;
   logic                            probe_data_read;
   logic                            store_hit;
+  logic                            store_write;
   logic                            fill_collision;
   logic           [ WAY_IDX_W-1:0] rd_way;
   logic                            wb_alloc_valid;
@@ -418,6 +553,8 @@ module mfl_l1d_ctrl
   assign c2_fill   = c2_valid_r && c2_op_r == OP_FILL;
   assign c2_wbread = c2_valid_r && c2_op_r == OP_WBREAD;
   assign c2_probe  = c2_valid_r && c2_op_r == OP_PROBE;
+  assign c2_atom   = c2_valid_r && c2_op_r == OP_ATOM;
+  assign resv_match = resv_valid_r && (resv_line_r == c2_line_r);
 
   mfl_l1d_decide #(
       .L1D_WAYS(L1D_WAYS),
@@ -430,6 +567,10 @@ module mfl_l1d_ctrl
       .i_fill              (c2_fill),
       .i_wbread            (c2_wbread),
       .i_probe             (c2_probe),
+      .i_atom              (c2_atom),
+      .i_atom_kind         (atom_kind_r),
+      .i_resv_match        (resv_match),
+      .i_atom_writing      (atom_writing),
       .i_line              (c2_line_r),
       .i_oldest            (c2_oldest_r),
       .i_invalidate        (c2_invalidate_r),
@@ -468,9 +609,15 @@ module mfl_l1d_ctrl
       .o_csb_resp_valid    (csb_resp_valid),
       .o_csb_resp_status   (csb_resp_status),
       .o_csb_resp_mshr     (csb_resp_mshr),
+      .o_atom_resp_valid   (atom_quick_valid),
+      .o_atom_resp_status  (atom_quick_status),
+      .o_atom_resp_mshr    (atom_quick_mshr),
+      .o_atom_sc_fail      (atom_sc_fail),
+      .o_atom_run          (atom_run),
+      .o_atom_modify       (atom_modify),
       .o_store_hit         (store_hit),
       .o_fill_collision    (fill_collision),
-      .o_store_write       (o_store_write),
+      .o_store_write       (store_write),
       .o_alloc_valid       (o_alloc_valid),
       .o_alloc_opcode      (o_alloc_opcode),
       .o_alloc_way         (o_alloc_way),
@@ -499,14 +646,16 @@ module mfl_l1d_ctrl
     if (!i_rst_n) begin
       c3_rd_valid_r       <= 1'b0;
       c3_probe_r          <= 1'b0;
+      c3_atom_r           <= 1'b0;
       c4_wb_valid_r       <= 1'b0;
       c4_probe_valid_r    <= 1'b0;
       o_miss_resp_valid   <= 1'b0;
       o_csb_wr_resp_valid <= 1'b0;
     end else begin
-      c3_rd_valid_r       <= wb_alloc_valid || probe_data_read;
+      c3_rd_valid_r       <= wb_alloc_valid || probe_data_read || atom_run;
       c3_probe_r          <= probe_data_read;
-      c4_wb_valid_r       <= c3_rd_valid_r && !c3_probe_r;
+      c3_atom_r           <= atom_run;
+      c4_wb_valid_r       <= c3_rd_valid_r && !c3_probe_r && !c3_atom_r;
       c4_probe_valid_r    <= c3_rd_valid_r && c3_probe_r;
       o_miss_resp_valid   <= miss_resp_valid;
       o_csb_wr_resp_valid <= csb_resp_valid;
@@ -562,6 +711,146 @@ module mfl_l1d_ctrl
     end
   end
 
+  // ATOMIC REQUEST
+  // One atomic is in the controller at a time, so its fields are kept here
+  // from acceptance to its answer instead of moving down the pipeline.
+  always_ff @(posedge i_clk) begin
+    if (pick_atom) begin
+      atom_kind_r <= i_atom_req_kind;
+      atom_mask_r <= i_atom_req_mask;
+      atom_func_r <= (i_atom_req_kind == UOP_SC) ? AMO_SWAP : i_atom_req_func;
+      atom_data_r <= i_atom_req_data;
+      atom_bank_r <= i_atom_req_dword[BANK_IDX_W-1:0];
+      atom_set_r  <= atom_set;
+    end
+    if (c2_atom) begin
+      atom_way_r   <= c2_hit_way_r;
+      atom_write_r <= atom_modify;
+    end
+  end
+
+  // ATOMIC READ, FUNCTION AND WRITE
+  // The dword is read in C3 like a victim, registered in C4 and its new
+  // value registered after the function in C5, the perform cycle. The write
+  // follows from the next cycle, after any fill beat on the same data RAM.
+  assign atom_hold = c3_atom_r || c4_atom_r || c5_atom_r || wr_atom_r;
+  assign atom_fill_collision = i_fill_wr_valid && (i_fill_wr_way == atom_way_r)
+      && (i_fill_wr_beat == atom_bank_r[BANK_IDX_W-1]);
+  assign atom_writing = wr_atom_r && atom_write_r && !atom_cancel_r && !atom_fill_collision;
+  assign atom_finish = wr_atom_r && !(atom_write_r && !atom_cancel_r && atom_fill_collision);
+  assign o_atom_perform = c5_atom_r && atom_write_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c4_atom_r <= 1'b0;
+      c5_atom_r <= 1'b0;
+      wr_atom_r <= 1'b0;
+    end else begin
+      c4_atom_r <= c3_atom_r;
+      c5_atom_r <= c4_atom_r;
+      wr_atom_r <= c5_atom_r || (wr_atom_r && !atom_finish);
+    end
+  end
+
+  mfl_amo_alu u_amo_alu (
+      .i_func   (atom_func_r),
+      .i_mask   (atom_mask_r),
+      .i_old    (atom_old_r),
+      .i_operand(atom_data_r),
+      .o_new    (atom_new)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (c4_atom_r) begin
+      atom_old_r <= i_ctrl_rd_data[atom_bank_r*XLEN+:XLEN];
+    end
+    if (c5_atom_r) begin
+      atom_new_r    <= atom_new;
+      atom_cancel_r <= i_atom_cancel;
+    end
+  end
+
+  // DATA RAM WRITE PORT
+  // A store refused for an atomic write sees the same answer as for a fill
+  // beat and is sent again.
+  always_comb begin
+    o_store_write   = store_write || atom_writing;
+    o_store_wr_way  = c2_hit_way_r;
+    o_store_wr_set  = c2_set;
+    o_store_wr_data = c2_csb_data_r;
+    o_store_wr_mask = c2_csb_mask_r;
+    if (atom_writing) begin
+      o_store_wr_way  = atom_way_r;
+      o_store_wr_set  = atom_set_r;
+      o_store_wr_data = {(LINE_W / XLEN) {atom_new_r}};
+      o_store_wr_mask = LINE_BYTES'(atom_mask_r) << (atom_bank_r * DWORD_BYTES);
+    end
+  end
+
+  // ATOMIC ANSWER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      atom_busy_r       <= 1'b0;
+      o_atom_resp_valid <= 1'b0;
+    end else begin
+      if (pick_atom) begin
+        atom_busy_r <= 1'b1;
+      end else if (atom_quick_valid || atom_finish) begin
+        atom_busy_r <= 1'b0;
+      end
+      o_atom_resp_valid <= atom_quick_valid || atom_finish;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (atom_quick_valid) begin
+      o_atom_resp_status  <= atom_quick_status;
+      o_atom_resp_mshr    <= atom_quick_mshr;
+      o_atom_resp_sc_fail <= atom_sc_fail;
+    end else if (atom_finish) begin
+      o_atom_resp_status  <= ATOM_DONE;
+      o_atom_resp_sc_fail <= 1'b0;
+      o_atom_resp_data    <= atom_old_r;
+    end
+  end
+
+  // RESERVATION
+  // An LR opens the window only when no probe to its line waits in the probe
+  // queue, so a spinning LR delays a probe by one window at most.
+  logic resv_set;
+  logic resv_clear;
+
+  assign resv_set = c2_atom && atom_run && (atom_kind_r == UOP_LR);
+  assign resv_clear = i_atom_resv_clear || (c2_atom && atom_kind_r == UOP_SC)
+      || (c2_probe && resv_match)
+      || (o_line_event_valid && o_line_event_line == resv_line_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resv_valid_r <= 1'b0;
+      window_r     <= '0;
+    end else if (resv_clear) begin
+      resv_valid_r <= 1'b0;
+      window_r     <= '0;
+    end else if (resv_set) begin
+      resv_valid_r <= 1'b1;
+      window_r     <= i_probe_match_waiting ? '0 : WINDOW_W'(LR_WINDOW_CYCLES);
+    end else if (window_r != '0) begin
+      window_r <= window_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (resv_set) begin
+      resv_line_r <= c2_line_r;
+      resv_way_r  <= c2_hit_way_r;
+    end
+  end
+
+  assign o_resv_hold_valid   = window_open;
+  assign o_resv_hold_line    = resv_line_r;
+  assign o_probe_match_line  = c2_line_r;
+
   // OUTPUTS
   assign o_fill_req_accept   = pick_fill;
   assign o_wbread_req_accept = pick_wbread;
@@ -574,18 +863,16 @@ module mfl_l1d_ctrl
   assign o_c2_fill           = c2_fill;
   assign o_c2_wbread         = c2_wbread;
   assign o_c2_probe          = c2_probe;
+  assign o_c2_atom           = c2_atom;
   assign o_c2_line           = c2_line_r;
   assign o_c2_req_idx        = c2_req_idx_r;
   assign o_c2_oldest         = c2_oldest_r;
   assign o_c2_head           = c2_head_r;
   assign o_c2_mshr           = c2_mshr_r;
   assign o_c2_way            = c2_way_r;
-  assign o_c2_hit_way        = c2_hit_way_r;
   assign o_c2_mshr_hit_idx   = c2_mshr_hit_idx_r;
   assign o_c2_wb_match       = c2_wb_match_r;
   assign o_c2_line_hits      = c2_line_hits_r;
-  assign o_c2_csb_data       = c2_csb_data_r;
-  assign o_c2_csb_mask       = c2_csb_mask_r;
   assign o_wb_alloc_valid    = wb_alloc_valid;
   assign o_probe_data_read   = probe_data_read;
   assign o_tag_wr_valid      = tag_wr_valid;
@@ -614,6 +901,43 @@ module mfl_l1d_ctrl
   fill_way_reserved_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_fill && !c2_fill_tag_write_r |-> c2_way_state_r == MESI_S);
+  atom_req_hold_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_atom_req_valid && !o_atom_req_ready |=> i_atom_req_valid && $stable(
+      {i_atom_req_kind, i_atom_req_dword, i_atom_req_mask, i_atom_req_func, i_atom_req_data}
+  ));
+  atom_req_kind_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_atom_req_valid |-> i_atom_req_kind inside {UOP_LR, UOP_SC, UOP_AMO});
+  atom_answer_busy_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      atom_quick_valid || atom_finish |-> atom_busy_r);
+  resv_clear_idle_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_atom_resv_clear |-> !atom_busy_r);
+  // The reservation's line stays unique in the array: every lookup of its set
+  // finds its tag and a unique state in its way, and every state write to
+  // that way keeps it unique or clears the reservation.
+  resv_line_unique_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resv_valid_r && c1_valid_r && c1_line_r[SET_IDX_W-1:0] == resv_line_r[SET_IDX_W-1:0]
+      |-> i_lookup_state[resv_way_r] inside {MESI_E, MESI_M}
+      && i_tag_rd_tags[resv_way_r] == resv_line_r[LINE_ADDR_W-1:SET_IDX_W]);
+  resv_state_write_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resv_valid_r && o_state_wr_valid && c2_set == resv_line_r[SET_IDX_W-1:0]
+      && o_state_wr_way == resv_way_r |-> o_state_wr_state inside {MESI_E, MESI_M} || resv_clear);
+  resv_tag_write_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resv_valid_r && tag_wr_valid && c2_set == resv_line_r[SET_IDX_W-1:0]
+      |-> c2_way_r != resv_way_r);
+  window_keeps_line_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      window_open |-> !(o_line_event_valid && o_line_event_line == resv_line_r));
+  sc_success_reserved_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c2_atom && atom_kind_r == UOP_SC && resv_match |-> c2_hit_r && c2_hit_way_r == resv_way_r);
+  atom_write_port_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(store_write && atom_writing));
   probe_not_granted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_probe |-> (c2_line_hits_r & i_owed) == '0);

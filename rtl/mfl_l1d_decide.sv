@@ -13,19 +13,23 @@ module mfl_l1d_decide
     input logic i_rst_n,
 
     // OPERATION IN C2
-    input logic                    i_miss,
-    input logic                    i_csb,
-    input logic                    i_fill,
-    input logic                    i_wbread,
-    input logic                    i_probe,
-    input logic  [LINE_ADDR_W-1:0] i_line,
-    input logic                    i_oldest,
-    input logic                    i_invalidate,
-    input logic  [ MSHR_IDX_W-1:0] i_mshr,
-    input logic  [  WAY_IDX_W-1:0] i_way,
-    input mesi_e                   i_fill_state,
-    input logic                    i_fill_tag_write,
-    input logic  [ LINE_BYTES-1:0] i_csb_mask,
+    input logic                        i_miss,
+    input logic                        i_csb,
+    input logic                        i_fill,
+    input logic                        i_wbread,
+    input logic                        i_probe,
+    input logic                        i_atom,
+    input uop_kind_e                   i_atom_kind,
+    input logic                        i_resv_match,
+    input logic                        i_atom_writing,
+    input logic      [LINE_ADDR_W-1:0] i_line,
+    input logic                        i_oldest,
+    input logic                        i_invalidate,
+    input logic      [ MSHR_IDX_W-1:0] i_mshr,
+    input logic      [  WAY_IDX_W-1:0] i_way,
+    input mesi_e                       i_fill_state,
+    input logic                        i_fill_tag_write,
+    input logic      [ LINE_BYTES-1:0] i_csb_mask,
 
     // LOOKUP RESULTS FROM C1
     input logic                   i_hit,
@@ -64,6 +68,12 @@ module mfl_l1d_decide
     output logic                            o_csb_resp_valid,
     output csb_wr_status_e                  o_csb_resp_status,
     output logic           [MSHR_IDX_W-1:0] o_csb_resp_mshr,
+    output logic                            o_atom_resp_valid,
+    output atom_status_e                    o_atom_resp_status,
+    output logic           [MSHR_IDX_W-1:0] o_atom_resp_mshr,
+    output logic                            o_atom_sc_fail,
+    output logic                            o_atom_run,
+    output logic                            o_atom_modify,
     output logic                            o_store_hit,
     output logic                            o_fill_collision,
     output logic                            o_store_write,
@@ -100,6 +110,7 @@ module mfl_l1d_decide
 
   logic  [SET_IDX_W-1:0] set;
   logic                  take_ok;
+  logic                  unique_hit;
   logic                  way_ok;
   logic                  wb_take_ok;
   logic                  victim_ready;
@@ -122,7 +133,7 @@ module mfl_l1d_decide
   always_comb begin
     if (i_miss && i_oldest) begin
       take_ok = i_free_count >= MSHR_CNT_W'(1);
-    end else if (i_csb) begin
+    end else if (i_csb || i_atom) begin
       take_ok = i_free_count >= MSHR_CNT_W'(2);
     end else begin
       take_ok = i_free_count >= MSHR_CNT_W'(3);
@@ -141,8 +152,23 @@ module mfl_l1d_decide
     o_fill_collision = i_fill_wr_valid && (i_fill_wr_way == i_hit_way) && (|half_mask);
   end
 
-  assign o_store_hit = i_csb && i_hit && (i_hit_state == MESI_E || i_hit_state == MESI_M);
-  assign o_store_write = o_store_hit && !o_fill_collision;
+  // The store also gives way to an atomic write in the same cycle, which only
+  // a store buffer that is not empty during an atomic could meet.
+  assign unique_hit = i_hit && (i_hit_state == MESI_E || i_hit_state == MESI_M);
+  assign o_store_hit = i_csb && unique_hit;
+  assign o_store_write = o_store_hit && !o_fill_collision && !i_atom_writing;
+
+  // ATOMICS
+  // An SC is decided by the reservation alone, which implies a unique line.
+  // LR and AMO need the line unique and otherwise ask for it like a store.
+  logic sc;
+  logic lr;
+
+  assign sc = i_atom && (i_atom_kind == UOP_SC);
+  assign lr = i_atom && (i_atom_kind == UOP_LR);
+  assign o_atom_run = sc ? i_resv_match : (i_atom && unique_hit);
+  assign o_atom_modify = o_atom_run && !lr;
+  assign o_atom_sc_fail = sc && !i_resv_match;
 
   // Victim: the oldest load's miss may take the last free writeback buffer,
   // and with none free it takes a clean victim if the set has one, or else
@@ -171,6 +197,9 @@ module mfl_l1d_decide
     o_csb_resp_valid   = i_csb;
     o_csb_resp_status  = CSB_WR_RETRY;
     o_csb_resp_mshr    = i_free_mshr;
+    o_atom_resp_valid  = i_atom && !o_atom_run;
+    o_atom_resp_status = ATOM_RETRY;
+    o_atom_resp_mshr   = i_free_mshr;
 
     if (i_miss) begin
       if (i_hit) begin
@@ -203,6 +232,29 @@ module mfl_l1d_decide
         o_csb_resp_status = CSB_WR_MSHR;
       end
     end
+
+    if (i_atom && !sc && !unique_hit) begin
+      if (i_mshr_hit) begin
+        o_atom_resp_status = ATOM_MSHR;
+        o_atom_resp_mshr   = i_mshr_hit_idx;
+      end else if (i_hit) begin
+        if (take_ok && way_ok && !line_owed) begin
+          o_alloc_valid      = 1'b1;
+          o_alloc_opcode     = A_UPGRADE;
+          o_alloc_way        = i_hit_way;
+          o_atom_resp_status = ATOM_MSHR;
+        end
+      end else if (take_ok && way_ok) begin
+        o_alloc_valid      = 1'b1;
+        o_alloc_opcode     = A_READ_UNIQUE;
+        o_atom_resp_status = ATOM_MSHR;
+      end
+    end
+
+    // A failed SC is answered at once and changes nothing.
+    if (o_atom_sc_fail) begin
+      o_atom_resp_status = ATOM_DONE;
+    end
   end
 
   // A line whose grant still owes its CompAck gets no second request, so a
@@ -220,7 +272,7 @@ module mfl_l1d_decide
   assign o_wb_alloc_line = i_wbread ? i_line : {evict_tag, set};
 
   assign o_evict_line = {evict_tag, set};
-  assign o_rd_way = i_probe ? i_hit_way : (i_wbread ? i_way : evict_way);
+  assign o_rd_way = (i_probe || i_atom) ? i_hit_way : (i_wbread ? i_way : evict_way);
 
   // The oldest load sleeping on another load's MSHR moves it to the front.
   assign o_promote_valid = i_miss && i_oldest && !i_hit && i_mshr_hit;
@@ -251,12 +303,15 @@ module mfl_l1d_decide
       o_state_wr_state = i_fill_state;
       o_touch_valid    = 1'b1;
       o_tag_wr_valid   = i_fill_tag_write;
-    end else if (o_store_write) begin
+    end else if (o_store_write || o_atom_modify) begin
       o_state_wr_valid = 1'b1;
       o_state_wr_way   = i_hit_way;
       o_state_wr_state = MESI_M;
       o_touch_valid    = 1'b1;
       o_touch_way      = i_hit_way;
+    end else if (o_atom_run) begin
+      o_touch_valid = 1'b1;
+      o_touch_way   = i_hit_way;
     end else if (evict) begin
       o_state_wr_valid = 1'b1;
       o_state_wr_way   = evict_way;
@@ -277,8 +332,10 @@ module mfl_l1d_decide
   // ASSERTIONS
   one_operation_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_miss, i_csb, i_fill, i_wbread, i_probe}
+      {i_miss, i_csb, i_fill, i_wbread, i_probe, i_atom}
   ));
+  atom_run_unique_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_atom_run |-> unique_hit);
   last_way_kept_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_alloc_valid && !i_oldest |-> i_way_spare);

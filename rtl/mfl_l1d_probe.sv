@@ -25,6 +25,12 @@ module mfl_l1d_probe
     output logic [PROBE_IDX_W-1:0] o_req_entry,
     input  logic                   i_req_accept,
 
+    // RESERVED LINE
+    input  logic                   i_hold_valid,
+    input  logic [LINE_ADDR_W-1:0] i_hold_line,
+    input  logic [LINE_ADDR_W-1:0] i_match_line,
+    output logic                   o_match_waiting,
+
     // OUTCOME IN C2
     input logic                   i_resolve_valid,
     input logic [PROBE_IDX_W-1:0] i_resolve_entry,
@@ -107,10 +113,26 @@ module mfl_l1d_probe
     end
   end
 
-  assign o_l2b_ready      = ready_r;
+  assign o_l2b_ready = ready_r;
 
   // TO THE ARBITER
-  assign o_req_valid      = issue_r != tail_r;
+  // A probe to the line held by the LR window stays at the issue pointer, and
+  // the probes behind it wait so that answers keep their order.
+  logic [PROBE_ENTRIES-1:0] waiting;
+  logic [PROBE_ENTRIES-1:0] held;
+  logic [PROBE_ENTRIES-1:0] matching;
+
+  always_comb begin
+    for (int entry = 0; entry < PROBE_ENTRIES; entry++) begin
+      waiting[entry] = PROBE_PTR_W'(PROBE_IDX_W'(PROBE_IDX_W'(entry) - issue_idx))
+          < PROBE_PTR_W'(tail_r - issue_r);
+      held[entry] = line_r[entry] == i_hold_line;
+      matching[entry] = waiting[entry] && (line_r[entry] == i_match_line);
+    end
+  end
+
+  assign o_match_waiting  = |matching;
+  assign o_req_valid      = (issue_r != tail_r) && !(i_hold_valid && held[issue_idx]);
   assign o_req_line       = line_r[issue_idx];
   assign o_req_invalidate = invalidate_r[issue_idx];
   assign o_req_entry      = issue_idx;

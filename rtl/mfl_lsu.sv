@@ -746,6 +746,14 @@ module mfl_lsu
   );
 
   // L1 DATA CACHE, MSHRS AND ARRAYS
+  logic                            atom_req_ready;
+  logic                            atom_resp_valid;
+  atom_status_e                    atom_resp_status;
+  logic         [  MSHR_IDX_W-1:0] atom_resp_mshr;
+  logic         [        XLEN-1:0] atom_resp_data;
+  logic                            atom_resp_sc_fail;
+  logic                            atom_perform;
+
   mfl_l1d #(
       .LOAD_PIPES (LOAD_PIPES),
       .LQ_ENTRIES (LQ_ENTRIES),
@@ -793,6 +801,21 @@ module mfl_lsu
       .o_csb_wr_resp_entry (csb_wr_resp_entry),
       .o_csb_wr_resp_status(csb_wr_resp_status),
       .o_csb_wr_resp_mshr  (csb_wr_resp_mshr),
+      .i_atom_req_valid    (1'b0),
+      .o_atom_req_ready    (atom_req_ready),
+      .i_atom_req_kind     (UOP_LR),
+      .i_atom_req_dword    ('0),
+      .i_atom_req_mask     ('0),
+      .i_atom_req_func     (AMO_SWAP),
+      .i_atom_req_data     ('0),
+      .o_atom_resp_valid   (atom_resp_valid),
+      .o_atom_resp_status  (atom_resp_status),
+      .o_atom_resp_mshr    (atom_resp_mshr),
+      .o_atom_resp_data    (atom_resp_data),
+      .o_atom_resp_sc_fail (atom_resp_sc_fail),
+      .o_atom_perform      (atom_perform),
+      .i_atom_cancel       (1'b0),
+      .i_atom_resv_clear   (1'b0),
       .o_l2a_valid        (l2a_valid),
       .i_l2a_ready        (i_l2a_ready),
       .o_l2a_opcode       (o_l2a_opcode),

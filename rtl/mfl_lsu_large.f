@@ -14,6 +14,7 @@ rtl/mfl_store_pipe.sv
 rtl/mfl_store_forward.sv
 rtl/mfl_store_queue.sv
 rtl/mfl_store_buffer.sv
+rtl/mfl_amo_alu.sv
 rtl/mfl_l1d_arrays.sv
 rtl/mfl_mshr.sv
 rtl/mfl_l1d_state.sv

@@ -13,6 +13,7 @@ import runner  # noqa: E402
 SOURCES = [
     "rtl/mfl_pkg.sv",
     "rtl/mfl_ram_1r1w.sv",
+    "rtl/mfl_amo_alu.sv",
     "rtl/mfl_l1d_arrays.sv",
     "rtl/mfl_mshr.sv",
     "rtl/mfl_l1d_state.sv",
