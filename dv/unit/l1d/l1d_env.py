@@ -15,11 +15,20 @@ D_GRANT_DATA, D_GRANT, D_WB_ACK = 0, 1, 2
 GRANT_SHARED, GRANT_EXCLUSIVE = 0, 1
 MISS_PRESENT, MISS_MSHR, MISS_FULL = 0, 1, 2
 CSB_WR_DONE, CSB_WR_MSHR, CSB_WR_RETRY = 0, 1, 2
+ATOM_DONE, ATOM_MSHR, ATOM_RETRY = 0, 1, 2
+UOP_LR, UOP_SC, UOP_AMO = 3, 4, 5
+(AMO_SWAP, AMO_ADD, AMO_XOR, AMO_AND, AMO_OR,
+ AMO_MIN, AMO_MAX, AMO_MINU, AMO_MAXU) = range(9)
 
 A_NAMES = {A_READ_SHARED: "ReadShared", A_READ_UNIQUE: "ReadUnique", A_UPGRADE: "Upgrade"}
 C_NAMES = {C_WRITEBACK: "Writeback", C_PROBE_ACK: "ProbeAck", C_PROBE_ACK_DATA: "ProbeAckData"}
 MISS_NAMES = {MISS_PRESENT: "PRESENT", MISS_MSHR: "MSHR", MISS_FULL: "FULL"}
 CSB_NAMES = {CSB_WR_DONE: "DONE", CSB_WR_MSHR: "MSHR", CSB_WR_RETRY: "RETRY"}
+ATOM_NAMES = {ATOM_DONE: "DONE", ATOM_MSHR: "MSHR", ATOM_RETRY: "RETRY"}
+AMO_NAMES = ["swap", "add", "xor", "and", "or", "min", "max", "minu", "maxu"]
+
+# An LR keeps its line against probes and victims for this many cycles.
+LR_WINDOW_CYCLES = 64
 
 # CompAck is sent at the latest this many cycles after a fill that waits for
 # its requester.
@@ -42,6 +51,67 @@ BUILDS = {
 
 class TbError(Exception):
     """A rule of the L1 contract or of the L2 channels was broken."""
+
+
+def amo_result(func, mask, old, operand):
+    """New dword of an AMO (or an SC, as swap) by the RISC-V A extension.
+
+    A word access has the mask 0x0F or 0xF0 and takes the low word of the
+    operand. Bytes outside the mask keep their old value."""
+    if mask in (0x0F, 0xF0):
+        bits, shift = 32, (32 if mask == 0xF0 else 0)
+    else:
+        bits, shift = 64, 0
+    ones = (1 << bits) - 1
+    first = (old >> shift) & ones
+    second = operand & ones
+
+    def signed(value):
+        return value - (1 << bits) if value >> (bits - 1) else value
+
+    results = {
+        AMO_SWAP: second,
+        AMO_ADD: first + second,
+        AMO_XOR: first ^ second,
+        AMO_AND: first & second,
+        AMO_OR: first | second,
+        AMO_MIN: first if signed(first) <= signed(second) else second,
+        AMO_MAX: first if signed(first) >= signed(second) else second,
+        AMO_MINU: min(first, second),
+        AMO_MAXU: max(first, second),
+    }
+    placed = (results[func] & ones) << shift
+    merged = old
+    for index in range(8):
+        if mask >> index & 1:
+            byte = 0xFF << (8 * index)
+            merged = (merged & ~byte) | (placed & byte)
+    return merged
+
+
+class AtomOp:
+    """One LR, SC or AMO request on the atomic port and its answer."""
+
+    def __init__(self, kind, dword, mask, func=AMO_SWAP, data=0, cancel=False):
+        self.kind = kind
+        self.dword = dword
+        self.line = dword >> 3
+        self.bank = dword & 7
+        self.mask = mask
+        self.func = func
+        self.data = data
+        self.cancel = cancel
+        self.accept_cycle = None
+        self.perform_cycle = None
+        self.cancelled = False
+        self.old = None  # model's dword at acceptance
+        self.new = None  # model's dword if the write happens
+        self.status = None
+        self.mshr = None
+        self.resp_data = None
+        self.sc_fail = None
+        self.resp_cycle = None
+        self.done = False
 
 
 def set_of(line):
@@ -317,6 +387,8 @@ class L2Model:
             self.probe_taken[line] = cycle
         elif line in self.dir:
             self.dir[line] = "S"
+        if self.env.resv is not None and self.env.resv[0] == line:
+            self.env.resv = None
         probe.answer = opcode
         probe.answer_cycle = cycle
         probe.done = True
@@ -350,6 +422,8 @@ class L2Model:
     def on_b_accept(self):
         probe = self.b_current
         probe.accept_cycle = self.env.cycle
+        if self.env.resv is not None and self.env.resv[0] == probe.line:
+            self.env.resv = (probe.line, "maybe")
         self.b_current = None
         self.probes_open.append(probe)
 
@@ -460,6 +534,14 @@ class L1dEnv:
         self.oldest_ptr = None  # LQ pointer driven as the oldest unfinished load
         self.b_wait = 0  # cycles the probe on B has waited for ready with C ready
         self.b_wait_max = 0
+        self.atom_queue = []
+        self.atom_current = None  # accepted, not yet answered
+        self.atom_log = []  # answered atomics
+        self.atom_counts = dict(done=0, mshr=0, retry=0, sc_fail=0, performed=0, cancelled=0)
+        self.cancel_noise = False  # drive cancel high outside perform cycles too
+        self.resv_clear_pulse = False
+        self.resv = None  # (line, "valid" or "maybe") as the model sees the reservation
+        self.atom_ready_log = []  # (cycle, valid driven, ready seen)
 
     # SETUP
     async def start(self):
@@ -504,6 +586,13 @@ class L1dEnv:
         self.busy = 0
         self.line_gone = {}
         self.oldest_ptr = None
+        for op in self.atom_queue + ([self.atom_current] if self.atom_current else []):
+            op.status = "reset"
+            op.done = True
+        self.atom_queue = []
+        self.atom_current = None
+        self.resv = None
+        self.resv_clear_pulse = False
         self.l2.reset()
         # Dirty lines in the L1 are lost by reset, so memory is what the L2 has.
         self.mem = {line: bytearray(data) for line, data in self.l2.mem.items()}
@@ -576,6 +665,31 @@ class L1dEnv:
     async def csb(self, line, data, mask, entry=None, head=False):
         return await self.finish_request(self.issue_csb(line, data, mask, entry, head))
 
+    def issue_atom(self, kind, dword, mask, func=AMO_SWAP, data=0, cancel=False):
+        op = AtomOp(kind, dword, mask, func, data, cancel)
+        self.atom_queue.append(op)
+        return op
+
+    async def atom_once(self, kind, dword, mask, func=AMO_SWAP, data=0, cancel=False, limit=200):
+        op = self.issue_atom(kind, dword, mask, func, data, cancel)
+        await self.wait_until(lambda: op.done, limit, "atomic answer")
+        return op
+
+    async def atom(self, kind, dword, mask, func=AMO_SWAP, data=0, cancel=False, limit=3000):
+        """Send an atomic until it is DONE, as the sequencer does: again when
+        the named MSHR's busy bit falls, or at once after RETRY."""
+        start = self.cycle
+        tries = []
+        while self.cycle - start < limit:
+            op = await self.atom_once(kind, dword, mask, func, data, cancel)
+            tries.append(op)
+            if op.status == ATOM_DONE:
+                return op, tries
+            if op.status == ATOM_MSHR:
+                mshr = op.mshr
+                await self.wait_until(lambda: not self.mshr_busy(mshr), limit, "MSHR clear")
+        raise TbError(f"watchdog: atomic to {dword:#x} never done")
+
     def mshr_busy(self, mshr):
         return (self.busy >> mshr) & 1
 
@@ -621,6 +735,7 @@ class L1dEnv:
     async def quiesce(self, limit=5000):
         await self.wait_until(
             lambda: (not self.busy and self.l2.idle() and not self.answers
+                     and not self.atom_queue and self.atom_current is None
                      and not self.miss_queue and not self.csb_queue
                      and not any(self.load_queue) and not any(self.stage_e2)
                      and not any(self.stage_e3)),
@@ -696,6 +811,16 @@ class L1dEnv:
         dut.i_csb_wr_head.value = 0
         dut.i_oldest_valid.value = 0
         dut.i_oldest_lq_ptr.value = 0
+        dut.i_atom_req_valid.value = 0
+        dut.i_atom_req_kind.value = UOP_LR
+        dut.i_atom_req_dword.value = 0
+        dut.i_atom_req_mask.value = 0
+        dut.i_atom_req_func.value = 0
+        dut.i_atom_req_data.value = 0
+        dut.i_atom_cancel.value = 0
+        dut.i_atom_resv_clear.value = 0
+        self.driving_atom = None
+        self.atom_perform_now = False
         dut.i_l2a_ready.value = 0
         dut.i_l2b_valid.value = 0
         dut.i_l2b_opcode.value = 0
@@ -731,6 +856,23 @@ class L1dEnv:
             self._answer("csb", unsigned(dut.o_csb_wr_resp_entry),
                          unsigned(dut.o_csb_wr_resp_status),
                          unsigned(dut.o_csb_wr_resp_mshr))
+
+        # atomics
+        self.atom_perform_now = bool(unsigned(dut.o_atom_perform))
+        if self.atom_perform_now:
+            op = self.atom_current
+            if op is None or op.perform_cycle is not None or op.kind == UOP_LR:
+                raise TbError("atom_perform without an atomic that may write")
+            if op.kind == UOP_SC and self.resv is None:
+                raise TbError(f"SC to {op.line:#x} performed without a reservation")
+            if self.l2.dir.get(op.line) != "E":
+                raise TbError(f"atomic performed on {op.line:#x} held as "
+                              f"{self.l2.dir.get(op.line, 'I')}")
+            op.perform_cycle = self.cycle
+            op.cancelled = op.cancel
+        if unsigned(dut.o_atom_resp_valid):
+            self._atom_answer(unsigned(dut.o_atom_resp_status), unsigned(dut.o_atom_resp_mshr),
+                              unsigned(dut.o_atom_resp_data), unsigned(dut.o_atom_resp_sc_fail))
 
         # MSHR busy levels
         # An entry that frees after its fill shows busy for exactly one cycle,
@@ -777,6 +919,8 @@ class L1dEnv:
             self.event_log.append((self.cycle, line, invalid))
             if invalid:
                 self.line_gone[line] = self.cycle
+            if self.resv is not None and self.resv[0] == line:
+                self.resv = None
 
         # load pipe E3 and E2
         for pipe in range(pipes):
@@ -839,6 +983,69 @@ class L1dEnv:
             else:
                 raise TbError(f"CSB status {status} unknown")
         request.done = True
+
+    def _atom_answer(self, status, mshr, data, sc_fail):
+        op = self.atom_current
+        if op is None:
+            raise TbError("atomic answer with nothing outstanding")
+        self.atom_current = None
+        op.status, op.mshr, op.resp_data, op.sc_fail = status, mshr, data, sc_fail
+        op.resp_cycle = self.cycle
+        line = op.line
+        if status == ATOM_DONE:
+            self.atom_counts["done"] += 1
+            if op.kind == UOP_SC:
+                may_succeed = self.resv is not None and self.resv[0] == line
+                must_succeed = may_succeed and self.resv[1] == "valid"
+                if sc_fail and must_succeed:
+                    raise TbError(f"SC to {line:#x} failed with the reservation set")
+                if not sc_fail and not may_succeed:
+                    raise TbError(f"SC to {line:#x} succeeded without its reservation")
+                self.resv = None
+                if sc_fail:
+                    self.atom_counts["sc_fail"] += 1
+                    if op.perform_cycle is not None:
+                        raise TbError("failed SC raised atom_perform")
+                    op.done = True
+                    self.atom_log.append(op)
+                    return
+            elif sc_fail:
+                raise TbError(f"sc_fail set on the answer to kind {op.kind}")
+            if self.l2.dir.get(line) != "E":
+                raise TbError(f"ATOM_DONE for {line:#x} held as {self.l2.dir.get(line, 'I')}")
+            if data != op.old:
+                raise TbError(f"atomic {line:#x} bank {op.bank} returned {data:#018x}, "
+                              f"model {op.old:#018x}")
+            if op.kind == UOP_LR:
+                if op.perform_cycle is not None:
+                    raise TbError("LR raised atom_perform")
+                probing = any(probe.line == line for probe in self.l2.probes_open)
+                self.resv = (line, "maybe" if probing else "valid")
+            else:
+                if op.perform_cycle is None:
+                    raise TbError("AMO or SC answered DONE without atom_perform")
+                if self.cycle < op.perform_cycle + 2:
+                    raise TbError(f"DONE {self.cycle - op.perform_cycle} cycles after perform")
+                self.atom_counts["performed"] += 1
+                self.l2.dirty.add(line)
+                if op.cancelled:
+                    self.atom_counts["cancelled"] += 1
+                else:
+                    memory = self.arch_line(line)
+                    memory[op.bank * 8:op.bank * 8 + 8] = op.new.to_bytes(8, "little")
+        elif status == ATOM_MSHR:
+            self.atom_counts["mshr"] += 1
+            if op.perform_cycle is not None or op.kind == UOP_SC:
+                raise TbError(f"ATOM_MSHR for kind {op.kind} after perform or for an SC")
+            self._mshr_named(line, mshr, {A_READ_UNIQUE, A_UPGRADE})
+        elif status == ATOM_RETRY:
+            self.atom_counts["retry"] += 1
+            if op.perform_cycle is not None or op.kind == UOP_SC:
+                raise TbError(f"ATOM_RETRY for kind {op.kind} after perform or for an SC")
+        else:
+            raise TbError(f"atomic status {status} unknown")
+        op.done = True
+        self.atom_log.append(op)
 
     def _mshr_named(self, line, mshr, opcodes):
         if mshr >= self.cfg["mshrs"]:
@@ -942,6 +1149,30 @@ class L1dEnv:
             dut.i_csb_wr_mask.value = request.mask
             dut.i_csb_wr_head.value = int(request.head)
 
+        # atomic port
+        self.driving_atom = None
+        if self.atom_current is None and self.atom_queue:
+            self.driving_atom = self.atom_queue[0]
+        op = self.driving_atom
+        dut.i_atom_req_valid.value = int(op is not None)
+        if op is not None:
+            dut.i_atom_req_kind.value = op.kind
+            dut.i_atom_req_dword.value = op.dword
+            dut.i_atom_req_mask.value = op.mask
+            dut.i_atom_req_func.value = op.func
+            dut.i_atom_req_data.value = op.data
+        current = self.atom_current
+        cancel = self.atom_perform_now and current is not None and current.cancel
+        if self.cancel_noise and not self.atom_perform_now:
+            cancel = self.rng.random() < 0.5
+        dut.i_atom_cancel.value = int(cancel)
+        dut.i_atom_resv_clear.value = int(self.resv_clear_pulse)
+        if self.resv_clear_pulse:
+            if self.atom_current is not None:
+                raise TbError("testbench cleared the reservation with an atomic in the L1")
+            self.resv = None
+            self.resv_clear_pulse = False
+
         # L2 channels
         probe = self.l2.drive_b()
         dut.i_l2b_valid.value = int(probe is not None)
@@ -980,6 +1211,10 @@ class L1dEnv:
                 byte_index = bank * 8 + index
                 if request.mask >> byte_index & 1:
                     allowed[index].add(request.data[byte_index])
+        op = self.atom_current
+        if op is not None and op.line == line and op.bank == bank and op.kind != UOP_LR:
+            for index, byte in enumerate(op.new.to_bytes(8, "little")):
+                allowed[index].add(byte)
         return allowed
 
     # SAMPLING AFTER THE INPUTS SETTLE
@@ -1018,6 +1253,17 @@ class L1dEnv:
             request = self.csb_queue.pop(0)
             self.stores_in_flight.append(request)
             self._accept(request, "csb")
+
+        ready = unsigned(dut.o_atom_req_ready)
+        self.atom_ready_log.append((self.cycle, self.driving_atom is not None, ready))
+        if self.driving_atom is not None and ready:
+            op = self.atom_queue.pop(0)
+            op.accept_cycle = self.cycle
+            memory = self.arch_line(op.line)
+            op.old = int.from_bytes(memory[op.bank * 8:op.bank * 8 + 8], "little")
+            func = AMO_SWAP if op.kind == UOP_SC else op.func
+            op.new = amo_result(func, op.mask, op.old, op.data)
+            self.atom_current = op
 
         if self.l2.b_current is not None and unsigned(dut.o_l2b_ready):
             self.l2.on_b_accept()

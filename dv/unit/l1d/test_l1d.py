@@ -3,6 +3,16 @@
 import cocotb
 
 from l1d_env import (
+    AMO_ADD,
+    AMO_NAMES,
+    AMO_SWAP,
+    ATOM_DONE,
+    ATOM_MSHR,
+    ATOM_RETRY,
+    LR_WINDOW_CYCLES,
+    UOP_AMO,
+    UOP_LR,
+    UOP_SC,
     A_READ_SHARED,
     A_READ_UNIQUE,
     A_UPGRADE,
@@ -1489,4 +1499,426 @@ async def test_oldest_fill_way_kept_from_victims(dut):
     if op.result != "hit":
         raise TbError(f"oldest load gave {op.result}")
     env.oldest_ptr = None
+    await finish(env)
+
+
+# ATOMICS
+
+
+def dword_of(line, bank):
+    return (line << 3) | bank
+
+
+def statuses(tries):
+    return [op.status for op in tries]
+
+
+async def unique_line(env, line):
+    """Bring the line in unique by an AMO swap of its own value."""
+    op, _ = await env.atom(UOP_AMO, dword_of(line, 0), 0x0F, AMO_ADD, 0)
+    return op
+
+
+@cocotb.test()
+async def test_atomic_lr_hit_and_miss(dut):
+    env = await setup(dut, seed=50, exclusive_p=0.0)
+    absent = make_line(0x2100, 9)
+    op, tries = await env.atom(UOP_LR, dword_of(absent, 2), 0xFF)
+    if statuses(tries) != [ATOM_MSHR, ATOM_DONE]:
+        raise TbError(f"LR to an absent line answered {statuses(tries)}")
+    if [entry[1] for entry in a_requests(env, absent)] != [A_READ_UNIQUE]:
+        raise TbError(f"LR to an absent line sent {a_requests(env, absent)}")
+
+    shared = make_line(0x2101, 10)
+    await env.load_until_hit(0, shared, 0)
+    op, tries = await env.atom(UOP_LR, dword_of(shared, 5), 0x0F)
+    if statuses(tries) != [ATOM_MSHR, ATOM_DONE]:
+        raise TbError(f"LR to a Shared line answered {statuses(tries)}")
+    if [entry[1] for entry in a_requests(env, shared)] != [A_READ_SHARED, A_UPGRADE]:
+        raise TbError(f"LR to a Shared line sent {a_requests(env, shared)}")
+
+    sent = len(env.l2.a_log)
+    for bank, mask in ((7, 0xF0), (0, 0xFF), (3, 0x0F)):
+        op = await env.atom_once(UOP_LR, dword_of(absent, bank), mask)
+        if op.status != ATOM_DONE or op.perform_cycle is not None:
+            raise TbError(f"LR to a unique line answered {op.status}")
+    if len(env.l2.a_log) != sent:
+        raise TbError("LR to a unique line sent a request on A")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_sc_success_and_failure(dut):
+    env = await setup(dut, seed=51, exclusive_p=1.0)
+    line = make_line(0x2200, 11)
+    await env.atom(UOP_LR, dword_of(line, 1), 0xFF)
+    sc = await env.atom_once(UOP_SC, dword_of(line, 1), 0xFF, data=0x1122334455667788)
+    if sc.status != ATOM_DONE or sc.sc_fail or sc.perform_cycle is None:
+        raise TbError(f"SC after LR answered {sc.status} sc_fail={sc.sc_fail}")
+    await read_all_banks(env, line)
+    again = await env.atom_once(UOP_SC, dword_of(line, 1), 0xFF, data=0x99)
+    if again.status != ATOM_DONE or not again.sc_fail:
+        raise TbError("second SC succeeded, but every SC clears the reservation")
+
+    absent = make_line(0x2201, 12)
+    sent = len(env.l2.a_log)
+    fail = await env.atom_once(UOP_SC, dword_of(absent, 0), 0x0F, data=5)
+    if fail.status != ATOM_DONE or not fail.sc_fail:
+        raise TbError(f"SC without a reservation answered {fail.status} sc_fail={fail.sc_fail}")
+    await env.tick(10)
+    if len(env.l2.a_log) != sent or env.busy:
+        raise TbError("failed SC asked for its line")
+
+    await env.atom(UOP_LR, dword_of(line, 3), 0xFF)
+    other = make_line(0x2202, 13)
+    await env.load_until_hit(0, other, 0)
+    elsewhere = await env.atom_once(UOP_SC, dword_of(other, 0), 0xFF, data=1)
+    if not elsewhere.sc_fail:
+        raise TbError("SC to a line other than the reserved one succeeded")
+    after = await env.atom_once(UOP_SC, dword_of(line, 3), 0xFF, data=2)
+    if not after.sc_fail:
+        raise TbError("SC succeeded after a failed SC cleared the reservation")
+
+    await env.atom(UOP_LR, dword_of(line, 6), 0xF0)
+    word = await env.atom_once(UOP_SC, dword_of(line, 6), 0xF0, data=0xFFFF_FFFF_DEAD_BEEF)
+    if word.sc_fail:
+        raise TbError("word SC in the upper half failed")
+    await read_all_banks(env, line)
+    await finish(env)
+
+
+VALUES = [0, 1, 0x7FFF_FFFF, 0x8000_0000, 0xFFFF_FFFF, 0x0000_0001_FFFF_FFFF,
+          0x7FFF_FFFF_FFFF_FFFF, 0x8000_0000_0000_0000, 0xFFFF_FFFF_FFFF_FFFF,
+          0x8000_0000_7FFF_FFFF]
+
+
+@cocotb.test()
+async def test_atomic_amo_functions(dut):
+    """Every function on a word in either half and on a dword. The old value
+    and the memory written are checked against the model of the A extension."""
+    env = await setup(dut, seed=52)
+    line = make_line(0x2300, 14)
+    await unique_line(env, line)
+    rng = env.rng
+    for func in range(len(AMO_NAMES)):
+        for mask in (0x0F, 0xF0, 0xFF):
+            pairs = [(rng.choice(VALUES), rng.choice(VALUES)) for _ in range(3)]
+            pairs.append((rng.getrandbits(64), rng.getrandbits(64)))
+            for old, operand in pairs:
+                bank = rng.randrange(BANKS)
+                await env.atom_once(UOP_AMO, dword_of(line, bank), 0xFF, AMO_SWAP, old)
+                op = await env.atom_once(UOP_AMO, dword_of(line, bank), mask, func, operand)
+                if op.status != ATOM_DONE or op.perform_cycle is None:
+                    raise TbError(f"{AMO_NAMES[func]} mask {mask:#x} answered {op.status}")
+                read = await env.load(rng.randrange(env.cfg["pipes"]), line, bank)
+                if read.result == "nogrant":
+                    read = await env.load(0, line, bank)
+                if read.result != "hit":
+                    raise TbError(f"read after {AMO_NAMES[func]} gave {read.result}")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_perform_then_cancel(dut):
+    """A cancel in the perform cycle drops the write, and a cancel in any other
+    cycle is ignored."""
+    env = await setup(dut, seed=53, exclusive_p=1.0)
+    env.cancel_noise = True
+    line = make_line(0x2400, 15)
+    await unique_line(env, line)
+    for func, mask in ((AMO_ADD, 0xFF), (AMO_SWAP, 0x0F), (AMO_ADD, 0xF0)):
+        kept = await env.atom_once(UOP_AMO, dword_of(line, 4), mask, func, 0x1234_5678_9ABC_DEF0)
+        dropped = await env.atom_once(UOP_AMO, dword_of(line, 4), mask, func, 0x0F0F_0F0F,
+                                      cancel=True)
+        if kept.cancelled or not dropped.cancelled or dropped.status != ATOM_DONE:
+            raise TbError("cancel was not taken in the perform cycle only")
+        if dropped.resp_data != kept.new:
+            raise TbError("cancelled AMO did not return the value in memory")
+        await read_all_banks(env, line)
+    await env.atom(UOP_LR, dword_of(line, 2), 0xFF)
+    sc = await env.atom_once(UOP_SC, dword_of(line, 2), 0xFF, data=0x5555, cancel=True)
+    if sc.sc_fail or not sc.cancelled:
+        raise TbError("cancelled SC was not performed")
+    await read_all_banks(env, line)
+    # the line is Modified after the performed AMOs, cancelled or not
+    probe = await send_probe(env, line, True)
+    if probe.answer != C_PROBE_ACK_DATA:
+        raise TbError(f"probe after the AMOs answered {probe.answer}")
+    if env.atom_counts["cancelled"] != 4:
+        raise TbError(f"counts {env.atom_counts}")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_write_meets_fill_beat(dut):
+    """A fill beat on the data RAM of the AMO's write delays the write by a
+    cycle and loses neither. With an empty cache every line fills way 0, so
+    the fill of a line in another set lands on the AMO's RAM."""
+    env = await setup(dut, seed=54, beat_gap=(0, 0), exclusive_p=1.0)
+    line = make_line(0x2500, 20)
+    await unique_line(env, line)
+    delays = []
+    for offset in range(10):
+        other = make_line(0x2510 + offset, 21 + offset)
+        env.l2.hold = True
+        miss = await env.miss(other)
+        if miss.status != MISS_MSHR:
+            raise TbError(f"miss answered {miss.status}")
+        await wait_for_a(env, other)
+        op = env.issue_atom(UOP_AMO, dword_of(line, 1), 0xFF, AMO_ADD, 0x0101_0101_0101_0101 + offset)
+        await env.wait_until(lambda: op.accept_cycle is not None, 20, "AMO accepted")
+        await env.tick(offset)
+        env.l2.hold = False
+        env.l2.release()
+        await env.wait_until(lambda: op.done, 50, "AMO answer")
+        delays.append(op.resp_cycle - op.perform_cycle)
+        await env.load_until_hit(0, other, 0)
+        await read_all_banks(env, line)
+    env.dut._log.info("perform to answer per release offset: %s", delays)
+    if min(delays) != 2 or max(delays) < 3:
+        raise TbError(f"no write was delayed by a fill beat: {delays}")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_probe_during_amo(dut):
+    """A probe accepted while an AMO is in the controller waits for the write
+    and then carries the new data."""
+    env = await setup(dut, seed=55, exclusive_p=1.0)
+    for index, invalidate in enumerate((True, False, True)):
+        line = make_line(0x2600 + index, 30 + index)
+        if index == 2:
+            await env.store(line, new_data(env), FULL_MASK)
+        else:
+            await env.load_until_hit(0, line, 0)
+        op = env.issue_atom(UOP_AMO, dword_of(line, 6), 0xFF, AMO_ADD, 0x77)
+        probe = None
+
+        def send_on_accept():
+            nonlocal probe
+            if probe is None and op.accept_cycle == env.cycle:
+                probe = env.l2.probe(line, invalidate)
+
+        env.hooks.append(send_on_accept)
+        await env.wait_until(lambda: op.done and probe is not None and probe.done, 200,
+                             "AMO and probe")
+        env.hooks.remove(send_on_accept)
+        if not probe.accept_cycle < op.resp_cycle < probe.answer_cycle:
+            raise TbError(f"probe accepted {probe.accept_cycle}, answered {probe.answer_cycle}, "
+                          f"AMO answered {op.resp_cycle}")
+        if probe.answer != C_PROBE_ACK_DATA:
+            raise TbError(f"probe after the AMO answered {probe.answer}")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_probe_waits_for_lr_window(dut):
+    """A probe to the reserved line waits while the window is open and no
+    longer, the probes behind it keep their order, and the SC then fails."""
+    env = await setup(dut, seed=56, exclusive_p=1.0)
+    line = make_line(0x2700, 40)
+    behind = make_line(0x2701, 41)
+    await env.load_until_hit(0, line, 0)
+    await env.load_until_hit(0, behind, 0)
+    lr = await env.atom_once(UOP_LR, dword_of(line, 0), 0xFF)
+    first = env.l2.probe(line, True)
+    second = env.l2.probe(behind, True)
+    await env.wait_until(lambda: first.done and second.done, 3 * LR_WINDOW_CYCLES, "probes")
+    opened = lr.accept_cycle + 2
+    waited = first.answer_cycle - opened
+    if not LR_WINDOW_CYCLES <= waited <= LR_WINDOW_CYCLES + 12:
+        raise TbError(f"probe answered {waited} cycles after the window opened")
+    if second.answer_cycle <= first.answer_cycle:
+        raise TbError("the probe behind the reserved line's probe was answered first")
+    env.dut._log.info("probe to the reserved line answered %d cycles after the LR", waited)
+    await env.load_until_hit(0, line, 0)
+    sc = await env.atom_once(UOP_SC, dword_of(line, 0), 0xFF, data=3)
+    if not sc.sc_fail:
+        raise TbError("SC succeeded after a probe took the reserved line")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_lr_with_probe_waiting(dut):
+    """An LR whose line has a probe waiting in the queue opens no window. The
+    reservation moves to it, which also ends the window of the earlier line."""
+    env = await setup(dut, seed=57, exclusive_p=1.0)
+    first_line = make_line(0x2800, 42)
+    line = make_line(0x2801, 43)
+    await env.load_until_hit(0, first_line, 0)
+    await env.load_until_hit(0, line, 0)
+    await env.atom_once(UOP_LR, dword_of(first_line, 0), 0xFF)
+    blocked = env.l2.probe(first_line, False)
+    waiting = env.l2.probe(line, True)
+    await env.wait_until(lambda: waiting.accept_cycle is not None, 50, "probes accepted")
+    lr = await env.atom_once(UOP_LR, dword_of(line, 2), 0xFF)
+    if lr.status != ATOM_DONE:
+        raise TbError(f"LR with a probe waiting answered {lr.status}")
+    await env.wait_until(lambda: waiting.done, 3 * LR_WINDOW_CYCLES, "probe of the LR's line")
+    late = waiting.answer_cycle - lr.accept_cycle
+    if late > 24:
+        raise TbError(f"probe of the LR's line answered {late} cycles after the LR")
+    if not blocked.done or blocked.answer_cycle - lr.accept_cycle > 24:
+        raise TbError("the earlier line's probe still waited for its window")
+    sc = await env.atom_once(UOP_SC, dword_of(line, 2), 0xFF, data=4)
+    if not sc.sc_fail:
+        raise TbError("SC succeeded after the probe of its line")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_eviction_clears_reservation(dut):
+    """The reserved line's way is no victim while the window is open. An
+    eviction after the window clears the reservation, and the SC fails."""
+    env = await setup(dut, seed=58, exclusive_p=1.0, latency=(2, 4))
+    set_index = 44
+    line = make_line(0x2900, set_index)
+    await env.atom(UOP_LR, dword_of(line, 5), 0xFF)
+    lr = env.atom_log[-1]
+    window_end = lr.accept_cycle + 3 + LR_WINDOW_CYCLES
+    tags = iter(range(0x2910, 0x2A00))
+    allocated = 0
+
+    async def one_miss():
+        request = await env.miss(make_line(next(tags), set_index))
+        if request.status == MISS_FULL:
+            await env.tick(2)
+        return request.status == MISS_MSHR
+
+    while env.cycle < window_end - 8:
+        allocated += await one_miss()
+    if events_for(env, line, 0):
+        raise TbError("the reserved line was evicted while its window was open")
+    evicted = [entry for entry in env.event_log if entry[0] < window_end and entry[2]]
+    if not evicted:
+        raise TbError(f"{allocated} misses in the window evicted nothing, the test is too short")
+    env.dut._log.info("%d misses and %d evictions in the window", allocated, len(evicted))
+    for _ in range(16 * env.cfg["ways"]):
+        if events_for(env, line, 0):
+            break
+        await one_miss()
+    if not events_for(env, line, 0):
+        raise TbError("the reserved line was never evicted after its window")
+    sc = await env.atom_once(UOP_SC, dword_of(line, 5), 0xFF, data=6)
+    if not sc.sc_fail:
+        raise TbError("SC succeeded after its line was evicted")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_resv_clear(dut):
+    env = await setup(dut, seed=59, exclusive_p=1.0)
+    line = make_line(0x2A00, 45)
+    await env.atom(UOP_LR, dword_of(line, 0), 0xFF)
+    env.resv_clear_pulse = True
+    await env.tick(2)
+    probe = env.l2.probe(line, False)
+    await env.wait_until(lambda: probe.done, 30, "probe after the clear")
+    await env.atom(UOP_AMO, dword_of(line, 1), 0xFF, AMO_ADD, 1)
+    await env.atom(UOP_LR, dword_of(line, 0), 0xFF)
+    env.resv_clear_pulse = True
+    await env.tick(2)
+    sc = await env.atom_once(UOP_SC, dword_of(line, 0), 0xFF, data=7)
+    if not sc.sc_fail:
+        raise TbError("SC succeeded after atom_resv_clear")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_mshr_reservation(dut):
+    """An atomic may take the MSHR before the oldest load's last one, like the
+    store buffer, and is answered ATOM_RETRY when only that one is left."""
+    env = await setup(dut, seed=60, hold=True)
+    mshrs = env.cfg["mshrs"]
+    lines = [make_line(0x2B00 + index, index) for index in range(mshrs + 3)]
+    for index in range(mshrs - 2):
+        request = await env.miss(lines[index])
+        if request.status != MISS_MSHR:
+            raise TbError(f"miss {index} answered {request.status}")
+    if (await env.miss(lines[mshrs - 2])).status != MISS_FULL:
+        raise TbError("a younger load took one of the last two MSHRs")
+    amo = await env.atom_once(UOP_AMO, dword_of(lines[mshrs - 1], 0), 0xFF, AMO_ADD, 1)
+    if amo.status != ATOM_MSHR:
+        raise TbError(f"AMO with two MSHRs free answered {amo.status}")
+    for kind in (UOP_AMO, UOP_LR):
+        refused = await env.atom_once(kind, dword_of(lines[mshrs], 0), 0xFF, AMO_ADD, 1)
+        if refused.status != ATOM_RETRY:
+            raise TbError(f"atomic with one MSHR free answered {refused.status}")
+    oldest = await env.miss(lines[mshrs + 1], oldest=True)
+    if oldest.status != MISS_MSHR:
+        raise TbError(f"oldest load could not take the last MSHR: {oldest.status}")
+    merged = await env.atom_once(UOP_LR, dword_of(lines[0], 0), 0xFF)
+    if merged.status != ATOM_MSHR:
+        raise TbError(f"LR to a line in flight with the file full answered {merged.status}")
+    env.l2.hold = False
+    env.l2.release()
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_compack_hold(dut):
+    """The grant of an atomic's MSHR is acknowledged after the next atomic
+    request for the line, or 32 cycles after the fill."""
+    env = await setup(dut, seed=61)
+    line = make_line(0x2C00, 46)
+    first = await env.atom_once(UOP_AMO, dword_of(line, 2), 0xFF, AMO_ADD, 9)
+    if first.status != ATOM_MSHR:
+        raise TbError(f"AMO to an absent line answered {first.status}")
+    await fill_then_wait(env, first)
+    await env.tick(12)
+    if acks_for(env, line, first.mshr):
+        raise TbError("CompAck before the atomic came back")
+    again = await env.atom_once(UOP_AMO, dword_of(line, 2), 0xFF, AMO_ADD, 9)
+    if again.status != ATOM_DONE:
+        raise TbError(f"AMO after the fill answered {again.status}")
+    await env.wait_until(lambda: acks_for(env, line, first.mshr), 20, "CompAck after the AMO")
+    ack = acks_for(env, line, first.mshr)[0]
+    if not again.accept_cycle + 2 <= ack <= again.accept_cycle + 6:
+        raise TbError(f"CompAck at {ack}, AMO accepted at {again.accept_cycle}")
+
+    idle_line = make_line(0x2C01, 47)
+    idle = await env.atom_once(UOP_LR, dword_of(idle_line, 0), 0xFF)
+    filled = await fill_then_wait(env, idle)
+    await env.wait_until(lambda: acks_for(env, idle_line, idle.mshr), ACK_WAIT_CYCLES + 20,
+                         "CompAck after the wait limit")
+    delay = acks_for(env, idle_line, idle.mshr)[0] - filled
+    if not ACK_WAIT_CYCLES <= delay <= ACK_WAIT_CYCLES + 4:
+        raise TbError(f"CompAck {delay} cycles after the fill, limit {ACK_WAIT_CYCLES}")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_reset(dut):
+    """Reset in the middle of an AMO and of an LR window, with an atomic in
+    the first cycle after reset. Reset clears the reservation."""
+    env = await setup(dut, seed=62, exclusive_p=1.0)
+    for round_index, stage in enumerate(("accept", "perform", "window")):
+        line = make_line(0x2D00 + round_index, 48 + round_index)
+        await unique_line(env, line)
+        if stage == "window":
+            await env.atom_once(UOP_LR, dword_of(line, 0), 0xFF)
+        else:
+            op = env.issue_atom(UOP_AMO, dword_of(line, 3), 0xFF, AMO_ADD, 5)
+            field_name = "accept_cycle" if stage == "accept" else "perform_cycle"
+            await env.wait_until(lambda: getattr(op, field_name) is not None, 50, stage)
+        first = {}
+
+        def first_cycle():
+            first["op"] = env.issue_atom(UOP_AMO, dword_of(line, 0), 0x0F, AMO_ADD, 0)
+            first["cycle"] = env.cycle + 1
+
+        await env.reset(2, after=first_cycle)
+        await env.wait_until(lambda: first["op"].done, 50, "atomic after reset")
+        if first["op"].accept_cycle != first["cycle"]:
+            raise TbError(f"atomic in the first cycle after reset accepted at "
+                          f"{first['op'].accept_cycle}, not {first['cycle']}")
+        if first["op"].status != ATOM_MSHR:
+            raise TbError(f"AMO after reset answered {first['op'].status}, the cache was cleared")
+        await unique_line(env, line)
+        sc = await env.atom_once(UOP_SC, dword_of(line, 0), 0xFF, data=8)
+        if not sc.sc_fail:
+            raise TbError("SC succeeded on a reservation from before reset")
+        probe = await send_probe(env, line, True, limit=30)
+        if probe.answer_cycle - probe.accept_cycle > 20:
+            raise TbError("probe waited for a window that reset should have closed")
     await finish(env)
