@@ -820,15 +820,90 @@ module mfl_lsu
       .o_l2e_source       (o_l2e_source)
   );
 
-  // SEQUENCER PORT
-  // FENCE, AMO, LR and SC sequencing is not built yet, so the port stays idle.
-  assign o_seq_cmpl_valid  = 1'b0;
-  assign o_seq_cmpl_rob_id = '0;
-  assign o_seq_cmpl_exc    = 1'b0;
-  assign o_seq_cmpl_cause  = EXC_LOAD_MISALIGNED;
-  assign o_seq_cmpl_tval   = '0;
-  assign o_seq_perform_valid  = 1'b0;
-  assign o_seq_perform_rob_id = '0;
+  // FENCE, AMO, LR AND SC SEQUENCER
+  logic                         seq_done;
+  logic                         seq_csb_close;
+  logic                         atom_req_valid;
+  uop_kind_e                    atom_req_kind;
+  logic      [DWORD_ADDR_W-1:0] atom_req_dword;
+  logic      [ DWORD_BYTES-1:0] atom_req_mask;
+  amo_func_e                    atom_req_func;
+  logic      [        XLEN-1:0] atom_req_data;
+  logic                         atom_cancel;
+  logic                         atom_resv_clear;
+  logic                         seq_slot_req;
+  logic                         seq_wakeup_valid;
+  logic      [      PREG_W-1:0] seq_wakeup_dest;
+  logic                         seq_data_valid;
+  logic      [      PREG_W-1:0] seq_data_dest;
+  logic      [        XLEN-1:0] seq_data;
+  logic                         seq_cmpl_valid;
+  logic                         seq_perform_valid;
+
+  mfl_atomic #(
+      .MSHRS   (MSHRS),
+      .ROB_ID_W(ROB_ID_W),
+      .PREG_W  (PREG_W)
+  ) u_atomic (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_rob_head_valid    (i_rob_head_valid),
+      .i_rob_head_rob_id   (i_rob_head_rob_id),
+      .i_flush_valid       (i_flush_valid),
+      .i_flush_rob_id      (i_flush_rob_id),
+      .i_sq_head_valid     (1'b0),
+      .i_sq_head_kind      (UOP_FENCE),
+      .i_sq_head_rob_id    ('0),
+      .i_sq_head_pending   (1'b0),
+      .i_sq_head_addr_valid(1'b0),
+      .i_sq_head_fault     (1'b0),
+      .i_sq_head_cause     (EXC_STORE_MISALIGNED),
+      .i_sq_head_va        ('0),
+      .i_sq_head_dword     ('0),
+      .i_sq_head_size      (SIZE_D),
+      .i_sq_head_amo_func  (AMO_SWAP),
+      .i_sq_head_dest      ('0),
+      .i_sq_head_data_valid(1'b0),
+      .i_sq_head_data      ('0),
+      .o_seq_done          (seq_done),
+      .i_csb_empty         (1'b1),
+      .o_seq_csb_close     (seq_csb_close),
+      .o_atom_req_valid    (atom_req_valid),
+      .i_atom_req_ready    (1'b0),
+      .o_atom_req_kind     (atom_req_kind),
+      .o_atom_req_dword    (atom_req_dword),
+      .o_atom_req_mask     (atom_req_mask),
+      .o_atom_req_func     (atom_req_func),
+      .o_atom_req_data     (atom_req_data),
+      .i_atom_resp_valid   (1'b0),
+      .i_atom_resp_status  (ATOM_DONE),
+      .i_atom_resp_mshr    ('0),
+      .i_atom_resp_data    ('0),
+      .i_atom_resp_sc_fail (1'b0),
+      .i_atom_perform      (1'b0),
+      .o_atom_cancel       (atom_cancel),
+      .o_atom_resv_clear   (atom_resv_clear),
+      .i_mshr_busy         ('0),
+      .o_seq_slot_req      (seq_slot_req),
+      .i_seq_slot_grant    (1'b0),
+      .o_seq_wakeup_valid  (seq_wakeup_valid),
+      .o_seq_wakeup_dest   (seq_wakeup_dest),
+      .o_seq_data_valid    (seq_data_valid),
+      .o_seq_data_dest     (seq_data_dest),
+      .o_seq_data          (seq_data),
+      .o_seq_cmpl_valid    (seq_cmpl_valid),
+      .o_seq_cmpl_rob_id   (o_seq_cmpl_rob_id),
+      .o_seq_cmpl_exc      (o_seq_cmpl_exc),
+      .o_seq_cmpl_cause    (o_seq_cmpl_cause),
+      .o_seq_cmpl_tval     (o_seq_cmpl_tval),
+      .o_seq_perform_valid (seq_perform_valid),
+      .o_seq_perform_rob_id(o_seq_perform_rob_id)
+  );
+
+  // The completion and the write announcement come from flops that still hold
+  // old state in the first reset cycle.
+  assign o_seq_cmpl_valid    = seq_cmpl_valid & i_rst_n;
+  assign o_seq_perform_valid = seq_perform_valid & i_rst_n;
 
   // RESET GATING OF HANDSHAKE OUTPUTS
   // Every ready and valid output is held low while i_rst_n is low, including

@@ -22,4 +22,5 @@ rtl/mfl_l1d_probe.sv
 rtl/mfl_l1d_ack.sv
 rtl/mfl_l1d_ctrl.sv
 rtl/mfl_l1d.sv
+rtl/mfl_atomic.sv
 rtl/mfl_lsu.sv
