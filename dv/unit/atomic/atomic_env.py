@@ -1,6 +1,5 @@
-"""Surroundings of the sequencer (SQ head, ROB head, store buffer, L1, pipe-0
-slot) and the checks of its outputs, written from the interface and the
-microarchitecture notes."""
+"""Models of the SQ head, the ROB head, the store buffer, the L1 and the
+pipe-0 slot around the sequencer, and the checks of its outputs."""
 
 import random
 from collections import Counter
@@ -86,6 +85,7 @@ class Op:
     sent: bool = False
     in_l1: bool = False
     accepted_at: int = None
+    offered_at: int = None
     answer_at: int = None
     answer: tuple = None
     performed_at: int = None
@@ -163,7 +163,7 @@ class Environment:
         self.completed = []
         self.removed = []
 
-    # -- reset and idle --------------------------------------------------
+    # RESET AND IDLE
     async def start(self, reset_cycles=3):
         self.drive_idle()
         self.dut.i_rst_n.value = 0
@@ -196,7 +196,7 @@ class Environment:
         dut.i_sq_head_cause.value = 6
         dut.i_csb_empty.value = 1
 
-    # -- micro-ops -------------------------------------------------------
+    # MICRO-OPS
     def push(self, op):
         """Place `op` at the SQ head from the next cycle on."""
         assert self.head is None, "SQ head already holds a micro-op"
@@ -215,7 +215,7 @@ class Environment:
                 or (op.completed_at is None and op.removed_at is None)
                 or (op.granted_at is not None and self.cycle <= op.granted_at + 4))
 
-    # -- one clock -------------------------------------------------------
+    # ONE CLOCK
     async def step(self, flush=None, ready=None):
         """One clock. `flush` is a flush id for this cycle or None."""
         dut = self.dut
@@ -312,7 +312,7 @@ class Environment:
                 busy |= 1 << m
         dut.i_mshr_busy.value = busy
 
-        # Pipe-0 slot: a flop in the LQ, so it answers the request of the last cycle
+        # The LQ's grant is a flop and answers the request of the last cycle
         grant = int(self.prev_slot_req and not self.prev_grant and rng.random() < self.grant_rate)
         dut.i_seq_slot_grant.value = grant
 
@@ -321,7 +321,7 @@ class Environment:
         await RisingEdge(dut.i_clk)
         self.cycle += 1
 
-    # -- checks ----------------------------------------------------------
+    # CHECKS
     def check(self, head, flush, ready, answer_op, perform_op, busy, grant, csb_empty):
         dut = self.dut
         c = self.cycle
@@ -347,6 +347,8 @@ class Environment:
                         fail("testbench flushed a micro-op after its write was announced", op)
                     op.removed_at = c
                     op.log.append(f"{c}: removed by flush {flush:#x}")
+                    if (op.rob_id ^ flush) >> (ROB_ID_W - 1):
+                        self.cover["removed across the wrap"] += 1
                     self.removed.append(op)
                     if op is self.head:
                         op.retire_at = c + 1
@@ -374,6 +376,8 @@ class Environment:
                      in_l1[0] if in_l1 else self.head)
             if in_l1:
                 fail(f"request while {in_l1[0].name()} is in the L1", op)
+            if op.offered_at is None:
+                op.offered_at = c
             fields = (out["o_atom_req_kind"], out["o_atom_req_dword"], out["o_atom_req_mask"])
             want = (op.kind, op.dword, access_mask(op.va & 7, op.size))
             if fields != want:
@@ -470,13 +474,15 @@ class Environment:
             if op.clear_due is not None and not op.clear_seen and c >= op.clear_due[1]:
                 fail("reservation not cleared after a removed LR or SC", op)
 
-        # Retire after completion, and drop finished micro-ops
-        self.prev_slot_req = out["o_seq_slot_req"]
-        self.prev_grant = grant
+        # Reservation clear of a removed LR or SC with no request in the L1
         for op in self.ops:
             if op.removed_at == c and op.sent and op.kind in (LR, SC) and not op.in_l1 \
                     and op.clear_due is None:
                 op.clear_due = (c + 1, c + 2)
+
+        # Finished micro-ops
+        self.prev_slot_req = out["o_seq_slot_req"]
+        self.prev_grant = grant
         self.ops = [op for op in self.ops if self.due(op) or op is self.head]
 
     def cover_removal(self, op, c, grant):
@@ -545,7 +551,7 @@ class Environment:
                 self.cover["sc fail" if sc_fail else "sc success"] += 1
 
     def check_results(self, out, c, fail):
-        # Slot pass: wakeup at grant+3, data and completion at grant+4
+        # Wakeup at grant+3, data and completion at grant+4
         wakeup = data = cmpl = None
         for op in self.ops:
             if op.granted_at is None:

@@ -109,11 +109,12 @@ async def flush_in_every_cycle(dut):
     that announces their write. ROB ids cross both wrap points."""
     env = quiet(dut, 3, ready_rate=1.0, answer_delay=(3, 3), busy_len=3)
     await env.start()
-    rob_id = 0x0FC
     cases = [(LR, False, 0.0), (SC, False, 0.0), (SC, False, 1.0), (AMO, False, 0.0), (FENCE, False, 0.0),
              (LR, True, 0.0), (AMO, True, 0.0)]
     script = [(ATOM_RETRY, None), (ATOM_MSHR, False), (ATOM_DONE, None)]
-    for kind, fault, fail_rate in cases:
+    for number, (kind, fault, fail_rate) in enumerate(cases):
+        # The swept micro-op gets id 0x100 or 0x000, so older flush ids wrap
+        rob_id = (0x0FF, 0x1FF)[number % 2]
         env.sc_fail_rate = fail_rate
         # The same seed for every offset gives each run the same timeline
         env.rng = random.Random(100 + kind)
@@ -145,7 +146,7 @@ async def flush_in_every_cycle(dut):
     check_cover(env, ("flush before start", "flush with request offered", "flush with request in L1",
                       "flush in MSHR wait", "flush in perform cycle", "flush in slot wait",
                       "flush at grant+0", "flush at grant+1", "flush at grant+2", "flush at grant+3",
-                      "flush at grant+4", "reservation clear", "cancel"))
+                      "flush at grant+4", "reservation clear", "cancel", "removed across the wrap"))
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -218,7 +219,8 @@ async def random_operations(dut):
     check_cover(env, ("request LR", "request SC", "request AMO", "retry", "mshr", "busy already low",
                       "busy fell", "perform", "cancel", "reservation clear", "csb close", "stray grant",
                       "flush with request in L1", "flush in slot wait", "fence", "fault LR", "fault AMO",
-                      "sc fail", "sc success", "result LR", "result SC", "result AMO"))
+                      "sc fail", "sc success", "result LR", "result SC", "result AMO",
+                      "removed across the wrap"))
 
 
 @cocotb.test(timeout_time=4 * WATCHDOG_US, timeout_unit="us")
@@ -250,7 +252,7 @@ async def reset_in_mid_operation(dut):
         if kind == FENCE:
             assert first.completed_at == first.head_at + 1, "FENCE did not start in the first cycle"
         else:
-            assert first.accepted_at is not None
+            assert first.offered_at == first.head_at + 1, "request not sent after the first cycle"
         rob_id = rob_add(rob_id, 11)
     dut._log.info("cover %s", dict(env.cover))
 
