@@ -116,8 +116,6 @@ module mfl_atomic
   logic                          removed_nxt;
   logic                          sent_r;  // a request of the micro-op reached the L1
   logic                          sent_nxt;
-  logic                          performed_r;
-  logic                          performed_nxt;
   logic       [  MSHR_IDX_W-1:0] mshr_r;
   logic       [  MSHR_IDX_W-1:0] mshr_nxt;
 
@@ -195,15 +193,13 @@ module mfl_atomic
     state_nxt      = state_r;
     removed_nxt    = removed_r;
     sent_nxt       = sent_r;
-    performed_nxt  = performed_r || o_seq_perform_valid;
     mshr_nxt       = mshr_r;
     resv_clear_nxt = 1'b0;
 
     unique case (state_r)
       SEQ_IDLE: begin
-        removed_nxt   = 1'b0;
-        sent_nxt      = 1'b0;
-        performed_nxt = 1'b0;
+        removed_nxt = 1'b0;
+        sent_nxt    = 1'b0;
         if (start_cmpl) begin
           state_nxt = SEQ_CMPL;
         end else if (start_req) begin
@@ -316,7 +312,6 @@ module mfl_atomic
       state_r        <= SEQ_IDLE;
       removed_r      <= 1'b0;
       sent_r         <= 1'b0;
-      performed_r    <= 1'b0;
       mshr_r         <= '0;
       slot_req_r     <= 1'b0;
       wakeup_valid_r <= 1'b0;
@@ -327,7 +322,6 @@ module mfl_atomic
       state_r        <= state_nxt;
       removed_r      <= removed_nxt;
       sent_r         <= sent_nxt;
-      performed_r    <= performed_nxt;
       mshr_r         <= mshr_nxt;
       slot_req_r     <= (state_nxt == SEQ_SLOT);
       wakeup_valid_r <= (state_r == SEQ_E2) && (state_nxt == SEQ_E3);
@@ -362,11 +356,13 @@ module mfl_atomic
   // ASSERTIONS
   logic outstanding_r;  // accepted requests not yet answered
   logic completed_r;  // completion shown since the last start
+  logic performed_r;  // write announced since the last start
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outstanding_r <= 1'b0;
       completed_r   <= 1'b0;
+      performed_r   <= 1'b0;
     end else begin
       if (req_accept) begin
         outstanding_r <= 1'b1;
@@ -377,6 +373,11 @@ module mfl_atomic
         completed_r <= 1'b0;
       end else if (o_seq_cmpl_valid) begin
         completed_r <= 1'b1;
+      end
+      if (start_cmpl || start_req) begin
+        performed_r <= 1'b0;
+      end else if (o_seq_perform_valid) begin
+        performed_r <= 1'b1;
       end
     end
   end
