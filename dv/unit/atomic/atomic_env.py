@@ -1,7 +1,6 @@
 """Models of the SQ head, the ROB head, the store buffer, the L1 and the
 pipe-0 slot around the sequencer, and the checks of its outputs."""
 
-import random
 from collections import Counter
 from dataclasses import dataclass, field
 
