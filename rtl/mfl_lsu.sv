@@ -318,7 +318,39 @@ module mfl_lsu
   logic [ MSHR_IDX_W-1:0] miss_resp_mshr;
   logic [      MSHRS-1:0] mshr_busy;
 
+  // SEQUENCER AND ATOMICS
+  logic                         seq_done;
+  logic                         seq_csb_close;
+  logic                         atom_req_valid;
+  uop_kind_e                    atom_req_kind;
+  logic      [DWORD_ADDR_W-1:0] atom_req_dword;
+  logic      [ DWORD_BYTES-1:0] atom_req_mask;
+  amo_func_e                    atom_req_func;
+  logic      [        XLEN-1:0] atom_req_data;
+  logic                         atom_cancel;
+  logic                         atom_resv_clear;
+  logic                         seq_slot_req;
+  logic                         seq_wakeup_valid;
+  logic      [      PREG_W-1:0] seq_wakeup_dest;
+  logic                         seq_data_valid;
+  logic      [      PREG_W-1:0] seq_data_dest;
+  logic      [        XLEN-1:0] seq_data;
+  logic                         seq_cmpl_valid;
+  logic                         seq_perform_valid;
+  logic                            atom_req_ready;
+  logic                            atom_resp_valid;
+  atom_status_e                    atom_resp_status;
+  logic         [  MSHR_IDX_W-1:0] atom_resp_mshr;
+  logic         [        XLEN-1:0] atom_resp_data;
+  logic                            atom_resp_sc_fail;
+  logic                            atom_perform;
+
   // RAW OUTPUTS BEFORE RESET GATING
+  logic [LOAD_PIPES-1:0][PREG_W-1:0] pipe_wakeup_dest;
+  logic [LOAD_PIPES-1:0][PREG_W-1:0] pipe_data_dest;
+  logic [LOAD_PIPES-1:0][  XLEN-1:0] pipe_data;
+  logic [LOAD_PIPES-1:0]             seq_wakeup_pipe;
+  logic [LOAD_PIPES-1:0]             seq_data_pipe;
   logic [LQ_CNT_W-1:0] lq_free;
   logic [SQ_CNT_W-1:0] sq_free;
   logic                sta_issue_ready;
@@ -566,11 +598,11 @@ module mfl_lsu
         .o_lq_upd_fwd_valid     (lq_upd_fwd_valid[pipe]),
         .o_lq_upd_fwd_sq_ptr    (lq_upd_fwd_sq_ptr[pipe]),
         .o_wakeup_valid         (ld_wakeup_valid[pipe]),
-        .o_wakeup_dest          (o_ld_wakeup_dest[pipe]),
+        .o_wakeup_dest          (pipe_wakeup_dest[pipe]),
         .o_cancel               (ld_cancel[pipe]),
         .o_data_valid           (ld_data_valid[pipe]),
-        .o_data_dest            (o_ld_data_dest[pipe]),
-        .o_data                 (o_ld_data[pipe]),
+        .o_data_dest            (pipe_data_dest[pipe]),
+        .o_data                 (pipe_data[pipe]),
         .o_cmpl_valid           (ld_cmpl_valid[pipe]),
         .o_cmpl_rob_id          (o_ld_cmpl_rob_id[pipe]),
         .o_cmpl_exc             (o_ld_cmpl_exc[pipe]),
@@ -746,14 +778,6 @@ module mfl_lsu
   );
 
   // L1 DATA CACHE, MSHRS AND ARRAYS
-  logic                            atom_req_ready;
-  logic                            atom_resp_valid;
-  atom_status_e                    atom_resp_status;
-  logic         [  MSHR_IDX_W-1:0] atom_resp_mshr;
-  logic         [        XLEN-1:0] atom_resp_data;
-  logic                            atom_resp_sc_fail;
-  logic                            atom_perform;
-
   mfl_l1d #(
       .LOAD_PIPES (LOAD_PIPES),
       .LQ_ENTRIES (LQ_ENTRIES),
@@ -801,21 +825,21 @@ module mfl_lsu
       .o_csb_wr_resp_entry (csb_wr_resp_entry),
       .o_csb_wr_resp_status(csb_wr_resp_status),
       .o_csb_wr_resp_mshr  (csb_wr_resp_mshr),
-      .i_atom_req_valid    (1'b0),
+      .i_atom_req_valid    (atom_req_valid),
       .o_atom_req_ready    (atom_req_ready),
-      .i_atom_req_kind     (UOP_LR),
-      .i_atom_req_dword    ('0),
-      .i_atom_req_mask     ('0),
-      .i_atom_req_func     (AMO_SWAP),
-      .i_atom_req_data     ('0),
+      .i_atom_req_kind     (atom_req_kind),
+      .i_atom_req_dword    (atom_req_dword),
+      .i_atom_req_mask     (atom_req_mask),
+      .i_atom_req_func     (atom_req_func),
+      .i_atom_req_data     (atom_req_data),
       .o_atom_resp_valid   (atom_resp_valid),
       .o_atom_resp_status  (atom_resp_status),
       .o_atom_resp_mshr    (atom_resp_mshr),
       .o_atom_resp_data    (atom_resp_data),
       .o_atom_resp_sc_fail (atom_resp_sc_fail),
       .o_atom_perform      (atom_perform),
-      .i_atom_cancel       (1'b0),
-      .i_atom_resv_clear   (1'b0),
+      .i_atom_cancel       (atom_cancel),
+      .i_atom_resv_clear   (atom_resv_clear),
       .o_l2a_valid        (l2a_valid),
       .i_l2a_ready        (i_l2a_ready),
       .o_l2a_opcode       (o_l2a_opcode),
@@ -844,25 +868,6 @@ module mfl_lsu
   );
 
   // FENCE, AMO, LR AND SC SEQUENCER
-  logic                         seq_done;
-  logic                         seq_csb_close;
-  logic                         atom_req_valid;
-  uop_kind_e                    atom_req_kind;
-  logic      [DWORD_ADDR_W-1:0] atom_req_dword;
-  logic      [ DWORD_BYTES-1:0] atom_req_mask;
-  amo_func_e                    atom_req_func;
-  logic      [        XLEN-1:0] atom_req_data;
-  logic                         atom_cancel;
-  logic                         atom_resv_clear;
-  logic                         seq_slot_req;
-  logic                         seq_wakeup_valid;
-  logic      [      PREG_W-1:0] seq_wakeup_dest;
-  logic                         seq_data_valid;
-  logic      [      PREG_W-1:0] seq_data_dest;
-  logic      [        XLEN-1:0] seq_data;
-  logic                         seq_cmpl_valid;
-  logic                         seq_perform_valid;
-
   mfl_atomic #(
       .MSHRS   (MSHRS),
       .ROB_ID_W(ROB_ID_W),
@@ -889,24 +894,24 @@ module mfl_lsu
       .i_sq_head_data_valid(1'b0),
       .i_sq_head_data      ('0),
       .o_seq_done          (seq_done),
-      .i_csb_empty         (1'b1),
+      .i_csb_empty         (csb_empty),
       .o_seq_csb_close     (seq_csb_close),
       .o_atom_req_valid    (atom_req_valid),
-      .i_atom_req_ready    (1'b0),
+      .i_atom_req_ready    (atom_req_ready),
       .o_atom_req_kind     (atom_req_kind),
       .o_atom_req_dword    (atom_req_dword),
       .o_atom_req_mask     (atom_req_mask),
       .o_atom_req_func     (atom_req_func),
       .o_atom_req_data     (atom_req_data),
-      .i_atom_resp_valid   (1'b0),
-      .i_atom_resp_status  (ATOM_DONE),
-      .i_atom_resp_mshr    ('0),
-      .i_atom_resp_data    ('0),
-      .i_atom_resp_sc_fail (1'b0),
-      .i_atom_perform      (1'b0),
+      .i_atom_resp_valid   (atom_resp_valid),
+      .i_atom_resp_status  (atom_resp_status),
+      .i_atom_resp_mshr    (atom_resp_mshr),
+      .i_atom_resp_data    (atom_resp_data),
+      .i_atom_resp_sc_fail (atom_resp_sc_fail),
+      .i_atom_perform      (atom_perform),
       .o_atom_cancel       (atom_cancel),
       .o_atom_resv_clear   (atom_resv_clear),
-      .i_mshr_busy         ('0),
+      .i_mshr_busy         (mshr_busy),
       .o_seq_slot_req      (seq_slot_req),
       .i_seq_slot_grant    (1'b0),
       .o_seq_wakeup_valid  (seq_wakeup_valid),
@@ -923,6 +928,18 @@ module mfl_lsu
       .o_seq_perform_rob_id(o_seq_perform_rob_id)
   );
 
+  // SEQUENCER RESULTS ON PIPE 0
+  // The slot granted by the LQ leaves pipe 0 empty, so its wakeup and data
+  // cycles carry no load pass and a plain OR merges the two sources.
+  assign seq_wakeup_pipe = LOAD_PIPES'(seq_wakeup_valid);
+  assign seq_data_pipe   = LOAD_PIPES'(seq_data_valid);
+
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_result_merge
+    assign o_ld_wakeup_dest[pipe] = seq_wakeup_pipe[pipe] ? seq_wakeup_dest : pipe_wakeup_dest[pipe];
+    assign o_ld_data_dest[pipe]   = seq_data_pipe[pipe] ? seq_data_dest : pipe_data_dest[pipe];
+    assign o_ld_data[pipe]        = seq_data_pipe[pipe] ? seq_data : pipe_data[pipe];
+  end
+
   // The completion and the write announcement come from flops that still hold
   // old state in the first reset cycle.
   assign o_seq_cmpl_valid    = seq_cmpl_valid & i_rst_n;
@@ -936,9 +953,9 @@ module mfl_lsu
   assign o_ld_issue_ready    = lq_issue_ready & {LOAD_PIPES{i_rst_n}};
   assign o_sta_issue_ready   = sta_issue_ready & i_rst_n;
   assign o_std_issue_ready   = std_issue_ready & i_rst_n;
-  assign o_ld_wakeup_valid   = ld_wakeup_valid & {LOAD_PIPES{i_rst_n}};
+  assign o_ld_wakeup_valid   = (ld_wakeup_valid | seq_wakeup_pipe) & {LOAD_PIPES{i_rst_n}};
   assign o_ld_cancel         = ld_cancel & {LOAD_PIPES{i_rst_n}};
-  assign o_ld_data_valid     = ld_data_valid & {LOAD_PIPES{i_rst_n}};
+  assign o_ld_data_valid     = (ld_data_valid | seq_data_pipe) & {LOAD_PIPES{i_rst_n}};
   assign o_ld_cmpl_valid     = ld_cmpl_valid & {LOAD_PIPES{i_rst_n}};
   assign o_sta_cmpl_valid    = sta_cmpl_valid & i_rst_n;
   assign o_std_cmpl_valid    = std_cmpl_valid & i_rst_n;
@@ -948,5 +965,11 @@ module mfl_lsu
   assign o_l2b_ready         = l2b_ready & i_rst_n;
   assign o_l2c_valid         = l2c_valid & i_rst_n;
   assign o_l2e_valid         = l2e_valid & i_rst_n;
+
+  // ASSERTIONS
+  a_seq_wakeup_slot_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_wakeup_valid |-> !ld_wakeup_valid[0]);
+  a_seq_data_slot_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_data_valid |-> !ld_data_valid[0] && !ld_cmpl_valid[0]);
 
 endmodule
