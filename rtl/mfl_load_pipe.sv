@@ -34,6 +34,7 @@ module mfl_load_pipe
     input  logic      [ROB_ID_W-1:0] i_lq_rd_rob_id,
     input  logic      [LQ_PTR_W-1:0] i_lq_rd_ptr,
     input  logic      [SQ_PTR_W-1:0] i_lq_rd_sq_ptr,
+    input  logic      [SQ_PTR_W-1:0] i_lq_rd_snapshot,
     input  logic      [    VA_W-1:0] i_lq_rd_va,
     input  mem_size_e                i_lq_rd_size,
     input  load_ext_e                i_lq_rd_ext,
@@ -41,9 +42,11 @@ module mfl_load_pipe
     input  logic                     i_lq_rd_translated,
     input  logic      [   PPN_W-1:0] i_lq_rd_ppn,
 
-    // FLUSH
+    // FLUSH AND PENDING BARRIER
     input logic                i_flush_valid,
     input logic [ROB_ID_W-1:0] i_flush_rob_id,
+    input logic                i_sq_barrier_valid,
+    input logic [SQ_PTR_W-1:0] i_sq_barrier_ptr,
 
     // DTLB
     output logic             o_tlb_req_valid,
@@ -125,6 +128,11 @@ module mfl_load_pipe
     return rob_id[ROB_IDX_W-1:0] < flush_rob_id[ROB_IDX_W-1:0];
   endfunction
 
+  function automatic logic sq_older(input logic [SQ_PTR_W-1:0] a, input logic [SQ_PTR_W-1:0] b);
+    if (a[SQ_IDX_W] == b[SQ_IDX_W]) return a[SQ_IDX_W-1:0] < b[SQ_IDX_W-1:0];
+    return a[SQ_IDX_W-1:0] > b[SQ_IDX_W-1:0];
+  endfunction
+
   // E0 SIGNALS
   logic                          e0_valid;
   logic        [   ROB_ID_W-1:0] e0_rob_id;
@@ -143,6 +151,7 @@ module mfl_load_pipe
   logic        [   ROB_ID_W-1:0] e1_rob_id_r;
   logic        [   LQ_PTR_W-1:0] e1_lq_ptr_r;
   logic        [   SQ_PTR_W-1:0] e1_sq_ptr_r;
+  logic        [   SQ_PTR_W-1:0] e1_snapshot_r;
   logic        [       VA_W-1:0] e1_va_r;
   mem_size_e                     e1_size_r;
   load_ext_e                     e1_ext_r;
@@ -160,6 +169,7 @@ module mfl_load_pipe
   logic        [   LQ_IDX_W-1:0] e2_lq_idx_r;
   logic        [   ROB_ID_W-1:0] e2_rob_id_r;
   logic        [   LQ_PTR_W-1:0] e2_lq_ptr_r;
+  logic        [   SQ_PTR_W-1:0] e2_snapshot_r;
   logic        [       VA_W-1:0] e2_va_r;
   mem_size_e                     e2_size_r;
   load_ext_e                     e2_ext_r;
@@ -173,6 +183,7 @@ module mfl_load_pipe
   // E2 SIGNALS
   logic                          e2_kill;
   logic                          e2_live;
+  logic                          e2_barrier;
   logic                          tlb_page_fault;
   logic                          tlb_access_fault;
   logic                          tlb_miss;
@@ -253,6 +264,7 @@ module mfl_load_pipe
       e1_rob_id_r     <= e0_rob_id;
       e1_lq_ptr_r     <= i_lq_rd_ptr;
       e1_sq_ptr_r     <= i_lq_rd_sq_ptr;
+      e1_snapshot_r   <= i_lq_rd_snapshot;
       e1_va_r         <= e0_va;
       e1_size_r       <= e0_size;
       e1_ext_r        <= e0_ext;
@@ -264,10 +276,12 @@ module mfl_load_pipe
   end
 
   // E1 REQUESTS
-  // A misaligned load already has its outcome, so it looks nothing up.
+  // A misaligned load already has its outcome, so it looks nothing up. The
+  // requests leave without the flush of this cycle to keep the flush input off
+  // the DTLB and array ports. A killed load's answers are dropped at E2.
   assign e1_kill            = i_flush_valid && same_or_younger(e1_rob_id_r, i_flush_rob_id);
   assign e1_live            = e1_valid_r && !e1_kill;
-  assign e1_lookup          = e1_live && !e1_misaligned_r;
+  assign e1_lookup          = e1_valid_r && !e1_misaligned_r;
   assign e1_mask            = byte_mask(e1_va_r[DWORD_OFFSET_W-1:0], e1_size_r);
 
   assign o_tlb_req_valid    = e1_lookup && !e1_translated_r;
@@ -294,6 +308,7 @@ module mfl_load_pipe
       e2_lq_idx_r     <= e1_lq_idx_r;
       e2_rob_id_r     <= e1_rob_id_r;
       e2_lq_ptr_r     <= e1_lq_ptr_r;
+      e2_snapshot_r   <= e1_snapshot_r;
       e2_va_r         <= e1_va_r;
       e2_size_r       <= e1_size_r;
       e2_ext_r        <= e1_ext_r;
@@ -343,18 +358,27 @@ module mfl_load_pipe
     end
   end
 
+  // E2 BARRIER
+  // The SQ keeps its oldest pending FENCE, AMO, LR or SC in flops. A load
+  // allocated behind it meets it here at the latest, because the flops lag
+  // allocation by two cycles and a first pass takes three to reach E2.
+  assign e2_barrier = i_sq_barrier_valid && sq_older(i_sq_barrier_ptr, e2_snapshot_r);
+
   // E2 DATA READ
   // The request is kept apart from the outcome logic, which reads the grant
-  // that the arbiter derives from it in the same cycle.
-  assign data_rd_request = !e2_misaligned_r && e2_translated && !i_sq_fwd_hit && l1_hit;
+  // that the arbiter derives from it in the same cycle. The read and the CSB
+  // search leave without this cycle's flush. A killed load loses every bank to
+  // the older survivors, and its data is dropped at E3.
+  assign data_rd_request = !e2_misaligned_r && e2_translated && !i_sq_fwd_hit && l1_hit &&
+      !e2_barrier;
 
-  assign o_data_rd_valid = e2_live && data_rd_request;
+  assign o_data_rd_valid = e2_valid_r && data_rd_request;
   assign o_data_rd_way = hit_way;
   assign o_data_rd_set = e2_va_r[PAGE_OFFSET_W-1:LINE_OFFSET_W];
   assign o_data_rd_bank = e2_va_r[LINE_OFFSET_W-1:DWORD_OFFSET_W];
   assign o_data_rd_lq_ptr = e2_lq_ptr_r;
 
-  assign o_csb_search_valid = e2_live && e2_translated;
+  assign o_csb_search_valid = e2_valid_r && e2_translated && !e2_barrier;
   assign o_csb_search_dword = {e2_ppn, e2_va_r[PAGE_OFFSET_W-1:DWORD_OFFSET_W]};
 
   // E2 OUTCOME
@@ -371,6 +395,9 @@ module mfl_load_pipe
     end else if (tlb_access_fault) begin
       e2_outcome = LD_FAULT;
       e2_cause   = EXC_LOAD_ACCESS;
+    end else if (e2_barrier) begin
+      e2_outcome = LD_SLEEP;
+      e2_wait    = WAIT_BARRIER;
     end else if (tlb_miss) begin
       e2_outcome = LD_SLEEP;
       e2_wait    = WAIT_TLB;
@@ -400,7 +427,8 @@ module mfl_load_pipe
   end
 
   // E2 LQ UPDATE
-  assign o_lq_upd_valid       = e2_live;
+  // The LQ frees a killed entry ahead of its update, so the update needs no flush.
+  assign o_lq_upd_valid       = e2_valid_r;
   assign o_lq_upd_idx         = e2_lq_idx_r;
   assign o_lq_upd_outcome     = e2_outcome;
   assign o_lq_upd_wait        = e2_wait;
@@ -535,6 +563,15 @@ module mfl_load_pipe
   assign o_cmpl_tval   = e4_tval_r;
 
   // ASSERTIONS
+  // The snapshot travels to E4 for the barrier check only.
+  logic [SQ_PTR_W-1:0] e3_snapshot_r;
+  logic [SQ_PTR_W-1:0] e4_snapshot_r;
+
+  always_ff @(posedge i_clk) begin
+    e3_snapshot_r <= e2_snapshot_r;
+    e4_snapshot_r <= e3_snapshot_r;
+  end
+
   a_issue_replay_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_issue_valid && i_replay_valid))
   else $error("load issue and replay in the same cycle");
@@ -588,25 +625,37 @@ module mfl_load_pipe
       |-> o_lq_upd_fwd_valid || (o_data_rd_valid && i_data_rd_grant))
   else $error("done load with neither forward nor granted read");
 
-  a_killed_e2_silent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      e2_kill |-> !o_lq_upd_valid && !o_data_rd_valid && !o_csb_search_valid)
-  else $error("flushed E2 load made a request");
+  a_killed_e2_unseen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) e2_kill |=> !o_wakeup_valid)
+  else $error("flushed E2 load woke its destination");
 
-  a_killed_e1_silent :
+  a_killed_e3_unseen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      e1_kill |-> !o_tlb_req_valid && !o_tag_rd_valid && !o_sq_search_valid)
-  else $error("flushed E1 load made a request");
+      e3_kill |=> !o_data_valid && !o_cmpl_valid)
+  else $error("flushed E3 load delivered or completed");
 
   a_wakeup_after_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_lq_upd_valid && o_lq_upd_outcome == LD_DONE |=> o_wakeup_valid && !o_cancel)
+      e2_live && o_lq_upd_outcome == LD_DONE |=> o_wakeup_valid && !o_cancel)
   else $error("done load without a clean wakeup at E3");
 
   a_cancel_after_not_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_lq_upd_valid && o_lq_upd_outcome != LD_DONE |=> o_wakeup_valid && o_cancel)
+      e2_live && o_lq_upd_outcome != LD_DONE |=> o_wakeup_valid && o_cancel)
   else $error("unfinished load not cancelled at E3");
+
+  a_barrier_sleeps_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lq_upd_valid && o_lq_upd_wait == WAIT_BARRIER
+      |-> !o_data_rd_valid && !o_csb_search_valid && !o_lq_upd_fwd_valid)
+  else $error("load behind a barrier read memory or forwarded");
+
+  a_no_delivery_behind_barrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_data_valid |-> !(i_sq_barrier_valid && sq_older(
+      i_sq_barrier_ptr, e4_snapshot_r
+  )))
+  else $error("load delivered behind a pending barrier");
 
   a_data_after_wakeup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -44,16 +44,23 @@ module mfl_load_queue
     input logic                                       i_flush_valid,
     input logic      [    ROB_ID_W-1:0]               i_flush_rob_id,
 
-    // ISSUE CLAIM AND REPLAY
+    // ISSUE CLAIM, REPLAY AND SEQUENCER SLOT
     output logic [LOAD_PIPES-1:0]               o_issue_ready,
     output logic [LOAD_PIPES-1:0]               o_replay_valid,
     output logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] o_replay_idx,
+    input  logic                                i_seq_slot_req,
+    output logic                                o_seq_slot_grant,
+
+    // PENDING BARRIER
+    input logic                i_sq_barrier_valid,
+    input logic [SQ_PTR_W-1:0] i_sq_barrier_ptr,
 
     // READ PORTS
     input  logic      [LOAD_PIPES-1:0][LQ_IDX_W-1:0] i_rd_idx,
     output logic      [LOAD_PIPES-1:0][ROB_ID_W-1:0] o_rd_rob_id,
     output logic      [LOAD_PIPES-1:0][LQ_PTR_W-1:0] o_rd_ptr,
     output logic      [LOAD_PIPES-1:0][SQ_PTR_W-1:0] o_rd_sq_ptr,
+    output logic      [LOAD_PIPES-1:0][SQ_PTR_W-1:0] o_rd_snapshot,
     output logic      [LOAD_PIPES-1:0][    VA_W-1:0] o_rd_va,
     output mem_size_e [LOAD_PIPES-1:0]               o_rd_size,
     output load_ext_e [LOAD_PIPES-1:0]               o_rd_ext,
@@ -184,7 +191,6 @@ module mfl_load_queue
   // ENTRY DATA
   logic         [LQ_ENTRIES-1:0]                  wrap_r;
   logic         [LQ_ENTRIES-1:0][   ROB_ID_W-1:0] rob_id_r;
-  uop_kind_e                                      kind_r         [LQ_ENTRIES];
   logic         [LQ_ENTRIES-1:0][   SQ_PTR_W-1:0] sq_ptr_r;
   logic         [LQ_ENTRIES-1:0][ SSIT_IDX_W-1:0] ssit_r;
   logic         [      VA_W-1:0]                  va_r           [LQ_ENTRIES];
@@ -251,8 +257,7 @@ module mfl_load_queue
   always_comb begin
     retire_count = '0;
     for (int lane = 0; lane < RETIRE_LANES; lane++) begin
-      retire_load[lane] = i_retire_valid[lane] &&
-          (i_retire_kind[lane] == UOP_LOAD || i_retire_kind[lane] == UOP_LR);
+      retire_load[lane] = i_retire_valid[lane] && i_retire_kind[lane] == UOP_LOAD;
       retire_rank[lane] = retire_count;
       retire_count = retire_count + RETIRE_CNT_W'(retire_load[lane]);
     end
@@ -351,7 +356,7 @@ module mfl_load_queue
         LD_REPLAY: upd_state[p] = page_replay[p] && !narrow_ok[p] ? ENTRY_SLEEP : ENTRY_READY;
         default: begin
           unique case (i_upd_wait[p])
-            WAIT_STD, WAIT_SQ_DRAIN: upd_state[p] = ENTRY_SLEEP;
+            WAIT_STD, WAIT_SQ_DRAIN, WAIT_BARRIER: upd_state[p] = ENTRY_SLEEP;
             WAIT_MSHR_ANY: upd_state[p] = mshr_released ? ENTRY_MISS : ENTRY_SLEEP;
             WAIT_TLB: upd_state[p] = i_tlb_refill ? ENTRY_READY : ENTRY_SLEEP;
             // An update carries no MSHR number, so WAIT_MSHR asks for one again.
@@ -399,6 +404,24 @@ module mfl_load_queue
     end
   end
 
+  // PENDING BARRIER
+  // The allocation lanes are compared on their own, so a load allocated behind
+  // a barrier that is already in the flops is held from the next cycle.
+  logic [ALLOC_LANES-1:0] alloc_behind_barrier;
+  logic [ LQ_ENTRIES-1:0] behind_barrier;
+  logic [ LQ_ENTRIES-1:0] hold_barrier;
+
+  always_comb begin
+    for (int lane = 0; lane < ALLOC_LANES; lane++) begin
+      alloc_behind_barrier[lane] = i_sq_barrier_valid &&
+          sq_older(i_sq_barrier_ptr, i_alloc_sq_ptr[lane]);
+    end
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      behind_barrier[i] = i_sq_barrier_valid && sq_older(i_sq_barrier_ptr, sq_ptr_r[i]);
+      hold_barrier[i]   = alloc_hit[i] ? alloc_behind_barrier[alloc_lane[i]] : behind_barrier[i];
+    end
+  end
+
   // WAKE LEVELS
   // A store has left the SQ once it is no longer at or after the head. This also
   // covers a head exactly SQ_ENTRIES past the store, which the plain older test
@@ -429,6 +452,7 @@ module mfl_load_queue
         WAIT_TLB: wake_ready[i] = i_tlb_refill;
         WAIT_MSHR: wake_ready[i] = !i_mshr_busy[mshr_r[i]];
         WAIT_MSHR_ANY: wake_miss[i] = mshr_released;
+        WAIT_BARRIER: wake_ready[i] = !behind_barrier[i];
         default: wake_ready[i] = 1'b1;
       endcase
     end
@@ -462,6 +486,7 @@ module mfl_load_queue
       .i_pred_sq_ptr     (i_pred_sq_ptr),
       .i_sq_st_ready     (i_sq_st_ready),
       .i_sq_head_ptr     (i_sq_head_ptr),
+      .i_behind_barrier  (hold_barrier),
       .o_hold            (hold)
   );
 
@@ -473,6 +498,8 @@ module mfl_load_queue
   logic [LQ_ENTRIES-1:0][  LQ_IDX_W:0] kill_and_idx;
   logic [LOAD_PIPES-1:0]               replay_found;
   logic [LOAD_PIPES-1:0][  LQ_IDX_W:0] replay_choice;
+  logic [LOAD_PIPES-1:0]               pipe_found;
+  logic [LOAD_PIPES-1:0][  LQ_IDX_W:0] pipe_choice;
   logic [LOAD_PIPES-1:0]               pick_valid;
   logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] pick_idx;
   logic [LQ_ENTRIES-1:0]               picked;
@@ -496,13 +523,37 @@ module mfl_load_queue
       .o_data (replay_choice)
   );
 
+  // SEQUENCER SLOT
+  // A request granted in this cycle is still high in the next one, so no grant
+  // follows a grant. The slot takes pipe 0, and the oldest replay moves to
+  // pipe 1 where there is one.
+  logic                  seq_slot_grant_r;
+  logic                  seq_slot_grant_nxt;
+  logic [LOAD_PIPES-1:0] issue_ready_nxt;
+
+  assign seq_slot_grant_nxt = i_seq_slot_req && !seq_slot_grant_r;
+
+  always_comb begin
+    pipe_found  = replay_found;
+    pipe_choice = replay_choice;
+    if (seq_slot_grant_nxt) begin
+      pipe_found[0]  = 1'b0;
+      pipe_choice[0] = '0;
+      for (int p = 1; p < LOAD_PIPES; p++) begin
+        pipe_found[p]  = replay_found[p-1];
+        pipe_choice[p] = replay_choice[p-1];
+      end
+    end
+  end
+
   always_comb begin
     picked = '0;
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      pick_valid[p] = replay_found[p] && !replay_choice[p][LQ_IDX_W];
-      pick_idx[p]   = replay_choice[p][LQ_IDX_W-1:0];
+      pick_valid[p] = pipe_found[p] && !pipe_choice[p][LQ_IDX_W];
+      pick_idx[p] = pipe_choice[p][LQ_IDX_W-1:0];
+      issue_ready_nxt[p] = !pick_valid[p] && !(p == 0 && seq_slot_grant_nxt);
       for (int i = 0; i < LQ_ENTRIES; i++) begin
-        if (replay_found[p] && pick_idx[p] == LQ_IDX_W'(i)) picked[i] = 1'b1;
+        if (pipe_found[p] && pick_idx[p] == LQ_IDX_W'(i)) picked[i] = 1'b1;
       end
     end
   end
@@ -654,32 +705,34 @@ module mfl_load_queue
   // CONTROL REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r         <= '0;
-      tail_r         <= '0;
-      free_r         <= LQ_CNT_W'(LQ_ENTRIES);
-      replay_valid_r <= '0;
-      replay_idx_r   <= '0;
-      issue_ready_r  <= '1;
-      executed_r     <= '0;
-      narrowed_r     <= '0;
-      recheck_r      <= '0;
-      mshr_busy_r    <= '0;
+      head_r           <= '0;
+      tail_r           <= '0;
+      free_r           <= LQ_CNT_W'(LQ_ENTRIES);
+      replay_valid_r   <= '0;
+      replay_idx_r     <= '0;
+      issue_ready_r    <= '1;
+      seq_slot_grant_r <= 1'b0;
+      executed_r       <= '0;
+      narrowed_r       <= '0;
+      recheck_r        <= '0;
+      mshr_busy_r      <= '0;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
         state_r[i] <= ENTRY_FREE;
         wait_r[i]  <= WAIT_NONE;
         mshr_r[i]  <= '0;
       end
     end else begin
-      head_r         <= head_nxt;
-      tail_r         <= tail_nxt;
-      free_r         <= free_nxt;
-      replay_valid_r <= pick_valid;
-      replay_idx_r   <= pick_idx;
-      issue_ready_r  <= ~pick_valid;
-      executed_r     <= executed_nxt;
-      narrowed_r     <= narrowed_nxt;
-      recheck_r      <= recheck_nxt;
-      mshr_busy_r    <= i_mshr_busy;
+      head_r           <= head_nxt;
+      tail_r           <= tail_nxt;
+      free_r           <= free_nxt;
+      replay_valid_r   <= pick_valid;
+      replay_idx_r     <= pick_idx;
+      issue_ready_r    <= issue_ready_nxt;
+      seq_slot_grant_r <= seq_slot_grant_nxt;
+      executed_r       <= executed_nxt;
+      narrowed_r       <= narrowed_nxt;
+      recheck_r        <= recheck_nxt;
+      mshr_busy_r      <= i_mshr_busy;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
         state_r[i] <= state_nxt[i];
         wait_r[i]  <= wait_nxt[i];
@@ -694,7 +747,6 @@ module mfl_load_queue
       if (alloc_hit[i]) begin
         wrap_r[i]   <= i_alloc_ptr[alloc_lane[i]][LQ_IDX_W];
         rob_id_r[i] <= i_alloc_rob_id[alloc_lane[i]];
-        kind_r[i]   <= i_alloc_kind[alloc_lane[i]];
         sq_ptr_r[i] <= i_alloc_sq_ptr[alloc_lane[i]];
         ssit_r[i]   <= ssit_index(i_alloc_pc[alloc_lane[i]]);
       end
@@ -727,6 +779,7 @@ module mfl_load_queue
       o_rd_rob_id[p]     = rob_id_r[i_rd_idx[p]];
       o_rd_ptr[p]        = {wrap_r[i_rd_idx[p]], i_rd_idx[p]};
       o_rd_sq_ptr[p]     = use_bound[p] ? bound_r[i_rd_idx[p]] : sq_ptr_r[i_rd_idx[p]];
+      o_rd_snapshot[p]   = sq_ptr_r[i_rd_idx[p]];
       o_rd_va[p]         = va_r[i_rd_idx[p]];
       o_rd_size[p]       = size_r[i_rd_idx[p]];
       o_rd_ext[p]        = ext_r[i_rd_idx[p]];
@@ -737,12 +790,13 @@ module mfl_load_queue
   end
 
   // OUTPUTS
-  assign o_tail_ptr     = tail_r;
-  assign o_free         = free_r;
-  assign o_hold         = hold;
-  assign o_issue_ready  = issue_ready_r;
-  assign o_replay_valid = replay_valid_r;
-  assign o_replay_idx   = replay_idx_r;
+  assign o_tail_ptr       = tail_r;
+  assign o_free           = free_r;
+  assign o_hold           = hold;
+  assign o_issue_ready    = issue_ready_r;
+  assign o_replay_valid   = replay_valid_r;
+  assign o_replay_idx     = replay_idx_r;
+  assign o_seq_slot_grant = seq_slot_grant_r;
 
   // ASSERTIONS
   logic [ ALLOC_LANES-1:0] alloc_ptr_ok;
@@ -756,6 +810,11 @@ module mfl_load_queue
   logic [  LQ_ENTRIES-1:0] hold_e2_r;
   logic                    miss_target_ok;
   logic [  LQ_ENTRIES-1:0] bound_ok;
+  logic [  LQ_ENTRIES-1:0] alloc_e1_r;
+  logic [  LQ_ENTRIES-1:0] alloc_e2_r;
+  logic [  LOAD_PIPES-1:0] delivery_ok;
+  logic [  LOAD_PIPES-1:0] barrier_sleep_ok;
+  logic [  LOAD_PIPES-1:0] upd_after_lag;
 
   always_comb begin
     logic [LANE_CNT_W-1:0] rank;
@@ -763,7 +822,7 @@ module mfl_load_queue
     for (int lane = 0; lane < ALLOC_LANES; lane++) begin
       alloc_ptr_ok[lane] = !i_alloc_valid[lane] ||
           (i_alloc_ptr[lane] == tail_r + LQ_PTR_W'(rank) &&
-           (i_alloc_kind[lane] == UOP_LOAD || i_alloc_kind[lane] == UOP_LR) &&
+           i_alloc_kind[lane] == UOP_LOAD &&
            state_r[i_alloc_ptr[lane][LQ_IDX_W-1:0]] == ENTRY_FREE);
       rank = rank + LANE_CNT_W'(i_alloc_valid[lane]);
     end
@@ -774,8 +833,7 @@ module mfl_load_queue
       logic [LQ_IDX_W-1:0] idx;
       idx = head_idx + LQ_IDX_W'(retire_rank[lane]);
       retire_ok[lane] = !retire_load[lane] ||
-          (state_r[idx] == ENTRY_DONE && rob_id_r[idx] == i_retire_rob_id[lane] &&
-           kind_r[idx] == i_retire_kind[lane] && !kill[idx]);
+          (state_r[idx] == ENTRY_DONE && rob_id_r[idx] == i_retire_rob_id[lane] && !kill[idx]);
     end
   end
 
@@ -789,6 +847,18 @@ module mfl_load_queue
     hold_e2_r <= hold_e1_r;
   end
 
+  // The barrier flops lag allocation by two cycles. A pass that reached E2
+  // sooner could miss a barrier allocated together with its load.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_e1_r <= '0;
+      alloc_e2_r <= '0;
+    end else begin
+      alloc_e1_r <= alloc_hit;
+      alloc_e2_r <= alloc_e1_r;
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       in_window[i] = LQ_PTR_W'(LQ_IDX_W'(LQ_IDX_W'(i) - head_idx)) < occupancy;
@@ -800,8 +870,13 @@ module mfl_load_queue
           !hold_e2_r[i_upd_idx[p]];
       upd_target_ok[p] = !i_upd_valid[p] ||
           ((state_r[i_upd_idx[p]] == ENTRY_ISSUE || state_r[i_upd_idx[p]] == ENTRY_PIPE) &&
-           (i_upd_outcome[p] != LD_SLEEP ||
-            (i_upd_wait[p] != WAIT_NONE && i_upd_wait[p] != WAIT_BARRIER)));
+           (i_upd_outcome[p] != LD_SLEEP || i_upd_wait[p] != WAIT_NONE));
+      delivery_ok[p] = !i_upd_valid[p] || i_upd_outcome[p] != LD_DONE ||
+          !behind_barrier[i_upd_idx[p]];
+      barrier_sleep_ok[p] = !i_upd_valid[p] ||
+          (i_upd_outcome[p] == LD_SLEEP && i_upd_wait[p] == WAIT_BARRIER) ==
+          (behind_barrier[i_upd_idx[p]] && i_upd_outcome[p] != LD_FAULT);
+      upd_after_lag[p] = !i_upd_valid[p] || !(alloc_e1_r[i_upd_idx[p]] || alloc_e2_r[i_upd_idx[p]]);
     end
   end
 
@@ -829,7 +904,27 @@ module mfl_load_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &upd_target_ok);
 
   a_ready_is_not_replay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_ready_r == ~replay_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_ready_r == ~(replay_valid_r | LOAD_PIPES'(seq_slot_grant_r)));
+
+  a_no_delivery_behind_barrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &delivery_ok);
+
+  a_barrier_sleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &barrier_sleep_ok);
+
+  a_first_pass_after_barrier_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &upd_after_lag);
+
+  a_slot_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_seq_slot_req |=> !seq_slot_grant_r);
+
+  a_slot_grant_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_seq_slot_req && !seq_slot_grant_r |=> seq_slot_grant_r);
+
+  a_slot_grant_not_twice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_slot_grant_r |=> !seq_slot_grant_r);
 
   a_held_load_not_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &issue_not_held);
@@ -861,7 +956,8 @@ module mfl_load_queue
         !(&replay_valid_r) || replay_idx_r[0] != replay_idx_r[1]);
 
     a_pick_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !pick_valid[1] || pick_valid[0]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !pick_valid[1] || pick_valid[0] || seq_slot_grant_nxt);
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// Hold bits of the load queue, from the store-set predictions of its loads.
+// Hold bits of the load queue, from store-set predictions and pending barriers.
 module mfl_lq_hold
   import mfl_pkg::*;
 #(
@@ -27,6 +27,9 @@ module mfl_lq_hold
     input logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_pred_sq_ptr,
     input logic [ SQ_ENTRIES-1:0]               i_sq_st_ready,
     input logic [   SQ_PTR_W-1:0]               i_sq_head_ptr,
+
+    // PENDING BARRIER
+    input logic [LQ_ENTRIES-1:0] i_behind_barrier,
 
     output logic [LQ_ENTRIES-1:0] o_hold
 );
@@ -94,7 +97,7 @@ module mfl_lq_hold
         store_ptr_nxt[i] = i_pred_sq_ptr[pred_lane[i]];
       end
       store_in_sq = store_ptr_nxt[i] == i_sq_head_ptr || sq_older(i_sq_head_ptr, store_ptr_nxt[i]);
-      hold_nxt[i] = pending_nxt[i] ||
+      hold_nxt[i] = pending_nxt[i] || i_behind_barrier[i] ||
           (predicted_nxt[i] && store_in_sq && !st_ready_slots[store_ptr_nxt[i][SQ_IDX_W-1:0]]);
     end
   end

@@ -398,6 +398,9 @@ module mfl_lsu
   );
 
   // LOAD QUEUE
+  logic                                lq_seq_slot_grant;
+  logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] lq_rd_snapshot;
+
   mfl_load_queue #(
       .LOAD_PIPES(LOAD_PIPES),
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -431,10 +434,15 @@ module mfl_lsu
       .o_issue_ready         (lq_issue_ready),
       .o_replay_valid        (lq_replay_valid),
       .o_replay_idx          (lq_replay_idx),
+      .i_seq_slot_req        (1'b0),
+      .o_seq_slot_grant      (lq_seq_slot_grant),
+      .i_sq_barrier_valid    (1'b0),
+      .i_sq_barrier_ptr      ('0),
       .i_rd_idx              (lq_rd_idx),
       .o_rd_rob_id           (lq_rd_rob_id),
       .o_rd_ptr              (lq_rd_ptr),
       .o_rd_sq_ptr           (lq_rd_sq_ptr),
+      .o_rd_snapshot         (lq_rd_snapshot),
       .o_rd_va               (lq_rd_va),
       .o_rd_size             (lq_rd_size),
       .o_rd_ext              (lq_rd_ext),
@@ -512,6 +520,7 @@ module mfl_lsu
         .i_lq_rd_rob_id         (lq_rd_rob_id[pipe]),
         .i_lq_rd_ptr            (lq_rd_ptr[pipe]),
         .i_lq_rd_sq_ptr         (lq_rd_sq_ptr[pipe]),
+        .i_lq_rd_snapshot       (lq_rd_snapshot[pipe]),
         .i_lq_rd_va             (lq_rd_va[pipe]),
         .i_lq_rd_size           (lq_rd_size[pipe]),
         .i_lq_rd_ext            (lq_rd_ext[pipe]),
@@ -520,6 +529,8 @@ module mfl_lsu
         .i_lq_rd_ppn            (lq_rd_ppn[pipe]),
         .i_flush_valid          (i_flush_valid),
         .i_flush_rob_id         (i_flush_rob_id),
+        .i_sq_barrier_valid     (1'b0),
+        .i_sq_barrier_ptr       ('0),
         .o_tlb_req_valid        (tlb_req_valid[pipe]),
         .o_tlb_req_vpn          (o_tlb_req_vpn[pipe]),
         .i_tlb_resp_hit         (i_tlb_resp_hit[pipe]),
