@@ -9,9 +9,12 @@ from cocotb.triggers import FallingEdge, Timer
 
 from lq_model import (ALLOC_LANES, CONFIGS, LD_DONE, LD_FAULT, LD_REPLAY, LD_SLEEP,
                       MISS_FULL, MISS_MSHR, MISS_PRESENT, PPN_W, RETIRE_LANES, UOP_AMO,
-                      UOP_FENCE, UOP_LOAD, UOP_LR, UOP_SC, UOP_STA, UOP_STD, VA_W, WAIT_MISS,
-                      WAIT_MSHR, WAIT_MSHR_ANY, WAIT_SQ_DRAIN, WAIT_STD, WAIT_TLB, Inputs,
-                      LoadQueueModel, Prediction, Search, Update, byte_mask, same_or_younger)
+                      UOP_FENCE, UOP_LOAD, UOP_LR, UOP_SC, UOP_STA, UOP_STD, VA_W, WAIT_BARRIER,
+                      WAIT_MISS, WAIT_MSHR, WAIT_MSHR_ANY, WAIT_SQ_DRAIN, WAIT_STD, WAIT_TLB,
+                      Inputs, LoadQueueModel, Prediction, Search, Update, byte_mask, older,
+                      same_or_younger)
+
+BARRIER_KINDS = (UOP_LR, UOP_SC, UOP_AMO, UOP_FENCE)
 
 BUILD = os.environ.get("MFL_BUILD", "large")
 CFG = CONFIGS[BUILD]
@@ -22,8 +25,10 @@ class Knobs:
     alloc: float = 0.5
     store_lane: float = 0.3
     issue: float = 0.6
+    issue_young: float = 0.0
     retire: float = 0.6
     flush: float = 0.02
+    flush_tail: float = 0.0
     search: float = 0.4
     miss_ready: float = 0.7
     tlb_refill: float = 0.05
@@ -45,6 +50,11 @@ class Knobs:
     st_ready: float = 0.1
     line_event: float = 0.05
     event_invalid: float = 0.8
+    barrier: float = 0.0
+    barrier_done: float = 0.3
+    barrier_lag: int = 2
+    slot: float = 0.0
+    slot_again: float = 0.3
     watchdog: int = 3000
 
 
@@ -52,7 +62,8 @@ def quiet_knobs(**changes):
     """Every source of random traffic off, for directed tests."""
     knobs = Knobs(alloc=0, issue=0, retire=0, flush=0, search=0, miss_ready=0, tlb_refill=0,
                   mshr_flip=0, all_busy=0, sq_drain=0, std_data=0, update_in_flush=0, hold=0,
-                  pred_stray=0, st_ready=0, line_event=0)
+                  pred_stray=0, st_ready=0, line_event=0, barrier=0, barrier_done=0, slot=0,
+                  slot_again=0)
     for name, value in changes.items():
         setattr(knobs, name, value)
     return knobs
@@ -118,6 +129,9 @@ class Bench:
         self.last_answer = -1
         self.mshr_busy = 0
         self.busy_phase = 0
+        self.barriers = {}
+        self.barrier_hist = [(0, 0)] * 4
+        self.slot_req = False
 
     # ONE CYCLE
     async def step(self):
@@ -172,6 +186,7 @@ class Bench:
             "miss_oldest": int(dut.o_miss_req_oldest.value),
             "oldest_valid": int(dut.o_oldest_valid.value),
             "oldest_ptr": int(dut.o_oldest_ptr.value),
+            "grant": int(dut.o_seq_slot_grant.value),
         }
 
     def read_comb(self):
@@ -181,6 +196,7 @@ class Bench:
             "rob_id": unpack(int(dut.o_rd_rob_id.value), cfg.rob_w, pipes),
             "ptr": unpack(int(dut.o_rd_ptr.value), cfg.lq_idx_w + 1, pipes),
             "sq_ptr": unpack(int(dut.o_rd_sq_ptr.value), cfg.sq_idx_w + 1, pipes),
+            "snapshot": unpack(int(dut.o_rd_snapshot.value), cfg.sq_idx_w + 1, pipes),
             "va": unpack(int(dut.o_rd_va.value), VA_W, pipes),
             "size": unpack(int(dut.o_rd_size.value), 2, pipes),
             "ext": unpack(int(dut.o_rd_ext.value), 2, pipes),
@@ -203,7 +219,7 @@ class Bench:
     def check_registered(self):
         exp = self.model.registered()
         got = self.obs
-        for name in ("tail", "free", "issue_ready", "replay_valid"):
+        for name in ("tail", "free", "issue_ready", "replay_valid", "grant"):
             if got[name] != exp[name]:
                 self.fail(f"{name} is {got[name]}, model {exp[name]}")
         # The bit of a free entry carries no meaning.
@@ -300,6 +316,9 @@ class Bench:
         dut.i_sta_search_ssit_idx.value = search.ssit
         dut.i_sq_data_valid.value = inp.sq_data_valid
         dut.i_sq_head_ptr.value = inp.sq_head_ptr
+        dut.i_sq_barrier_valid.value = inp.sq_barrier_valid
+        dut.i_sq_barrier_ptr.value = inp.sq_barrier_ptr
+        dut.i_seq_slot_req.value = inp.seq_slot_req
         dut.i_tlb_refill.value = inp.tlb_refill
         dut.i_mshr_busy.value = inp.mshr_busy
         dut.i_miss_req_ready.value = inp.miss_req_ready
@@ -337,11 +356,15 @@ class Bench:
                      for _ in range(ALLOC_LANES)]
         inp.sq_st_ready = bits(cfg.sq)
         inp.line_event = (bits(50), bits(1)) if bits(1) else None
+        inp.sq_barrier_valid = bits(1)
+        inp.sq_barrier_ptr = bits(cfg.sq_idx_w + 1)
+        inp.seq_slot_req = bits(1)
 
     # STIMULUS
     def make_inputs(self):
         cfg, k, rng, model = self.cfg, self.k, self.rng, self.model
         inp = Inputs(cfg)
+        self.inp = inp
         self.last_alloc = []
         if self.reset_left:
             self.junk_inputs(inp)
@@ -354,6 +377,11 @@ class Bench:
         inp.sq_st_ready = pack(self.sq_ready, 1)
         inp.tlb_refill = plan.get("tlb_refill", int(rng.random() < k.tlb_refill))
         inp.mshr_busy = self.mshr_busy
+        inp.seq_slot_req = int(self.slot_req)
+
+        # The SQ's barrier flops lag its pending bits, here by barrier_lag cycles
+        valid, pos = self.barrier_hist[-k.barrier_lag]
+        inp.sq_barrier_valid, inp.sq_barrier_ptr = valid, self.sq_ptr(pos)
 
         live = model.age_order()
         cut = len(live)
@@ -363,7 +391,12 @@ class Bench:
                 cut = next((n for n, idx in enumerate(live)
                             if self.info[idx]["rob"] >= flush_abs), len(live))
             else:
-                cut = rng.randint(0, len(live))
+                # flush_tail flushes only what is younger than every load, which
+                # keeps the loads still waiting for their prediction
+                if k.flush_tail and rng.random() < k.flush_tail:
+                    cut = len(live)
+                else:
+                    cut = rng.randint(0, len(live))
                 if cut < len(live):
                     flush_abs = self.info[live[cut]]["rob"] - rng.randint(0, 1)
                 else:
@@ -392,6 +425,13 @@ class Bench:
 
     def make_retire(self, inp, plan, candidates):
         rng, model = self.rng, self.model
+        if "retire_lanes" in plan:
+            # Directed lanes, each (kind, ROB id) or None
+            for lane, item in enumerate(plan["retire_lanes"]):
+                if item is not None:
+                    inp.retire_valid[lane] = 1
+                    inp.retire_kind[lane], inp.retire_rob[lane] = item
+            return
         count = 0
         for idx in candidates[:RETIRE_LANES]:
             # The ROB sees a completion at E4 and retires it from the next cycle
@@ -414,9 +454,9 @@ class Bench:
                 inp.retire_rob[lane] = entry.rob
             else:
                 inp.retire_valid[lane] = int(rng.random() < 0.5)
-                kinds = (UOP_STA, UOP_STD, UOP_SC, UOP_AMO, UOP_FENCE)
+                kinds = (UOP_STA, UOP_STD, UOP_SC, UOP_AMO, UOP_FENCE, UOP_LR)
                 if not inp.retire_valid[lane]:
-                    kinds += (UOP_LOAD, UOP_LR)
+                    kinds += (UOP_LOAD,)
                 inp.retire_kind[lane] = rng.choice(kinds)
                 inp.retire_rob[lane] = rng.getrandbits(self.cfg.rob_w)
 
@@ -435,14 +475,14 @@ class Bench:
         layout += ["other"] * (ALLOC_LANES - len(layout))
         rank = 0
         for lane, kind in enumerate(layout):
-            if kind in ("load", "lr", "held"):
+            if kind in ("load", "held"):
                 rob_abs = self.rob_next + rng.randint(1, 2)
                 self.rob_next = rob_abs + 1
                 ptr = self.lq_ptr(model.tail + rank)
                 inp.alloc_valid[lane] = 1
                 inp.alloc_ptr[lane] = ptr
                 inp.alloc_sq_ptr[lane] = self.sq_ptr(self.sq_tail)
-                inp.alloc_kind[lane] = UOP_LR if kind == "lr" or rng.random() < 0.1 else UOP_LOAD
+                inp.alloc_kind[lane] = UOP_LOAD
                 inp.alloc_rob[lane] = self.rob(rob_abs)
                 inp.alloc_pc[lane] = rng.getrandbits(VA_W) & ~1
                 if kind == "held" or (kind == "load" and "alloc" not in plan
@@ -455,12 +495,21 @@ class Bench:
                 self.script.pop(idx, None)
                 self.last_alloc.append((idx, rob_abs))
                 rank += 1
-            elif kind == "store" and self.sq_tail - self.sq_head < cfg.sq:
+            elif kind in ("store", "barrier", "lr") and self.sq_tail - self.sq_head < cfg.sq:
+                # FENCE, AMO, LR and SC take an SQ entry and stay pending until done
+                if kind == "lr":
+                    uop = UOP_LR
+                elif kind == "barrier" or (self.k.barrier and rng.random() < self.k.barrier):
+                    uop = rng.choice(BARRIER_KINDS)
+                else:
+                    uop = UOP_STA
+                if uop in BARRIER_KINDS:
+                    self.barriers[self.sq_tail] = self.rob_next
                 self.sq_valid[self.sq_tail % cfg.sq] = 0
                 self.sq_ready[self.sq_tail % cfg.sq] = 0
                 self.sq_tail += 1
                 self.rob_next += 1
-                inp.alloc_kind[lane] = rng.choice((UOP_STA, UOP_AMO, UOP_SC))
+                inp.alloc_kind[lane] = uop
                 inp.alloc_rob[lane] = self.rob(self.rob_next - 1)
             else:
                 inp.alloc_kind[lane] = rng.choice((UOP_STD, UOP_FENCE, UOP_LOAD))
@@ -516,7 +565,7 @@ class Bench:
         inp.line_event = (line, int(rng.random() < self.k.event_invalid))
 
     def make_pipes(self, inp, plan):
-        cfg, rng, model = self.cfg, self.rng, self.model
+        cfg, rng, model, k = self.cfg, self.rng, self.model, self.k
         issue_plan = plan.get("issue", {})
         taken = {stage[0] for pipe in self.stages for stage in pipe if stage is not None}
         for pipe in range(cfg.pipes):
@@ -530,6 +579,10 @@ class Bench:
             if model.replay[pipe] is not None:
                 idx = model.replay[pipe]
                 stages[0] = (idx, model.entries[idx].rob)
+            elif pipe == 0 and model.grant:
+                # The sequencer's result has the pipe in this cycle
+                if pipe in issue_plan:
+                    self.fail("directed issue into the sequencer's slot")
             elif pipe in issue_plan:
                 idx = issue_plan[pipe]
                 stages[0] = (idx, model.entries[idx].rob)
@@ -540,20 +593,35 @@ class Bench:
                            and idx not in taken and idx not in issue_plan.values()
                            and not (model.hold >> idx) & 1]
                 if waiting:
-                    idx = rng.choice(waiting[:4])
+                    # issue_young favours loads just allocated, which can
+                    # issue before their hold bits rise
+                    young = bool(k.issue_young) and rng.random() < k.issue_young
+                    idx = waiting[-1] if young else rng.choice(waiting[:4])
                     stages[0] = (idx, model.entries[idx].rob)
                     self.issued.add(idx)
                     taken.add(idx)
             inp.rd_idx[pipe] = stages[0][0] if stages[0] else rng.randrange(cfg.lq)
 
+    def behind_barrier(self, idx):
+        inp = self.inp
+        return bool(inp.sq_barrier_valid) and older(inp.sq_barrier_ptr,
+                                                    self.sq_ptr(self.info[idx]["snap"]),
+                                                    self.cfg.sq_idx_w)
+
     def make_update(self, idx):
         cfg, rng, k = self.cfg, self.rng, self.k
         info = self.info[idx]
         steps = self.script.get(idx)
-        fields = dict(steps.pop(0)) if steps else {}
+        fields = dict(steps[0]) if steps else {}
         if "outcome" not in fields:
             fields["outcome"] = rng.choices((LD_DONE, LD_FAULT, LD_REPLAY, LD_SLEEP),
                                             (k.done, k.fault, k.replay, k.sleep))[0]
+        # A pass behind a pending barrier sleeps unless it faults, and a
+        # directed step waits for the next pass
+        if self.behind_barrier(idx) and fields["outcome"] != LD_FAULT:
+            fields = dict(outcome=LD_SLEEP, wait=WAIT_BARRIER)
+        elif steps:
+            steps.pop(0)
         size = fields.setdefault("size", rng.randint(0, 3))
         offset = fields.pop("offset", rng.randrange(0, 8, 1 << size))
         if "va" not in fields:
@@ -636,6 +704,7 @@ class Bench:
             return
         miss = model.miss_req
         retired_before = model.events["retire"]
+        granted = model.grant
         model.clock(inp)
         if model.events["retire"] != retired_before:
             self.last_progress = self.cycle + 1
@@ -656,14 +725,31 @@ class Bench:
             self.last_answer = due
         if inp.flush_valid:
             self.rob_next = self.flush_abs
+            self.barriers = {pos: rob for pos, rob in self.barriers.items()
+                             if rob < self.flush_abs}
 
-        # Store queue: drain up to the oldest load's snapshot, data arrives at random
+        # Store queue: drain up to the oldest load's snapshot, data arrives at
+        # random. A barrier completes at the head once every older load has
+        # retired, and the head passes it only after that.
         live = model.age_order()
         limit = self.info[live[0]]["snap"] if live else self.sq_tail
         limit = min(limit, self.sq_tail)
-        if self.sq_head < limit and rng.random() < k.sq_drain:
+        if self.sq_head < limit and self.sq_head in self.barriers:
+            if rng.random() < k.barrier_done:
+                del self.barriers[self.sq_head]
+                model.events["barrier_done"] += 1
+        elif self.sq_head < limit and rng.random() < k.sq_drain:
             self.sq_valid[self.sq_head % cfg.sq] = rng.getrandbits(1)
             self.sq_head += 1
+        oldest = min(self.barriers) if self.barriers else None
+        self.barrier_hist = self.barrier_hist[1:] + [(int(oldest is not None), oldest or 0)]
+
+        # Sequencer: its request flop drops in the cycle after it sees the grant,
+        # unless a second result is ready at once
+        if granted:
+            self.slot_req = bool(k.slot_again) and rng.random() < k.slot_again
+        elif not self.slot_req and k.slot:
+            self.slot_req = rng.random() < k.slot
         for pos in range(self.sq_head, self.sq_tail):
             if rng.random() < k.std_data:
                 self.sq_valid[pos % cfg.sq] = 1

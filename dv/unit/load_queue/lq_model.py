@@ -178,6 +178,9 @@ class Inputs:
     mshr_busy: int = 0
     miss_req_ready: int = 0
     miss_resp: tuple = None  # (idx, status, mshr)
+    sq_barrier_valid: int = 0
+    sq_barrier_ptr: int = 0
+    seq_slot_req: int = 0
 
     def __post_init__(self):
         if self.rd_idx is None:
@@ -200,6 +203,7 @@ class LoadQueueModel:
         self.tail = 0
         self.free = cfg.lq
         self.replay = [None] * cfg.pipes
+        self.grant = False
         self.miss_req = None
         self.resolved = [False] * cfg.sq
         self.sq_head_prev = 0
@@ -231,7 +235,9 @@ class LoadQueueModel:
             "oldest": self.oldest,
             "replay_valid": [int(r is not None) for r in self.replay],
             "replay_idx": list(self.replay),
-            "issue_ready": [int(r is None) for r in self.replay],
+            "issue_ready": [int(r is None and not (pipe == 0 and self.grant))
+                            for pipe, r in enumerate(self.replay)],
+            "grant": int(self.grant),
             "miss": self.miss_req,
         }
 
@@ -249,6 +255,12 @@ class LoadQueueModel:
     def _sq_data_valid(self, inp, ptr):
         idx = ptr & ((1 << self.cfg.sq_idx_w) - 1)
         return idx < self.cfg.sq and (inp.sq_data_valid >> idx) & 1
+
+    def behind_barrier(self, inp, entry):
+        """An older FENCE, AMO, LR or SC is pending: the barrier pointer is
+        older than the load's SQ snapshot."""
+        return bool(inp.sq_barrier_valid) and older(inp.sq_barrier_ptr, entry.sq_ptr,
+                                                    self.cfg.sq_idx_w)
 
     # SQ SLOTS
     def _sq_idx(self, ptr):
@@ -297,7 +309,7 @@ class LoadQueueModel:
                 self.events["bound_read"] += 1
             else:
                 self.events["bound_dropped_at_head"] += 1
-        out = {"rob_id": entry.rob, "ptr": entry.ptr, "sq_ptr": sq_ptr}
+        out = {"rob_id": entry.rob, "ptr": entry.ptr, "sq_ptr": sq_ptr, "snapshot": entry.sq_ptr}
         if entry.updated:
             out.update(va=entry.va, size=entry.size, ext=entry.ext, dest=entry.dest,
                        translated=entry.translated, ppn=entry.ppn)
@@ -413,6 +425,15 @@ class LoadQueueModel:
         cfg = self.cfg
         miss_next = self.next_miss_request(inp)
         picks = self.replay_pick(inp)
+        # The sequencer's slot takes pipe 0 ahead of any replay, never twice running
+        grant_next = bool(inp.seq_slot_req) and not self.grant
+        if grant_next:
+            self.events["slot_grant"] += 1
+            if len(picks) == cfg.pipes:
+                self.events["replay_behind_slot"] += 1
+            picks = [None] + picks[:cfg.pipes - 1]
+        elif inp.seq_slot_req:
+            self.events["slot_refused_after_grant"] += 1
         killed = {idx for idx in self.age_order() if self._killed(inp, self.entries[idx].rob)}
         start_state = {idx: self.entries[idx].state for idx in self.age_order()}
         youngest = self.entries[self.age_order()[-1]] if self.occupancy else None
@@ -424,7 +445,9 @@ class LoadQueueModel:
         # Retire
         rank = 0
         for lane in range(RETIRE_LANES):
-            if not inp.retire_valid[lane] or inp.retire_kind[lane] not in (UOP_LOAD, UOP_LR):
+            if not inp.retire_valid[lane] or inp.retire_kind[lane] != UOP_LOAD:
+                if inp.retire_valid[lane] and inp.retire_kind[lane] == UOP_LR:
+                    self.events["lr_retire_ignored"] += 1
                 continue
             if rank >= self.occupancy:
                 raise ModelError("retire of an empty queue")
@@ -459,7 +482,7 @@ class LoadQueueModel:
             if inp.flush_valid:
                 raise ModelError("allocation in a flush cycle")
             ptr = (self.tail + rank) % self.ptr_mod
-            if inp.alloc_ptr[lane] != ptr or inp.alloc_kind[lane] not in (UOP_LOAD, UOP_LR):
+            if inp.alloc_ptr[lane] != ptr or inp.alloc_kind[lane] != UOP_LOAD:
                 raise ModelError(f"allocation lane {lane} is not the next tail entry")
             idx = ptr % cfg.lq
             if self.entries[idx] is not None:
@@ -528,9 +551,11 @@ class LoadQueueModel:
 
         # Replay pick
         for idx in picks:
-            self.entries[idx].state = "in_pipe"
+            if idx is not None:
+                self.entries[idx].state = "in_pipe"
         self.replay = picks + [None] * (cfg.pipes - len(picks))
-        if len(picks) == 2:
+        self.grant = grant_next
+        if len([idx for idx in picks if idx is not None]) == 2:
             self.events["two_picks"] += 1
 
         # Wake levels of entries that slept through this cycle
@@ -620,7 +645,10 @@ class LoadQueueModel:
                 store_waits = in_sq and not ready
                 if in_sq and not ready:
                     self.events["hold_on_store"] += 1
-            if entry.pending or store_waits:
+            behind = self.behind_barrier(inp, entry)
+            if behind:
+                self.events["hold_on_barrier"] += 1
+            if entry.pending or store_waits or behind:
                 hold |= 1 << idx
         self.hold = hold
 
@@ -643,6 +671,13 @@ class LoadQueueModel:
         self.flush_prev = bool(inp.flush_valid)
 
     def _apply_update(self, inp, entry, upd):
+        # The pipe checks the barrier after a fault and before every other outcome
+        behind = self.behind_barrier(inp, entry)
+        barrier_sleep = upd.outcome == LD_SLEEP and upd.wait == WAIT_BARRIER
+        if barrier_sleep != (behind and upd.outcome != LD_FAULT):
+            raise ModelError(f"update of entry {entry.ptr:#x} ignores the barrier rule")
+        if barrier_sleep:
+            self.events["barrier_sleep"] += 1
         entry.updated = True
         entry.va, entry.size, entry.ext = upd.va, upd.size, upd.ext
         entry.dest, entry.translated, entry.ppn = upd.dest, upd.translated, upd.ppn
@@ -674,7 +709,7 @@ class LoadQueueModel:
             elif upd.wait == WAIT_MSHR_ANY and self._mshr_released(inp):
                 entry.state = "needs_request"
                 self.events["mshr_release_in_update_cycle"] += 1
-            elif upd.wait in (WAIT_STD, WAIT_SQ_DRAIN, WAIT_TLB, WAIT_MSHR_ANY):
+            elif upd.wait in (WAIT_STD, WAIT_SQ_DRAIN, WAIT_TLB, WAIT_MSHR_ANY, WAIT_BARRIER):
                 entry.state = "sleeping"
                 if self._level(inp, entry):
                     self.events["level_true_at_sleep"] += 1
@@ -698,6 +733,8 @@ class LoadQueueModel:
             return not (inp.mshr_busy >> entry.mshr) & 1
         if entry.wait == WAIT_MSHR_ANY:
             return self._mshr_released(inp)
+        if entry.wait == WAIT_BARRIER:
+            return not self.behind_barrier(inp, entry)
         raise ModelError("sleeping entry without a reason")
 
     def _mshr_released(self, inp):

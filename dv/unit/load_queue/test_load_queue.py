@@ -10,8 +10,9 @@ from cocotb.clock import Clock  # noqa: E402
 
 from lq_bench import BUILD, CFG, Bench, Knobs, quiet_knobs  # noqa: E402
 from lq_model import (LD_DONE, LD_FAULT, LD_REPLAY, LD_SLEEP, MISS_FULL, MISS_MSHR,  # noqa: E402
-                      MISS_PRESENT, WAIT_MISS, WAIT_MSHR, WAIT_MSHR_ANY, WAIT_NONE,
-                      WAIT_SQ_DRAIN, WAIT_STD, WAIT_TLB, Prediction, Search, ssit_index)
+                      MISS_PRESENT, UOP_LOAD, UOP_LR, WAIT_BARRIER, WAIT_MISS, WAIT_MSHR,
+                      WAIT_MSHR_ANY, WAIT_NONE, WAIT_SQ_DRAIN, WAIT_STD, WAIT_TLB, Prediction,
+                      Search, ssit_index)
 
 TIMEOUT_MS = 2000
 ALL_BUSY = (1 << CFG.mshrs) - 1
@@ -858,6 +859,202 @@ async def test_violation_training(dut):
     await drain(bench)
 
 
+# BARRIERS
+def barrier_sleeping(bench, idx):
+    entry = bench.model.entries[idx]
+    return entry is not None and entry.state == "sleeping" and entry.wait == WAIT_BARRIER
+
+
+async def expect_release(bench, idx, hold_pattern, replay_at):
+    """Hold bits of idx over the next cycles, and its replay in cycle replay_at only."""
+    for n in range(1, max(len(hold_pattern), replay_at) + 1):
+        await bench.step()
+        if n <= len(hold_pattern) and held(bench, idx) != (hold_pattern[n - 1] == "1"):
+            bench.fail(f"entry {idx} hold {int(held(bench, idx))} in cycle {n}, "
+                       f"expected {hold_pattern}")
+        if replayed(bench, idx) != (n == replay_at):
+            bench.fail(f"entry {idx} replay seen={replayed(bench, idx)} in cycle {n}, "
+                       f"expected in cycle {replay_at}")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_barrier_hold_and_wake(dut):
+    bench = await start(dut, 1515, quiet_knobs())
+
+    # The SQ pointer wraps between the barrier and the load behind it. The
+    # older load's snapshot equals the barrier pointer, so it is not held.
+    barrier = 2 * CFG.sq - 1
+    bench.sq_head = bench.sq_tail = barrier
+    await bench.run(2)
+    older_load, load = await alloc(bench, ["load", "barrier", "load"])
+    if bench.sq_ptr(barrier) >> CFG.sq_idx_w != 1 or bench.info[load]["snap"] % CFG.sq != 0:
+        bench.fail("the barrier and the load do not straddle the SQ wrap")
+
+    # The load issues in the cycle after its allocation, before the barrier
+    # reaches the flops and before its hold bit rises, and sleeps at E2
+    bench.script[load] = [dict(outcome=LD_DONE)]
+    bench.pending["issue"] = {0: load}
+    for n, want in enumerate("001"):
+        await bench.step()
+        if held(bench, load) != (want == "1") or held(bench, older_load):
+            bench.fail(f"hold bits in cycle {n + 1} after the allocation")
+    if not barrier_sleeping(bench, load):
+        bench.fail(f"load behind the barrier is {bench.state(load)} after its first pass")
+
+    # The older load runs and delivers while the barrier is pending
+    await issue(bench, older_load, [dict(outcome=LD_DONE)])
+    if bench.state(older_load) != "completed":
+        bench.fail("load older than the barrier did not complete")
+    await expect_quiet(bench, load, 5)
+
+    # The barrier completes. Its flop falls two cycles later, the load wakes in
+    # the cycle after that and its replay is claimed one cycle ahead.
+    del bench.barriers[barrier]
+    await expect_release(bench, load, "11100", 5)
+    await drain(bench)
+    bench.k = quiet_knobs()
+
+    # Two barriers: the pointer moves on to the second, which still holds
+    # the load behind it
+    first, second = bench.sq_tail, bench.sq_tail + 1
+    load_a, load_b = await alloc(bench, ["barrier", "load", "barrier", "load"])
+    for idx in (load_a, load_b):
+        bench.script[idx] = [dict(outcome=LD_DONE)]
+        bench.pending["issue"] = {0: idx}
+        await bench.step()
+    await bench.run(3)
+    if not (barrier_sleeping(bench, load_a) and barrier_sleeping(bench, load_b)):
+        bench.fail("loads behind two barriers are not asleep")
+    del bench.barriers[first]
+    await expect_release(bench, load_a, "11100", 5)
+    if not barrier_sleeping(bench, load_b) or not held(bench, load_b):
+        bench.fail("load behind the second barrier woke with the first")
+    await expect_quiet(bench, load_b, 3)
+    del bench.barriers[second]
+    await expect_release(bench, load_b, "11100", 5)
+    await drain(bench)
+    bench.k = quiet_knobs()
+
+    # A load allocated while the barrier is already in the flops is held from
+    # the next cycle, and the scheduler does not issue it
+    pending = bench.sq_tail
+    await alloc(bench, ["barrier"])
+    await bench.run(3)
+    load, = await alloc(bench, ["load"])
+    await expect_hold(bench, load, "1111")
+    del bench.barriers[pending]
+    await expect_hold(bench, load, "1110")
+    await drain(bench)
+    require_events(bench, [f"wake_{WAIT_BARRIER}", "hold_on_barrier"])
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_barrier_flush(dut):
+    bench = await start(dut, 1616, quiet_knobs())
+
+    # A flush from the barrier removes it and the sleeping load behind it
+    barrier = bench.sq_tail
+    older_load, load = await alloc(bench, ["load", "barrier", "load"])
+    await issue(bench, load, [dict(outcome=LD_DONE)])
+    if not barrier_sleeping(bench, load):
+        bench.fail("load behind the barrier is not asleep")
+    bench.pending["flush"] = bench.barriers[barrier]
+    await bench.step()
+    if bench.state(load) is not None or barrier in bench.barriers:
+        bench.fail("flush left the barrier or the load behind it")
+
+    # The SQ clears its flop two cycles after the flush. A load allocated in
+    # the first cycle after the flush is held until then.
+    load, = await alloc(bench, ["load"])
+    await expect_hold(bench, load, "1000")
+    if held(bench, older_load):
+        bench.fail("load older than the flushed barrier is held")
+    await issue(bench, load, [dict(outcome=LD_DONE)])
+    if bench.state(load) != "completed":
+        bench.fail("load after the flushed barrier did not complete")
+    await drain(bench)
+
+
+# SEQUENCER SLOT ON PIPE 0
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_seq_slot(dut):
+    bench = await start(dut, 1717, quiet_knobs())
+
+    # A request held high is granted in every second cycle, and pipe 0 takes
+    # no issue in a granted cycle
+    bench.slot_req = True
+    bench.k.slot_again = 1.0
+    grants = ""
+    for _ in range(8):
+        await bench.step()
+        grants += str(bench.obs["grant"])
+        if bench.obs["issue_ready"][0] == bench.obs["grant"]:
+            bench.fail("pipe 0 issue ready does not exclude the slot")
+    if grants != "01010101":
+        bench.fail(f"grants {grants} for a request held high")
+    bench.k.slot_again = 0.0
+    await bench.run(3)
+
+    # The slot wins over replays. The oldest replay moves to pipe 1 where
+    # there is one, and otherwise waits a cycle.
+    loads = await alloc(bench, ["load", "load"])
+    for idx in loads:
+        await issue(bench, idx, [dict(outcome=LD_SLEEP, wait=WAIT_TLB), dict(outcome=LD_DONE)])
+    bench.pending["tlb_refill"] = 1
+    await bench.step()
+    bench.slot_req = True
+    await bench.step()
+    await bench.step()
+    obs = bench.obs
+    if not obs["grant"] or obs["replay_valid"][0] or obs["issue_ready"][0]:
+        bench.fail(f"slot cycle {obs}")
+    expected = [[None, loads[0]], [loads[1], None]] if CFG.pipes > 1 else \
+        [[loads[0]], [loads[1]]]
+    if CFG.pipes > 1 and obs["replay_idx"][1] != loads[0] or \
+            obs["replay_valid"][1:] != [1] * (CFG.pipes - 1):
+        bench.fail(f"replays in the slot cycle {obs['replay_valid']} {obs['replay_idx']}")
+    for want in expected[1:] if CFG.pipes > 1 else expected:
+        await bench.step()
+        got = [idx if valid else None
+               for valid, idx in zip(bench.obs["replay_valid"], bench.obs["replay_idx"])]
+        if got != want or bench.obs["grant"]:
+            bench.fail(f"replays {got} after the slot, expected {want}")
+    await drain(bench)
+    require_events(bench, ["slot_grant", "slot_refused_after_grant"])
+
+
+# LR TAKES NO LQ ENTRY
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_lr_not_allocated(dut):
+    bench = await start(dut, 1818, quiet_knobs())
+    lr = bench.sq_tail
+    tail = bench.model.tail
+    first, second = await alloc(bench, ["load", "lr", "load"])
+
+    # The load behind the LR issues at once and waits for it like any barrier
+    await issue(bench, second, [dict(outcome=LD_DONE)])
+    if second != (first + 1) % CFG.lq or bench.model.tail != (tail + 2) % (2 * CFG.lq):
+        bench.fail("an LR took an LQ entry")
+    await issue(bench, first, [dict(outcome=LD_DONE)])
+    if not barrier_sleeping(bench, second):
+        bench.fail("load behind the LR is not asleep")
+    del bench.barriers[lr]
+    await bench.run_until(lambda: bench.state(second) == "completed", 20, "the load's completion")
+    await bench.run(3)
+
+    # The ROB retires the LR between the two loads, and only the loads free entries
+    lr_rob = bench.entry_rob(first) + 1
+    bench.pending["retire_lanes"] = [(UOP_LOAD, bench.model.entries[first].rob),
+                                     (UOP_LR, bench.rob(lr_rob)),
+                                     (UOP_LOAD, bench.model.entries[second].rob)]
+    await bench.step()
+    await bench.step()
+    if bench.obs["free"] != CFG.lq or bench.model.occupancy:
+        bench.fail(f"free count {bench.obs['free']} after retiring two loads and an LR")
+    require_events(bench, ["lr_retire_ignored"])
+    await drain(bench)
+
+
 # RESET IN MID-TRAFFIC
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_reset_mid_traffic(dut):
@@ -920,8 +1117,26 @@ async def test_random_full_queue(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_random_holds_and_probes(dut):
-    knobs = Knobs(hold=0.6, pred_stray=0.05, line_event=0.3, search=0.6, flush=0.03)
+    knobs = Knobs(hold=0.6, pred_stray=0.05, line_event=0.3, search=0.6, flush=0.03,
+                  flush_tail=0.3)
     await random_run(dut, 51, 4000, knobs, ORDER_EVENTS)
+
+
+BARRIER_EVENTS = ["hold_on_barrier", "barrier_done", "slot_grant", "slot_refused_after_grant",
+                  "lr_retire_ignored", "retire"]
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_barriers_and_slot(dut):
+    # With flushes, and without them so that loads asleep behind a barrier
+    # live long enough to see it complete
+    events = BARRIER_EVENTS + (["replay_behind_slot"] if CFG.pipes > 1 else [])
+    knobs = Knobs(barrier=0.05, barrier_done=0.5, barrier_lag=1, slot=0.05, flush=0.01,
+                  issue_young=0.5)
+    await random_run(dut, 61, 3000, knobs, events + ["flush_removes"])
+    knobs = Knobs(barrier=0.1, barrier_done=0.5, slot=0.3, slot_again=0.5, flush=0,
+                  issue_young=0.5)
+    await random_run(dut, 62, 3000, knobs, events + ["barrier_sleep", f"wake_{WAIT_BARRIER}"])
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
