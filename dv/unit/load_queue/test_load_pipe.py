@@ -1,0 +1,248 @@
+"""Directed tests of mfl_load_pipe: the barrier check at E2 and requests in a flush cycle."""
+
+import os
+import sys
+from dataclasses import dataclass
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import cocotb  # noqa: E402
+from cocotb.clock import Clock  # noqa: E402
+from cocotb.triggers import FallingEdge, Timer  # noqa: E402
+
+from lq_model import (CONFIGS, LD_DONE, LD_FAULT, LD_REPLAY, LD_SLEEP, WAIT_BARRIER,  # noqa: E402
+                      WAIT_MISS, WAIT_NONE, WAIT_SQ_DRAIN, WAIT_STD, WAIT_TLB, older)
+
+BUILD = os.environ.get("MFL_BUILD", "large")
+CFG = CONFIGS[BUILD]
+WAYS = 8 if BUILD == "large" else 4
+TAG_W = 44
+CAUSE_MISALIGNED, CAUSE_ACCESS, CAUSE_PAGE = 4, 5, 13
+PAGE = 0x5_0000_1234
+VA = (0x7_7777 << 12) | (0x15 << 6) | (0x3 << 3)
+
+
+@dataclass
+class Case:
+    """One load and the answers its neighbours give at E2."""
+    snapshot: int = 0
+    barrier_valid: int = 0
+    barrier_ptr: int = 0
+    offset: int = 0
+    size: int = 3
+    tlb: str = "hit"  # hit, miss, page, access
+    l1_hit: int = 1
+    grant: int = 1
+    sq_hit: int = 0
+    sq_same_page: int = 1
+    sq_cover: int = 1
+    sq_data: int = 1
+
+
+def expected(case):
+    """Outcome at E2 in the priority order of the load pipe: faults, the
+    barrier, a DTLB miss, the selected store, then the L1."""
+    sq_idx_w = CFG.sq_idx_w
+    misaligned = case.offset % (1 << case.size) != 0
+    if misaligned:
+        return LD_FAULT, WAIT_NONE, CAUSE_MISALIGNED
+    if case.tlb == "page":
+        return LD_FAULT, WAIT_NONE, CAUSE_PAGE
+    if case.tlb == "access":
+        return LD_FAULT, WAIT_NONE, CAUSE_ACCESS
+    if case.barrier_valid and older(case.barrier_ptr, case.snapshot, sq_idx_w):
+        return LD_SLEEP, WAIT_BARRIER, None
+    if case.tlb == "miss":
+        return LD_SLEEP, WAIT_TLB, None
+    if case.sq_hit:
+        if not case.sq_same_page:
+            return LD_REPLAY, WAIT_SQ_DRAIN, None
+        if not case.sq_cover:
+            return LD_SLEEP, WAIT_SQ_DRAIN, None
+        if not case.sq_data:
+            return LD_SLEEP, WAIT_STD, None
+        return LD_DONE, WAIT_NONE, None
+    if case.l1_hit:
+        return (LD_DONE, WAIT_NONE, None) if case.grant else (LD_REPLAY, WAIT_NONE, None)
+    return LD_SLEEP, WAIT_MISS, None
+
+
+class PipeBench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.rob = 0x10
+
+    def idle(self):
+        dut = self.dut
+        for name in ("i_issue_valid", "i_replay_valid", "i_flush_valid", "i_sq_barrier_valid",
+                     "i_tlb_resp_hit", "i_tlb_resp_page_fault", "i_tlb_resp_access_fault",
+                     "i_sq_fwd_hit", "i_data_rd_grant", "i_tag_rd_way_valid", "i_csb_fwd_mask"):
+            getattr(dut, name).value = 0
+        for name in ("i_issue_lq_idx", "i_issue_rob_id", "i_issue_base", "i_issue_imm",
+                     "i_issue_size", "i_issue_ext", "i_issue_dest", "i_replay_idx",
+                     "i_lq_rd_rob_id", "i_lq_rd_ptr", "i_lq_rd_sq_ptr", "i_lq_rd_snapshot",
+                     "i_lq_rd_va", "i_lq_rd_size", "i_lq_rd_ext", "i_lq_rd_dest",
+                     "i_lq_rd_translated", "i_lq_rd_ppn", "i_flush_rob_id", "i_sq_barrier_ptr",
+                     "i_tlb_resp_ppn", "i_sq_fwd_sq_ptr", "i_sq_fwd_cover", "i_sq_fwd_data_valid",
+                     "i_sq_fwd_ppn", "i_sq_fwd_data", "i_csb_fwd_data", "i_tag_rd_tags",
+                     "i_data_rd_data"):
+            getattr(dut, name).value = 0
+
+    def answers(self, case):
+        """Neighbour answers, held for the whole pass."""
+        dut = self.dut
+        dut.i_sq_barrier_valid.value = case.barrier_valid
+        dut.i_sq_barrier_ptr.value = case.barrier_ptr
+        dut.i_tlb_resp_hit.value = int(case.tlb == "hit")
+        dut.i_tlb_resp_page_fault.value = int(case.tlb == "page")
+        dut.i_tlb_resp_access_fault.value = int(case.tlb == "access")
+        dut.i_tlb_resp_ppn.value = PAGE
+        dut.i_tag_rd_tags.value = PAGE << (TAG_W * 1)  # way 1 holds the page
+        dut.i_tag_rd_way_valid.value = 0b10 if case.l1_hit else 0
+        dut.i_data_rd_grant.value = case.grant
+        dut.i_data_rd_data.value = 0x1122_3344_5566_7788
+        dut.i_sq_fwd_hit.value = case.sq_hit
+        dut.i_sq_fwd_ppn.value = PAGE if case.sq_same_page else PAGE ^ 1
+        dut.i_sq_fwd_cover.value = case.sq_cover
+        dut.i_sq_fwd_data_valid.value = case.sq_data
+        dut.i_sq_fwd_data.value = 0x0102_0304_0506_0708
+
+    async def run_case(self, case, flush_at=None):
+        """Issue one load and watch E1 to E4. flush_at names the stage (1 or 2)
+        whose cycle carries a flush of the load."""
+        dut = self.dut
+        self.rob = (self.rob + 1) % (1 << CFG.rob_w)
+        self.answers(case)
+        seen = {}
+        for stage in range(6):
+            await FallingEdge(dut.i_clk)
+            dut.i_issue_valid.value = int(stage == 0)
+            dut.i_issue_lq_idx.value = 3
+            dut.i_issue_rob_id.value = self.rob
+            dut.i_issue_base.value = VA - case.offset
+            dut.i_issue_imm.value = 2 * case.offset
+            dut.i_issue_size.value = case.size
+            dut.i_issue_dest.value = 0x2A
+            dut.i_lq_rd_rob_id.value = self.rob
+            dut.i_lq_rd_ptr.value = 3
+            dut.i_lq_rd_sq_ptr.value = case.snapshot
+            dut.i_lq_rd_snapshot.value = case.snapshot
+            dut.i_flush_valid.value = int(stage == flush_at)
+            dut.i_flush_rob_id.value = self.rob
+            await Timer(1, unit="ns")
+            seen[stage] = {
+                "tlb": int(dut.o_tlb_req_valid.value),
+                "tag": int(dut.o_tag_rd_valid.value),
+                "sq": int(dut.o_sq_search_valid.value),
+                "upd": int(dut.o_lq_upd_valid.value),
+                "outcome": int(dut.o_lq_upd_outcome.value),
+                "wait": int(dut.o_lq_upd_wait.value),
+                "fwd": int(dut.o_lq_upd_fwd_valid.value),
+                "data_rd": int(dut.o_data_rd_valid.value),
+                "csb": int(dut.o_csb_search_valid.value),
+                "wakeup": int(dut.o_wakeup_valid.value),
+                "cancel": int(dut.o_cancel.value),
+                "data": int(dut.o_data_valid.value),
+                "cmpl": int(dut.o_cmpl_valid.value),
+                "exc": int(dut.o_cmpl_exc.value),
+                "cause": int(dut.o_cmpl_cause.value),
+            }
+        await FallingEdge(dut.i_clk)
+        self.idle()
+        return seen
+
+
+def fail(text):
+    raise AssertionError(f"{BUILD}: {text}")
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    bench = PipeBench(dut)
+    bench.idle()
+    dut.i_rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    return bench
+
+
+def check_pass(case, seen):
+    """E2 outcome, memory reads and the E3 and E4 results of one pass."""
+    outcome, wait, cause = expected(case)
+    e2, e3, e4 = seen[2], seen[3], seen[4]
+    if not e2["upd"] or e2["outcome"] != outcome or e2["wait"] != wait:
+        fail(f"{case}: E2 update {e2}, expected outcome {outcome} wait {wait}")
+    reads = outcome == LD_DONE and not case.sq_hit or outcome == LD_REPLAY and wait == WAIT_NONE
+    if e2["data_rd"] != int(reads):
+        fail(f"{case}: data read {e2['data_rd']}, expected {int(reads)}")
+    if wait == WAIT_BARRIER and (e2["csb"] or e2["fwd"]):
+        fail(f"{case}: load behind the barrier searched the CSB or forwarded")
+    if not e3["wakeup"] or e3["cancel"] != int(outcome != LD_DONE):
+        fail(f"{case}: E3 wakeup {e3['wakeup']} cancel {e3['cancel']}")
+    if e4["data"] != int(outcome == LD_DONE) or e4["cmpl"] != int(outcome in (LD_DONE, LD_FAULT)):
+        fail(f"{case}: E4 data {e4['data']} completion {e4['cmpl']}")
+    if outcome == LD_FAULT and (not e4["exc"] or e4["cause"] != cause):
+        fail(f"{case}: E4 exception {e4['exc']} cause {e4['cause']}, expected {cause}")
+
+
+def sq_ptr(wrap, idx):
+    return (wrap << CFG.sq_idx_w) | idx
+
+
+@cocotb.test()
+async def test_barrier_outcome(dut):
+    bench = await start(dut)
+    last = CFG.sq - 1
+    behind = dict(barrier_valid=1, barrier_ptr=sq_ptr(0, 4), snapshot=sq_ptr(0, 7))
+    cases = [
+        Case(),
+        Case(**behind),
+        # The load's snapshot is the barrier itself, so the barrier is younger
+        Case(barrier_valid=1, barrier_ptr=sq_ptr(0, 7), snapshot=sq_ptr(0, 7)),
+        Case(barrier_valid=1, barrier_ptr=sq_ptr(0, 9), snapshot=sq_ptr(0, 7)),
+        Case(barrier_valid=0, barrier_ptr=sq_ptr(0, 4), snapshot=sq_ptr(0, 7)),
+        # Pointers on both sides of the SQ wrap
+        Case(barrier_valid=1, barrier_ptr=sq_ptr(1, last), snapshot=sq_ptr(0, 0)),
+        Case(barrier_valid=1, barrier_ptr=sq_ptr(0, 0), snapshot=sq_ptr(1, last)),
+        # Faults come first, every other outcome comes after the barrier
+        Case(offset=4, **behind),
+        Case(tlb="page", **behind),
+        Case(tlb="access", **behind),
+        Case(tlb="miss", **behind),
+        Case(l1_hit=0, **behind),
+        Case(grant=0, **behind),
+        Case(sq_hit=1, **behind),
+        Case(sq_hit=1, sq_same_page=0, **behind),
+        Case(sq_hit=1, sq_cover=0, **behind),
+        Case(sq_hit=1, sq_data=0, **behind),
+        Case(sq_hit=1),
+        Case(grant=0),
+        Case(tlb="miss"),
+    ]
+    for case in cases:
+        check_pass(case, await bench.run_case(case))
+
+
+@cocotb.test()
+async def test_flush_requests(dut):
+    bench = await start(dut)
+
+    # A flush in E1 leaves the E1 requests out but kills the pass before E2
+    seen = await bench.run_case(Case(), flush_at=1)
+    if not (seen[1]["tlb"] and seen[1]["tag"] and seen[1]["sq"]):
+        fail(f"E1 requests dropped by the flush: {seen[1]}")
+    if seen[2]["upd"] or seen[2]["data_rd"] or seen[3]["wakeup"] or seen[4]["data"]:
+        fail("a load killed in E1 went on")
+
+    # A flush in E2 leaves the update and the reads out, and nothing is seen after
+    seen = await bench.run_case(Case(), flush_at=2)
+    if not (seen[2]["upd"] and seen[2]["data_rd"] and seen[2]["csb"]):
+        fail(f"E2 requests of a killed load: {seen[2]}")
+    if seen[3]["wakeup"] or seen[4]["data"] or seen[4]["cmpl"]:
+        fail("a load killed in E2 woke or delivered")
+
+    # A flush in E3 stops the data and the completion
+    seen = await bench.run_case(Case(), flush_at=3)
+    if not seen[3]["wakeup"] or seen[4]["data"] or seen[4]["cmpl"]:
+        fail("a load killed in E3 delivered")
