@@ -493,8 +493,8 @@ the grant of that read.
 CompAck timing
 ~~~~~~~~~~~~~~
 
-A grant requested for the oldest store-buffer entry or for the oldest
-unfinished load is acknowledged after that requester's next attempt on the
+A grant requested for the oldest store-buffer entry, for the oldest
+unfinished load or for an LR, SC or AMO is acknowledged after that requester's next attempt on the
 line, whether the attempt used it or not, or once that load has left the LQ.
 Which grants wait is decided when the request is allocated an MSHR. If
 neither happens within 32 cycles of the fill, the CompAck is sent anyway.

@@ -91,7 +91,14 @@ E3     Wakeup and cancel from flops. Merge of L1, CSB or SQ bytes, alignment and
 E4     Data, destination and completion from flops.
 =====  ======================================================================
 
-The outcome in E2 is, in priority order: a fault completes the load; a DTLB
+The requests of E1 and E2 (DTLB, tag and data reads, SQ and CSB searches, the
+LQ update) leave without the same cycle's flush, so no top-level output of the
+pipe depends on ``i_flush_valid`` in the same cycle. A pass that the flush
+removes is dropped in E3 and E4, and its requests are harmless. In a cycle
+granted to the sequencer the oldest replay goes to pipe 1 (large build).
+
+The outcome in E2 is, in priority order: a fault completes the load; a load
+younger than a pending barrier sleeps with WAIT_BARRIER; a DTLB
 miss sleeps it until a refill; a selected older store whose page number
 differs replays it at once with its search narrowed (below); a selected store
 that covers only part of the load sleeps it until that store leaves the SQ; a
@@ -544,8 +551,9 @@ when the last beat is accepted, which releases those answers and any read for
 the line.
 
 While C accepts in every cycle, a probe waits at most 64 cycles for
-``o_l2b_ready`` (``probe_wait_bound_a``, which counts only cycles in which
-``i_l2c_ready`` is high). The queue is full only while its oldest entry is
+``o_l2b_ready``, plus the 64-cycle LR window when the reserved line's probe
+blocks the queue (``probe_wait_bound_a`` allows 128, and counts only cycles in
+which ``i_l2c_ready`` is high). The queue is full only while its oldest entry is
 unanswered. That entry waits behind fill completions and the oldest load's
 miss at the arbiter and for its set to leave C1 and C2, takes five stages to
 its data, follows at most two Writebacks (each a victim read and three cycles
@@ -642,6 +650,32 @@ on unless ``atom_cancel`` was high in the perform cycle. The set stays busy for
 the whole operation, so a probe to the line waits until the write is done. An
 SC is decided by the reservation alone: a set reservation implies the line is
 unique in the array, because every probe and eviction of the line clears it.
+
+=====  ======================================================================
+Stage  Atomic in the controller
+=====  ======================================================================
+C0     Arbiter: fill completion, atomic, oldest load's miss, probe, victim
+       read, CSB write, other misses.
+C1     Tag and state compare, reservation compare.
+C2     Decision. ATOM_MSHR, ATOM_RETRY and a failing SC are answered in the
+       next cycle. The state becomes Modified (AMO, succeeding SC), an LR sets
+       the reservation.
+C3     Dword read.
+C4     Old dword registered.
+C5     New dword registered, ``atom_perform``, ``atom_cancel`` sampled.
+C6     Write, later while a fill beat holds the way's data RAM. ATOM_DONE in
+       the next cycle.
+=====  ======================================================================
+
+The state is written in C2 even for a write that is later cancelled, so a
+probe may then be answered ProbeAckData with unchanged data. The sequencer
+starts in the cycle its conditions hold and sends the request (or completes a
+FENCE or a fault) in the next. It asks for the slot in the cycle after
+ATOM_DONE, and the head's pending bit clears in the cycle after ``seq_done``.
+A request not yet accepted is withdrawn in the cycle after a flush removes its
+micro-op. ``atom_resv_clear`` pulses in the cycle after the removal or the
+answer, whichever is later, and only for an LR or SC whose request was
+accepted.
 
 The reservation is a valid bit and a line address in the controller. An LR
 sets it and opens the 64-cycle window unless a probe to its line is in the
