@@ -960,4 +960,9 @@ module mfl_load_queue
         !pick_valid[1] || pick_valid[0] || seq_slot_grant_nxt);
   end
 
+  if (LOAD_PIPES > 1) begin : g_pick_order_assert
+    a_second_replay_after_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_found[1] |-> replay_found[0]);
+  end
+
 endmodule

@@ -62,12 +62,6 @@ module mfl_lq_age_pick #(
   assign o_valid = node_valid[0];
   assign o_data  = node_data[0];
 
-  // ASSERTIONS
-  // The tree has no clock, so its check is an immediate one.
-  if (PICKS > 1) begin : g_order_assert
-    always_comb begin
-      a_second_after_first : assert (!o_valid[1] || o_valid[0]);
-    end
-  end
+  // The tree has no clock. The modules that take two picks assert their order.
 
 endmodule

@@ -142,4 +142,7 @@ module mfl_lq_miss
   a_oldest_is_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_found |-> i_open[oldest_open_idx]);
 
+  a_second_pick_after_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_found[1] |-> miss_found[0]);
+
 endmodule
