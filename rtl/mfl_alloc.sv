@@ -102,9 +102,10 @@ module mfl_alloc
 
   always_comb begin
     for (int lane = 0; lane < ALLOC_LANES; lane++) begin
-      takes_lq[lane] = i_alloc_valid[lane] && i_alloc_kind[lane] inside {UOP_LOAD, UOP_LR};
-      takes_sq[lane] = i_alloc_valid[lane] && i_alloc_kind[lane] inside {UOP_STA, UOP_AMO, UOP_SC};
-      is_std[lane]   = i_alloc_valid[lane] && i_alloc_kind[lane] == UOP_STD;
+      takes_lq[lane] = i_alloc_valid[lane] && i_alloc_kind[lane] == UOP_LOAD;
+      takes_sq[lane] = i_alloc_valid[lane] &&
+          i_alloc_kind[lane] inside {UOP_STA, UOP_AMO, UOP_SC, UOP_LR, UOP_FENCE};
+      is_std[lane] = i_alloc_valid[lane] && i_alloc_kind[lane] == UOP_STD;
     end
   end
 
@@ -208,9 +209,9 @@ module mfl_alloc
   // ASSERTIONS
 
   // STD pairing tracker, read only by the assertions below. It records whether
-  // the youngest allocated store already has its STD. A flush moves the SQ tail
-  // back to a store of unknown state, so the record is dropped until the next
-  // store or STD is allocated.
+  // the youngest SQ entry already has its STD, and LR and FENCE count as paired.
+  // A flush moves the SQ tail back to an entry of unknown state, so the record
+  // is dropped until the next entry or STD is allocated.
   logic                   pair_known_r;
   logic                   pair_taken_r;
   logic                   pair_known_nxt;
@@ -225,7 +226,7 @@ module mfl_alloc
       std_has_store[lane] = !(pair_known_nxt && pair_taken_nxt);
       if (takes_sq[lane]) begin
         pair_known_nxt = 1'b1;
-        pair_taken_nxt = 1'b0;
+        pair_taken_nxt = i_alloc_kind[lane] inside {UOP_LR, UOP_FENCE};
       end else if (is_std[lane]) begin
         pair_known_nxt = 1'b1;
         pair_taken_nxt = 1'b1;

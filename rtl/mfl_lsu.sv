@@ -581,10 +581,19 @@ module mfl_lsu
   end
 
   // STORE PIPE AND STD PORT
+  uop_kind_e                  sq_sta_issue_kind;
+  uop_kind_e                  sq_sta_replay_kind;
+  amo_func_e                  sta_replay_amo_func;
+  logic       [   PREG_W-1:0] sta_replay_dest;
+  exc_cause_e                 sq_sta_cause;
+  amo_func_e                  sq_sta_amo_func;
+  logic       [   PREG_W-1:0] sq_sta_dest;
+
   mfl_store_pipe #(
       .SQ_ENTRIES(SQ_ENTRIES),
       .LQ_ENTRIES(LQ_ENTRIES),
-      .ROB_ID_W  (ROB_ID_W)
+      .ROB_ID_W  (ROB_ID_W),
+      .PREG_W    (PREG_W)
   ) u_store_pipe (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -594,11 +603,17 @@ module mfl_lsu
       .i_sta_issue_base       (i_sta_issue_base),
       .i_sta_issue_imm        (i_sta_issue_imm),
       .i_sta_issue_size       (i_sta_issue_size),
+      .i_sta_issue_amo_func   (i_sta_issue_amo_func),
+      .i_sta_issue_dest       (i_sta_issue_dest),
+      .i_sq_sta_issue_kind    (sq_sta_issue_kind),
       .i_replay_valid         (sta_replay_valid),
       .i_replay_idx           (sta_replay_idx),
+      .i_replay_kind          (sq_sta_replay_kind),
       .i_replay_va            (sta_replay_va),
       .i_replay_size          (sta_replay_size),
       .i_replay_rob_id        (sta_replay_rob_id),
+      .i_replay_amo_func      (sta_replay_amo_func),
+      .i_replay_dest          (sta_replay_dest),
       .i_std_issue_valid      (i_std_issue_valid & std_issue_ready),
       .o_std_issue_ready      (std_issue_ready),
       .i_std_issue_sq_idx     (i_std_issue_sq_idx),
@@ -608,6 +623,7 @@ module mfl_lsu
       .i_flush_rob_id         (i_flush_rob_id),
       .o_tlb_req_valid        (tlb_req_valid[STORE_TLB_PORT]),
       .o_tlb_req_vpn          (o_tlb_req_vpn[STORE_TLB_PORT]),
+      .o_tlb_req_store        (o_tlb_req_store[STORE_TLB_PORT]),
       .i_tlb_resp_hit         (i_tlb_resp_hit[STORE_TLB_PORT]),
       .i_tlb_resp_ppn         (i_tlb_resp_ppn[STORE_TLB_PORT]),
       .i_tlb_resp_page_fault  (i_tlb_resp_page_fault[STORE_TLB_PORT]),
@@ -615,10 +631,13 @@ module mfl_lsu
       .o_sq_sta_valid         (sq_sta_valid),
       .o_sq_sta_idx           (sq_sta_idx),
       .o_sq_sta_status        (sq_sta_status),
+      .o_sq_sta_cause         (sq_sta_cause),
       .o_sq_sta_va            (sq_sta_va),
       .o_sq_sta_size          (sq_sta_size),
       .o_sq_sta_dword         (sq_sta_dword),
       .o_sq_sta_mask          (sq_sta_mask),
+      .o_sq_sta_amo_func      (sq_sta_amo_func),
+      .o_sq_sta_dest          (sq_sta_dest),
       .i_sq_sta_lq_ptr        (sq_sta_lq_ptr),
       .i_sq_sta_ptr           (sq_sta_ptr),
       .i_sq_sta_ssit_idx      (sq_sta_ssit_idx),
@@ -640,14 +659,31 @@ module mfl_lsu
       .o_std_cmpl_valid       (std_cmpl_valid),
       .o_std_cmpl_rob_id      (o_std_cmpl_rob_id)
   );
-  assign o_tlb_req_store[STORE_TLB_PORT] = 1'b1;
 
   // STORE QUEUE
+  logic                           sq_head_valid;
+  uop_kind_e                      sq_head_kind;
+  logic       [     ROB_ID_W-1:0] sq_head_rob_id;
+  logic                           sq_head_pending;
+  logic                           sq_head_addr_valid;
+  logic                           sq_head_fault;
+  exc_cause_e                     sq_head_cause;
+  logic       [         VA_W-1:0] sq_head_va;
+  logic       [ DWORD_ADDR_W-1:0] sq_head_dword;
+  mem_size_e                      sq_head_size;
+  amo_func_e                      sq_head_amo_func;
+  logic       [       PREG_W-1:0] sq_head_dest;
+  logic                           sq_head_data_valid;
+  logic       [         XLEN-1:0] sq_head_data;
+  logic                           sq_barrier_valid;
+  logic       [     SQ_PTR_W-1:0] sq_barrier_ptr;
+
   mfl_store_queue #(
       .LOAD_PIPES(LOAD_PIPES),
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
-      .ROB_ID_W  (ROB_ID_W)
+      .ROB_ID_W  (ROB_ID_W),
+      .PREG_W    (PREG_W)
   ) u_store_queue (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -674,20 +710,28 @@ module mfl_lsu
       .i_sta_valid        (sq_sta_valid),
       .i_sta_idx          (sq_sta_idx),
       .i_sta_status       (sq_sta_status),
+      .i_sta_cause        (sq_sta_cause),
       .i_sta_va           (sq_sta_va),
       .i_sta_size         (sq_sta_size),
       .i_sta_dword        (sq_sta_dword),
       .i_sta_mask         (sq_sta_mask),
+      .i_sta_amo_func     (sq_sta_amo_func),
+      .i_sta_dest         (sq_sta_dest),
       .o_sta_lq_ptr       (sq_sta_lq_ptr),
       .o_sta_ptr          (sq_sta_ptr),
       .o_sta_ssit_idx     (sq_sta_ssit_idx),
+      .i_sta_issue_sq_idx (i_sta_issue_sq_idx),
+      .o_sta_issue_kind   (sq_sta_issue_kind),
       .i_tlb_refill       (i_tlb_refill),
       .o_sta_issue_ready  (sta_issue_ready),
       .o_sta_replay_valid (sta_replay_valid),
       .o_sta_replay_idx   (sta_replay_idx),
+      .o_sta_replay_kind  (sq_sta_replay_kind),
       .o_sta_replay_va    (sta_replay_va),
       .o_sta_replay_size  (sta_replay_size),
       .o_sta_replay_rob_id(sta_replay_rob_id),
+      .o_sta_replay_amo_func(sta_replay_amo_func),
+      .o_sta_replay_dest  (sta_replay_dest),
       .i_std_valid        (sq_std_valid),
       .i_std_idx          (sq_std_idx),
       .i_std_data         (sq_std_data),
@@ -704,6 +748,23 @@ module mfl_lsu
       .o_data_valid       (sq_data_valid),
       .o_head_ptr         (sq_head_ptr),
       .o_committed_empty  (sq_committed_empty),
+      .o_sq_head_valid    (sq_head_valid),
+      .o_sq_head_kind     (sq_head_kind),
+      .o_sq_head_rob_id   (sq_head_rob_id),
+      .o_sq_head_pending  (sq_head_pending),
+      .o_sq_head_addr_valid(sq_head_addr_valid),
+      .o_sq_head_fault    (sq_head_fault),
+      .o_sq_head_cause    (sq_head_cause),
+      .o_sq_head_va       (sq_head_va),
+      .o_sq_head_dword    (sq_head_dword),
+      .o_sq_head_size     (sq_head_size),
+      .o_sq_head_amo_func (sq_head_amo_func),
+      .o_sq_head_dest     (sq_head_dest),
+      .o_sq_head_data_valid(sq_head_data_valid),
+      .o_sq_head_data     (sq_head_data),
+      .i_seq_done         (1'b0),
+      .o_sq_barrier_valid (sq_barrier_valid),
+      .o_sq_barrier_ptr   (sq_barrier_ptr),
       .o_drain_valid      (drain_valid),
       .o_drain_dword      (drain_dword),
       .o_drain_mask       (drain_mask),
@@ -742,6 +803,7 @@ module mfl_lsu
       .i_mshr_busy        (mshr_busy),
       .i_line_event_valid (line_event_valid),
       .i_line_event_line  (line_event_line),
+      .i_seq_csb_close    (1'b0),
       .o_empty            (csb_empty)
   );
 

@@ -44,6 +44,8 @@ module mfl_store_buffer
     input logic                   i_line_event_valid,
     input logic [LINE_ADDR_W-1:0] i_line_event_line,
 
+    // BARRIER DRAIN
+    input  logic i_seq_csb_close,
     output logic o_empty
 );
 
@@ -139,6 +141,7 @@ module mfl_store_buffer
   entry_vec_t                                         close_pick;
   entry_vec_t                                         close_due;
   entry_vec_t                                         lazy_close;
+  entry_vec_t                                         barrier_close;
   entry_vec_t                                         close_en;
 
   // SEND
@@ -247,8 +250,11 @@ module mfl_store_buffer
     end
   end
 
-  assign lazy_close = close_pick & (close_due | {CSB_ENTRIES{crowded}});
-  assign close_en   = lazy_close | event_close;
+  // A barrier closes every open entry, also one behind an older entry of its
+  // line, which is then sent as soon as the older write is done.
+  assign lazy_close    = close_pick & (close_due | {CSB_ENTRIES{crowded}});
+  assign barrier_close = is_open & {CSB_ENTRIES{i_seq_csb_close}};
+  assign close_en      = lazy_close | event_close | barrier_close;
 
   // ENTRY UPDATE
   always_comb begin

@@ -5,6 +5,7 @@ module mfl_store_pipe
     parameter  int SQ_ENTRIES = mfl_pkg::BUILD_CFG.sq_entries,
     parameter  int LQ_ENTRIES = mfl_pkg::BUILD_CFG.lq_entries,
     parameter  int ROB_ID_W   = mfl_pkg::ROB_ID_W_DEFAULT,
+    parameter  int PREG_W     = mfl_pkg::PREG_W_DEFAULT,
     localparam int SQ_IDX_W   = $clog2(SQ_ENTRIES),
     localparam int LQ_IDX_W   = $clog2(LQ_ENTRIES),
     localparam int SQ_PTR_W   = SQ_IDX_W + 1,
@@ -20,11 +21,17 @@ module mfl_store_pipe
     input logic      [    XLEN-1:0] i_sta_issue_base,
     input logic      [   IMM_W-1:0] i_sta_issue_imm,
     input mem_size_e                i_sta_issue_size,
+    input amo_func_e                i_sta_issue_amo_func,
+    input logic      [  PREG_W-1:0] i_sta_issue_dest,
+    input uop_kind_e                i_sq_sta_issue_kind,
     input logic                     i_replay_valid,
     input logic      [SQ_IDX_W-1:0] i_replay_idx,
+    input uop_kind_e                i_replay_kind,
     input logic      [    VA_W-1:0] i_replay_va,
     input mem_size_e                i_replay_size,
     input logic      [ROB_ID_W-1:0] i_replay_rob_id,
+    input amo_func_e                i_replay_amo_func,
+    input logic      [  PREG_W-1:0] i_replay_dest,
 
     // STD ISSUE
     input  logic                i_std_issue_valid,
@@ -40,6 +47,7 @@ module mfl_store_pipe
     // DTLB
     output logic             o_tlb_req_valid,
     output logic [VPN_W-1:0] o_tlb_req_vpn,
+    output logic             o_tlb_req_store,
     input  logic             i_tlb_resp_hit,
     input  logic [PPN_W-1:0] i_tlb_resp_ppn,
     input  logic             i_tlb_resp_page_fault,
@@ -49,10 +57,13 @@ module mfl_store_pipe
     output logic                           o_sq_sta_valid,
     output logic        [    SQ_IDX_W-1:0] o_sq_sta_idx,
     output sta_status_e                    o_sq_sta_status,
+    output exc_cause_e                     o_sq_sta_cause,
     output logic        [        VA_W-1:0] o_sq_sta_va,
     output mem_size_e                      o_sq_sta_size,
     output logic        [DWORD_ADDR_W-1:0] o_sq_sta_dword,
     output logic        [ DWORD_BYTES-1:0] o_sq_sta_mask,
+    output amo_func_e                      o_sq_sta_amo_func,
+    output logic        [      PREG_W-1:0] o_sq_sta_dest,
     input  logic        [    LQ_PTR_W-1:0] i_sq_sta_lq_ptr,
     input  logic        [    SQ_PTR_W-1:0] i_sq_sta_ptr,
     input  logic        [  SSIT_IDX_W-1:0] i_sq_sta_ssit_idx,
@@ -101,23 +112,32 @@ module mfl_store_pipe
   logic                     s0_valid;
   logic                     s0_kill;
   logic      [SQ_IDX_W-1:0] s0_sq_idx;
+  uop_kind_e                s0_kind;
   logic      [ROB_ID_W-1:0] s0_rob_id;
   logic      [    VA_W-1:0] s0_va;
   mem_size_e                s0_size;
+  amo_func_e                s0_amo_func;
+  logic      [  PREG_W-1:0] s0_dest;
 
   assign s0_valid = i_sta_issue_valid || i_replay_valid;
 
   always_comb begin
     if (i_replay_valid) begin
-      s0_sq_idx = i_replay_idx;
-      s0_rob_id = i_replay_rob_id;
-      s0_va     = i_replay_va;
-      s0_size   = i_replay_size;
+      s0_sq_idx   = i_replay_idx;
+      s0_kind     = i_replay_kind;
+      s0_rob_id   = i_replay_rob_id;
+      s0_va       = i_replay_va;
+      s0_size     = i_replay_size;
+      s0_amo_func = i_replay_amo_func;
+      s0_dest     = i_replay_dest;
     end else begin
       s0_sq_idx = i_sta_issue_sq_idx;
+      s0_kind = i_sq_sta_issue_kind;
       s0_rob_id = i_sta_issue_rob_id;
-      s0_va     = i_sta_issue_base + {{(XLEN - IMM_W) {i_sta_issue_imm[IMM_W-1]}}, i_sta_issue_imm};
-      s0_size   = i_sta_issue_size;
+      s0_va = i_sta_issue_base + {{(XLEN - IMM_W) {i_sta_issue_imm[IMM_W-1]}}, i_sta_issue_imm};
+      s0_size = i_sta_issue_size;
+      s0_amo_func = i_sta_issue_amo_func;
+      s0_dest = i_sta_issue_dest;
     end
   end
 
@@ -127,9 +147,12 @@ module mfl_store_pipe
   logic                     s1_valid_r;
   logic                     s1_kill;
   logic      [SQ_IDX_W-1:0] s1_sq_idx_r;
+  uop_kind_e                s1_kind_r;
   logic      [ROB_ID_W-1:0] s1_rob_id_r;
   logic      [    VA_W-1:0] s1_va_r;
   mem_size_e                s1_size_r;
+  amo_func_e                s1_amo_func_r;
+  logic      [  PREG_W-1:0] s1_dest_r;
   logic                     s1_misaligned_r;
 
   always_ff @(posedge i_clk) begin
@@ -143,25 +166,35 @@ module mfl_store_pipe
   always_ff @(posedge i_clk) begin
     if (s0_valid) begin
       s1_sq_idx_r     <= s0_sq_idx;
+      s1_kind_r       <= s0_kind;
       s1_rob_id_r     <= s0_rob_id;
       s1_va_r         <= s0_va;
       s1_size_r       <= s0_size;
+      s1_amo_func_r   <= s0_amo_func;
+      s1_dest_r       <= s0_dest;
       s1_misaligned_r <= misaligned(s0_va[DWORD_OFFSET_W-1:0], s0_size);
     end
   end
 
+  // The request is not withdrawn for an STA that a flush removes in S1, which
+  // keeps the flush input off the DTLB port. The DTLB's answer is then unused.
   assign s1_kill         = flushed(s1_rob_id_r, i_flush_valid, i_flush_rob_id);
-  assign o_tlb_req_valid = s1_valid_r && !s1_kill && !s1_misaligned_r;
+  assign o_tlb_req_valid = s1_valid_r && !s1_misaligned_r;
   assign o_tlb_req_vpn   = s1_va_r[VA_W-1:PAGE_OFFSET_W];
+  assign o_tlb_req_store = s1_kind_r != UOP_LR;
 
   // S2 DTLB RESPONSE AND SQ ADDRESS WRITE
   logic                       s2_valid_r;
   logic                       s2_kill;
   logic        [SQ_IDX_W-1:0] s2_sq_idx_r;
+  uop_kind_e                  s2_kind_r;
   logic        [ROB_ID_W-1:0] s2_rob_id_r;
   logic        [    VA_W-1:0] s2_va_r;
   mem_size_e                  s2_size_r;
+  amo_func_e                  s2_amo_func_r;
+  logic        [  PREG_W-1:0] s2_dest_r;
   logic                       s2_misaligned_r;
+  logic                       s2_seq;
   sta_status_e                s2_status;
   exc_cause_e                 s2_cause;
 
@@ -176,9 +209,12 @@ module mfl_store_pipe
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       s2_sq_idx_r     <= s1_sq_idx_r;
+      s2_kind_r       <= s1_kind_r;
       s2_rob_id_r     <= s1_rob_id_r;
       s2_va_r         <= s1_va_r;
       s2_size_r       <= s1_size_r;
+      s2_amo_func_r   <= s1_amo_func_r;
+      s2_dest_r       <= s1_dest_r;
       s2_misaligned_r <= s1_misaligned_r;
     end
   end
@@ -200,16 +236,22 @@ module mfl_store_pipe
     end
   end
 
-  assign s2_kill         = flushed(s2_rob_id_r, i_flush_valid, i_flush_rob_id);
-  assign o_sq_sta_valid  = s2_valid_r && !s2_kill;
-  assign o_sq_sta_idx    = s2_sq_idx_r;
-  assign o_sq_sta_status = s2_status;
-  assign o_sq_sta_va     = s2_va_r;
-  assign o_sq_sta_size   = s2_size_r;
-  assign o_sq_sta_dword  = {i_tlb_resp_ppn, s2_va_r[PAGE_OFFSET_W-1:DWORD_OFFSET_W]};
-  assign o_sq_sta_mask   = byte_mask(s2_va_r[DWORD_OFFSET_W-1:0], s2_size_r);
+  assign s2_kill           = flushed(s2_rob_id_r, i_flush_valid, i_flush_rob_id);
+  assign s2_seq            = is_seq_kind(s2_kind_r);
+  assign o_sq_sta_valid    = s2_valid_r && !s2_kill;
+  assign o_sq_sta_idx      = s2_sq_idx_r;
+  assign o_sq_sta_status   = s2_status;
+  assign o_sq_sta_cause    = s2_cause;
+  assign o_sq_sta_va       = s2_va_r;
+  assign o_sq_sta_size     = s2_size_r;
+  assign o_sq_sta_amo_func = s2_amo_func_r;
+  assign o_sq_sta_dest     = s2_dest_r;
+  assign o_sq_sta_dword    = {i_tlb_resp_ppn, s2_va_r[PAGE_OFFSET_W-1:DWORD_OFFSET_W]};
+  assign o_sq_sta_mask     = byte_mask(s2_va_r[DWORD_OFFSET_W-1:0], s2_size_r);
 
   // S3 LQ VIOLATION SEARCH
+  // An LR, SC or AMO leaves the pipe after its SQ write. It searches no loads
+  // and completes through the sequencer.
   logic                           s3_valid_r;
   logic                           s3_kill;
   sta_status_e                    s3_status_r;
@@ -225,7 +267,7 @@ module mfl_store_pipe
     if (!i_rst_n) begin
       s3_valid_r <= 1'b0;
     end else begin
-      s3_valid_r <= s2_valid_r && !s2_kill;
+      s3_valid_r <= s2_valid_r && !s2_kill && !s2_seq;
     end
   end
 
@@ -351,7 +393,15 @@ module mfl_store_pipe
 
   a_tlb_resp_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tlb_req_valid |=> o_sq_sta_valid || s2_kill);
+      o_tlb_req_valid && !s1_kill |=> o_sq_sta_valid || s2_kill);
+
+  a_issue_kind_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sta_issue_valid |-> i_sq_sta_issue_kind inside {UOP_STA, UOP_LR, UOP_SC, UOP_AMO});
+
+  a_replay_kind_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_replay_valid |-> i_replay_kind inside {UOP_STA, UOP_LR, UOP_SC, UOP_AMO});
 
   a_sq_lookup_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -359,7 +409,11 @@ module mfl_store_pipe
 
   a_search_follows_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sta_write_ok |=> o_lq_search_valid || s3_kill);
+      sta_write_ok && !s2_seq |=> o_lq_search_valid || s3_kill);
+
+  a_sequencer_kind_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sq_sta_valid && s2_seq |=> !o_lq_search_valid ##1 !o_sta_cmpl_valid);
 
   a_search_only_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !sta_write_ok |=> !o_lq_search_valid);

@@ -6,6 +6,7 @@ module mfl_store_queue
     parameter int LQ_ENTRIES = BUILD_CFG.lq_entries,
     parameter int SQ_ENTRIES = BUILD_CFG.sq_entries,
     parameter int ROB_ID_W = ROB_ID_W_DEFAULT,
+    parameter int PREG_W = PREG_W_DEFAULT,
     localparam int LQ_IDX_W = $clog2(LQ_ENTRIES),
     localparam int LQ_PTR_W = LQ_IDX_W + 1,
     localparam int SQ_IDX_W = $clog2(SQ_ENTRIES),
@@ -46,22 +47,30 @@ module mfl_store_queue
     input  logic                           i_sta_valid,
     input  logic        [    SQ_IDX_W-1:0] i_sta_idx,
     input  sta_status_e                    i_sta_status,
+    input  exc_cause_e                     i_sta_cause,
     input  logic        [        VA_W-1:0] i_sta_va,
     input  mem_size_e                      i_sta_size,
     input  logic        [DWORD_ADDR_W-1:0] i_sta_dword,
     input  logic        [ DWORD_BYTES-1:0] i_sta_mask,
+    input  amo_func_e                      i_sta_amo_func,
+    input  logic        [      PREG_W-1:0] i_sta_dest,
     output logic        [    LQ_PTR_W-1:0] o_sta_lq_ptr,
     output logic        [    SQ_PTR_W-1:0] o_sta_ptr,
     output logic        [  SSIT_IDX_W-1:0] o_sta_ssit_idx,
 
-    // DTLB MISS REPLAY
+    // STA ISSUE KIND AND DTLB MISS REPLAY
+    input  logic      [SQ_IDX_W-1:0] i_sta_issue_sq_idx,
+    output uop_kind_e                o_sta_issue_kind,
     input  logic                     i_tlb_refill,
     output logic                     o_sta_issue_ready,
     output logic                     o_sta_replay_valid,
     output logic      [SQ_IDX_W-1:0] o_sta_replay_idx,
+    output uop_kind_e                o_sta_replay_kind,
     output logic      [    VA_W-1:0] o_sta_replay_va,
     output mem_size_e                o_sta_replay_size,
     output logic      [ROB_ID_W-1:0] o_sta_replay_rob_id,
+    output amo_func_e                o_sta_replay_amo_func,
+    output logic      [  PREG_W-1:0] o_sta_replay_dest,
 
     // STD WRITE
     input logic                i_std_valid,
@@ -84,6 +93,25 @@ module mfl_store_queue
     output logic [SQ_ENTRIES-1:0] o_data_valid,
     output logic [  SQ_PTR_W-1:0] o_head_ptr,
     output logic                  o_committed_empty,
+
+    // SEQUENCER
+    output logic                          o_sq_head_valid,
+    output uop_kind_e                     o_sq_head_kind,
+    output logic       [    ROB_ID_W-1:0] o_sq_head_rob_id,
+    output logic                          o_sq_head_pending,
+    output logic                          o_sq_head_addr_valid,
+    output logic                          o_sq_head_fault,
+    output exc_cause_e                    o_sq_head_cause,
+    output logic       [        VA_W-1:0] o_sq_head_va,
+    output logic       [DWORD_ADDR_W-1:0] o_sq_head_dword,
+    output mem_size_e                     o_sq_head_size,
+    output amo_func_e                     o_sq_head_amo_func,
+    output logic       [      PREG_W-1:0] o_sq_head_dest,
+    output logic                          o_sq_head_data_valid,
+    output logic       [        XLEN-1:0] o_sq_head_data,
+    input  logic                          i_seq_done,
+    output logic                          o_sq_barrier_valid,
+    output logic       [    SQ_PTR_W-1:0] o_sq_barrier_ptr,
 
     // DRAIN
     output logic                    o_drain_valid,
@@ -172,10 +200,14 @@ module mfl_store_queue
   logic [SQ_ENTRIES-1:0] std_retired_r;
   logic [SQ_ENTRIES-1:0] addr_valid_r;
   logic [SQ_ENTRIES-1:0] fault_r;
+  exc_cause_e [SQ_ENTRIES-1:0] cause_r;
+  logic [SQ_ENTRIES-1:0] pending_r;  // FENCE, AMO, LR or SC not yet completed
   logic [SQ_ENTRIES-1:0] tlb_wait_r;  // DTLB miss, no refill seen yet
   logic [SQ_ENTRIES-1:0] tlb_ready_r;  // refill seen, replay not yet picked
   logic [SQ_ENTRIES-1:0][VA_W-1:0] addr_r;  // VA while waiting, PA[55:3] once translated
   mem_size_e [SQ_ENTRIES-1:0] size_r;
+  amo_func_e [SQ_ENTRIES-1:0] amo_func_r;
+  logic [SQ_ENTRIES-1:0][PREG_W-1:0] dest_r;
   logic [SQ_ENTRIES-1:0][DWORD_BYTES-1:0] mask_r;
   logic [SQ_ENTRIES-1:0][DWORD_OFFSET_W-1:0] byte_offset_r;
   logic [SQ_ENTRIES-1:0] data_valid_r;
@@ -190,7 +222,7 @@ module mfl_store_queue
   logic [SQ_PTR_W-1:0] head_r;
   logic [SQ_PTR_W-1:0] tail_r;
   logic [SQ_PTR_W-1:0] sta_retire_ptr_r;  // oldest entry whose STA has not retired
-  logic [SQ_PTR_W-1:0] std_retire_ptr_r;  // oldest entry whose STD has not retired
+  logic [SQ_PTR_W-1:0] sta_last_ptr_r;  // youngest entry whose STA, LR, SC, AMO or FENCE retired
   logic [SQ_CNT_W-1:0] free_r;
   logic [SQ_IDX_W-1:0] head_idx;
 
@@ -207,6 +239,8 @@ module mfl_store_queue
   logic      [ SQ_ENTRIES-1:0][SSIT_IDX_W-1:0] alloc_ssit_idx;
   logic      [ SQ_ENTRIES-1:0]                 std_alloc_write;
   logic      [ SQ_ENTRIES-1:0][  ROB_ID_W-1:0] std_alloc_rob_id;
+  logic      [ SQ_ENTRIES-1:0]                 alloc_seq;
+  logic      [ SQ_ENTRIES-1:0]                 alloc_no_std;
 
   always_comb begin
     alloc_count = '0;
@@ -218,6 +252,8 @@ module mfl_store_queue
 
   always_comb begin
     alloc_write      = '0;
+    alloc_seq        = '0;
+    alloc_no_std     = '0;
     alloc_kind       = kind_r;
     alloc_wrap       = wrap_r;
     alloc_rob_id     = sta_rob_id_r;
@@ -234,6 +270,8 @@ module mfl_store_queue
           alloc_rob_id[entry] = i_alloc_rob_id[lane];
           alloc_lq_ptr[entry] = i_alloc_lq_ptr[lane];
           alloc_ssit_idx[entry] = ssit_index(i_alloc_pc[lane]);
+          alloc_seq[entry] = is_seq_kind(i_alloc_kind[lane]);
+          alloc_no_std[entry] = i_alloc_kind[lane] inside {UOP_LR, UOP_FENCE};
         end
         if (i_std_alloc_valid[lane] &&
             i_std_alloc_ptr[lane][SQ_IDX_W-1:0] == SQ_IDX_W'(entry)) begin
@@ -245,26 +283,26 @@ module mfl_store_queue
   end
 
   // RETIRE DECODE
+  // An STD retires right after its STA, SC or AMO in program order, in the
+  // same group or a later one, so it names the entry of the nearest earlier
+  // retire that holds one. LR and FENCE entries have no STD to skip.
   logic [RETIRE_LANES-1:0]               sta_retire_lane;
   logic [RETIRE_LANES-1:0]               std_retire_lane;
   logic [RETIRE_LANES-1:0][SQ_PTR_W-1:0] sta_retire_target;
   logic [RETIRE_LANES-1:0][SQ_PTR_W-1:0] std_retire_target;
   logic [  LANE_CNT_W-1:0]               sta_retire_count;
-  logic [  LANE_CNT_W-1:0]               std_retire_count;
   logic [  SQ_ENTRIES-1:0]               sta_retire_write;
   logic [  SQ_ENTRIES-1:0]               std_retire_write;
 
   always_comb begin
     sta_retire_count = '0;
-    std_retire_count = '0;
     for (int lane = 0; lane < RETIRE_LANES; lane++) begin
-      sta_retire_lane[lane] = i_retire_valid[lane] && (i_retire_kind[lane] == UOP_STA ||
-          i_retire_kind[lane] == UOP_AMO || i_retire_kind[lane] == UOP_SC);
+      sta_retire_lane[lane] = i_retire_valid[lane] && i_retire_kind[lane] != UOP_LOAD &&
+          i_retire_kind[lane] != UOP_STD;
       std_retire_lane[lane] = i_retire_valid[lane] && i_retire_kind[lane] == UOP_STD;
       sta_retire_target[lane] = advance(sta_retire_ptr_r, sta_retire_count);
-      std_retire_target[lane] = advance(std_retire_ptr_r, std_retire_count);
+      std_retire_target[lane] = advance(sta_last_ptr_r, sta_retire_count);
       sta_retire_count = sta_retire_count + LANE_CNT_W'(sta_retire_lane[lane]);
-      std_retire_count = std_retire_count + LANE_CNT_W'(std_retire_lane[lane]);
     end
   end
 
@@ -328,6 +366,7 @@ module mfl_store_queue
   assign o_sta_lq_ptr = lq_ptr_r[i_sta_idx];
   assign o_sta_ptr    = {wrap_r[i_sta_idx], i_sta_idx};
   assign o_sta_ssit_idx = ssit_idx_r[i_sta_idx];
+  assign o_sta_issue_kind = kind_r[i_sta_issue_sq_idx];
 
   // DRAIN
   logic                  head_committed;
@@ -350,6 +389,34 @@ module mfl_store_queue
   assign o_drain_mask      = mask_r[head_idx];
   assign o_drain_data      = data_r[head_idx] << {byte_offset_r[head_idx], 3'b000};
   assign o_committed_empty = !head_committed;
+
+  // SEQUENCER HEAD VIEW
+  // The SQ keeps a PA for a translated entry and a VA otherwise. A translated
+  // entry shows its page offset in the VA's low bits, which is all the
+  // sequencer takes from the VA of an access that did not fault.
+  logic [SQ_ENTRIES-1:0] seq_done_write;
+
+  always_comb begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      seq_done_write[entry] = i_seq_done && head_idx == SQ_IDX_W'(entry);
+    end
+  end
+
+  assign o_sq_head_valid = valid_r[head_idx];
+  assign o_sq_head_kind = kind_r[head_idx];
+  assign o_sq_head_rob_id = sta_rob_id_r[head_idx];
+  assign o_sq_head_pending = pending_r[head_idx];
+  assign o_sq_head_addr_valid = addr_valid_r[head_idx] || fault_r[head_idx];
+  assign o_sq_head_fault = fault_r[head_idx];
+  assign o_sq_head_cause = cause_r[head_idx];
+  assign o_sq_head_va         = fault_r[head_idx] ? addr_r[head_idx] :
+      VA_W'({addr_r[head_idx][DWORD_IN_PAGE_W-1:0], byte_offset_r[head_idx]});
+  assign o_sq_head_dword = addr_r[head_idx][DWORD_ADDR_W-1:0];
+  assign o_sq_head_size = size_r[head_idx];
+  assign o_sq_head_amo_func = amo_func_r[head_idx];
+  assign o_sq_head_dest = dest_r[head_idx];
+  assign o_sq_head_data_valid = data_valid_r[head_idx];
+  assign o_sq_head_data = data_r[head_idx];
 
   // DTLB MISS REPLAY PICK
   // The pick runs from flops only and names the oldest entry whose refill was
@@ -378,9 +445,12 @@ module mfl_store_queue
 
   logic                     replay_valid_r;
   logic      [SQ_IDX_W-1:0] replay_idx_r;
+  uop_kind_e                replay_kind_r;
   logic      [    VA_W-1:0] replay_va_r;
   mem_size_e                replay_size_r;
   logic      [ROB_ID_W-1:0] replay_rob_id_r;
+  amo_func_e                replay_amo_func_r;
+  logic      [  PREG_W-1:0] replay_dest_r;
   logic                     issue_ready_r;
 
   always_ff @(posedge i_clk) begin
@@ -395,19 +465,57 @@ module mfl_store_queue
 
   always_ff @(posedge i_clk) begin
     if (replay_valid_nxt) begin
-      replay_idx_r    <= replay_idx_nxt;
-      replay_va_r     <= addr_r[replay_idx_nxt];
-      replay_size_r   <= size_r[replay_idx_nxt];
-      replay_rob_id_r <= sta_rob_id_r[replay_idx_nxt];
+      replay_idx_r      <= replay_idx_nxt;
+      replay_kind_r     <= kind_r[replay_idx_nxt];
+      replay_va_r       <= addr_r[replay_idx_nxt];
+      replay_size_r     <= size_r[replay_idx_nxt];
+      replay_rob_id_r   <= sta_rob_id_r[replay_idx_nxt];
+      replay_amo_func_r <= amo_func_r[replay_idx_nxt];
+      replay_dest_r     <= dest_r[replay_idx_nxt];
     end
   end
 
-  assign o_sta_issue_ready   = issue_ready_r;
-  assign o_sta_replay_valid  = replay_valid_r;
-  assign o_sta_replay_idx    = replay_idx_r;
-  assign o_sta_replay_va     = replay_va_r;
-  assign o_sta_replay_size   = replay_size_r;
-  assign o_sta_replay_rob_id = replay_rob_id_r;
+  assign o_sta_issue_ready     = issue_ready_r;
+  assign o_sta_replay_valid    = replay_valid_r;
+  assign o_sta_replay_idx      = replay_idx_r;
+  assign o_sta_replay_kind     = replay_kind_r;
+  assign o_sta_replay_va       = replay_va_r;
+  assign o_sta_replay_size     = replay_size_r;
+  assign o_sta_replay_rob_id   = replay_rob_id_r;
+  assign o_sta_replay_amo_func = replay_amo_func_r;
+  assign o_sta_replay_dest     = replay_dest_r;
+
+  // BARRIER POINTER
+  // The oldest pending entry is picked from flops and registered, so the
+  // pointer lags allocation, completion and flushes by two cycles.
+  logic [SQ_ENTRIES-1:0] barrier_request;
+  logic [SQ_ENTRIES-1:0] barrier_upper;
+  logic [SQ_ENTRIES-1:0] barrier_lower;
+  logic [SQ_ENTRIES-1:0] barrier_pick;
+  logic                  barrier_valid_r;
+  logic [  SQ_PTR_W-1:0] barrier_ptr_r;
+  logic [  SQ_PTR_W-1:0] barrier_ptr_nxt;
+
+  assign barrier_request = valid_r & pending_r;
+  assign barrier_upper   = barrier_request & head_lap;
+  assign barrier_lower   = barrier_request & ~head_lap;
+  assign barrier_pick    = |barrier_upper ? oldest(barrier_upper) : oldest(barrier_lower);
+  assign barrier_ptr_nxt = {|(barrier_pick & wrap_r), encode(barrier_pick)};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      barrier_valid_r <= 1'b0;
+    end else begin
+      barrier_valid_r <= |barrier_request;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    barrier_ptr_r <= barrier_ptr_nxt;
+  end
+
+  assign o_sq_barrier_valid = barrier_valid_r;
+  assign o_sq_barrier_ptr   = barrier_ptr_r;
 
   // ENTRY UPDATE
   for (genvar entry = 0; entry < SQ_ENTRIES; entry++) begin : g_entry
@@ -422,6 +530,7 @@ module mfl_store_queue
         tlb_wait_r[entry]    <= 1'b0;
         tlb_ready_r[entry]   <= 1'b0;
         data_valid_r[entry]  <= 1'b0;
+        pending_r[entry]     <= 1'b0;
       end else begin
         if (alloc_write[entry]) begin
           valid_r[entry] <= 1'b1;
@@ -442,9 +551,15 @@ module mfl_store_queue
         end
 
         if (alloc_write[entry]) begin
-          std_retired_r[entry] <= 1'b0;
+          std_retired_r[entry] <= alloc_no_std[entry];
         end else if (std_retire_write[entry]) begin
           std_retired_r[entry] <= 1'b1;
+        end
+
+        if (alloc_write[entry]) begin
+          pending_r[entry] <= alloc_seq[entry];
+        end else if (seq_done_write[entry] || flush_remove[entry]) begin
+          pending_r[entry] <= 1'b0;
         end
 
         if (alloc_write[entry]) begin
@@ -483,9 +598,14 @@ module mfl_store_queue
         addr_r[entry]        <= VA_W'(i_sta_dword);
         mask_r[entry]        <= i_sta_mask;
         byte_offset_r[entry] <= low_byte(i_sta_mask);
-      end else if (sta_write[entry] && sta_miss) begin
+      end else if (sta_write[entry]) begin
         addr_r[entry] <= i_sta_va;
-        size_r[entry] <= i_sta_size;
+      end
+      if (sta_write[entry]) begin
+        size_r[entry]     <= i_sta_size;
+        cause_r[entry]    <= i_sta_cause;
+        amo_func_r[entry] <= i_sta_amo_func;
+        dest_r[entry]     <= i_sta_dest;
       end
       if (std_write[entry]) begin
         data_r[entry] <= i_std_data;
@@ -566,13 +686,13 @@ module mfl_store_queue
   logic [SQ_PTR_W-1:0] head_nxt;
   logic [SQ_PTR_W-1:0] tail_nxt;
   logic [SQ_PTR_W-1:0] sta_retire_ptr_nxt;
-  logic [SQ_PTR_W-1:0] std_retire_ptr_nxt;
+  logic [SQ_PTR_W-1:0] sta_last_ptr_nxt;
   logic [SQ_CNT_W-1:0] free_nxt;
 
   assign head_nxt           = advance(head_r, LANE_CNT_W'(head_leaves));
   assign tail_nxt           = flush_any ? flush_tail : advance(tail_r, alloc_count);
   assign sta_retire_ptr_nxt = advance(sta_retire_ptr_r, sta_retire_count);
-  assign std_retire_ptr_nxt = advance(std_retire_ptr_r, std_retire_count);
+  assign sta_last_ptr_nxt   = advance(sta_last_ptr_r, sta_retire_count);
   assign free_nxt           = SQ_CNT_W'(SQ_ENTRIES) - distance(head_nxt, tail_nxt);
 
   always_ff @(posedge i_clk) begin
@@ -580,13 +700,13 @@ module mfl_store_queue
       head_r           <= '0;
       tail_r           <= '0;
       sta_retire_ptr_r <= '0;
-      std_retire_ptr_r <= '0;
+      sta_last_ptr_r   <= {1'b1, SQ_IDX_W'(SQ_ENTRIES - 1)};
       free_r           <= SQ_CNT_W'(SQ_ENTRIES);
     end else begin
       head_r           <= head_nxt;
       tail_r           <= tail_nxt;
       sta_retire_ptr_r <= sta_retire_ptr_nxt;
-      std_retire_ptr_r <= std_retire_ptr_nxt;
+      sta_last_ptr_r   <= sta_last_ptr_nxt;
       free_r           <= free_nxt;
     end
   end
@@ -668,12 +788,12 @@ module mfl_store_queue
     occupancy = span(head_r, tail_r);
     for (int lane = 0; lane < ALLOC_LANES; lane++) begin
       alloc_lane_ok[lane] = i_alloc_ptr[lane] == advance(tail_r, alloc_offset[lane]) &&
-          (i_alloc_kind[lane] == UOP_STA || i_alloc_kind[lane] == UOP_AMO ||
-           i_alloc_kind[lane] == UOP_SC);
+          i_alloc_kind[lane] != UOP_LOAD && i_alloc_kind[lane] != UOP_STD;
       std_alloc_lane_ok[lane] = i_alloc_kind[lane] == UOP_STD &&
           span(head_r, i_std_alloc_ptr[lane]) < occupancy + int'(alloc_offset[lane]) &&
           !(valid_r[i_std_alloc_ptr[lane][SQ_IDX_W-1:0]] &&
-            std_alloc_r[i_std_alloc_ptr[lane][SQ_IDX_W-1:0]]);
+            std_alloc_r[i_std_alloc_ptr[lane][SQ_IDX_W-1:0]]) &&
+          alloc_kind[i_std_alloc_ptr[lane][SQ_IDX_W-1:0]] inside {UOP_STA, UOP_AMO, UOP_SC};
     end
     for (int lane = 0; lane < RETIRE_LANES; lane++) begin
       sta_target = sta_retire_target[lane][SQ_IDX_W-1:0];
@@ -681,9 +801,9 @@ module mfl_store_queue
       sta_retire_ok[lane] = valid_r[sta_target] &&
           sta_rob_id_r[sta_target] == i_retire_rob_id[lane] &&
           kind_r[sta_target] == i_retire_kind[lane] && !fault_r[sta_target] &&
-          (i_retire_kind[lane] != UOP_STA || addr_valid_r[sta_target]);
+          !pending_r[sta_target] && (i_retire_kind[lane] == UOP_FENCE || addr_valid_r[sta_target]);
       std_retire_ok[lane] = valid_r[std_target] && std_alloc_r[std_target] &&
-          std_rob_id_r[std_target] == i_retire_rob_id[lane] &&
+          !std_retired_r[std_target] && std_rob_id_r[std_target] == i_retire_rob_id[lane] &&
           span(head_r, std_retire_target[lane]) < span(head_r, sta_retire_ptr_nxt);
     end
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
@@ -717,13 +837,28 @@ module mfl_store_queue
 
   a_retire_pointer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) span(
-      head_r, std_retire_ptr_r
-  ) <= span(
       head_r, sta_retire_ptr_r
-  ) && span(
-      head_r, sta_retire_ptr_r
-  ) <= occupancy && occupancy <= SQ_ENTRIES)
+  ) <= occupancy && occupancy <= SQ_ENTRIES && advance(
+      sta_last_ptr_r, LANE_CNT_W'(1)
+  ) == sta_retire_ptr_r)
   else $error("retire pointers out of order");
+
+  a_seq_done_at_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_seq_done |-> valid_r[head_idx] && pending_r[head_idx])
+  else $error("sequencer completion without a pending entry at the head");
+
+  a_pending_leaves_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_leaves |-> !pending_r[head_idx])
+  else $error("pending entry leaves the SQ");
+
+  a_head_view_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sq_head_valid && o_sq_head_pending && !i_seq_done && !flush_remove[head_idx] |=>
+      o_sq_head_valid && o_sq_head_pending && $stable(
+      o_sq_head_rob_id
+  ))
+  else $error("pending head entry changed without a completion or a flush");
 
   a_drain_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -745,7 +880,7 @@ module mfl_store_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sta_valid |-> valid_r[i_sta_idx] && !sta_retired_r[i_sta_idx] &&
       !addr_valid_r[i_sta_idx] && !fault_r[i_sta_idx] && !tlb_wait_r[i_sta_idx] &&
-      !tlb_ready_r[i_sta_idx])
+      !tlb_ready_r[i_sta_idx] && kind_r[i_sta_idx] != UOP_FENCE)
   else $error("STA write to an entry that is not waiting for its address");
 
   a_std_write_target :
@@ -811,6 +946,19 @@ module mfl_store_queue
     a_valid_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[entry] |-> wrap_ok[entry])
     else $error("entry %0d wrap bit disagrees with the head", entry);
+
+    a_pending_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[entry] && pending_r[entry] |-> is_seq_kind(
+        kind_r[entry]
+    ))
+    else $error("entry %0d is pending but is no FENCE, AMO, LR or SC", entry);
+
+    a_sequencer_entry_not_searched :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) is_seq_kind(
+        kind_r[entry]
+    ) |-> !searchable[entry] && !bypass_entry[entry])
+    else $error("entry %0d of the sequencer is a forwarding candidate", entry);
 
     a_flush_keeps_std_with_sta :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,6 +9,9 @@ RETIRE_LANES = 4
 MASK64 = (1 << 64) - 1
 PAGE_DWORD_BITS = 9
 SSIT_ENTRIES = 1024
+ENTRY_KINDS = (STA, AMO, SC, LR, FENCE)  # kinds that take an SQ entry
+SEQ_KINDS = (LR, SC, AMO, FENCE)  # run by the sequencer at the ROB head
+NO_STD_KINDS = (LR, FENCE)
 
 
 def ssit_index(pc):
@@ -47,6 +50,11 @@ def idle_inputs(pipes):
         "sta_size": 0,
         "sta_dword": 0,
         "sta_mask": 0,
+        "sta_cause": 0,
+        "sta_amo_func": 0,
+        "sta_dest": 0,
+        "sta_issue_sq_idx": 0,
+        "seq_done": 0,
         "tlb_refill": 0,
         "std_valid": 0,
         "std_idx": 0,
@@ -76,6 +84,10 @@ class Slot:
     mask: int = 0
     byte_offset: int = 0
     fault: bool = False
+    cause: int = 0
+    pending: bool = False
+    amo_func: int = 0
+    dest: int = 0
     tlb: str = "none"  # none, wait (no refill yet), ready (refill seen), flight
     va: int = 0
     size: int = 0
@@ -100,6 +112,15 @@ class Replay:
     va: int
     size: int
     rob_id: int
+    kind: int
+    amo_func: int
+    dest: int
+
+
+@dataclass
+class Barrier:
+    valid: bool
+    ptr: int
 
 
 class StoreQueueModel:
@@ -133,8 +154,10 @@ class StoreQueueModel:
             slot.link = None
             slot.addr_chain = False
             slot.ready = True
+            slot.pending = False
         self.forward = [None] * self.pipes
         self.replay = None
+        self.barrier = Barrier(False, None)
 
     # POINTERS
     def ptr(self, pos):
@@ -184,6 +207,13 @@ class StoreQueueModel:
             return None
         return self.slot_at(self.head)
 
+    def oldest_pending(self):
+        """Oldest FENCE, AMO, LR or SC entry not yet completed."""
+        for pos in self.in_queue():
+            if self.slot_at(pos).pending:
+                return Barrier(True, self.ptr(pos))
+        return Barrier(False, None)
+
     def head_drains(self):
         slot = self.head_slot()
         return (slot is not None and self.committed(self.head) and slot.kind == STA
@@ -228,6 +258,19 @@ class StoreQueueModel:
         out["sta_replay_va"] = replay.va if replay else None
         out["sta_replay_size"] = replay.size if replay else None
         out["sta_replay_rob_id"] = replay.rob_id if replay else None
+        out["sta_replay_kind"] = replay.kind if replay else None
+        out["sta_replay_amo_func"] = replay.amo_func if replay else None
+        out["sta_replay_dest"] = replay.dest if replay else None
+
+        # The scheduler issues only allocated entries, so the kind is checked
+        # for those alone.
+        issue_pos = self.pos_in_queue(inputs["sta_issue_sq_idx"])
+        out["sta_issue_kind"] = (self.slot_at(issue_pos).kind if issue_pos is not None
+                                 else None)
+
+        out["sq_barrier_valid"] = int(self.barrier.valid)
+        out["sq_barrier_ptr"] = self.barrier.ptr
+        out.update(self.head_view())
 
         if inputs["sta_valid"]:
             sta_slot = self.slots[inputs["sta_idx"]]
@@ -255,6 +298,46 @@ class StoreQueueModel:
             out["fwd_ppn"].append(fslot.dword >> PAGE_DWORD_BITS)
             out["fwd_data"].append(self.lane_data(fslot.data, fslot.byte_offset)
                                    if fslot.data_valid else None)
+        return out
+
+    def pos_in_queue(self, idx):
+        for pos in self.in_queue():
+            if pos % self.n == idx:
+                return pos
+        return None
+
+    def head_view(self):
+        """The head entry as the sequencer sees it. Address fields carry
+        meaning once the address is written, data once the STD is."""
+        names = ("kind", "rob_id", "pending", "addr_valid", "fault", "cause", "va", "dword",
+                 "size", "amo_func", "dest", "data_valid", "data")
+        out = {"sq_head_" + name: None for name in names}
+        slot = self.head_slot()
+        out["sq_head_valid"] = int(slot is not None)
+        if slot is None:
+            return out
+        written = slot.addr_valid or slot.fault
+        out["sq_head_kind"] = slot.kind
+        out["sq_head_rob_id"] = slot.sta_rob_id
+        out["sq_head_pending"] = int(slot.pending)
+        out["sq_head_addr_valid"] = int(written)
+        out["sq_head_fault"] = int(slot.fault)
+        out["sq_head_data_valid"] = int(slot.data_valid)
+        if slot.fault:
+            out["sq_head_cause"] = slot.cause
+            out["sq_head_va"] = slot.va
+        elif slot.addr_valid:
+            # Only the page offset of a translated address is kept.
+            out["sq_head_va"] = ((slot.dword & ((1 << PAGE_DWORD_BITS) - 1)) << 3) \
+                | slot.byte_offset
+            out["sq_head_dword"] = slot.dword
+        if written and slot.kind in (LR, SC, AMO):
+            out["sq_head_size"] = slot.size
+            out["sq_head_dest"] = slot.dest
+            if slot.kind == AMO:
+                out["sq_head_amo_func"] = slot.amo_func
+        if slot.data_valid:
+            out["sq_head_data"] = slot.data
         return out
 
     # SEARCH
@@ -290,6 +373,7 @@ class StoreQueueModel:
 
         forward = [self.search(inputs, p) if inputs["search_valid"][p] else None
                    for p in range(self.pipes)]
+        barrier = self.oldest_pending()
 
         # Flush uses the state before this cycle's retire.
         removed = []
@@ -331,7 +415,15 @@ class StoreQueueModel:
             slot = self.slot_at(ready[0])
             slot.tlb = "flight"
             if ready[0] not in removed:
-                replay = Replay(ready[0] % n, slot.va, slot.size, slot.sta_rob_id)
+                replay = Replay(ready[0] % n, slot.va, slot.size, slot.sta_rob_id, slot.kind,
+                                slot.amo_func, slot.dest)
+
+        # Completion by the sequencer names the head.
+        if inputs["seq_done"]:
+            slot = self.head_slot()
+            if slot is None or not slot.pending:
+                raise ModelError("sequencer completion without a pending head entry")
+            slot.pending = False
 
         # Head leaves.
         self.left = None
@@ -346,13 +438,15 @@ class StoreQueueModel:
                 continue
             kind = inputs["retire_kind"][lane]
             rob_id = inputs["retire_rob_id"][lane]
-            if kind in (STA, AMO, SC):
+            if kind in ENTRY_KINDS:
                 pos = next((p for p in self.in_queue() if not self.slot_at(p).sta_retired), None)
                 if pos is None or self.slot_at(pos).sta_rob_id != rob_id \
                         or self.slot_at(pos).kind != kind:
                     raise ModelError(f"retire lane {lane} STA rob {rob_id} does not match")
                 if pos in removed:
                     raise ModelError(f"retire lane {lane} retires a flushed STA")
+                if self.slot_at(pos).pending:
+                    raise ModelError(f"retire lane {lane} retires a micro-op not yet completed")
                 self.slot_at(pos).sta_retired = True
             elif kind == STD:
                 pos = next((p for p in self.in_queue() if not self.slot_at(p).std_retired), None)
@@ -369,10 +463,13 @@ class StoreQueueModel:
         if inputs["sta_valid"]:
             slot = self.slots[inputs["sta_idx"]]
             if not self.head <= slot.pos < self.tail or slot.addr_valid or slot.fault \
-                    or slot.tlb in ("wait", "ready"):
+                    or slot.tlb in ("wait", "ready") or slot.kind == FENCE:
                 raise ModelError(f"STA write to entry {inputs['sta_idx']} that is not waiting")
             status = inputs["sta_status"]
             slot.tlb = "none"
+            slot.size = inputs["sta_size"]
+            slot.amo_func = inputs["sta_amo_func"]
+            slot.dest = inputs["sta_dest"]
             if status == STA_OK:
                 slot.addr_valid = True
                 slot.dword = inputs["sta_dword"]
@@ -380,9 +477,10 @@ class StoreQueueModel:
                 slot.byte_offset = inputs["sta_va"] & 7
             elif status == STA_FAULT:
                 slot.fault = True
+                slot.cause = inputs["sta_cause"]
+                slot.va = inputs["sta_va"]
             else:
                 slot.va = inputs["sta_va"]
-                slot.size = inputs["sta_size"]
                 slot.tlb = "ready" if inputs["tlb_refill"] else "wait"
         if inputs["std_valid"]:
             slot = self.slots[inputs["std_idx"]]
@@ -410,6 +508,7 @@ class StoreQueueModel:
             self.tail = removed[0]
             for pos in removed:
                 self.slot_at(pos).tlb = "none"
+                self.slot_at(pos).pending = False
 
         for pos, prev in links:
             self.slot_at(pos).link = prev
@@ -436,10 +535,14 @@ class StoreQueueModel:
             slot = self.slot_at(pos)
             slot.pos = pos
             slot.kind = inputs["alloc_kind"][lane]
+            if slot.kind not in ENTRY_KINDS:
+                raise ModelError(f"alloc lane {lane} of kind {slot.kind} takes an SQ entry")
             slot.sta_rob_id = inputs["alloc_rob_id"][lane]
             slot.std_rob_id = None
             slot.lq_ptr = inputs["alloc_lq_ptr"][lane]
-            slot.sta_retired = slot.std_retired = False
+            slot.sta_retired = False
+            slot.std_retired = slot.kind in NO_STD_KINDS
+            slot.pending = slot.kind in SEQ_KINDS
             slot.addr_valid = slot.fault = slot.data_valid = False
             slot.tlb = "none"
             slot.ssit_idx = ssit_index(inputs["alloc_pc"][lane])
@@ -450,10 +553,11 @@ class StoreQueueModel:
         for lane in range(ALLOC_LANES):
             if inputs["std_alloc_valid"][lane]:
                 pos = self.pos_of_ptr(inputs["std_alloc_ptr"][lane])
-                if not self.head <= pos < self.tail:
-                    raise ModelError(f"STD alloc lane {lane} names no allocated entry")
+                if not self.head <= pos < self.tail or self.slot_at(pos).kind in NO_STD_KINDS:
+                    raise ModelError(f"STD alloc lane {lane} names no store, SC or AMO")
                 self.slot_at(pos).std_rob_id = inputs["alloc_rob_id"][lane]
 
         self.free = n - (self.tail - self.head)
         self.forward = forward
         self.replay = replay
+        self.barrier = barrier

@@ -9,15 +9,16 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from store_queue_model import (ALLOC_LANES, AMO, LOAD, MASK64, RETIRE_LANES, SC, STA,
-                               STA_FAULT, STA_OK, STA_TLB_MISS, STD, StoreQueueModel,
-                               idle_inputs)
+from store_queue_model import (ALLOC_LANES, AMO, ENTRY_KINDS, FENCE, LOAD, LR, MASK64,
+                               NO_STD_KINDS, RETIRE_LANES, SC, SEQ_KINDS, STA, STA_FAULT,
+                               STA_OK, STA_TLB_MISS, STD, StoreQueueModel, idle_inputs)
 
 PARAMETERS = json.loads(os.environ["SQ_PARAMETERS"])
 N = PARAMETERS["SQ_ENTRIES"]
 PIPES = PARAMETERS["LOAD_PIPES"]
 LQ_N = PARAMETERS["LQ_ENTRIES"]
 ROB_ID_W = PARAMETERS["ROB_ID_W"]
+PREG_W = PARAMETERS["PREG_W"]
 SQ_IDX_W = (N - 1).bit_length()
 SQ_PTR_W = SQ_IDX_W + 1
 LQ_PTR_W = (LQ_N - 1).bit_length() + 1
@@ -51,6 +52,8 @@ INPUT_WIDTHS = {
     "flush_valid": 1, "flush_rob_id": ROB_ID_W, "sta_valid": 1, "sta_idx": SQ_IDX_W,
     "sta_status": 2, "sta_va": 64, "sta_size": 2, "sta_dword": 53, "sta_mask": 8,
     "tlb_refill": 1, "std_valid": 1, "std_idx": SQ_IDX_W, "std_data": 64, "drain_ready": 1,
+    "sta_cause": 5, "sta_amo_func": 4, "sta_dest": PREG_W, "sta_issue_sq_idx": SQ_IDX_W,
+    "seq_done": 1,
 }
 OUTPUT_LANES = {
     "fwd_hit": 1, "fwd_sq_ptr": SQ_PTR_W, "fwd_cover": 1, "fwd_data_valid": 1, "fwd_ppn": 44,
@@ -60,11 +63,17 @@ OUTPUT_SCALARS = (
     "tail_ptr", "free", "head_ptr", "data_valid", "committed_empty", "drain_valid",
     "drain_dword", "drain_mask", "drain_data", "sta_replay_valid", "sta_issue_ready",
     "sta_replay_idx", "sta_replay_va", "sta_replay_size", "sta_replay_rob_id", "sta_lq_ptr",
-    "sta_ptr", "sta_ssit_idx", "st_ready",
+    "sta_ptr", "sta_ssit_idx", "st_ready", "sta_issue_kind", "sta_replay_kind",
+    "sta_replay_amo_func", "sta_replay_dest", "sq_head_valid", "sq_head_kind", "sq_head_rob_id",
+    "sq_head_pending", "sq_head_addr_valid", "sq_head_fault", "sq_head_cause", "sq_head_va",
+    "sq_head_dword", "sq_head_size", "sq_head_amo_func", "sq_head_dest", "sq_head_data_valid",
+    "sq_head_data", "sq_barrier_valid", "sq_barrier_ptr",
 )
+STORE_CAUSES = (6, 7, 15)
 RESET_VALUES = {
     "tail_ptr": 0, "free": N, "head_ptr": 0, "data_valid": 0, "committed_empty": 1,
     "drain_valid": 0, "sta_replay_valid": 0, "sta_issue_ready": 1, "st_ready": (1 << N) - 1,
+    "sq_head_valid": 0, "sq_barrier_valid": 0,
 }
 
 
@@ -193,8 +202,8 @@ class Harness:
         if got["drain_valid"] and inputs["drain_ready"]:
             self.cover["drain"] += 1
         head = model.head_slot()
-        if head is not None and model.committed(model.head) and head.kind in (AMO, SC):
-            self.cover["atomic freed at the head"] += 1
+        if head is not None and model.committed(model.head) and head.kind in SEQ_KINDS:
+            self.cover["sequencer entry freed at the head"] += 1
         if got["sta_replay_valid"]:
             self.cover["replay"] += 1
         if inputs["sta_valid"] and inputs["sta_status"] == STA_TLB_MISS and inputs["tlb_refill"]:
@@ -288,13 +297,13 @@ class Script:
             inputs["alloc_rob_id"][lane] = rec["rob"]
             if pcs is not None:
                 inputs["alloc_pc"][lane] = pcs[lane]
-            if kind in (STA, AMO, SC):
+            if kind in ENTRY_KINDS:
                 rec["pos"] = model.tail + used
                 inputs["alloc_valid"][lane] = 1
                 inputs["alloc_ptr"][lane] = model.ptr(rec["pos"])
                 inputs["alloc_lq_ptr"][lane] = self.lq_count % (2 * LQ_N)
                 used += 1
-                pending = rec["pos"]
+                pending = None if kind in NO_STD_KINDS else rec["pos"]
             elif kind == STD:
                 rec["pos"] = pending
                 inputs["std_alloc_valid"][lane] = 1
@@ -309,7 +318,7 @@ class Script:
         return lanes
 
     def sta(self, inputs, pos, status=STA_OK, ppn=0x12345, dword_in_page=0, offset=0,
-            size=3, refill=False):
+            size=3, refill=False, cause=15, amo_func=0, dest=0):
         va = (0xABC0 << 32) | (ppn << 12) | (dword_in_page << 3) | offset
         inputs["sta_valid"] = 1
         inputs["sta_idx"] = pos % N
@@ -318,6 +327,9 @@ class Script:
         inputs["sta_size"] = size
         inputs["sta_dword"] = (ppn << 9) | dword_in_page
         inputs["sta_mask"] = byte_mask(offset, size)
+        inputs["sta_cause"] = cause
+        inputs["sta_amo_func"] = amo_func
+        inputs["sta_dest"] = dest
         if refill:
             inputs["tlb_refill"] = 1
         return va
@@ -354,22 +366,45 @@ class Script:
         self.seq = seq
 
     async def store(self, kind=STA):
-        """Allocate one store with its STD."""
+        """Allocate one entry, with its STD unless it is an LR or a FENCE."""
         inputs = self.h.idle()
-        sta, std = self.alloc(inputs, [kind, STD])
+        if kind in NO_STD_KINDS:
+            sta, std = self.alloc(inputs, [kind])[0], None
+        else:
+            sta, std = self.alloc(inputs, [kind, STD])
         await self.h.cycle(inputs)
         return sta, std
 
+    async def complete(self, sta, limit=60):
+        """Let the SQ drain up to the sequencer entry, then complete it."""
+        h = self.h
+        await h.run_until(lambda: h.model.head == sta["pos"], limit, "sequencer entry at the head",
+                          lambda: {**h.idle(), "drain_ready": 1})
+        inputs = h.idle()
+        inputs["seq_done"] = 1
+        await h.cycle(inputs)
+
     async def commit(self, records):
-        """Retire the STA and STD of the given stores, four lanes a cycle."""
+        """Retire the given entries and their STDs in order, four lanes a
+        cycle. A FENCE, AMO, LR or SC is completed at the head first."""
         lanes = []
+
+        async def retire_all():
+            nonlocal lanes
+            while lanes:
+                inputs = self.h.idle()
+                self.retire(inputs, lanes[:RETIRE_LANES])
+                lanes = lanes[RETIRE_LANES:]
+                await self.h.cycle(inputs)
+
         for sta, std in records:
-            lanes += [(sta["kind"], sta["rob"]), (STD, std["rob"])]
-        while lanes:
-            inputs = self.h.idle()
-            self.retire(inputs, lanes[:RETIRE_LANES])
-            lanes = lanes[RETIRE_LANES:]
-            await self.h.cycle(inputs)
+            if sta["kind"] in SEQ_KINDS:
+                await retire_all()
+                await self.complete(sta)
+            lanes.append((sta["kind"], sta["rob"]))
+            if std is not None:
+                lanes.append((STD, std["rob"]))
+        await retire_all()
 
 
 def expect(condition, message):
@@ -610,31 +645,40 @@ async def wrap_and_age(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def retire_interleavings(dut):
     """STA and STD halves retire in every lane arrangement, and an entry is
-    committed only when both have retired."""
+    committed only when both have retired. LR and FENCE commit at their own
+    retire, AMO and SC with their STD, each after its completion."""
     h = Harness(dut)
     await h.start()
     s = Script(h)
     rng = random.Random(11)
-    for round_number in range(40):
+    for round_number in range(60):
         inputs = h.idle()
         kinds = rng.choice(([STA, STD, STA, STD], [STA, STD, LOAD], [AMO, STD, SC, STD],
-                            [STA, LOAD, STD]))
+                            [STA, LOAD, STD], [LR, FENCE, STA, STD], [FENCE, AMO, STD, LR],
+                            [SC, STD, FENCE]))
         lanes = s.alloc(inputs, kinds)
         await h.cycle(inputs)
-        stores = [r for r in lanes if r["kind"] in (STA, AMO, SC)]
-        for sta in stores:
+        addressed = [r for r in lanes if r["kind"] in (STA, AMO, SC, LR)]
+        for sta in addressed:
             inputs = h.idle()
             s.sta(inputs, sta["pos"], dword_in_page=round_number, offset=0, size=3)
-            s.std(inputs, sta["pos"], round_number)
+            if sta["kind"] != LR:
+                s.std(inputs, sta["pos"], round_number)
             await h.cycle(inputs)
-        # Retire in program order with random lane splits and idle cycles.
-        order = sorted(lanes, key=lambda r: r["seq"])
-        pending = [(r["kind"], r["rob"]) for r in order]
+        # Retire in program order with random lane splits and idle cycles. A
+        # pending entry first drains to the head and is completed there.
+        pending = sorted(lanes, key=lambda r: r["seq"])
         while pending:
-            take = rng.randrange(0, min(RETIRE_LANES, len(pending)) + 1)
             inputs = h.idle()
             inputs["drain_ready"] = int(rng.random() < 0.5)
-            s.retire(inputs, pending[:take])
+            blocked = next((i for i, r in enumerate(pending) if r["kind"] in SEQ_KINDS
+                            and h.model.slot_at(r["pos"]).pending), len(pending))
+            if blocked == 0:
+                inputs["seq_done"] = int(h.model.head == pending[0]["pos"])
+                await h.cycle(inputs)
+                continue
+            take = rng.randrange(0, min(RETIRE_LANES, blocked) + 1)
+            s.retire(inputs, [(r["kind"], r["rob"]) for r in pending[:take]])
             pending = pending[take:]
             await h.cycle(inputs)
         await h.run_until(lambda: h.model.head == h.model.tail, 20, "drain",
@@ -662,16 +706,25 @@ async def drain_backpressure(dut):
     inputs = h.idle()
     load = s.alloc(inputs, [LOAD])[0]
     await h.cycle(inputs)
-    await s.commit(records)
+    # Stores retire in order. An atomic retires only after the sequencer has
+    # completed it at the SQ head.
+    waiting = list(records)
     drained = []
-    for t in range(60):
+    for t in range(80):
         inputs = h.idle()
         inputs["drain_ready"] = int(t >= 10 and t % 3 == 0)
         if t == 30:
             s.search(inputs, 0, load["snapshot"], 7)
+        head = h.model.head_slot()
+        if head is not None and head.pending:
+            inputs["seq_done"] = 1
+        elif waiting and not h.model.slot_at(waiting[0][0]["pos"]).pending:
+            sta, std = waiting.pop(0)
+            s.retire(inputs, [(sta["kind"], sta["rob"]), (STD, std["rob"])])
         got = await h.cycle(inputs)
         if got["drain_valid"] and inputs["drain_ready"]:
             drained.append(got["drain_data"])
+    expect(not waiting and h.model.head == h.model.tail, "stores left in the queue")
     expect(drained == [0x1000, 0x1002, 0x1004, 0x1005], f"drained {drained}")
     expect(h.cover["drain backpressure"] >= 10, "no backpressure seen")
     h.finish(300)
@@ -927,8 +980,10 @@ class Store:
         self.kind = kind
         self.sta_seq = sta_seq
         self.std_seq = None
-        self.sta_state = "new"  # new, pipe, wait, done, fault
+        self.sta_state = "new"  # new, pipe, wait, replay, done, fault
         self.std_written = False
+        self.amo_func = 0
+        self.dest = 0
         self.sta_retired = False
         self.std_retired = False
 
@@ -981,7 +1036,7 @@ class Core:
         now = self.h.cycle_count
         inputs = self.h.idle()
         action = {"retire": [], "flush": None, "alloc": [], "s0": None, "s2": None,
-                  "std": None}
+                  "std": None, "seq_done": None}
 
         # Retire.
         width = rng.randrange(RETIRE_LANES + 1)
@@ -1055,14 +1110,14 @@ class Core:
                 elif roll < 0.9:
                     kind = STA
                 else:
-                    kind = rng.choice((AMO, SC))
-                if kind in (STA, AMO, SC) and used >= model.free:
+                    kind = rng.choice(SEQ_KINDS)
+                if kind in ENTRY_KINDS and used >= model.free:
                     kind = LOAD
                 seq = self.seq + lane
                 inputs["alloc_kind"][lane] = kind
                 inputs["alloc_rob_id"][lane] = self.rob_id(seq)
                 inputs["alloc_pc"][lane] = self.set_rng.choice(self.pcs)
-                if kind in (STA, AMO, SC):
+                if kind in ENTRY_KINDS:
                     store = Store(model.tail + used, kind, seq)
                     if kind == STA and self.set_rng.random() < 0.8:
                         self.plan_link(store.pos, self.set_rng.randrange(3))
@@ -1070,7 +1125,7 @@ class Core:
                     inputs["alloc_ptr"][lane] = model.ptr(store.pos)
                     inputs["alloc_lq_ptr"][lane] = self.lq_count % (2 * LQ_N)
                     used += 1
-                    pending = store
+                    pending = None if kind in NO_STD_KINDS else store
                     action["alloc"].append(Uop(seq, kind, store=store))
                 elif kind == STD:
                     inputs["std_alloc_valid"][lane] = 1
@@ -1086,17 +1141,25 @@ class Core:
         if s2 is not None and not killed(s2.sta_seq):
             replay = s2.sta_state == "replay"
             weights = (knobs.get("ok", 0.72), knobs.get("fault", 0.03), knobs.get("miss", 0.25))
+            if s2.kind in SEQ_KINDS:
+                weights = (0.7, 0.1, 0.2)
             if replay:
                 weights = (0.8, 0.0, 0.2)
             status = rng.choices((STA_OK, STA_FAULT, STA_TLB_MISS), weights)[0]
             offset, size, mask = aligned_access(rng)
             dword = (rng.choice(self.ppns) << 9) | rng.choice(self.offsets)
             va = (rng.getrandbits(20) << 44) | ((dword & 0x1FF) << 3) | offset
+            amo_func, dest = rng.randrange(9), rng.getrandbits(PREG_W)
             if replay:
                 va, size = s2.va, s2.size
                 offset = va & 7
                 mask = byte_mask(offset, size)
                 dword = (rng.choice(self.ppns) << 9) | ((va >> 3) & 0x1FF)
+                amo_func, dest = s2.amo_func, s2.dest
+            inputs["sta_cause"] = rng.choice(STORE_CAUSES) if status == STA_FAULT \
+                else rng.getrandbits(5)
+            inputs["sta_amo_func"] = amo_func
+            inputs["sta_dest"] = dest
             inputs["sta_valid"] = 1
             inputs["sta_idx"] = s2.pos % N
             inputs["sta_status"] = status
@@ -1112,9 +1175,23 @@ class Core:
             action["s0"] = store
         elif rng.random() < knobs.get("issue", 0.6):
             ready = [st for st in self.stores.values()
-                     if st.sta_state == "new" and not killed(st.sta_seq)]
+                     if st.sta_state == "new" and st.kind != FENCE and not killed(st.sta_seq)]
             if ready:
                 action["s0"] = rng.choice(ready)
+        inputs["sta_issue_sq_idx"] = (action["s0"].pos % N if action["s0"] is not None
+                                      else rng.randrange(N))
+
+        # Sequencer: completes the pending head entry once it is the oldest
+        # micro-op in the ROB and has its address and data as its kind needs.
+        head = self.stores.get(model.head)
+        if (head is not None and head.kind in SEQ_KINDS and self.rob and self.rob[0].seq ==
+                head.sta_seq and self.rob[0].complete_at is None and not killed(head.sta_seq)
+                and rng.random() < knobs.get("sequencer", 0.5)):
+            addressed = head.sta_state in ("done", "fault")
+            data = head.std_written or head.kind == LR or head.sta_state == "fault"
+            if head.kind == FENCE or (addressed and data):
+                inputs["seq_done"] = 1
+                action["seq_done"] = self.rob[0]
 
         # STD port.
         if rng.random() < knobs.get("std", 0.45):
@@ -1180,7 +1257,8 @@ class Core:
             self.last_progress = now
         if model.left is not None:
             store = self.stores.pop(model.left)
-            expect(store.sta_retired and store.std_retired, "uncommitted store left")
+            expect(store.sta_retired and (store.std_retired or store.kind in NO_STD_KINDS),
+                   "uncommitted store left")
 
         for uop in action["retire"]:
             self.rob.remove(uop)
@@ -1200,20 +1278,32 @@ class Core:
         if action["s2"] is not None:
             store, status, va, size = action["s2"]
             sta_uop = next(u for u in self.rob if u.seq == store.sta_seq)
+            store.amo_func = inputs["sta_amo_func"]
+            store.dest = inputs["sta_dest"]
+            # The sequencer completes its own kinds.
+            plain = store.kind == STA
             if status == STA_OK:
                 store.sta_state = "done"
                 store.dword = inputs["sta_dword"]
                 store.mask = inputs["sta_mask"]
                 store.offset = va & 7
-                sta_uop.complete_at = now + 2
+                if plain:
+                    sta_uop.complete_at = now + 2
             elif status == STA_FAULT:
                 store.sta_state = "fault"
-                sta_uop.fault = True
-                sta_uop.complete_at = now + 2
+                if plain:
+                    sta_uop.fault = True
+                    sta_uop.complete_at = now + 2
             else:
                 store.sta_state = "wait"
                 store.va = va
                 store.size = size
+        if action["seq_done"] is not None:
+            uop = action["seq_done"]
+            uop.fault = uop.store.sta_state == "fault"
+            uop.complete_at = now
+            self.h.cover["sequencer completion " + ("fault" if uop.fault else str(uop.kind))] += 1
+            self.last_progress = now
         if action["std"] is not None:
             store = action["std"]
             store.std_written = True
@@ -1249,9 +1339,9 @@ class Core:
         # Allocation.
         for uop in action["alloc"]:
             self.rob.append(uop)
-            if uop.kind in (STA, AMO, SC):
+            if uop.kind in ENTRY_KINDS:
                 self.stores[uop.store.pos] = uop.store
-                self.pending_std = uop.store
+                self.pending_std = None if uop.kind in NO_STD_KINDS else uop.store
             elif uop.kind == STD:
                 uop.store.std_seq = uop.seq
                 self.pending_std = None
@@ -1326,8 +1416,10 @@ async def random_run(dut, seed, knobs, reset_rate=0.0, cycles=RANDOM_CYCLES):
 REQUIRED_COVER = ("forward hit", "forward cover", "forward partial", "forward with data",
                   "forward without data", "forward from the S2 write", "drain",
                   "drain backpressure", "replay", "flush removal", "search in a flush cycle",
-                  "atomic freed at the head", "queue across the wrap", "linked store ready",
-                  "linked store waits on its chain", "link to a store whose entry was reused")
+                  "sequencer entry freed at the head", "queue across the wrap", "linked store ready",
+                  "linked store waits on its chain", "link to a store whose entry was reused",
+                  "sequencer completion fault", "sequencer completion 3", "sequencer completion 4",
+                  "sequencer completion 5", "sequencer completion 6")
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")

@@ -12,8 +12,8 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 import runner  # noqa: E402
 
 PARAMETERS = {
-    "large": {"LOAD_PIPES": 2, "LQ_ENTRIES": 64, "SQ_ENTRIES": 48, "ROB_ID_W": 9},
-    "small": {"LOAD_PIPES": 1, "LQ_ENTRIES": 16, "SQ_ENTRIES": 12, "ROB_ID_W": 9},
+    "large": {"LOAD_PIPES": 2, "LQ_ENTRIES": 64, "SQ_ENTRIES": 48, "ROB_ID_W": 9, "PREG_W": 8},
+    "small": {"LOAD_PIPES": 1, "LQ_ENTRIES": 16, "SQ_ENTRIES": 12, "ROB_ID_W": 9, "PREG_W": 8},
 }
 SOURCES = ["rtl/mfl_pkg.sv", "rtl/mfl_store_forward.sv", "rtl/mfl_store_queue.sv"]
 
