@@ -895,6 +895,258 @@ async def tlb_miss_replay(dut):
     h.finish(100)
 
 
+# SEQUENCER ENTRIES
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def sequencer_entries(dut):
+    """Every kind takes its entry and counts against the free count. The head
+    view follows each entry, the STA port reads each kind, FENCE and LR commit
+    at their own retire, AMO and SC with their STD, and none of them drains."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    inputs = h.idle()
+    lanes = s.alloc(inputs, [STA, STD, LR, FENCE])
+    got = await h.cycle(inputs)
+    expect(got["free"] == N, "free count moved in the allocation cycle")
+    inputs = h.idle()
+    lanes += s.alloc(inputs, [AMO, STD, SC, STD])
+    got = await h.cycle(inputs)
+    expect(got["free"] == N - 3, f"free count {got['free']} after STA, LR and FENCE")
+    got = await h.cycle()
+    expect(got["free"] == N - 5, f"free count {got['free']} after AMO and SC")
+    entries = [r for r in lanes if r["kind"] in ENTRY_KINDS]
+    expect([r["pos"] for r in entries] == list(range(5)), "entries not in allocation order")
+    for record in entries:
+        inputs = h.idle()
+        inputs["sta_issue_sq_idx"] = record["pos"] % N
+        got = await h.cycle(inputs)
+        expect(got["sta_issue_kind"] == record["kind"], f"issue kind of {record['kind']}")
+
+    sta, lr, fence, amo, sc = entries
+    stds = {r["pos"]: r for r in lanes if r["kind"] == STD}
+    inputs = h.idle()
+    s.sta(inputs, sta["pos"], dword_in_page=4)
+    s.std(inputs, sta["pos"], 0x44)
+    await h.cycle(inputs)
+    inputs = h.idle()
+    s.sta(inputs, lr["pos"], ppn=0x51, dword_in_page=5, offset=4, size=2, dest=0x35)
+    await h.cycle(inputs)
+    inputs = h.idle()
+    s.sta(inputs, amo["pos"], ppn=0x52, dword_in_page=6, amo_func=7, dest=0x9C)
+    s.std(inputs, amo["pos"], 0xA0A0)
+    await h.cycle(inputs)
+    inputs = h.idle()
+    s.sta(inputs, sc["pos"], ppn=0x53, dword_in_page=7, offset=4, size=2, dest=0x11)
+    s.std(inputs, sc["pos"], 0x5C5C)
+    got = await h.cycle(inputs)
+    expect(got["sq_head_valid"] and got["sq_head_kind"] == STA and not got["sq_head_pending"],
+           "store not at the head")
+    expect(got["sq_barrier_valid"] and got["sq_barrier_ptr"] == h.model.ptr(lr["pos"]),
+           "barrier does not name the LR")
+
+    # The store drains, then each sequencer entry reaches the head.
+    await s.commit([(sta, stds[sta["pos"]])])
+    drained = 0
+    for record, address in ((lr, (0x51 << 9) | 5), (fence, None), (amo, (0x52 << 9) | 6),
+                            (sc, (0x53 << 9) | 7)):
+        got = await h.run_until(lambda: h.model.head == record["pos"], 10, "entry at the head",
+                                lambda: {**h.idle(), "drain_ready": 1})
+        inputs = h.idle()
+        inputs["drain_ready"] = 1
+        got = await h.cycle(inputs)
+        drained += got["drain_valid"]
+        expect(got["sq_head_kind"] == record["kind"] and got["sq_head_pending"] == 1
+               and got["sq_head_rob_id"] == record["rob"], f"head view of {record['kind']}")
+        expect(got["sq_barrier_ptr"] == h.model.ptr(record["pos"]), "barrier not at the head")
+        expect(got["sq_head_addr_valid"] == int(address is not None), "address-valid wrong")
+        if address is not None:
+            expect(got["sq_head_dword"] == address, "head dword wrong")
+        std = stds.get(record["pos"])
+        lanes_to_retire = [(record["kind"], record["rob"])]
+        if std is not None:
+            lanes_to_retire.append((STD, std["rob"]))
+        inputs = h.idle()
+        inputs["seq_done"] = 1
+        await h.cycle(inputs)
+        inputs = h.idle()
+        s.retire(inputs, lanes_to_retire)
+        await h.cycle(inputs)
+        got = await h.cycle({**h.idle(), "drain_ready": 1})
+        expect(got["committed_empty"] == 0 and got["drain_valid"] == 0,
+               f"committed {record['kind']} not freed without a drain")
+    got = await h.cycle()
+    got = await h.cycle()
+    expect(got["free"] == N and got["sq_head_valid"] == 0 and got["sq_barrier_valid"] == 0,
+           "queue not empty after the sequencer entries")
+    expect(drained == 0, "a sequencer entry drained")
+    h.finish(500)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def sequencer_head_view(dut):
+    """A faulted entry shows its cause and whole VA, a translated one its
+    dword, page offset, size, function, destination and STD data. A DTLB miss
+    of an AMO replays with its kind, function and destination."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    amo, amo_std = await s.store(AMO)
+    lr, _ = await s.store(LR)
+    sc, sc_std = await s.store(SC)
+    inputs = h.idle()
+    va = s.sta(inputs, amo["pos"], status=STA_TLB_MISS, ppn=0x77, dword_in_page=0x1F0, offset=4,
+               size=2, amo_func=8, dest=0xE1, refill=True)
+    s.std(inputs, amo["pos"], 0x1234_5678_9ABC_DEF0)
+    await h.cycle(inputs)
+    await h.cycle()
+    got = await h.cycle()
+    expect(got["sta_replay_valid"] and got["sta_replay_kind"] == AMO and
+           got["sta_replay_amo_func"] == 8 and got["sta_replay_dest"] == 0xE1 and
+           got["sta_replay_va"] == va, "AMO replay lost its kind, function or destination")
+    got = await h.cycle()
+    expect(got["sq_head_addr_valid"] == 0, "AMO in replay shows an address")
+    inputs = h.idle()
+    s.sta(inputs, amo["pos"], ppn=0x78, dword_in_page=0x1F0, offset=4, size=2, amo_func=8,
+          dest=0xE1)
+    got = await h.cycle(inputs)
+    got = await h.cycle()
+    expect(got["sq_head_addr_valid"] and not got["sq_head_fault"], "AMO address not written")
+    expect(got["sq_head_dword"] == (0x78 << 9) | 0x1F0, "AMO dword wrong")
+    expect(got["sq_head_va"] == (0x1F0 << 3) | 4, f"page offset {got['sq_head_va']:#x}")
+    expect(got["sq_head_size"] == 2 and got["sq_head_amo_func"] == 8 and
+           got["sq_head_dest"] == 0xE1, "AMO size, function or destination wrong")
+    expect(got["sq_head_data_valid"] and got["sq_head_data"] == 0x1234_5678_9ABC_DEF0,
+           "AMO operand wrong")
+    await s.commit([(amo, amo_std)])
+
+    # The LR faults: cause and whole VA for the exception.
+    for cause in (6, 13 ^ 2, 7):
+        inputs = h.idle()
+        va = s.sta(inputs, lr["pos"], status=STA_FAULT, ppn=0x9999, dword_in_page=3, offset=1,
+                   size=2, cause=cause, dest=0x42)
+        got = await h.cycle(inputs)
+        got = await h.cycle()
+        expect(got["sq_head_kind"] == LR and got["sq_head_fault"] == 1 and
+               got["sq_head_addr_valid"] == 1, "LR fault not shown")
+        expect(got["sq_head_cause"] == cause and got["sq_head_va"] == va,
+               f"cause {got['sq_head_cause']} or VA {got['sq_head_va']:#x} of the fault wrong")
+        # The ROB flushes the faulted LR and sends it again.
+        inputs = h.idle()
+        s.flush(inputs, lr["seq"])
+        await h.cycle(inputs)
+        got = await h.cycle()
+        expect(got["sq_head_valid"] == 0 and got["free"] == N, "flush did not remove the LR")
+        lr, _ = await s.store(LR)
+    h.finish(200)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def sequencer_barrier_pointer(dut):
+    """The barrier pointer names the oldest pending entry two cycles after
+    allocation, moves on two cycles after a completion, follows the wrap and
+    drops entries removed by a flush."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    rng = random.Random(5)
+    for lap in range(3):
+        # Move the head to a random place so that the entries cross the wrap.
+        while h.model.tail % N != (N - 2 + lap) % N:
+            record = await s.store()
+            inputs = h.idle()
+            s.sta(inputs, record[0]["pos"], dword_in_page=lap)
+            s.std(inputs, record[0]["pos"], lap)
+            await h.cycle(inputs)
+            await s.commit([record])
+            await h.run_until(lambda: h.model.head == h.model.tail, 10, "drain",
+                              lambda: {**h.idle(), "drain_ready": 1})
+        records = []
+        inputs = h.idle()
+        lanes = s.alloc(inputs, [STA, STD, FENCE, LR])
+        records += [(lanes[0], lanes[1]), (lanes[2], None), (lanes[3], None)]
+        got = await h.cycle(inputs)
+        expect(got["sq_barrier_valid"] == 0, "barrier before allocation")
+        inputs = h.idle()
+        lanes = s.alloc(inputs, [AMO, STD, FENCE])
+        s.sta(inputs, records[0][0]["pos"], dword_in_page=lap)
+        s.std(inputs, records[0][0]["pos"], lap)
+        records += [(lanes[0], lanes[1]), (lanes[2], None)]
+        got = await h.cycle(inputs)
+        expect(got["sq_barrier_valid"] == 0, "barrier one cycle after allocation")
+        got = await h.cycle()
+        fence = records[1][0]
+        expect(got["sq_barrier_valid"] == 1 and got["sq_barrier_ptr"] == h.model.ptr(fence["pos"]),
+               "barrier two cycles after allocation")
+        if h.model.ptr(fence["pos"]) >> SQ_IDX_W != h.model.ptr(records[-1][0]["pos"]) >> SQ_IDX_W:
+            h.cover["pending entries across the wrap"] += 1
+
+        # Complete the FENCE at the head: the pointer moves to the LR.
+        await s.commit(records[:1])
+        await s.complete(fence)
+        got = await h.cycle()
+        expect(got["sq_barrier_ptr"] == h.model.ptr(fence["pos"]), "barrier moved too early")
+        inputs = h.idle()
+        s.retire(inputs, [(FENCE, fence["rob"])])
+        got = await h.cycle(inputs)
+        lr = records[2][0]
+        expect(got["sq_barrier_ptr"] == h.model.ptr(lr["pos"]), "barrier did not move on")
+
+        # Flush from the AMO or from the LR.
+        victim = rng.choice((records[2], records[3]))[0]
+        inputs = h.idle()
+        s.flush(inputs, victim["seq"])
+        await h.cycle(inputs)
+        await h.cycle()
+        got = await h.cycle()
+        if victim is lr:
+            expect(got["sq_barrier_valid"] == 0, "barrier after its entries were flushed")
+        else:
+            expect(got["sq_barrier_valid"] == 1 and got["sq_barrier_ptr"] == h.model.ptr(lr["pos"]),
+                   "barrier lost the LR older than the flush")
+            inputs = h.idle()
+            s.flush(inputs, lr["seq"])
+            await h.cycle(inputs)
+    expect(h.cover["pending entries across the wrap"] > 0, "no pending entries across the wrap")
+    h.finish(300)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def atomic_entries_never_forward(dut):
+    """Design-review finding 10: an AMO, SC or LR entry with its address and
+    data is never selected by a younger load, also in the cycle its address is
+    written, and the select passes over it to an older store."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    older, older_std = await s.store()
+    inputs = h.idle()
+    s.sta(inputs, older["pos"], ppn=0x10, dword_in_page=0x42)
+    s.std(inputs, older["pos"], 0x0BAD)
+    await h.cycle(inputs)
+    for kind in (AMO, SC, LR):
+        sta, std = await s.store(kind)
+        inputs = h.idle()
+        load = s.alloc(inputs, [LOAD])[0]
+        await h.cycle(inputs)
+        if std is not None:
+            inputs = h.idle()
+            s.std(inputs, sta["pos"], 0xFFFF_0000 + kind)
+            await h.cycle(inputs)
+        # Search in the cycle of the address write, then after it.
+        for when in ("write", "after"):
+            inputs = h.idle()
+            if when == "write":
+                s.sta(inputs, sta["pos"], ppn=0x10, dword_in_page=0x42, amo_func=1, dest=kind)
+            s.search(inputs, 0, load["snapshot"], 0x42)
+            await h.cycle(inputs)
+            got = await h.cycle()
+            expect(got["fwd_hit"][0] == 1 and got["fwd_sq_ptr"][0] == h.model.ptr(older["pos"]),
+                   f"load selected the {kind} entry ({when}) instead of the older store")
+            expect(got["fwd_data"][0] == 0x0BAD, "data of the older store not forwarded")
+    h.finish(100)
+
+
 # RANDOM TRAFFIC
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
