@@ -395,12 +395,15 @@ module mfl_store_queue
   // entry shows its page offset in the VA's low bits, which is all the
   // sequencer takes from the VA of an access that did not fault.
   logic [SQ_ENTRIES-1:0] seq_done_write;
+  logic [      VA_W-1:0] head_offset_va;
 
   always_comb begin
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       seq_done_write[entry] = i_seq_done && head_idx == SQ_IDX_W'(entry);
     end
   end
+
+  assign head_offset_va = VA_W'({addr_r[head_idx][DWORD_IN_PAGE_W-1:0], byte_offset_r[head_idx]});
 
   assign o_sq_head_valid = valid_r[head_idx];
   assign o_sq_head_kind = kind_r[head_idx];
@@ -409,8 +412,7 @@ module mfl_store_queue
   assign o_sq_head_addr_valid = addr_valid_r[head_idx] || fault_r[head_idx];
   assign o_sq_head_fault = fault_r[head_idx];
   assign o_sq_head_cause = cause_r[head_idx];
-  assign o_sq_head_va         = fault_r[head_idx] ? addr_r[head_idx] :
-      VA_W'({addr_r[head_idx][DWORD_IN_PAGE_W-1:0], byte_offset_r[head_idx]});
+  assign o_sq_head_va = fault_r[head_idx] ? addr_r[head_idx] : head_offset_va;
   assign o_sq_head_dword = addr_r[head_idx][DWORD_ADDR_W-1:0];
   assign o_sq_head_size = size_r[head_idx];
   assign o_sq_head_amo_func = amo_func_r[head_idx];
