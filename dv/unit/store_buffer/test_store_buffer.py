@@ -97,6 +97,7 @@ class Harness:
         dut.i_mshr_busy.value = 0
         dut.i_line_event_valid.value = 0
         dut.i_line_event_line.value = 0
+        dut.i_seq_csb_close.value = 0
 
     def offer(self, line, dword, mask):
         """Next store for the drain port, held until accepted."""
@@ -113,7 +114,7 @@ class Harness:
             array.append(self.controller.array.get(base + b))
         return golden, array
 
-    async def step(self, searches=(), ready=None, event_line=None):
+    async def step(self, searches=(), ready=None, event_line=None, close=False):
         """One clock. `searches` lists doubleword addresses, one per pipe or None."""
         dut = self.dut
         ctl = self.controller
@@ -142,6 +143,7 @@ class Harness:
         dut.i_mshr_busy.value = ctl.mshr_busy_bits()
         dut.i_line_event_valid.value = int(event_line is not None)
         dut.i_line_event_line.value = event_line or 0
+        dut.i_seq_csb_close.value = int(close)
         await ReadOnly()
 
         # Searches of the previous cycle
@@ -423,3 +425,44 @@ async def reset_under_traffic(dut):
     await harness.step(ready=True)
     assert harness.drain_store is None, "store not taken in the first cycle after reset"
     await harness.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def barrier_close_until_empty(dut):
+    """While i_seq_csb_close is high every open entry closes and is written,
+    oldest first, also an entry behind an older one of its line and entries
+    taken by stores that keep arriving, until the buffer is empty."""
+    harness, rng = make(dut, 18, retry_rate=0.0)
+    await harness.start()
+    lines = [rng.getrandbits(LINE_ADDR_W) for _ in range(8)]
+
+    # Three lines with one partial store each stay open, well below their limit
+    for line in lines[:3]:
+        harness.offer(line, 1, 0x0F)
+        await harness.step(ready=True)
+    assert not harness.writes, "an entry was written before the barrier"
+
+    # Close: each open line is written within a few cycles, in allocation order
+    first_write = {}
+    start = harness.cycle
+    arriving = [(lines[0], 2), (lines[3], 0), (lines[4], 5), (lines[3], 6), (lines[0], 7)]
+    for cycle in range(40):
+        if harness.drain_store is None and cycle % 2 == 0 and arriving:
+            line, dword = arriving.pop(0)
+            harness.offer(line, dword, 0xFF)
+        await harness.step(ready=True, close=True)
+        for write in harness.writes:
+            first_write.setdefault(write.line, write.cycle)
+        if harness.drain_store is None and not arriving and int(dut.o_empty.value):
+            break
+    else:
+        raise AssertionError("buffer not empty 40 cycles into the barrier")
+    order = sorted(first_write, key=first_write.get)
+    assert order[:3] == lines[:3], "open entries not written oldest first"
+    assert set(order) == set(lines[:5]), "a line of the barrier was not written"
+    assert max(first_write[line] for line in lines[:3]) - start <= 4, (
+        "open entries not closed at once")
+    assert sum(1 for w in harness.writes if w.line == lines[0]) >= 2, (
+        "the store behind the first line's entry was not written")
+    await harness.finish()
+    dut._log.info("writes %s", [(w.cycle, hex(w.line)) for w in harness.writes])
