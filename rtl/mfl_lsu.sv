@@ -319,6 +319,22 @@ module mfl_lsu
   logic [      MSHRS-1:0] mshr_busy;
 
   // SEQUENCER AND ATOMICS
+  logic                           sq_head_valid;
+  uop_kind_e                      sq_head_kind;
+  logic       [     ROB_ID_W-1:0] sq_head_rob_id;
+  logic                           sq_head_pending;
+  logic                           sq_head_addr_valid;
+  logic                           sq_head_fault;
+  exc_cause_e                     sq_head_cause;
+  logic       [         VA_W-1:0] sq_head_va;
+  logic       [ DWORD_ADDR_W-1:0] sq_head_dword;
+  mem_size_e                      sq_head_size;
+  amo_func_e                      sq_head_amo_func;
+  logic       [       PREG_W-1:0] sq_head_dest;
+  logic                           sq_head_data_valid;
+  logic       [         XLEN-1:0] sq_head_data;
+  logic                           sq_barrier_valid;
+  logic       [     SQ_PTR_W-1:0] sq_barrier_ptr;
   logic                         seq_done;
   logic                         seq_csb_close;
   logic                         atom_req_valid;
@@ -468,8 +484,8 @@ module mfl_lsu
       .o_replay_idx          (lq_replay_idx),
       .i_seq_slot_req        (seq_slot_req),
       .o_seq_slot_grant      (lq_seq_slot_grant),
-      .i_sq_barrier_valid    (1'b0),
-      .i_sq_barrier_ptr      ('0),
+      .i_sq_barrier_valid    (sq_barrier_valid),
+      .i_sq_barrier_ptr      (sq_barrier_ptr),
       .i_rd_idx              (lq_rd_idx),
       .o_rd_rob_id           (lq_rd_rob_id),
       .o_rd_ptr              (lq_rd_ptr),
@@ -561,8 +577,8 @@ module mfl_lsu
         .i_lq_rd_ppn            (lq_rd_ppn[pipe]),
         .i_flush_valid          (i_flush_valid),
         .i_flush_rob_id         (i_flush_rob_id),
-        .i_sq_barrier_valid     (1'b0),
-        .i_sq_barrier_ptr       ('0),
+        .i_sq_barrier_valid     (sq_barrier_valid),
+        .i_sq_barrier_ptr       (sq_barrier_ptr),
         .o_tlb_req_valid        (tlb_req_valid[pipe]),
         .o_tlb_req_vpn          (o_tlb_req_vpn[pipe]),
         .i_tlb_resp_hit         (i_tlb_resp_hit[pipe]),
@@ -704,23 +720,6 @@ module mfl_lsu
   );
 
   // STORE QUEUE
-  logic                           sq_head_valid;
-  uop_kind_e                      sq_head_kind;
-  logic       [     ROB_ID_W-1:0] sq_head_rob_id;
-  logic                           sq_head_pending;
-  logic                           sq_head_addr_valid;
-  logic                           sq_head_fault;
-  exc_cause_e                     sq_head_cause;
-  logic       [         VA_W-1:0] sq_head_va;
-  logic       [ DWORD_ADDR_W-1:0] sq_head_dword;
-  mem_size_e                      sq_head_size;
-  amo_func_e                      sq_head_amo_func;
-  logic       [       PREG_W-1:0] sq_head_dest;
-  logic                           sq_head_data_valid;
-  logic       [         XLEN-1:0] sq_head_data;
-  logic                           sq_barrier_valid;
-  logic       [     SQ_PTR_W-1:0] sq_barrier_ptr;
-
   mfl_store_queue #(
       .LOAD_PIPES(LOAD_PIPES),
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -805,7 +804,7 @@ module mfl_lsu
       .o_sq_head_dest     (sq_head_dest),
       .o_sq_head_data_valid(sq_head_data_valid),
       .o_sq_head_data     (sq_head_data),
-      .i_seq_done         (1'b0),
+      .i_seq_done         (seq_done),
       .o_sq_barrier_valid (sq_barrier_valid),
       .o_sq_barrier_ptr   (sq_barrier_ptr),
       .o_drain_valid      (drain_valid),
@@ -846,7 +845,7 @@ module mfl_lsu
       .i_mshr_busy        (mshr_busy),
       .i_line_event_valid (line_event_valid),
       .i_line_event_line  (line_event_line),
-      .i_seq_csb_close    (1'b0),
+      .i_seq_csb_close    (seq_csb_close),
       .o_empty            (csb_empty)
   );
 
@@ -952,20 +951,20 @@ module mfl_lsu
       .i_rob_head_rob_id   (i_rob_head_rob_id),
       .i_flush_valid       (i_flush_valid),
       .i_flush_rob_id      (i_flush_rob_id),
-      .i_sq_head_valid     (1'b0),
-      .i_sq_head_kind      (UOP_FENCE),
-      .i_sq_head_rob_id    ('0),
-      .i_sq_head_pending   (1'b0),
-      .i_sq_head_addr_valid(1'b0),
-      .i_sq_head_fault     (1'b0),
-      .i_sq_head_cause     (EXC_STORE_MISALIGNED),
-      .i_sq_head_va        ('0),
-      .i_sq_head_dword     ('0),
-      .i_sq_head_size      (SIZE_D),
-      .i_sq_head_amo_func  (AMO_SWAP),
-      .i_sq_head_dest      ('0),
-      .i_sq_head_data_valid(1'b0),
-      .i_sq_head_data      ('0),
+      .i_sq_head_valid     (sq_head_valid),
+      .i_sq_head_kind      (sq_head_kind),
+      .i_sq_head_rob_id    (sq_head_rob_id),
+      .i_sq_head_pending   (sq_head_pending),
+      .i_sq_head_addr_valid(sq_head_addr_valid),
+      .i_sq_head_fault     (sq_head_fault),
+      .i_sq_head_cause     (sq_head_cause),
+      .i_sq_head_va        (sq_head_va),
+      .i_sq_head_dword     (sq_head_dword),
+      .i_sq_head_size      (sq_head_size),
+      .i_sq_head_amo_func  (sq_head_amo_func),
+      .i_sq_head_dest      (sq_head_dest),
+      .i_sq_head_data_valid(sq_head_data_valid),
+      .i_sq_head_data      (sq_head_data),
       .o_seq_done          (seq_done),
       .i_csb_empty         (csb_empty),
       .o_seq_csb_close     (seq_csb_close),
