@@ -141,7 +141,8 @@ Store pipe
 Stage  Work
 =====  ======================================================================
 S0     Issue or DTLB-miss replay enters. AGU, misaligned check.
-S1     DTLB request.
+S1     DTLB request, from flops. A flush in S1 does not withdraw it, and the
+       answer of a removed STA is ignored.
 S2     DTLB response. SQ entry written at the end of the cycle (address and
        byte mask, a fault, or a DTLB miss with the VA kept for the replay).
 S3     LQ search for younger executed loads, oldest violator to the
@@ -151,7 +152,12 @@ S4     Completion to the ROB from flops, in the cycle the violation request
 =====  ======================================================================
 
 An STD writes its entry's data in its issue cycle and completes one cycle
-later.
+later. The address of an LR, SC or AMO leaves the pipe after its S2 write: it
+writes the fault cause, the VA, the AMO function and the destination into its
+entry and has no LQ search and no completion. Its DTLB request asks for store
+permission except for an LR. An STD retires into the entry of the nearest
+earlier retired STA, SC or AMO, because an STD always follows its store with
+no SQ entry between them.
 
 Store-load ordering
 -------------------
@@ -246,7 +252,9 @@ when more than half the entries are in use, or when it has been open for 16
 cycles (design-review finding 9). An entry behind an older one stays open and
 merges until the older write is done, because it could not be sent before
 then anyway. A line event from the controller closes every open entry of that
-line one cycle after the event.
+line one cycle after the event. While the sequencer holds ``seq_csb_close``
+every open entry closes, also one behind an older entry of its line, and the
+entries are written oldest first.
 
 The write request is registered one cycle ahead and held until accepted. It
 names the oldest closed entry that is not behind another one. The younger
@@ -626,7 +634,10 @@ younger than that pointer is held and, if it reaches E2, sleeps with
 WAIT_BARRIER until the pointer no longer covers it. The flops lag allocation
 by two cycles, and a load allocated with the barrier reaches E2 three cycles
 after allocation at the earliest, so the E2 check catches a load that was
-issued before its hold bit rose.
+issued before its hold bit rose. They also lag a completion and a flush by two
+cycles, which can hold a load one cycle longer than needed. A load allocated
+while the flops show a barrier is held from the next cycle, and a sleeping
+load wakes in the cycle after the flops stop covering it.
 
 The sequencer works on the SQ head only. It starts when the head is pending,
 its ROB id is at the ROB head, and the CSB is empty (an atomic at the SQ head
@@ -694,7 +705,8 @@ Signal (source to destinations)     Width                       Meaning
 ``sq_head_addr_valid``              1                           address written (translated or faulted),
 ``sq_head_fault``                   1                           address faulted,
 ``sq_head_cause``                   5                           with this store cause (6, 7 or 15),
-``sq_head_va``                      ``VA_W``                    virtual address,
+``sq_head_va``                      ``VA_W``                    virtual address if faulted, else the page
+                                                                offset with the upper bits zero,
 ``sq_head_dword``                   ``DWORD_ADDR_W``            physical dword address,
 ``sq_head_size``                    2                           access size,
 ``sq_head_amo_func``                4                           AMO function,
