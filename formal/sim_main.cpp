@@ -73,6 +73,7 @@ void drive(Top& top) {
   top.i_pick_mshr_busy = pick(4);
   top.i_pick_event_valid = chance(5);
   top.i_pick_event_line = near_dword() >> 3;
+  top.i_pick_csb_close = chance(3);
   top.i_pick_search_valid = chance(70);
   top.i_pick_watch_dword = near_dword();
   top.i_pick_watch_lane = pick(8);
