@@ -15,8 +15,7 @@ module mfl_l1d_ctrl
     localparam int CSB_IDX_W     = $clog2(CSB_ENTRIES),
     localparam int WB_IDX_W      = (WB_BUFFERS > 1) ? $clog2(WB_BUFFERS) : 1,
     localparam int PROBE_IDX_W   = $clog2(PROBE_ENTRIES),
-    localparam int REQ_IDX_W     = (LQ_IDX_W > CSB_IDX_W) ? LQ_IDX_W : CSB_IDX_W,
-    localparam int WINDOW_W      = $clog2(LR_WINDOW_CYCLES + 1)
+    localparam int REQ_IDX_W     = (LQ_IDX_W > CSB_IDX_W) ? LQ_IDX_W : CSB_IDX_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -234,7 +233,6 @@ module mfl_l1d_ctrl
   logic      [  SET_IDX_W-1:0] c3_rd_set_r;
   logic      [   WB_IDX_W-1:0] c3_rd_buffer_r;
   logic                        c3_probe_r;
-  logic                        c3_atom_r;
   logic      [PROBE_IDX_W-1:0] c3_probe_entry_r;
 
   logic                        c4_wb_valid_r;
@@ -242,23 +240,24 @@ module mfl_l1d_ctrl
   logic                        c4_probe_valid_r;
   logic      [PROBE_IDX_W-1:0] c4_probe_entry_r;
 
-  // ATOMIC REQUEST AND ITS STAGES
-  uop_kind_e                   atom_kind_r;
-  logic      [DWORD_BYTES-1:0] atom_mask_r;
-  amo_func_e                   atom_func_r;
-  logic      [       XLEN-1:0] atom_data_r;
-  logic      [ BANK_IDX_W-1:0] atom_bank_r;
-  logic      [  WAY_IDX_W-1:0] atom_way_r;
-  logic                        atom_write_r;  // AMO or succeeding SC
-  logic                        atom_cancel_r;
-  logic                        c4_atom_r;
-  logic                        c5_atom_r;
-  logic                        wr_atom_r;
-  logic      [       XLEN-1:0] atom_old_r;
-  logic      [       XLEN-1:0] atom_new_r;
-  logic      [       XLEN-1:0] atom_new;
-  logic                        atom_fill_collision;
-  logic                        atom_finish;
+  // ATOMIC AND RESERVATION
+  logic                        atom_busy;
+  uop_kind_e                   atom_kind;
+  logic                        atom_hold;
+  logic      [  SET_IDX_W-1:0] atom_held_set;
+  logic                        c3_atom;
+  logic                        atom_writing;
+  logic      [  WAY_IDX_W-1:0] atom_wr_way;
+  logic      [  SET_IDX_W-1:0] atom_wr_set;
+  logic      [     LINE_W-1:0] atom_wr_data;
+  logic      [ LINE_BYTES-1:0] atom_wr_mask;
+  logic                        resv_match;
+  logic                        resv_valid;
+  logic      [LINE_ADDR_W-1:0] resv_line;
+  logic      [  WAY_IDX_W-1:0] resv_way;
+  logic                        resv_clear;
+  logic                        window_open;
+  logic      [   L1D_WAYS-1:0] window_ways;
 
   // ARBITER
   // Priority: fill completion, the oldest load's miss, a probe, deferred
@@ -284,9 +283,6 @@ module mfl_l1d_ctrl
   logic      [  SET_IDX_W-1:0] pick_set;
   logic      [  SET_IDX_W-1:0] atom_set;
   logic                        pick_atom;
-  logic                        atom_busy_r;  // from acceptance to the answer
-  logic                        atom_hold;  // past C2 and before its write
-  logic      [  SET_IDX_W-1:0] atom_set_r;
 
   // An atomic keeps its set busy past C2 until its write is done.
   function automatic logic set_busy(input logic [SET_IDX_W-1:0] set, input logic c1_valid,
@@ -310,7 +306,7 @@ module mfl_l1d_ctrl
       c2_valid_r,
       c2_line_r[SET_IDX_W-1:0],
       atom_hold,
-      atom_set_r
+      atom_held_set
   );
   assign wbread_go = i_wbread_req_valid && !set_busy(
       wbread_set,
@@ -319,7 +315,7 @@ module mfl_l1d_ctrl
       c2_valid_r,
       c2_line_r[SET_IDX_W-1:0],
       atom_hold,
-      atom_set_r
+      atom_held_set
   );
   assign miss_go = i_miss_req_valid && !set_busy(
       miss_set,
@@ -328,7 +324,7 @@ module mfl_l1d_ctrl
       c2_valid_r,
       c2_line_r[SET_IDX_W-1:0],
       atom_hold,
-      atom_set_r
+      atom_held_set
   );
   assign csb_go = i_csb_wr_valid && !set_busy(
       csb_set,
@@ -337,7 +333,7 @@ module mfl_l1d_ctrl
       c2_valid_r,
       c2_line_r[SET_IDX_W-1:0],
       atom_hold,
-      atom_set_r
+      atom_held_set
   );
   assign probe_go = i_probe_req_valid && !set_busy(
       probe_set,
@@ -346,19 +342,19 @@ module mfl_l1d_ctrl
       c2_valid_r,
       c2_line_r[SET_IDX_W-1:0],
       atom_hold,
-      atom_set_r
+      atom_held_set
   );
 
   // The atomic port is ready whenever the atomic would win, so ready does not
   // depend on its valid.
-  assign o_atom_req_ready = !atom_busy_r && !fill_go && !set_busy(
+  assign o_atom_req_ready = !atom_busy && !fill_go && !set_busy(
       atom_set,
       c1_valid_r,
       c1_line_r[SET_IDX_W-1:0],
       c2_valid_r,
       c2_line_r[SET_IDX_W-1:0],
       1'b0,
-      atom_set_r
+      atom_held_set
   );
   assign pick_atom = i_atom_req_valid && o_atom_req_ready;
 
@@ -440,26 +436,9 @@ module mfl_l1d_ctrl
   end
 
   // C1 LOOKUP
-  // While the LR window is open the reserved line's way is kept from victims
-  // and counts as reserved for the spare-way rule.
-  logic [   L1D_WAYS-1:0] c1_hit_ways;
-  logic [  WAY_IDX_W-1:0] c1_hit_way;
-  logic [   L1D_WAYS-1:0] c1_open_ways;
-  logic                   resv_valid_r;
-  logic [LINE_ADDR_W-1:0] resv_line_r;
-  logic [  WAY_IDX_W-1:0] resv_way_r;
-  logic [   WINDOW_W-1:0] window_r;
-  logic                   window_open;
-  logic [   L1D_WAYS-1:0] window_ways;
-
-  assign window_open = resv_valid_r && (window_r != '0);
-
-  always_comb begin
-    window_ways = '0;
-    if (window_open && resv_line_r[SET_IDX_W-1:0] == c1_line_r[SET_IDX_W-1:0]) begin
-      window_ways[resv_way_r] = 1'b1;
-    end
-  end
+  logic [ L1D_WAYS-1:0] c1_hit_ways;
+  logic [WAY_IDX_W-1:0] c1_hit_way;
+  logic [ L1D_WAYS-1:0] c1_open_ways;
 
   assign o_lookup_reserved = i_mshr_lookup_reserved | window_ways;
   assign c1_open_ways = ~o_lookup_reserved;
@@ -525,8 +504,6 @@ module mfl_l1d_ctrl
   logic                            c2_wbread;
   logic                            c2_probe;
   logic                            c2_atom;
-  logic                            resv_match;
-  logic                            atom_writing;
   logic                            atom_quick_valid;
   atom_status_e                    atom_quick_status;
   logic           [MSHR_IDX_W-1:0] atom_quick_mshr;
@@ -554,7 +531,6 @@ module mfl_l1d_ctrl
   assign c2_wbread = c2_valid_r && c2_op_r == OP_WBREAD;
   assign c2_probe  = c2_valid_r && c2_op_r == OP_PROBE;
   assign c2_atom   = c2_valid_r && c2_op_r == OP_ATOM;
-  assign resv_match = resv_valid_r && (resv_line_r == c2_line_r);
 
   mfl_l1d_decide #(
       .L1D_WAYS(L1D_WAYS),
@@ -568,7 +544,7 @@ module mfl_l1d_ctrl
       .i_wbread            (c2_wbread),
       .i_probe             (c2_probe),
       .i_atom              (c2_atom),
-      .i_atom_kind         (atom_kind_r),
+      .i_atom_kind         (atom_kind),
       .i_resv_match        (resv_match),
       .i_atom_writing      (atom_writing),
       .i_line              (c2_line_r),
@@ -646,7 +622,6 @@ module mfl_l1d_ctrl
     if (!i_rst_n) begin
       c3_rd_valid_r       <= 1'b0;
       c3_probe_r          <= 1'b0;
-      c3_atom_r           <= 1'b0;
       c4_wb_valid_r       <= 1'b0;
       c4_probe_valid_r    <= 1'b0;
       o_miss_resp_valid   <= 1'b0;
@@ -654,8 +629,7 @@ module mfl_l1d_ctrl
     end else begin
       c3_rd_valid_r       <= wb_alloc_valid || probe_data_read || atom_run;
       c3_probe_r          <= probe_data_read;
-      c3_atom_r           <= atom_run;
-      c4_wb_valid_r       <= c3_rd_valid_r && !c3_probe_r && !c3_atom_r;
+      c4_wb_valid_r       <= c3_rd_valid_r && !c3_probe_r && !c3_atom;
       c4_probe_valid_r    <= c3_rd_valid_r && c3_probe_r;
       o_miss_resp_valid   <= miss_resp_valid;
       o_csb_wr_resp_valid <= csb_resp_valid;
@@ -711,64 +685,64 @@ module mfl_l1d_ctrl
     end
   end
 
-  // ATOMIC REQUEST
-  // One atomic is in the controller at a time, so its fields are kept here
-  // from acceptance to its answer instead of moving down the pipeline.
-  always_ff @(posedge i_clk) begin
-    if (pick_atom) begin
-      atom_kind_r <= i_atom_req_kind;
-      atom_mask_r <= i_atom_req_mask;
-      atom_func_r <= (i_atom_req_kind == UOP_SC) ? AMO_SWAP : i_atom_req_func;
-      atom_data_r <= i_atom_req_data;
-      atom_bank_r <= i_atom_req_dword[BANK_IDX_W-1:0];
-      atom_set_r  <= atom_set;
-    end
-    if (c2_atom) begin
-      atom_way_r   <= c2_hit_way_r;
-      atom_write_r <= atom_modify;
-    end
-  end
-
-  // ATOMIC READ, FUNCTION AND WRITE
-  // The dword is read in C3 like a victim, registered in C4 and its new
-  // value registered after the function in C5, the perform cycle. The write
-  // follows from the next cycle, after any fill beat on the same data RAM.
-  assign atom_hold = c3_atom_r || c4_atom_r || c5_atom_r || wr_atom_r;
-  assign atom_fill_collision = i_fill_wr_valid && (i_fill_wr_way == atom_way_r)
-      && (i_fill_wr_beat == atom_bank_r[BANK_IDX_W-1]);
-  assign atom_writing = wr_atom_r && atom_write_r && !atom_cancel_r && !atom_fill_collision;
-  assign atom_finish = wr_atom_r && !(atom_write_r && !atom_cancel_r && atom_fill_collision);
-  assign o_atom_perform = c5_atom_r && atom_write_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c4_atom_r <= 1'b0;
-      c5_atom_r <= 1'b0;
-      wr_atom_r <= 1'b0;
-    end else begin
-      c4_atom_r <= c3_atom_r;
-      c5_atom_r <= c4_atom_r;
-      wr_atom_r <= c5_atom_r || (wr_atom_r && !atom_finish);
-    end
-  end
-
-  mfl_amo_alu u_amo_alu (
-      .i_func   (atom_func_r),
-      .i_mask   (atom_mask_r),
-      .i_old    (atom_old_r),
-      .i_operand(atom_data_r),
-      .o_new    (atom_new)
+  // ATOMIC STAGES AND RESERVATION
+  mfl_l1d_atom #(
+      .L1D_WAYS(L1D_WAYS),
+      .MSHRS   (MSHRS)
+  ) u_atom (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_accept             (pick_atom),
+      .i_atom_req_kind      (i_atom_req_kind),
+      .i_atom_req_bank      (i_atom_req_dword[BANK_IDX_W-1:0]),
+      .i_atom_req_set       (atom_set),
+      .i_atom_req_mask      (i_atom_req_mask),
+      .i_atom_req_func      (i_atom_req_func),
+      .i_atom_req_data      (i_atom_req_data),
+      .o_busy               (atom_busy),
+      .o_kind               (atom_kind),
+      .o_hold               (atom_hold),
+      .o_set                (atom_held_set),
+      .i_c1_set             (c1_line_r[SET_IDX_W-1:0]),
+      .o_window_ways        (window_ways),
+      .i_c2_atom            (c2_atom),
+      .i_c2_probe           (c2_probe),
+      .i_c2_line            (c2_line_r),
+      .i_c2_hit_way         (c2_hit_way_r),
+      .o_resv_match         (resv_match),
+      .i_run                (atom_run),
+      .i_modify             (atom_modify),
+      .i_quick_valid        (atom_quick_valid),
+      .i_quick_status       (atom_quick_status),
+      .i_quick_mshr         (atom_quick_mshr),
+      .i_sc_fail            (atom_sc_fail),
+      .o_c3_atom            (c3_atom),
+      .i_rd_data            (i_ctrl_rd_data),
+      .i_fill_wr_valid      (i_fill_wr_valid),
+      .i_fill_wr_way        (i_fill_wr_way),
+      .i_fill_wr_beat       (i_fill_wr_beat),
+      .o_writing            (atom_writing),
+      .o_wr_way             (atom_wr_way),
+      .o_wr_set             (atom_wr_set),
+      .o_wr_data            (atom_wr_data),
+      .o_wr_mask            (atom_wr_mask),
+      .o_atom_perform       (o_atom_perform),
+      .i_atom_cancel        (i_atom_cancel),
+      .o_atom_resp_valid    (o_atom_resp_valid),
+      .o_atom_resp_status   (o_atom_resp_status),
+      .o_atom_resp_mshr     (o_atom_resp_mshr),
+      .o_atom_resp_data     (o_atom_resp_data),
+      .o_atom_resp_sc_fail  (o_atom_resp_sc_fail),
+      .i_atom_resv_clear    (i_atom_resv_clear),
+      .i_probe_match_waiting(i_probe_match_waiting),
+      .i_line_event_valid   (o_line_event_valid),
+      .i_line_event_line    (o_line_event_line),
+      .o_resv_valid         (resv_valid),
+      .o_resv_line          (resv_line),
+      .o_resv_way           (resv_way),
+      .o_resv_clear         (resv_clear),
+      .o_window_open        (window_open)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (c4_atom_r) begin
-      atom_old_r <= i_ctrl_rd_data[atom_bank_r*XLEN+:XLEN];
-    end
-    if (c5_atom_r) begin
-      atom_new_r    <= atom_new;
-      atom_cancel_r <= i_atom_cancel;
-    end
-  end
 
   // DATA RAM WRITE PORT
   // A store refused for an atomic write sees the same answer as for a fill
@@ -780,75 +754,15 @@ module mfl_l1d_ctrl
     o_store_wr_data = c2_csb_data_r;
     o_store_wr_mask = c2_csb_mask_r;
     if (atom_writing) begin
-      o_store_wr_way  = atom_way_r;
-      o_store_wr_set  = atom_set_r;
-      o_store_wr_data = {(LINE_W / XLEN) {atom_new_r}};
-      o_store_wr_mask = LINE_BYTES'(atom_mask_r) << (atom_bank_r * DWORD_BYTES);
-    end
-  end
-
-  // ATOMIC ANSWER
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      atom_busy_r       <= 1'b0;
-      o_atom_resp_valid <= 1'b0;
-    end else begin
-      if (pick_atom) begin
-        atom_busy_r <= 1'b1;
-      end else if (atom_quick_valid || atom_finish) begin
-        atom_busy_r <= 1'b0;
-      end
-      o_atom_resp_valid <= atom_quick_valid || atom_finish;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (atom_quick_valid) begin
-      o_atom_resp_status  <= atom_quick_status;
-      o_atom_resp_mshr    <= atom_quick_mshr;
-      o_atom_resp_sc_fail <= atom_sc_fail;
-    end else if (atom_finish) begin
-      o_atom_resp_status  <= ATOM_DONE;
-      o_atom_resp_sc_fail <= 1'b0;
-      o_atom_resp_data    <= atom_old_r;
-    end
-  end
-
-  // RESERVATION
-  // An LR opens the window only when no probe to its line waits in the probe
-  // queue, so a spinning LR delays a probe by one window at most.
-  logic resv_set;
-  logic resv_clear;
-
-  assign resv_set = c2_atom && atom_run && (atom_kind_r == UOP_LR);
-  assign resv_clear = i_atom_resv_clear || (c2_atom && atom_kind_r == UOP_SC)
-      || (c2_probe && resv_match)
-      || (o_line_event_valid && o_line_event_line == resv_line_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      resv_valid_r <= 1'b0;
-      window_r     <= '0;
-    end else if (resv_clear) begin
-      resv_valid_r <= 1'b0;
-      window_r     <= '0;
-    end else if (resv_set) begin
-      resv_valid_r <= 1'b1;
-      window_r     <= i_probe_match_waiting ? '0 : WINDOW_W'(LR_WINDOW_CYCLES);
-    end else if (window_r != '0) begin
-      window_r <= window_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (resv_set) begin
-      resv_line_r <= c2_line_r;
-      resv_way_r  <= c2_hit_way_r;
+      o_store_wr_way  = atom_wr_way;
+      o_store_wr_set  = atom_wr_set;
+      o_store_wr_data = atom_wr_data;
+      o_store_wr_mask = atom_wr_mask;
     end
   end
 
   assign o_resv_hold_valid   = window_open;
-  assign o_resv_hold_line    = resv_line_r;
+  assign o_resv_hold_line    = resv_line;
   assign o_probe_match_line  = c2_line_r;
 
   // OUTPUTS
@@ -909,33 +823,25 @@ module mfl_l1d_ctrl
   atom_req_kind_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_atom_req_valid |-> i_atom_req_kind inside {UOP_LR, UOP_SC, UOP_AMO});
-  atom_answer_busy_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      atom_quick_valid || atom_finish |-> atom_busy_r);
-  resv_clear_idle_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_atom_resv_clear |-> !atom_busy_r);
   // The reservation's line stays unique in the array: every lookup of its set
   // finds its tag and a unique state in its way, and every state write to
   // that way keeps it unique or clears the reservation.
   resv_line_unique_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      resv_valid_r && c1_valid_r && c1_line_r[SET_IDX_W-1:0] == resv_line_r[SET_IDX_W-1:0]
-      |-> i_lookup_state[resv_way_r] inside {MESI_E, MESI_M}
-      && i_tag_rd_tags[resv_way_r] == resv_line_r[LINE_ADDR_W-1:SET_IDX_W]);
+      resv_valid && c1_valid_r && c1_line_r[SET_IDX_W-1:0] == resv_line[SET_IDX_W-1:0]
+      |-> i_lookup_state[resv_way] inside {MESI_E, MESI_M}
+      && i_tag_rd_tags[resv_way] == resv_line[LINE_ADDR_W-1:SET_IDX_W]);
   resv_state_write_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      resv_valid_r && o_state_wr_valid && c2_set == resv_line_r[SET_IDX_W-1:0]
-      && o_state_wr_way == resv_way_r |-> o_state_wr_state inside {MESI_E, MESI_M} || resv_clear);
+      resv_valid && o_state_wr_valid && c2_set == resv_line[SET_IDX_W-1:0]
+      && o_state_wr_way == resv_way |-> o_state_wr_state inside {MESI_E, MESI_M} || resv_clear);
   resv_tag_write_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      resv_valid_r && tag_wr_valid && c2_set == resv_line_r[SET_IDX_W-1:0]
-      |-> c2_way_r != resv_way_r);
-  window_keeps_line_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      window_open |-> !(o_line_event_valid && o_line_event_line == resv_line_r));
+      resv_valid && tag_wr_valid && c2_set == resv_line[SET_IDX_W-1:0]
+      |-> c2_way_r != resv_way);
   sc_success_reserved_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      c2_atom && atom_kind_r == UOP_SC && resv_match |-> c2_hit_r && c2_hit_way_r == resv_way_r);
+      c2_atom && atom_kind == UOP_SC && resv_match |-> c2_hit_r && c2_hit_way_r == resv_way);
   atom_write_port_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(store_write && atom_writing));
   probe_not_granted_a :

@@ -21,6 +21,7 @@ rtl/mfl_l1d_state.sv
 rtl/mfl_l1d_decide.sv
 rtl/mfl_l1d_probe.sv
 rtl/mfl_l1d_ack.sv
+rtl/mfl_l1d_atom.sv
 rtl/mfl_l1d_ctrl.sv
 rtl/mfl_l1d.sv
 rtl/mfl_atomic.sv

@@ -20,6 +20,7 @@ SOURCES = [
     "rtl/mfl_l1d_decide.sv",
     "rtl/mfl_l1d_probe.sv",
     "rtl/mfl_l1d_ack.sv",
+    "rtl/mfl_l1d_atom.sv",
     "rtl/mfl_l1d_ctrl.sv",
     "rtl/mfl_l1d.sv",
 ]
