@@ -21,6 +21,13 @@ M32 and M33 with seeds 20261221, 20261222 and 20261223, over the unit files
 of the time, including the new ones. Row M02 moved with its line into the
 controller file when the L1 was split.
 
+Two more rows left when the atomics were built: M02 (the oldest load's pick at
+the controller's arbiter, rewritten for the atomic's place in the priority
+order) and M17 (the E1 lookup enable of the load pipe, rewritten when the pipe
+requests stopped depending on the same cycle's flush). M34 (control) and M35
+(data) were drawn in their place with seed 20261224, over the unit files of
+the time, which now include the sequencer and the AMO ALU.
+
 Rows of the units with their own testbench (store queue, load queue, store
 buffer, L1) run against that testbench. Rows of the other units run against
 the top-level random and directed tests. The store buffer's rows moved to its

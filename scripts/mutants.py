@@ -67,6 +67,8 @@ UNITS = {
     "mfl_l1d.sv": ("l1d", "dv/unit/l1d"),
     "mfl_l1d_arrays.sv": ("l1d", "dv/unit/l1d"),
     "mfl_mshr.sv": ("l1d", "dv/unit/l1d"),
+    "mfl_amo_alu.sv": ("l1d", "dv/unit/l1d"),
+    "mfl_atomic.sv": ("atomic", "dv/unit/atomic"),
 }
 
 
