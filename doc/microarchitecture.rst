@@ -39,12 +39,14 @@ Unit                    Holds and does
 ``mfl_store_buffer``    Eight 64-byte write-combining entries written to the L1.
 ``mfl_atomic``          FENCE, AMO, LR and SC at the ROB head: barrier drain, requests
                         to the L1, perform handshake, result on pipe 0, completion.
-``mfl_amo_alu``         AMO and SC write data from the old dword, inside the
-                        controller pipeline.
+``mfl_amo_alu``         AMO and SC write data from the old dword, inside
+                        ``mfl_l1d_atom``.
 ``mfl_l1d``             Load data read grant, the CompAck inputs and the instances of
                         the parts below.
 ``mfl_l1d_ctrl``        Controller pipeline from the C0 arbiter to the C4 read data,
                         including the hold of stores refused for a fill beat.
+``mfl_l1d_atom``        Atomic stages after C2 (dword read to write), the atomic's
+                        answer, and the LR/SC reservation with its window.
 ``mfl_l1d_state``       MESI state, dirty and PLRU flops, the way-valid bits of the
                         load pipes and the victim choice.
 ``mfl_l1d_arrays``      Tag and data RAMs behind the RAM wrappers.
