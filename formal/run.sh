@@ -25,13 +25,24 @@ report() {
 }
 
 # PROOFS
+# The four runs are independent and single-threaded, so they run side by side.
 for entry in "${tasks[@]}"; do
   read -r file task <<<"$entry"
   name=${file}_${task}
-  start=$(date +%s)
-  (cd "$root/formal" && sby -f -d "$work/$name" "$file.sby" "$task" >"$work/$name.log" 2>&1)
+  rm -rf "${work:?}/$name" "$work/$name.elapsed"
+  (
+    start=$(date +%s)
+    cd "$root/formal" && sby -f -d "$work/$name" "$file.sby" "$task" >"$work/$name.log" 2>&1
+    echo $(($(date +%s) - start)) >"$work/$name.elapsed"
+  ) &
+done
+wait
+
+for entry in "${tasks[@]}"; do
+  read -r file task <<<"$entry"
+  name=${file}_${task}
   status=$(awk '{print $1}' "$work/$name/status" 2>/dev/null || true)
-  elapsed=$(($(date +%s) - start))
+  elapsed=$(cat "$work/$name.elapsed" 2>/dev/null || echo "?")
   [ -n "$status" ] || status=ERROR
   if [ "$status" != PASS ]; then
     if [[ $known == *" $name "* ]]; then
