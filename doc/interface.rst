@@ -282,9 +282,9 @@ The reservation is cleared by every SC, by a probe of its line (either kind),
 by an eviction of its line, by reset, and when a flush removes an LR or SC
 that the sequencer had started and not completed. For 64 cycles after an LR
 sets it, the line is kept: a probe to it waits, and it is not chosen as a
-victim. An LR opens or restarts this window only when no probe to its line is
-waiting, so a loop that spins on LR lets a probe in at the latest 64 cycles
-after it arrived.
+victim. An LR that finds a probe to its line waiting opens no window and ends
+an open one, so a loop that spins on LR lets a probe in at the latest 64
+cycles after it arrived.
 
 Ordering flush
 --------------

@@ -692,7 +692,7 @@ accepted.
 
 The reservation is a valid bit and a line address in the controller. An LR
 sets it and opens the 64-cycle window unless a probe to its line is in the
-probe queue. While the window is open a probe to the line does not leave the
+probe queue, in which case it also ends a window still open. While the window is open a probe to the line does not leave the
 probe queue and the line's way is not a victim. The sequencer clears the
 reservation with ``atom_resv_clear`` when a flush removes an LR or SC it had
 started, once its request has left the L1.
