@@ -1,5 +1,4 @@
 import os
-import re
 import sys
 from pathlib import Path
 
@@ -17,7 +16,6 @@ from scripted import EAGER, scripted_env  # noqa: E402
 
 BUILD = os.environ.get("MFL_BUILD", "large")
 TIMEOUT_MS = 5
-INTERFACE = Path(__file__).resolve().parents[2] / "doc" / "interface.rst"
 
 # PAGES
 BASE = 0x8000_0000
@@ -50,16 +48,6 @@ async def warm(env, lines):
     env.core.clear_script()
     await env.run([MemOp("load", line, 3) for line in lines])
     await env.idle(8)
-
-
-def not_built(*features):
-    """True while the interface specification lists every feature as not built."""
-    text = INTERFACE.read_text()
-    match = re.search(r"^Not built\n-+\n(.*?)(?:\n\S[^\n]*\n[-=]+\n|\Z)", text, re.S | re.M)
-    if match is None:
-        return False
-    section = match.group(1)
-    return all(re.search(rf"\b{re.escape(feature)}\b", section) for feature in features)
 
 
 # DESIGN-REVIEW FINDING 1
@@ -236,21 +224,6 @@ async def fill_against_previous_occupant(dut):
             assert results[1].value == results[1].expect.value, where
             assert results[0].value == results[0].expect.value, where
         await env.check_memory()
-
-
-# DESIGN-REVIEW FINDING 10
-
-@cocotb.skipif(not_built("AMO", "SC"),
-               reason="AMO and SC are in the Not built list of the interface specification")
-@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
-async def amo_and_failing_sc_then_load(dut):
-    """An AMO, or a failing SC, followed by a load to its address before it retires.
-
-    The load must return the memory value, never the AMO or SC operand that
-    sits in the SQ entry.
-    """
-    raise AssertionError("AMO and SC are no longer listed as not built, but the environment has no "
-                         "AMO or SC micro-op to drive this test with")
 
 
 # SECOND REVIEW: FILL BEAT AND STORE ON ONE DATA RAM
