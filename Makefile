@@ -60,7 +60,15 @@ synth:
 	  WORK_HOME=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) MFL_BUILD=$(SYNTH_BUILD) \
 	  MFL_SOURCES="$(SYNTH_SOURCES)" MFL_DEFINES="$(SYNTH_DEFINES)" \
 	  NUM_CORES=$(JOBS) synth
-	SYNTH_WORK=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) sta -exit syn/timing.tcl | tee $(SYNTH_WORK)/timing.rpt
+	SYNTH_WORK=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) sta -exit syn/timing.tcl > $(SYNTH_WORK)/timing.rpt; \
+	  status=$$?; cat $(SYNTH_WORK)/timing.rpt; exit $$status
+	@for corner in WC BC; do for check in max min; do \
+	  grep -A3 -x "Worst $$check slack, corner $$corner" $(SYNTH_WORK)/timing.rpt | \
+	    grep -q -E '^core_clock +-?[0-9.]+$$' || { echo "synth: no worst $$check slack at $$corner"; exit 1; }; \
+	  grep -A2 -x "Input to output paths, $$check, corner $$corner" $(SYNTH_WORK)/timing.rpt | \
+	    grep -q -E '^No paths found|^i_[^ ]+ +o_[^ ]+ +-?[0-9.]+$$' || \
+	    { echo "synth: no input to output $$check paths at $$corner"; exit 1; }; \
+	done; done
 
 # Deliberate one-line faults, each applied to a copy of rtl/ and run against
 # its test. MUTANT_UNITS limits the run to some units.

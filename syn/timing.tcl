@@ -20,3 +20,45 @@ report_checks -path_delay max -fields {slew cap} -digits 1
 report_worst_slack -max
 report_worst_slack -min
 report_tns
+
+# SLACK PER CORNER
+foreach corner {WC BC} {
+  foreach check {max min} {
+    puts "\nWorst $check slack, corner $corner"
+    report_checks -path_delay $check -scenes $corner -format slack_only
+  }
+}
+
+# INPUT TO OUTPUT PATHS
+# Every input that reaches an output is searched alone. A search from all inputs
+# at once keeps a fixed number of paths per output and can drop whole pairs.
+set io_inputs {}
+foreach start [get_fanin -to [all_outputs] -startpoints_only -flat] {
+  set port [get_ports -quiet [get_full_name $start]]
+  if {$port ne "" && [get_full_name $port] ne "i_clk"} {
+    lappend io_inputs $port
+  }
+}
+
+foreach corner {WC BC} {
+  foreach check {max min} {
+    set rows {}
+    foreach input $io_inputs {
+      foreach path [find_timing_paths -from $input -to [all_outputs] -path_delay $check \
+                      -scenes $corner -group_path_count [llength [all_outputs]]] {
+        lappend rows [list [get_property $path slack] [get_full_name $input] \
+                        [get_full_name [get_property $path endpoint]]]
+      }
+    }
+
+    puts "\nInput to output paths, $check, corner $corner"
+    if {$rows eq {}} {
+      puts "No paths found."
+      continue
+    }
+    puts [format "%-32s %-32s %10s" Startpoint Endpoint Slack]
+    foreach row [lsort -real -index 0 $rows] {
+      puts [format "%-32s %-32s %10.2f" [lindex $row 1] [lindex $row 2] [lindex $row 0]]
+    }
+  }
+}
