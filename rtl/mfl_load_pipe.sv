@@ -133,6 +133,14 @@ module mfl_load_pipe
     return a[SQ_IDX_W-1:0] > b[SQ_IDX_W-1:0];
   endfunction
 
+  // An entry a whole lap behind a snapshot has the snapshot's index and the
+  // other wrap: the SQ was full when the snapshot was taken.
+  function automatic logic sq_before_snapshot(input logic [SQ_PTR_W-1:0] entry,
+                                              input logic [SQ_PTR_W-1:0] snapshot);
+    if (entry[SQ_IDX_W] == snapshot[SQ_IDX_W]) return entry[SQ_IDX_W-1:0] < snapshot[SQ_IDX_W-1:0];
+    return entry[SQ_IDX_W-1:0] >= snapshot[SQ_IDX_W-1:0];
+  endfunction
+
   // E0 SIGNALS
   logic                          e0_valid;
   logic        [   ROB_ID_W-1:0] e0_rob_id;
@@ -362,7 +370,7 @@ module mfl_load_pipe
   // The SQ keeps its oldest pending FENCE, AMO, LR or SC in flops. A load
   // allocated behind it meets it here at the latest, because the flops lag
   // allocation by two cycles and a first pass takes three to reach E2.
-  assign e2_barrier = i_sq_barrier_valid && sq_older(i_sq_barrier_ptr, e2_snapshot_r);
+  assign e2_barrier = i_sq_barrier_valid && sq_before_snapshot(i_sq_barrier_ptr, e2_snapshot_r);
 
   // E2 DATA READ
   // The request is kept apart from the outcome logic, which reads the grant
@@ -652,7 +660,7 @@ module mfl_load_pipe
 
   a_no_delivery_behind_barrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_data_valid |-> !(i_sq_barrier_valid && sq_older(
+      o_data_valid |-> !(i_sq_barrier_valid && sq_before_snapshot(
       i_sq_barrier_ptr, e4_snapshot_r
   )))
   else $error("load delivered behind a pending barrier");

@@ -165,6 +165,14 @@ module mfl_load_queue
     return a[SQ_IDX_W-1:0] > b[SQ_IDX_W-1:0];
   endfunction
 
+  // An entry a whole lap behind a snapshot has the snapshot's index and the
+  // other wrap: the SQ was full when the snapshot was taken.
+  function automatic logic sq_before_snapshot(input logic [SQ_PTR_W-1:0] entry,
+                                              input logic [SQ_PTR_W-1:0] snapshot);
+    if (entry[SQ_IDX_W] == snapshot[SQ_IDX_W]) return entry[SQ_IDX_W-1:0] < snapshot[SQ_IDX_W-1:0];
+    return entry[SQ_IDX_W-1:0] >= snapshot[SQ_IDX_W-1:0];
+  endfunction
+
   // QUEUE POINTERS
   logic         [  LQ_PTR_W-1:0]                  head_r;
   logic         [  LQ_PTR_W-1:0]                  head_nxt;
@@ -414,10 +422,10 @@ module mfl_load_queue
   always_comb begin
     for (int lane = 0; lane < ALLOC_LANES; lane++) begin
       alloc_behind_barrier[lane] = i_sq_barrier_valid &&
-          sq_older(i_sq_barrier_ptr, i_alloc_sq_ptr[lane]);
+          sq_before_snapshot(i_sq_barrier_ptr, i_alloc_sq_ptr[lane]);
     end
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      behind_barrier[i] = i_sq_barrier_valid && sq_older(i_sq_barrier_ptr, sq_ptr_r[i]);
+      behind_barrier[i] = i_sq_barrier_valid && sq_before_snapshot(i_sq_barrier_ptr, sq_ptr_r[i]);
       hold_barrier[i]   = alloc_hit[i] ? alloc_behind_barrier[alloc_lane[i]] : behind_barrier[i];
     end
   end

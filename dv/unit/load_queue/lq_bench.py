@@ -11,7 +11,7 @@ from lq_model import (ALLOC_LANES, CONFIGS, LD_DONE, LD_FAULT, LD_REPLAY, LD_SLE
                       MISS_FULL, MISS_MSHR, MISS_PRESENT, PPN_W, RETIRE_LANES, UOP_AMO,
                       UOP_FENCE, UOP_LOAD, UOP_LR, UOP_SC, UOP_STA, UOP_STD, VA_W, WAIT_BARRIER,
                       WAIT_MISS, WAIT_MSHR, WAIT_MSHR_ANY, WAIT_SQ_DRAIN, WAIT_STD, WAIT_TLB,
-                      Inputs, LoadQueueModel, Prediction, Search, Update, byte_mask, older,
+                      Inputs, LoadQueueModel, Prediction, Search, Update, before_snapshot, byte_mask, older,
                       same_or_younger)
 
 BARRIER_KINDS = (UOP_LR, UOP_SC, UOP_AMO, UOP_FENCE)
@@ -604,9 +604,9 @@ class Bench:
 
     def behind_barrier(self, idx):
         inp = self.inp
-        return bool(inp.sq_barrier_valid) and older(inp.sq_barrier_ptr,
-                                                    self.sq_ptr(self.info[idx]["snap"]),
-                                                    self.cfg.sq_idx_w)
+        return bool(inp.sq_barrier_valid) and before_snapshot(inp.sq_barrier_ptr,
+                                                              self.sq_ptr(self.info[idx]["snap"]),
+                                                              self.cfg.sq_idx_w)
 
     def make_update(self, idx):
         cfg, rng, k = self.cfg, self.rng, self.k

@@ -59,6 +59,14 @@ def older(a, b, idx_w):
     return idx_a < idx_b if wrap_a == wrap_b else idx_a > idx_b
 
 
+def before_snapshot(entry, snapshot, idx_w):
+    """SQ entry pointer allocated before a load's SQ snapshot. An entry a whole
+    lap behind has the snapshot's index and the other wrap (SQ full)."""
+    wrap_e, idx_e = entry >> idx_w, entry & ((1 << idx_w) - 1)
+    wrap_s, idx_s = snapshot >> idx_w, snapshot & ((1 << idx_w) - 1)
+    return idx_e < idx_s if wrap_e == wrap_s else idx_e >= idx_s
+
+
 def same_or_younger(rob, flush, rob_w):
     """ROB id rule of the conventions for a flush."""
     idx_w = rob_w - 1
@@ -259,8 +267,8 @@ class LoadQueueModel:
     def behind_barrier(self, inp, entry):
         """An older FENCE, AMO, LR or SC is pending: the barrier pointer is
         older than the load's SQ snapshot."""
-        return bool(inp.sq_barrier_valid) and older(inp.sq_barrier_ptr, entry.sq_ptr,
-                                                    self.cfg.sq_idx_w)
+        return bool(inp.sq_barrier_valid) and before_snapshot(inp.sq_barrier_ptr, entry.sq_ptr,
+                                                              self.cfg.sq_idx_w)
 
     # SQ SLOTS
     def _sq_idx(self, ptr):

@@ -11,7 +11,8 @@ from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
 from lq_model import (CONFIGS, LD_DONE, LD_FAULT, LD_REPLAY, LD_SLEEP, WAIT_BARRIER,  # noqa: E402
-                      WAIT_MISS, WAIT_NONE, WAIT_SQ_DRAIN, WAIT_STD, WAIT_TLB, older)
+                      WAIT_MISS, WAIT_NONE, WAIT_SQ_DRAIN, WAIT_STD, WAIT_TLB, before_snapshot,
+                      older)
 
 BUILD = os.environ.get("MFL_BUILD", "large")
 CFG = CONFIGS[BUILD]
@@ -50,7 +51,7 @@ def expected(case):
         return LD_FAULT, WAIT_NONE, CAUSE_PAGE
     if case.tlb == "access":
         return LD_FAULT, WAIT_NONE, CAUSE_ACCESS
-    if case.barrier_valid and older(case.barrier_ptr, case.snapshot, sq_idx_w):
+    if case.barrier_valid and before_snapshot(case.barrier_ptr, case.snapshot, sq_idx_w):
         return LD_SLEEP, WAIT_BARRIER, None
     if case.tlb == "miss":
         return LD_SLEEP, WAIT_TLB, None
@@ -205,6 +206,10 @@ async def test_barrier_outcome(dut):
         # Pointers on both sides of the SQ wrap
         Case(barrier_valid=1, barrier_ptr=sq_ptr(1, last), snapshot=sq_ptr(0, 0)),
         Case(barrier_valid=1, barrier_ptr=sq_ptr(0, 0), snapshot=sq_ptr(1, last)),
+        # The SQ was full when the load was allocated: the barrier at its head
+        # is a whole lap behind the snapshot, with its index and the other wrap
+        Case(barrier_valid=1, barrier_ptr=sq_ptr(0, 4), snapshot=sq_ptr(1, 4)),
+        Case(barrier_valid=1, barrier_ptr=sq_ptr(1, 4), snapshot=sq_ptr(0, 4)),
         # Faults come first, every other outcome comes after the barrier
         Case(offset=4, **behind),
         Case(tlb="page", **behind),
