@@ -238,7 +238,11 @@ module mfl_store_pipe
 
   assign s2_kill           = flushed(s2_rob_id_r, i_flush_valid, i_flush_rob_id);
   assign s2_seq            = is_seq_kind(s2_kind_r);
-  assign o_sq_sta_valid    = s2_valid_r && !s2_kill;
+  // The SQ write is not withdrawn for an STA that a flush removes in S2, which
+  // keeps the flush input off the SQ's same-cycle bypass into the E1 select.
+  // The flush frees the entry at the same edge, and every load that could
+  // select the store is younger and removed by the same flush.
+  assign o_sq_sta_valid    = s2_valid_r;
   assign o_sq_sta_idx      = s2_sq_idx_r;
   assign o_sq_sta_status   = s2_status;
   assign o_sq_sta_cause    = s2_cause;
@@ -393,7 +397,7 @@ module mfl_store_pipe
 
   a_tlb_resp_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tlb_req_valid && !s1_kill |=> o_sq_sta_valid || s2_kill);
+      o_tlb_req_valid && !s1_kill |=> o_sq_sta_valid);
 
   a_issue_kind_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -409,7 +413,7 @@ module mfl_store_pipe
 
   a_search_follows_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sta_write_ok && !s2_seq |=> o_lq_search_valid || s3_kill);
+      sta_write_ok && !s2_seq && !s2_kill |=> o_lq_search_valid || s3_kill);
 
   a_sequencer_kind_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

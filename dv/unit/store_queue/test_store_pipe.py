@@ -113,7 +113,8 @@ class PipeModel:
             out["tlb_req_vpn"] = self.s1.va >> 12
             out["tlb_req_store"] = int(self.s1.kind != LR)
         op = self.s2
-        out["sq_sta_valid"] = int(op is not None and not self.killed(op.seq, inputs, flush_seq))
+        # The SQ write ignores a flush of the same cycle too.
+        out["sq_sta_valid"] = int(op is not None)
         if out["sq_sta_valid"]:
             status, cause, dword = self.s2_result(inputs)
             out.update(sq_sta_idx=op.idx, sq_sta_status=status, sq_sta_va=op.va,
