@@ -1,8 +1,8 @@
 import copy
 
 from env import LsuEnv, Knobs
-from env.config import LOAD, STA, STD
-from env.core import CoreStub
+from env.config import LOAD, STD
+from env.core import ADDRESS_KINDS, CoreStub
 
 # Everything as soon as it can, one fixed L2 latency, Exclusive grants
 EAGER = Knobs(
@@ -38,9 +38,11 @@ class ScriptedCore(CoreStub):
         self.issue_at = {}        # (op index, kind) -> (offset, pipe)
         self.retire_after = {}    # op index -> offset before which none of its micro-ops retires
         self.flushes = []         # (offset, op index, kind)
+        self.interrupts = []      # offsets of interrupts at the ROB head
         self.scripted_done = set()
         self.scripted_issue = {}  # (op index, kind) -> (cycle, pipe) of its scripted issue
         self.flush_log = []       # (cycle, seq) of scripted flushes sent
+        self.interrupt_log = []   # (cycle, seq) of interrupts taken
         self.issue_log = []       # (cycle, op index, kind, pipe) of every issue of the program
 
     def issue(self, index, kind, offset, pipe=0):
@@ -53,6 +55,11 @@ class ScriptedCore(CoreStub):
 
     def flush(self, offset, index, kind=LOAD):
         self.flushes.append((offset, index, kind))
+        self.armed = True
+
+    def interrupt(self, offset):
+        """An interrupt at the ROB head, taken after an AMO or SC that has announced its write."""
+        self.interrupts.append(offset)
         self.armed = True
 
     def load_program(self, ops, expects, results):
@@ -86,7 +93,7 @@ class ScriptedCore(CoreStub):
                 continue
             if uop.kind == LOAD and obs.ld_ready[pipe] and forced_loads[pipe] is None:
                 forced_loads[pipe] = uop
-            elif uop.kind == STA and obs.sta_ready and forced_sta is None:
+            elif uop.kind in ADDRESS_KINDS and obs.sta_ready and forced_sta is None:
                 forced_sta = uop
             elif uop.kind == STD and obs.std_ready and forced_std is None:
                 forced_std = uop
@@ -147,6 +154,12 @@ class ScriptedCore(CoreStub):
     def _due_flush(self, c):
         if self.t0 is None:
             return None
+        if c - self.t0 in self.interrupts and self.rob:
+            self.interrupts.remove(c - self.t0)
+            point = self.interrupt_point()
+            if point is not None:
+                self.interrupt_log.append((c, point))
+                return point
         for entry in list(self.flushes):
             offset, index, kind = entry
             if c != self.t0 + offset:

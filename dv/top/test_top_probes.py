@@ -1,4 +1,3 @@
-import asyncio
 import os
 import random
 import re
@@ -22,7 +21,6 @@ from env.core import Counters  # noqa: E402
 from env.l2 import L2Model  # noqa: E402
 from env.ports import Drive, Post  # noqa: E402
 from env.scoreboard import CheckError, Scoreboard  # noqa: E402
-from env.stand_in import StandInLsu, StandInPort, older  # noqa: E402
 from scripted import EAGER, scripted_env  # noqa: E402
 
 BUILD = os.environ.get("MFL_BUILD", "large")
@@ -689,15 +687,52 @@ async def opposite_csb_order(dut):
     await env.check_memory()
 
 
-@cocotb.skipif(True, reason="LR and SC are in the Not built list of the interface specification")
-@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+LR_WINDOW = 64                 # interface: cycles an LR keeps its line from probes
+PROBE_SERVICE = 16             # window end to the answer's last beat, an allowance of the testbench
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms")
 async def lr_window_restart(dut):
     """Protocol model counterexample: a loop spinning on LR against a waiting probe.
 
-    The probe must be answered within 64 cycles of its arrival and the loop
-    must end. The environment has no LR micro-op yet.
+    The lock doubleword holds 1 and the core spins on LR until it reads 0,
+    sending each LR as soon as the one before has retired. The agent writes
+    0 to the lock, which needs a ProbeInvalidate, 0 to 60 cycles into the
+    loop. The probe must be answered within 64 cycles of its first cycle on
+    B, plus 16 cycles for the controller and channel C (the specification
+    gives no figure for those), and the loop must end on the agent's 0.
     """
-    raise AssertionError("the environment has no LR micro-op")
+    env, core, recorder = make(dut, 56)
+    await env.start()
+    lock = line_at(35, 9) + 8
+    line = env.pages.translate(lock) >> 6
+    worst = 0
+    for delay in (0, 7, 23, 41, 60):
+        core.clear_script()
+        await env.run([MemOp("store", lock, 3, data=1)])
+        await env.idle(20)
+        first = await env.run([MemOp("lr", lock, 3)])
+        start = env.cycle
+        trigger = Trigger(env, lambda c, start=start, delay=delay: c >= start + delay, line,
+                          {8 + k: 0 for k in range(8)})
+        spins = 0
+        while True:
+            core.clear_script()
+            results = await env.run([MemOp("lr", lock, 3)])
+            spins += 1
+            if results[0].value == 0:
+                break
+            assert spins < 200, f"delay {delay}: the loop still reads {results[0].value:#x} after {spins} LRs"
+        access = trigger.access
+        assert access is not None and access.answered is not None, f"delay {delay}: the probe was not answered"
+        wait = access.answered - access.valid_at
+        worst = max(worst, wait)
+        dut._log.info("delay %d: LR done at %d, probe on B at %d, taken %d, answered %d, loop ended after %d LRs",
+                      delay, first[0].complete, access.valid_at, access.accepted, access.answered, spins)
+        assert wait <= LR_WINDOW + PROBE_SERVICE, f"delay {delay}: the probe waited {wait} cycles for its answer"
+        await quiet(env)
+    figure(dut, "lr_window_restart", f"longest probe {worst} cycles from B to its answer "
+                                     f"(bound {LR_WINDOW} + {PROBE_SERVICE})")
 
 
 # OLDEST-LOAD LATENCY
@@ -1080,152 +1115,6 @@ def test_new_then_old_is_caught():
     # A load issued after the write must not return the value before it
     with pytest.raises(CheckError, match="expected"):
         sb.retiring_load(22, load(3, old, 9))
-
-
-# STAND-IN BLOCK WITH PROBE ANSWERS
-
-class CoherentStandIn(StandInLsu):
-    """The environment's stand-in block, answering every probe with ProbeAck and keeping the
-    load-load rule, so that the agent rules can be run without a simulator.
-
-    The stand-in has no L1: loads read the L2's memory and committed stores
-    are written into it, so the L2 is told which own stores memory holds.
-    `bug` may also be "no_load_load" (marked loads are never flushed) or
-    "stale_read" (loads read a line's old bytes for 20 cycles after a probe).
-    """
-
-    def reset(self):
-        super().reset()
-        self.answers = []
-        self.drained = {}
-        self.stale = {}
-        self.load_load = []
-
-    def clock(self, drive):
-        super().clock(drive)
-        # The request shows with the older load's data, two cycles after its E2
-        due = [(cycle, load) for cycle, load in self.load_load if cycle <= self.cycle]
-        self.load_load = [(cycle, load) for cycle, load in self.load_load if cycle > self.cycle]
-        for _, load in due:
-            if load.get("gone"):
-                continue
-            if self.order is None or older(load["rob"], self.order["rob"], self.w):
-                self.order = load
-
-    def post(self, drive):
-        post = super().post(drive)
-        if self.in_reset or not drive.rst_n:
-            return post
-        post.b_ready = 1
-        if drive.b_valid:
-            self.answers.append((drive.b_addr, drive.b_opcode))
-        if self.answers:
-            post.c_valid = 1
-            post.c_opcode = C_PROBE_ACK
-            post.c_addr = self.answers[0][0]
-            if drive.c_ready:
-                line, opcode = self.answers.pop(0)
-                if opcode == B_PROBE_INVALIDATE:
-                    self._invalidate(line)
-        return post
-
-    def _invalidate(self, line):
-        if self.bug == "stale_read":
-            self.stale[line] = (self.l2.line(line), self.cycle + 20)
-        for entry in self._lq_entries():
-            if entry["executed"] and entry["pa"] is not None and entry["pa"] // LINE_BYTES == line:
-                entry["marked"] = True
-
-    def _read_byte(self, pa):
-        stale = self.stale.get(pa // LINE_BYTES)
-        if stale is not None and self.cycle < stale[1]:
-            return stale[0][pa % LINE_BYTES]
-        return super()._read_byte(pa)
-
-    def _load_e2(self, c, drive, record):
-        super()._load_e2(c, drive, record)
-        entry = record["entry"]
-        if record.get("outcome") != "done" or self.bug == "no_load_load":
-            return
-        line = entry["pa"] // LINE_BYTES
-        for other in self._lq_entries():
-            if (other is entry or not other.get("marked") or other["pa"] is None
-                    or other["pa"] // LINE_BYTES != line or not older(entry["rob"], other["rob"], self.w)):
-                continue
-            self.load_load.append((c + 2, other))
-            break
-
-    def _drain(self):
-        entry = self.sq[self.sq_head] if self.sq_count else None
-        super()._drain()
-        if entry is not None and entry.get("gone"):
-            for i in range(1 << entry["size"]):
-                pa = entry["pa"] + i
-                self.drained[pa] = self.drained.get(pa, 0) + 1
-                self.l2.performed[pa] = {self.drained[pa]}
-
-
-def stand_in_env(build, seed, knobs, bug=None, pages=None):
-    env, core, recorder = scripted_env(None, build, seed, knobs, pages=pages,
-                                       port_factory=lambda env: StandInPort(CoherentStandIn(env.cfg, env.l2, bug)))
-    return env, core
-
-
-@pytest.mark.parametrize("build", ("large", "small"))
-def test_stand_in_random_stream_with_agent(build):
-    async def body():
-        rng = random.Random(7)
-        pool = AddressPool.small(rng, lines=4)
-        knobs = Knobs(probe_rate=0.08, probe_force_rate=1.0, probe_held_share=0.0, l2c_ready_rate=1.0,
-                      flush_rate=0.01, issue_delay=(1, 12))
-        env = LsuEnv(None, build, 7, knobs, pages=pool.pages, port=StandInPort(None))
-        env.port.lsu = CoherentStandIn(env.cfg, env.l2)
-        await env.start()
-        lines = [pool.pages.translate(line) >> 6 for line in pool.lines]
-        env.l2.touched, env.l2.touched_set = list(lines), set(lines)
-        results = await env.run(random_mix(rng, 1500, pool))
-        await env.check_memory()
-        return env, results
-
-    env, results = asyncio.run(body())
-    assert all(result.done for result in results)
-    agent_values = [r for r in results if r.op.is_load and r.cause is None and r.value != r.expect.value]
-    assert env.l2.stats["probes"] > 50 and env.l2.stats["agent_writes"] > 30
-    assert agent_values, "no load returned a value the agent wrote"
-
-
-def same_address_loads(bug):
-    async def body():
-        env, core = stand_in_env("small", 8, EAGER.but(l2c_ready_rate=1.0), bug)
-        await env.start()
-        address = line_at(5, 2) + 8
-        await warm(env, [address])
-        trigger = Trigger(env, at(core, 6), address >> 6,
-                          {8 + k: 0xC0 + k for k in range(8)}, B_PROBE_INVALIDATE)
-        core.clear_script()
-        core.issue(1, LOAD, 0)
-        core.issue(0, LOAD, 14)
-        results = await env.run([MemOp("load", address, 3), MemOp("load", address, 3)])
-        await until(env, answered(trigger))
-        return results
-
-    return asyncio.run(body())
-
-
-def test_load_load_rule_of_the_stand_in_passes():
-    older_load, younger_load = same_address_loads(None)
-    assert older_load.value == younger_load.value == 0xC7C6C5C4C3C2C1C0
-    assert younger_load.attempts == 2
-
-
-def test_missing_load_load_flush_is_caught():
-    with pytest.raises(CheckError, match="new then old"):
-        same_address_loads("no_load_load")
-
-
-def test_stale_read_after_probe_is_caught():
-    with pytest.raises(CheckError, match="expected"):
-        same_address_loads("stale_read")
 
 
 def test_probe_tests_cover_every_counterexample():

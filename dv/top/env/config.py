@@ -47,7 +47,8 @@ BUILDS = {
 }
 
 # Encodings of the package
-LOAD, STA, STD = 0, 1, 2
+LOAD, STA, STD, LR, SC, AMO, FENCE = 0, 1, 2, 3, 4, 5, 6
+AMO_SWAP, AMO_ADD, AMO_XOR, AMO_AND, AMO_OR, AMO_MIN, AMO_MAX, AMO_MINU, AMO_MAXU = range(9)
 EXT_ZERO, EXT_SIGN, EXT_NANBOX = 0, 1, 2
 A_READ_SHARED, A_READ_UNIQUE, A_UPGRADE = 0, 1, 2
 B_PROBE_INVALIDATE, B_PROBE_SHARED = 0, 1
@@ -94,6 +95,7 @@ class Knobs:
     retire_width: int = 4
     order_flush_delay: tuple = (0, 2) # request seen to flush sent
     flush_rate: float = 0.0           # partial flush at a random live id, per cycle
+    interrupt_rate: float = 0.0       # flush from the ROB head, or after an AMO or SC that announced its write
     wrong_path_rate: float = 0.0      # a mispredicted path is sent, per op boundary
     wrong_path_ops: tuple = (1, 6)
     wrong_path_resolve: tuple = (4, 40)

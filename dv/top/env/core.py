@@ -1,8 +1,13 @@
 from collections import deque
 
-from .config import LOAD, MASK64, STA, STD
+from .config import AMO, FENCE, LOAD, LR, MASK64, SC, STA, STD
 
-KIND_NAMES = {LOAD: "LOAD", STA: "STA", STD: "STD"}
+KIND_NAMES = {LOAD: "LOAD", STA: "STA", STD: "STD", LR: "LR", SC: "SC", AMO: "AMO", FENCE: "FENCE"}
+SQ_KINDS = (STA, LR, SC, AMO, FENCE)     # take an SQ entry
+SEQ_KINDS = (LR, SC, AMO, FENCE)         # run in the sequencer
+ADDRESS_KINDS = (STA, LR, SC, AMO)       # issue on the STA port
+RESULT_KINDS = (LR, SC, AMO)             # return a value on load pipe 0
+DATA_KINDS = (STA, SC, AMO)              # followed by an STD
 
 # Cycles in a row that store-set training may hold both free counts at zero
 TRAINING_STALL = 3
@@ -14,7 +19,7 @@ class Uop:
     __slots__ = (
         "index", "op", "expect", "kind", "seq", "rob", "wrong", "lq", "sq", "dest", "partner",
         "alloc", "ready_at", "issue", "pipe", "wakeups", "cancels", "avail", "data", "value",
-        "cmpl", "cause", "tval", "retire", "removed", "held",
+        "cmpl", "cause", "tval", "retire", "removed", "held", "head", "performed", "cancelled",
     )
 
     def __init__(self, index, op, expect, kind, seq, rob_ids, wrong=False):
@@ -44,6 +49,9 @@ class Uop:
         self.retire = None
         self.removed = None
         self.held = 0
+        self.head = None          # first cycle at the ROB head
+        self.performed = None     # cycle of o_seq_perform_valid
+        self.cancelled = None     # cycle of o_seq_perform_valid with a flush that removed it
 
     def __repr__(self):
         where = "wrong path" if self.wrong else f"op {self.index}"
@@ -57,15 +65,17 @@ class OpResult:
     Cycle stamps are None when the event did not happen. `wakeups` and
     `cancels` list every pass of a load, so replays show as extra wakeups.
     For a store, `issue`, `complete` and `retire` belong to the STA and the
-    `std_` fields to the STD. `attempts` counts allocations, which flushes
-    repeat. `cause` is the exception taken, after which the operation was
-    skipped. `held` counts the cycles a load was ready to issue but had its
-    hold bit set.
+    `std_` fields to the STD, and so for an SC or AMO and its STD.
+    `performed` is the cycle an AMO or SC announced its write. `attempts`
+    counts allocations, which flushes repeat. `cause` is the exception
+    taken, after which the operation was skipped. `held` counts the cycles a
+    load was ready to issue but had its hold bit set.
     """
 
     __slots__ = (
         "op", "expect", "attempts", "alloc", "issue", "wakeups", "cancels", "data", "complete",
         "retire", "std_issue", "std_complete", "std_retire", "value", "cause", "pipe", "held",
+        "performed",
     )
 
     def __init__(self, op, expect):
@@ -86,12 +96,13 @@ class OpResult:
         self.cause = None
         self.pipe = None
         self.held = 0
+        self.performed = None
 
     @property
     def done(self):
         if self.cause is not None:
             return True
-        if self.op.is_load:
+        if STD not in self.op.uop_kinds:
             return self.retire is not None
         return self.retire is not None and self.std_retire is not None
 
@@ -126,20 +137,20 @@ class Counters:
         self.held_load_cycles = 0
         self.alloc_stall_cycles = 0
         self.longest_alloc_stall = 0
+        self.atomics_completed = 0
+        self.sc_failures = 0
+        self.interrupts = 0
 
     def as_dict(self):
         return dict(vars(self))
 
 
 class WrongPath:
-    def __init__(self, ops, expects, deadline):
+    def __init__(self, ops, expects, deadline, index):
         self.ops = ops
         self.expects = expects
-        self.slots = []
-        for k, op in enumerate(ops):
-            self.slots.append((k, LOAD if op.is_load else STA))
-            if not op.is_load:
-                self.slots.append((k, STD))
+        self.index = index            # program position of the branch
+        self.slots = [(k, kind) for k, op in enumerate(ops) for kind in op.uop_kinds]
         self.ptr = 0
         self.start_seq = None
         self.deadline = deadline
@@ -185,6 +196,7 @@ class CoreStub:
         self.last_progress = 0
         self.hold_now = 0
         self.stall_run = 0
+        self.now = 0
 
     def load_program(self, ops, expects, results):
         self.ops = ops
@@ -194,9 +206,7 @@ class CoreStub:
         self.first_slot = []
         for i, op in enumerate(ops):
             self.first_slot.append(len(self.slots))
-            self.slots.append((i, LOAD if op.is_load else STA))
-            if not op.is_load:
-                self.slots.append((i, STD))
+            self.slots.extend((i, kind) for kind in op.uop_kinds)
         self.ptr = 0
         self.live_of = {}
         self.stores = [u for u in self.stores if u.retire is None]
@@ -213,6 +223,7 @@ class CoreStub:
     def decide(self, c, obs, drive):
         rng = self.rng
         knobs = self.knobs
+        self.now = c
         self.hold_now = obs.lq_hold
         self._allocation_stall(c, obs)
 
@@ -249,6 +260,10 @@ class CoreStub:
             point = rng.randint(self.oldest_seq, self.next_seq)
             if self._flush_point_ok(point):
                 candidates.append((point, "injected", None))
+        if knobs.interrupt_rate and self.rob and rng.random() < knobs.interrupt_rate:
+            point = self.interrupt_point()
+            if point is not None:
+                candidates.append((point, "interrupt", None))
         flush = min(candidates, key=lambda item: item[0]) if candidates else None
         if flush is not None:
             retiring = [u for u in retiring if u.seq < flush[0]]
@@ -278,11 +293,27 @@ class CoreStub:
 
     def _flush_point_ok(self, point):
         for uop in self.rob:
-            if uop.kind == STA and uop.partner is None and point > uop.seq:
+            if uop.kind in DATA_KINDS and uop.partner is None and point > uop.seq:
                 return False
             if uop.kind == STD and uop.partner.seq < point <= uop.seq:
                 return False
+            # From the cycle after its announcement an AMO or SC must retire
+            if uop.performed is not None and point <= uop.seq:
+                return False
         return True
+
+    def interrupt_point(self):
+        """Where an interrupt taken now flushes from: the ROB head, or the micro-op after an AMO or
+        SC that has announced its write, which must retire first."""
+        head = self.rob[0]
+        if head.wrong:
+            return None
+        point = head.seq
+        if head.performed is not None:
+            if head.partner is None:
+                return None
+            point = head.partner.seq + 1
+        return point if self._flush_point_ok(point) else None
 
     def _next_slot(self, offset):
         """The micro-op `offset` places after the allocation pointer, or None."""
@@ -308,8 +339,9 @@ class CoreStub:
         if (self.wp is None and not flushing and knobs.wrong_path_rate and self.make_wrong_path
                 and self.ptr < len(self.slots) and self.slots[self.ptr][1] != STD
                 and rng.random() < knobs.wrong_path_rate):
-            ops, expects = self.make_wrong_path(self.slots[self.ptr][0])
-            self.wp = WrongPath(ops, expects, c + rng.randint(*knobs.wrong_path_resolve))
+            index = self.slots[self.ptr][0]
+            ops, expects = self.make_wrong_path(index)
+            self.wp = WrongPath(ops, expects, c + rng.randint(*knobs.wrong_path_resolve), index)
             self.counters.wrong_paths += 1
         width = rng.randint(1, knobs.alloc_width)
         lq_budget = obs.lq_free
@@ -317,7 +349,7 @@ class CoreStub:
         seq = self.next_seq
         oldest = self.oldest_seq
         group = []
-        while len(group) < width or (group and group[-1][2] == STA and len(group) < 4):
+        while len(group) < width or (group and group[-1][2] in DATA_KINDS and len(group) < 4):
             slot = self._next_slot(len(group))
             if slot is None:
                 break
@@ -325,7 +357,7 @@ class CoreStub:
             if kind == LOAD:
                 if lq_budget == 0:
                     break
-            elif kind == STA:
+            elif kind in SQ_KINDS:
                 if sq_budget == 0:
                     break
             gap = 0 if kind == STD else rng.randint(*knobs.rob_gap)
@@ -333,13 +365,13 @@ class CoreStub:
                 break
             if kind == LOAD:
                 lq_budget -= 1
-            elif kind == STA:
+            elif kind in SQ_KINDS:
                 sq_budget -= 1
             group.append((wrong, index, kind, seq + gap))
             seq += gap + 1
-        # An STA and its STD go in one group, so that no flush point can fall
-        # between them.
-        if group and group[-1][2] == STA:
+        # A micro-op and its STD go in one group, so that no flush point can
+        # fall between them.
+        if group and group[-1][2] in DATA_KINDS:
             group.pop()
         return group
 
@@ -370,7 +402,7 @@ class CoreStub:
                     self.counters.held_load_cycles += 1
                 else:
                     loads.append(uop)
-            elif uop.kind == STA:
+            elif uop.kind in ADDRESS_KINDS:
                 stas.append(uop)
             else:
                 stds.append(uop)
@@ -398,11 +430,17 @@ class CoreStub:
             drive.retire_kind[lane] = uop.kind
             drive.retire_rob[lane] = uop.rob
         if flush is not None:
+            for uop in self.rob:
+                if uop.performed is not None and uop.seq >= flush[0]:
+                    self.sb.fail(self.now, f"the core stub flushes from seq {flush[0]} ({flush[1]}), which removes "
+                                           f"{uop} announced at cycle {uop.performed}")
             drive.flush_valid = 1
             drive.flush_rob = flush[0] % self.cfg.rob_ids
         if self.rob:
             drive.head_valid = 1
             drive.head_rob = self.rob[0].rob
+            if self.rob[0].head is None:
+                self.rob[0].head = self.now
         for lane, (wrong, index, kind, seq) in enumerate(group):
             source = self.wp.ops if wrong else self.ops
             drive.alloc_valid[lane] = 1
@@ -430,17 +468,23 @@ class CoreStub:
             drive.sta_base = op.base
             drive.sta_imm = op.imm & 0xFFF
             drive.sta_size = op.size
+            drive.sta_amo_func = op.func if sta.kind == AMO else 0
+            drive.sta_dest = sta.dest if sta.kind in RESULT_KINDS else 0
         if std is not None:
             drive.std_valid = 1
             drive.std_sq_idx = std.sq
             drive.std_rob = std.rob
-            drive.std_data = std.expect.data & MASK64
+            if std.partner.kind == STA:
+                drive.std_data = std.expect.data & MASK64
+            else:
+                drive.std_data = std.op.data & MASK64
 
     # BOOKKEEPING AT THE END OF THE CYCLE
     def commit(self, c, post):
         retiring, flush, group, picks = self.plan
         self.plan = None
         sb = self.sb
+        sb.perform(c, post, self, flush)
 
         for uop in retiring:
             self._retire(c, uop)
@@ -482,12 +526,22 @@ class CoreStub:
         elif uop.kind == STA:
             self._record(result, uop)
             result.retire = c
-        else:
+        elif uop.kind == STD:
             self.sq_live -= 1
             result.std_issue = uop.issue
             result.std_complete = uop.cmpl
             result.std_retire = c
-            self.counters.stores_committed += 1
+            if uop.partner.kind == STA:
+                self.counters.stores_committed += 1
+        else:
+            if uop.kind in (LR, FENCE):
+                self.sq_live -= 1
+            if uop.kind in RESULT_KINDS:
+                del self.by_dest[uop.dest]
+                self.free_dests.append(uop.dest)
+            self._record(result, uop)
+            result.performed = uop.performed
+            result.retire = c
 
     def _record(self, result, uop):
         result.alloc = uop.alloc
@@ -529,22 +583,28 @@ class CoreStub:
                 self.by_dest[uop.dest] = uop
                 self.lq_live += 1
                 delay = knobs.issue_delay
-            elif kind == STA:
-                uop.sq = post.alloc_sq_idx[lane]
-                self.sq_live += 1
-                self.stores.append(uop)
-                sta_of_lane = uop
-                delay = knobs.issue_delay
-            else:
+            elif kind == STD:
                 uop.sq = post.alloc_sq_idx[lane]
                 uop.partner = sta_of_lane if sta_of_lane is not None else self.rob[-1]
                 uop.partner.partner = uop
                 delay = knobs.std_delay
+            else:
+                uop.sq = post.alloc_sq_idx[lane]
+                self.sq_live += 1
+                if kind == STA:
+                    self.stores.append(uop)
+                if kind in DATA_KINDS:
+                    sta_of_lane = uop
+                if kind in RESULT_KINDS:
+                    uop.dest = self.free_dests.popleft()
+                    self.by_dest[uop.dest] = uop
+                delay = knobs.issue_delay
             uop.ready_at = c + max(1, rng.randint(*delay))
             self.sb.allocated(c, uop, self)
             self.rob.append(uop)
             self.by_rob[uop.rob] = uop
-            self.waiting.append(uop)
+            if kind != FENCE:
+                self.waiting.append(uop)
             if wrong:
                 if self.wp.start_seq is None:
                     self.wp.start_seq = seq
@@ -568,6 +628,8 @@ class CoreStub:
             counters.exceptions += 1
         elif reason == "injected":
             counters.flushes_injected += 1
+        elif reason == "interrupt":
+            counters.interrupts += 1
         self.last_progress = c
 
         first_slot = None
@@ -585,8 +647,7 @@ class CoreStub:
             result = self.results[uop.index]
             self._record(result, uop)
             result.cause = uop.cause
-            op_slots = 1 if uop.op.is_load else 2
-            first_slot = self.first_slot[uop.index] + op_slots
+            first_slot = self.first_slot[uop.index] + len(uop.op.uop_kinds)
         if first_slot is not None:
             self.ptr = first_slot
         if self.order is not None and seq <= self.order.seq:
@@ -604,7 +665,7 @@ class CoreStub:
     def _remove(self, c, uop):
         uop.removed = c
         del self.by_rob[uop.rob]
-        if uop.issue is None:
+        if uop.issue is None and uop.kind != FENCE:
             self.waiting.remove(uop)
         if uop.kind == LOAD:
             self.lq_live -= 1
@@ -612,7 +673,11 @@ class CoreStub:
             self.free_dests.append(uop.dest)
             if len(uop.wakeups) > 1:
                 self.counters.replays += len(uop.wakeups) - 1
-        elif uop.kind == STA:
+        elif uop.kind in SQ_KINDS:
             self.sq_live -= 1
+            if uop.kind in RESULT_KINDS:
+                del self.by_dest[uop.dest]
+                self.free_dests.append(uop.dest)
+            self.sb.removed(c, uop)
         if uop.kind == LOAD and not uop.wrong and self.live_of.get(uop.index) is uop:
             del self.live_of[uop.index]

@@ -49,7 +49,7 @@ class DutPort:
             "o_lq_free", "o_sq_free", "o_ld_issue_ready", "o_sta_issue_ready", "o_std_issue_ready",
             "o_ld_wakeup_valid", "o_ld_data_valid", "o_ld_cmpl_valid", "o_sta_cmpl_valid",
             "o_std_cmpl_valid", "o_seq_cmpl_valid", "o_order_flush_valid", "o_tlb_req_valid",
-            "o_l2a_valid", "o_l2b_ready", "o_l2c_valid", "o_l2e_valid",
+            "o_l2a_valid", "o_l2b_ready", "o_l2c_valid", "o_l2e_valid", "o_seq_perform_valid",
         ]
 
     def start_clock(self):
@@ -113,6 +113,11 @@ class DutPort:
         if obs.std_cmpl_valid:
             obs.std_cmpl_rob = get("o_std_cmpl_rob_id")
         obs.seq_cmpl_valid = get("o_seq_cmpl_valid")
+        if obs.seq_cmpl_valid:
+            obs.seq_cmpl_rob = get("o_seq_cmpl_rob_id")
+            obs.seq_cmpl_exc = get("o_seq_cmpl_exc")
+            obs.seq_cmpl_cause = get("o_seq_cmpl_cause")
+            obs.seq_cmpl_tval = get("o_seq_cmpl_tval")
         obs.order_valid = get("o_order_flush_valid")
         if obs.order_valid:
             obs.order_rob = get("o_order_flush_rob_id")
@@ -157,8 +162,8 @@ class DutPort:
             put("i_sta_issue_base", drive.sta_base)
             put("i_sta_issue_imm", drive.sta_imm)
             put("i_sta_issue_size", drive.sta_size)
-        put("i_sta_issue_amo_func", 0)
-        put("i_sta_issue_dest", 0)
+            put("i_sta_issue_amo_func", drive.sta_amo_func)
+            put("i_sta_issue_dest", drive.sta_dest)
         put("i_std_issue_valid", drive.std_valid)
         if drive.std_valid:
             put("i_std_issue_sq_idx", drive.std_sq_idx)
@@ -219,6 +224,11 @@ class DutPort:
         if post.e_valid:
             post.e_addr = get("o_l2e_addr")
             post.e_source = get("o_l2e_source")
+        # Read with the settled outputs, because the specification does not
+        # say that the announcement comes from a flop
+        post.perform_valid = get("o_seq_perform_valid")
+        if post.perform_valid:
+            post.perform_rob = get("o_seq_perform_rob_id")
         return post
 
     def sample_reset_outputs(self):

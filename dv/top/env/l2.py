@@ -37,13 +37,16 @@ class Access:
     """One access of the second agent to a line, and the probe it needed."""
 
     __slots__ = ("line", "write", "force", "created", "probe", "started", "valid_at", "accepted",
-                 "answered", "answer", "data", "waited", "done", "held", "written_back")
+                 "answered", "answer", "data", "waited", "done", "held", "written_back", "update",
+                 "seen")
 
-    def __init__(self, line, write, force, created):
+    def __init__(self, line, write, force, created, update=None):
         self.line = line
         self.write = write            # offset -> byte, or None for a read
         self.force = force            # probe opcode to send whatever the directory says, or None
         self.created = created
+        self.update = update          # read-modify-write: line bytes -> write, or None to leave it
+        self.seen = None              # line bytes that the update read
         self.probe = None             # opcode sent, None when no probe was needed
         self.started = None
         self.valid_at = None
@@ -56,10 +59,44 @@ class Access:
         self.held = None              # the directory's state of the line when the probe was taken
         self.written_back = False     # the line's Writeback was taken while the probe was unanswered
 
+    @property
+    def writes(self):
+        return self.write is not None or self.update is not None
+
     def __repr__(self):
-        kind = "write" if self.write is not None else "read"
+        kind = "update" if self.update is not None else "write" if self.write is not None else "read"
         probe = B_NAMES.get(self.probe, "no probe")
         return f"agent {kind} of line {self.line:#x} ({probe}, created {self.created})"
+
+
+def word_bytes(offset, size, value):
+    """The write of a little-endian word of 1 << `size` bytes at `offset` of a line."""
+    return {offset + k: (value >> (8 * k)) & 0xFF for k in range(1 << size)}
+
+
+def word_at(data, offset, size):
+    return int.from_bytes(data[offset:offset + (1 << size)], "little")
+
+
+def add_to_word(offset, size, amount=1):
+    """An agent update that adds `amount` to the word at `offset`, as an AMO add would."""
+    mask = (1 << (8 << size)) - 1
+
+    def update(data):
+        return word_bytes(offset, size, (word_at(data, offset, size) + amount) & mask)
+
+    return update
+
+
+def take_if_free(offset, size, value=1):
+    """An agent update that writes `value` to a lock word only when it reads zero."""
+
+    def update(data):
+        if word_at(data, offset, size):
+            return None
+        return word_bytes(offset, size, value)
+
+    return update
 
 
 class AgentWrite:
@@ -112,6 +149,11 @@ class L2Model:
         self.absorbed = []             # (cycle, line, performed counts per byte) of data from the L1
         self.stats = {"probes": 0, "probe_acks": 0, "probe_ack_data": 0, "agent_writes": 0,
                       "lost_upgrades": 0, "longest_probe_wait": 0, "longest_compack": 0}
+        # Lines whose values a test checks by its own rules, because own
+        # atomics there compute from the agent's writes and the model cannot
+        # predict them. Their bytes leaving the L1 and the final compare are
+        # left to the test.
+        self.unchecked = set()
         sb.agent = self
         self.reset(seed)
 
@@ -164,13 +206,17 @@ class L2Model:
                 and not self.pending and not self.b_queue and not self.open)
 
     # SECOND AGENT
-    def access(self, c, line, write=None, force=None):
+    def access(self, c, line, write=None, force=None, update=None):
         """Start an access of the agent to `line` as soon as the line is free.
 
         `write` maps offsets to bytes, or is None for a read. `force` sends
-        that probe even where the directory needs none.
+        that probe even where the directory needs none. `update` makes the
+        access an atomic read-modify-write: the line is taken from the L1 as
+        for a write, and when the access takes effect `update(bytes)` is
+        called with the line's current contents and returns the write, or
+        None to leave the line as it is.
         """
-        access = Access(line, write, force, c)
+        access = Access(line, write, force, c, update)
         self.pending.append(access)
         self.accesses.append(access)
         return access
@@ -222,7 +268,7 @@ class L2Model:
             self.pending.remove(access)
             state = self.directory.get(line, "I")
             in_writeback = self.c_first is not None and self.c_first[1] == line
-            if access.write is not None:
+            if access.writes:
                 needed = B_PROBE_INVALIDATE if state != "I" or in_writeback else None
                 force = None if access.force is None else B_PROBE_INVALIDATE
             else:
@@ -242,6 +288,9 @@ class L2Model:
 
     def _take_effect(self, c, access):
         access.done = c
+        if access.update is not None:
+            access.seen = self.line(access.line)
+            access.write = access.update(access.seen)
         if access.write is None:
             return
         line = access.line
@@ -578,6 +627,8 @@ class L2Model:
         granted = self.granted.get(line)
         if granted is None:
             self._fail(c, f"{name} of line {line:#x}, which was never granted")
+        if line in self.unchecked:
+            return
         base = line * LINE_BYTES
         for offset in range(LINE_BYTES):
             pa = base + offset
@@ -635,6 +686,8 @@ class L2Model:
         Where the order of the last agent write and the last own stores is
         not known, either value is accepted, so the seen byte is returned.
         """
+        if line in self.unchecked:
+            return bytes(seen)
         out = bytearray(model.line(line))
         base = line * LINE_BYTES
         for offset in range(LINE_BYTES):

@@ -4,7 +4,7 @@ from .config import BUILDS, LINE_BYTES, Knobs
 from .core import CoreStub, Counters, OpResult
 from .dtlb import DtlbModel
 from .l2 import L2Model
-from .model import PageMap, RefModel, splitmix64
+from .model import PageMap, RefModel, evaluate_program, reevaluate, splitmix64
 from .ports import Drive
 from .scoreboard import Scoreboard
 from .streams import AddressPool, readback, sweep, wrong_path
@@ -39,6 +39,8 @@ class LsuEnv:
         self.log = log
         self.counters = Counters()
         self.sb = Scoreboard(self.cfg, self.counters, log)
+        self.sb.sc_outcome = self._sc_outcome
+        self.sc_outcomes = {}
         self.epoch = 0
         self.model = RefModel(self._fill_seed(), self.pages)
         self.core = CoreStub(self.cfg, self.knobs, self.rng, self.sb, self.counters, self._wrong_path)
@@ -184,36 +186,45 @@ class LsuEnv:
 
     # PROGRAM SET-UP
     def _prepare(self, ops):
-        self._snapshots = []
-        expects = []
-        for start in range(0, len(ops), SNAPSHOT_EVERY):
-            self._snapshots.append(self.model.fork())
-            chunk = ops[start:start + SNAPSHOT_EVERY]
-            for op in chunk:
-                data = None
-                if not op.is_load and op.data_dep is not None:
-                    data = expects[op.data_dep].value or 0
-                expects.append(self.model.apply(op, data))
+        self.sc_outcomes = {}
+        self._snapshots, expects = evaluate_program(self.model, ops, SNAPSHOT_EVERY)
         self._ops = ops
         for op in ops:
-            if not op.is_load and self.model.cause(op) is None:
+            if op.writes and self.model.cause(op) is None:
                 self.epoch_lines.add(op.addr & ~(LINE_BYTES - 1))
         results = [OpResult(op, expect) for op, expect in zip(ops, expects)]
         self.core.load_program(ops, expects, results)
-        lines = {op.addr & ~(LINE_BYTES - 1) for op in ops if self.model.cause(op) is None}
+        lines = {op.addr & ~(LINE_BYTES - 1) for op in ops
+                 if op.kind != "fence" and self.model.cause(op) is None}
         self._wrong_pool = AddressPool(sorted(lines) or [0x8000_0000], self.pages)
 
     def _wrong_path(self, index):
         """Operations of a mispredicted path at program position `index`, with their expects."""
         ops = wrong_path(self.rng, self.rng.randint(*self.knobs.wrong_path_ops), self._wrong_pool)
+        return ops, self._model_at(index).evaluate(ops)
+
+    def _model_at(self, index):
         model = self._snapshots[index // SNAPSHOT_EVERY].fork()
         start = (index // SNAPSHOT_EVERY) * SNAPSHOT_EVERY
         for k in range(start, index):
             op = self._ops[k]
-            if not op.is_load and model.cause(op) is None:
-                data = None
-                if op.data_dep is not None:
-                    data = self.core.expects[op.data_dep].value or 0
-                model.apply(op, data)
-        return ops, model.evaluate(ops)
+            data = None
+            if op.is_store and op.data_dep is not None:
+                data = self.core.expects[op.data_dep].value or 0
+            model.apply(op, data, self.sc_outcomes.get(k))
+        return model
+
+    def _sc_outcome(self, index, success):
+        """An SC of the program ended otherwise than the model assumed: recompute what follows it.
+
+        Loads younger than the SC are held until it completes, so none of
+        them has returned a value yet.
+        """
+        self.sc_outcomes[index] = success
+        self.model = reevaluate(self._snapshots, self._ops, self.core.expects, SNAPSHOT_EVERY, index,
+                                self.sc_outcomes)
+        wp = self.core.wp
+        if wp is not None and wp.index > index:
+            for expect, new in zip(wp.expects, self._model_at(wp.index).evaluate(wp.ops)):
+                vars(expect).update(vars(new))
 

@@ -1,10 +1,21 @@
 from dataclasses import dataclass
 
 from .config import (
+    AMO, AMO_ADD, AMO_AND, AMO_MAX, AMO_MAXU, AMO_MIN, AMO_MINU, AMO_OR, AMO_SWAP, AMO_XOR,
     CAUSE_LOAD_ACCESS, CAUSE_LOAD_MISALIGNED, CAUSE_LOAD_PAGE, CAUSE_STORE_ACCESS,
-    CAUSE_STORE_MISALIGNED, CAUSE_STORE_PAGE, EXT_NANBOX, EXT_SIGN, LINE_BYTES, MASK64,
-    PAGE_BYTES,
+    CAUSE_STORE_MISALIGNED, CAUSE_STORE_PAGE, EXT_NANBOX, EXT_SIGN, FENCE, LINE_BYTES, LOAD, LR,
+    MASK64, PAGE_BYTES, SC, STA, STD,
 )
+
+# Micro-ops of each kind of operation, in allocation order
+UOP_KINDS = {
+    "load": (LOAD,),
+    "store": (STA, STD),
+    "lr": (LR,),
+    "sc": (SC, STD),
+    "amo": (AMO, STD),
+    "fence": (FENCE,),
+}
 
 
 def splitmix64(x):
@@ -33,13 +44,15 @@ class MemOp:
     """One memory operation of a program, in program order.
 
     A load becomes one LOAD micro-op and a store an STA followed by its STD.
-    The issued base is ``addr - imm``. ``dep`` names an older load of the same
-    program whose result the base depends on, so the load or STA waits for
-    that load's wakeup. ``data_dep`` does the same for a store's data, which
-    is then that load's value instead of ``data``.
+    An SC or AMO is its own micro-op followed by an STD with ``data`` as the
+    operand, and an LR or FENCE is one micro-op. The issued base is
+    ``addr - imm``. ``dep`` names an older load of the same program whose
+    result the base depends on, so the load or STA waits for that load's
+    wakeup. ``data_dep`` does the same for a store's data, which is then that
+    load's value instead of ``data``.
     """
 
-    kind: str                 # "load" or "store"
+    kind: str                 # "load", "store", "lr", "sc", "amo" or "fence"
     addr: int                 # virtual address
     size: int                 # 0 byte, 1 half, 2 word, 3 double
     ext: int = 0              # zero, sign or NaN-box (loads)
@@ -48,10 +61,31 @@ class MemOp:
     dep: int = None
     data_dep: int = None
     pc: int = 0
+    func: int = AMO_SWAP      # AMO function
 
     @property
     def is_load(self):
         return self.kind == "load"
+
+    @property
+    def is_store(self):
+        return self.kind == "store"
+
+    @property
+    def is_atomic(self):
+        return self.kind in ("lr", "sc", "amo")
+
+    @property
+    def is_barrier(self):
+        return self.kind in ("lr", "sc", "amo", "fence")
+
+    @property
+    def writes(self):
+        return self.kind in ("store", "sc", "amo")
+
+    @property
+    def uop_kinds(self):
+        return UOP_KINDS[self.kind]
 
     @property
     def nbytes(self):
@@ -72,6 +106,8 @@ class Expect:
     value: int = None         # load result, extended
     data: int = None          # store data register, of which the store writes the low bytes
     older: tuple = ()         # per loaded byte, own stores to it older than the load
+    reserved: bool = None     # SC: the reservation is set to its line
+    written: bool = None      # SC or AMO: memory is written, with `data`
 
 
 class PageMap:
@@ -110,6 +146,36 @@ def extend(raw, size, ext):
     return raw
 
 
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def amo_result(func, old, operand, size):
+    """The value an AMO writes, on the low 32 or 64 bits of `old` and `operand`."""
+    bits = 8 << size
+    mask = (1 << bits) - 1
+    a, b = old & mask, operand & mask
+    if func == AMO_SWAP:
+        return b
+    if func == AMO_ADD:
+        return (a + b) & mask
+    if func == AMO_XOR:
+        return a ^ b
+    if func == AMO_AND:
+        return a & b
+    if func == AMO_OR:
+        return a | b
+    if func == AMO_MIN:
+        return a if signed(a, bits) <= signed(b, bits) else b
+    if func == AMO_MAX:
+        return a if signed(a, bits) >= signed(b, bits) else b
+    if func == AMO_MINU:
+        return min(a, b)
+    if func == AMO_MAXU:
+        return max(a, b)
+    raise ValueError(f"AMO function {func}")
+
+
 class RefModel:
     """Program-order memory model of the block.
 
@@ -118,6 +184,11 @@ class RefModel:
     program order. An operation that faults has no effect, because the core
     takes the exception and skips it, and micro-ops removed by a flush are
     never applied, so the model sees only the operations that retire.
+
+    The reservation is the line of the last LR, cleared by every SC. An SC
+    succeeds when it is set to its line, unless the caller passes the outcome
+    seen, because probes and evictions can clear the reservation at times the
+    program does not fix.
     """
 
     def __init__(self, seed, pages=None):
@@ -125,11 +196,13 @@ class RefModel:
         self.pages = pages or PageMap()
         self.mem = {}
         self.stores_to = {}
+        self.reservation = None
 
     def fork(self):
         other = RefModel(self.seed, self.pages)
         other.mem = dict(self.mem)
         other.stores_to = dict(self.stores_to)
+        other.reservation = self.reservation
         return other
 
     def read_byte(self, pa):
@@ -142,39 +215,71 @@ class RefModel:
         return sum(self.read_byte(pa + i) << (8 * i) for i in range(nbytes))
 
     def cause(self, op):
+        if op.kind == "fence":
+            return None
+        load_like = op.kind in ("load", "lr")
         if op.addr % op.nbytes:
-            return CAUSE_LOAD_MISALIGNED if op.is_load else CAUSE_STORE_MISALIGNED
+            return CAUSE_LOAD_MISALIGNED if load_like else CAUSE_STORE_MISALIGNED
         fault = self.pages.fault(op.addr // PAGE_BYTES)
         if fault == "page":
-            return CAUSE_LOAD_PAGE if op.is_load else CAUSE_STORE_PAGE
+            return CAUSE_LOAD_PAGE if load_like else CAUSE_STORE_PAGE
         if fault == "access":
-            return CAUSE_LOAD_ACCESS if op.is_load else CAUSE_STORE_ACCESS
+            return CAUSE_LOAD_ACCESS if load_like else CAUSE_STORE_ACCESS
         return None
 
-    def apply(self, op, data=None):
-        """Apply one operation and return its Expect. `data` overrides a store's data."""
-        cause = self.cause(op)
-        if cause is not None:
-            value = (op.data if data is None else data) & MASK64
-            return Expect(cause=cause, tval=op.addr, data=None if op.is_load else value)
-        pa = self.pages.translate(op.addr)
-        if op.is_load:
-            older = tuple(self.stores_to.get(pa + i, 0) for i in range(op.nbytes))
-            return Expect(pa=pa, value=extend(self.read(pa, op.nbytes), op.size, op.ext), older=older)
-        value = (op.data if data is None else data) & MASK64
-        for i in range(op.nbytes):
+    def _write(self, pa, nbytes, value):
+        for i in range(nbytes):
             self.mem[pa + i] = (value >> (8 * i)) & 0xFF
             self.stores_to[pa + i] = self.stores_to.get(pa + i, 0) + 1
-        return Expect(pa=pa, data=value)
 
-    def evaluate(self, ops):
-        """Apply a program and return one Expect per operation."""
+    def apply(self, op, data=None, sc_success=None):
+        """Apply one operation and return its Expect.
+
+        `data` overrides a store's data, and `sc_success` the outcome of an SC.
+        """
+        if op.kind == "fence":
+            return Expect()
+        cause = self.cause(op)
+        value = (op.data if data is None else data) & MASK64
+        if cause is not None:
+            return Expect(cause=cause, tval=op.addr, data=None if op.kind in ("load", "lr") else value)
+        pa = self.pages.translate(op.addr)
+        nbytes = op.nbytes
+        older = tuple(self.stores_to.get(pa + i, 0) for i in range(nbytes))
+        if op.kind == "load":
+            return Expect(pa=pa, value=extend(self.read(pa, nbytes), op.size, op.ext), older=older)
+        if op.kind == "store":
+            self._write(pa, nbytes, value)
+            return Expect(pa=pa, data=value)
+        if op.kind == "lr":
+            self.reservation = pa // LINE_BYTES
+            return Expect(pa=pa, value=extend(self.read(pa, nbytes), op.size, EXT_SIGN), older=older)
+        if op.kind == "sc":
+            reserved = self.reservation == pa // LINE_BYTES
+            self.reservation = None
+            success = reserved if sc_success is None else sc_success
+            written = value & ((1 << (8 * nbytes)) - 1)
+            if success:
+                self._write(pa, nbytes, written)
+            return Expect(pa=pa, value=0 if success else 1, data=written, older=older, reserved=reserved,
+                          written=success)
+        old = self.read(pa, nbytes)
+        new = amo_result(op.func, old, value, op.size)
+        self._write(pa, nbytes, new)
+        return Expect(pa=pa, value=extend(old, op.size, EXT_SIGN), data=new, older=older, written=True)
+
+    def evaluate(self, ops, sc_outcomes=None):
+        """Apply a program and return one Expect per operation.
+
+        `sc_outcomes` maps the index of an SC to the outcome seen.
+        """
         expects = []
-        for op in ops:
+        for index, op in enumerate(ops):
             data = None
-            if not op.is_load and op.data_dep is not None:
+            if op.is_store and op.data_dep is not None:
                 data = expects[op.data_dep].value or 0
-            expects.append(self.apply(op, data))
+            success = sc_outcomes.get(index) if sc_outcomes else None
+            expects.append(self.apply(op, data, success))
         return expects
 
     def line(self, line):
@@ -183,6 +288,44 @@ class RefModel:
 
     def written_lines(self):
         return sorted({pa // LINE_BYTES for pa in self.mem})
+
+
+def _operand(op, expects):
+    if op.is_store and op.data_dep is not None:
+        return expects[op.data_dep].value or 0
+    return None
+
+
+def evaluate_program(model, ops, every, sc_outcomes=None):
+    """Apply a program to `model` and return the model's state before every `every`-th
+    operation, and one Expect per operation."""
+    outcomes = sc_outcomes or {}
+    snapshots = []
+    expects = []
+    for index, op in enumerate(ops):
+        if index % every == 0:
+            snapshots.append(model.fork())
+        expects.append(model.apply(op, _operand(op, expects), outcomes.get(index)))
+    return snapshots, expects
+
+
+def reevaluate(snapshots, ops, expects, every, start, sc_outcomes):
+    """Recompute the Expects of a program from operation `start` on, in place.
+
+    Used when an SC ends otherwise than the model assumed. The Expect objects
+    are kept, because the core stub and the results hold them. Returns the
+    model's state after the program.
+    """
+    chunk = start // every
+    model = snapshots[chunk].fork()
+    for index in range(chunk * every, len(ops)):
+        if index % every == 0 and index > chunk * every:
+            snapshots[index // every] = model.fork()
+        op = ops[index]
+        expect = model.apply(op, _operand(op, expects), sc_outcomes.get(index))
+        if index >= start:
+            vars(expects[index]).update(vars(expect))
+    return model
 
 
 def overlap(pa_a, size_a, pa_b, size_b):
@@ -205,11 +348,11 @@ def store_dependences(ops, pages, window=None):
     found = []
     stores = []
     for i, op in enumerate(ops):
-        if model.cause(op) is not None:
+        if model.cause(op) is not None or not (op.is_load or op.is_store):
             found.append(None)
             continue
         pa = pages.translate(op.addr)
-        if not op.is_load:
+        if op.is_store:
             stores.append((i, pa, op.size))
             found.append(None)
             continue

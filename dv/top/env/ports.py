@@ -6,7 +6,7 @@ class Obs:
         "cmpl_valid", "cmpl_rob", "cmpl_exc", "cmpl_cause", "cmpl_tval",
         "sta_ready", "std_ready", "sta_cmpl_valid", "sta_cmpl_rob", "sta_cmpl_exc",
         "sta_cmpl_cause", "sta_cmpl_tval", "std_cmpl_valid", "std_cmpl_rob", "seq_cmpl_valid",
-        "order_valid", "order_rob", "lq_free", "sq_free", "lq_hold",
+        "seq_cmpl_rob", "seq_cmpl_exc", "seq_cmpl_cause", "seq_cmpl_tval", "order_valid", "order_rob", "lq_free", "sq_free", "lq_hold",
     )
 
     def __init__(self, pipes):
@@ -24,7 +24,7 @@ class Post:
         "alloc_lq_idx", "alloc_sq_idx", "tlb_valid", "tlb_vpn", "tlb_store",
         "a_valid", "a_opcode", "a_addr", "a_source", "b_ready",
         "c_valid", "c_opcode", "c_addr", "c_source", "c_beat", "c_data",
-        "e_valid", "e_addr", "e_source",
+        "e_valid", "e_addr", "e_source", "perform_valid", "perform_rob",
     )
 
     def __init__(self, lanes, ports):
@@ -60,6 +60,8 @@ class Drive:
         self.sta_base = 0
         self.sta_imm = 0
         self.sta_size = 0
+        self.sta_amo_func = 0
+        self.sta_dest = 0
         self.std_valid = 0
         self.std_sq_idx = 0
         self.std_rob = 0

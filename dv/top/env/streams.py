@@ -1,4 +1,4 @@
-from .config import EXT_NANBOX, LINE_BYTES, MASK64, PAGE_BYTES
+from .config import AMO_MAXU, EXT_NANBOX, EXT_SIGN, LINE_BYTES, MASK64, PAGE_BYTES
 from .model import MemOp, PageMap
 
 SWEEP_BASE = 0x4000_0000
@@ -197,3 +197,53 @@ def alternating_store_loop(rng, iterations, load_lines, array_lines, late_depth=
                          pc=pc_base + 0x40))
         ops.append(MemOp("load", slots[(i - 1) % len(slots)], 3, pc=pc_base + 0x44))
     return ops
+
+
+def random_atomic(rng, lines, fault_lines=(), misalign_rate=0.0, fault_rate=0.0, kinds=("lr", "sc", "amo", "fence")):
+    """One FENCE, LR, SC or AMO of word or doubleword size on one of `lines`."""
+    kind = rng.choice(kinds)
+    if kind == "fence":
+        return MemOp("fence", 0, 3)
+    size = rng.choice((2, 3))
+    if fault_lines and rng.random() < fault_rate:
+        line = rng.choice(fault_lines)
+    else:
+        line = rng.choice(lines)
+    offset = rng.randrange(0, LINE_BYTES, 1 << size)
+    if rng.random() < misalign_rate:
+        offset = rng.randrange(1, LINE_BYTES - (1 << size) + 1)
+        offset += offset % (1 << size) == 0
+    return MemOp(kind, line + offset, size, ext=EXT_SIGN, data=random_value(rng), imm=rng.randrange(-2048, 2048),
+                 func=rng.randrange(AMO_MAXU + 1))
+
+
+def with_atomics(rng, ops, lines, rate=0.04, pair_share=0.7, fault_lines=(), misalign_rate=0.0, fault_rate=0.0):
+    """Insert FENCE, LR, SC and AMO operations on `lines` into a program at `rate` per operation.
+
+    An LR is followed after up to eight operations by an SC to its line with
+    `pair_share`, so that most SCs can succeed. Dependences of the program
+    are renumbered, and nothing depends on an inserted operation.
+    """
+    out = []
+    moved = {}
+    pending_sc = []
+    for index, op in enumerate(ops):
+        for due in [entry for entry in pending_sc if entry[0] <= index]:
+            pending_sc.remove(due)
+            out.append(due[1])
+        if rng.random() < rate:
+            atomic = random_atomic(rng, lines, fault_lines, misalign_rate, fault_rate)
+            out.append(atomic)
+            if atomic.kind == "lr" and rng.random() < pair_share:
+                sc = MemOp("sc", atomic.addr, atomic.size, ext=EXT_SIGN, data=random_value(rng),
+                           imm=rng.randrange(-2048, 2048))
+                pending_sc.append((index + rng.randint(0, 8), sc))
+        moved[index] = len(out)
+        out.append(op)
+    out.extend(sc for _, sc in pending_sc)
+    for op in out:
+        if op.dep is not None:
+            op.dep = moved[op.dep]
+        if op.data_dep is not None:
+            op.data_dep = moved[op.data_dep]
+    return out

@@ -6,6 +6,7 @@ from pathlib import Path
 
 CASES = Path(__file__).resolve().parents[2] / "tests" / "cases"
 PROGRAMS = ("memcpy", "list_walk", "spill_loop", "extend_mix", "alias_loop")
+ATOMIC_PROGRAMS = ("amo_counter", "lr_sc_lock")
 
 CC = "riscv64-unknown-elf-gcc"
 CFLAGS = [
@@ -26,21 +27,39 @@ class TraceError(Exception):
     pass
 
 
+KINDS = ("load", "store", "lr", "sc", "amo", "fence")
+AMO_FUNCTIONS = {0: "add", 1: "swap", 4: "xor", 8: "or", 12: "and", 16: "min", 20: "max",
+                 24: "minu", 28: "maxu"}
+FUNCT5_LR, FUNCT5_SC = 2, 3
+
+
 @dataclass(frozen=True)
 class Access:
-    """One decoded load or store instruction."""
+    """One decoded memory instruction."""
     store: bool
     size: int
     ext: int
     base: str            # register name, x2 or f10
     imm: int
-    reg: str             # destination of a load, data source of a store
+    reg: str             # destination of a load or atomic, data source of a store
     length: int          # instruction bytes
+    kind: str = ""       # one of KINDS, taken from `store` when empty
+    function: str = None # AMO function
+    source: str = None   # operand register of an SC or AMO
+
+    def __post_init__(self):
+        if not self.kind:
+            object.__setattr__(self, "kind", "store" if self.store else "load")
 
 
 @dataclass
 class MemOp:
-    """One memory operation in program order, with what the simulator saw."""
+    """One memory operation in program order, with what the simulator saw.
+
+    An LR, SC or AMO has its destination value in `value` (the old memory
+    value, or 0 for a successful SC and 1 for a failed one) and the operand
+    of an SC or AMO in `data`. A FENCE has no address.
+    """
     index: int
     pc: int
     store: bool
@@ -49,11 +68,17 @@ class MemOp:
     base: int            # base register value
     imm: int
     addr: int
-    data: int = 0        # store: source register value, low bytes written
-    value: int = None    # load: register value after the load
-    base_producer: int = None   # index of the load that produced the base
-    data_producer: int = None   # index of the load that produced store data
+    data: int = 0        # store, SC or AMO: source register value, low bytes used
+    value: int = None    # load or atomic: register value after the instruction
+    base_producer: int = None   # index of the load or atomic that produced the base
+    data_producer: int = None   # index of the load or atomic that produced the data
     text: str = ""
+    kind: str = ""
+    function: str = None        # AMO function
+
+    def __post_init__(self):
+        if not self.kind:
+            self.kind = "store" if self.store else "load"
 
 
 @dataclass
@@ -62,13 +87,20 @@ class Stream:
     ops: list
     image: dict = field(default_factory=dict)   # initial bytes by address
 
+    def count(self, kind):
+        return sum(1 for op in self.ops if op.kind == kind)
+
     @property
     def loads(self):
-        return sum(1 for op in self.ops if not op.store)
+        return self.count("load")
 
     @property
     def stores(self):
-        return sum(1 for op in self.ops if op.store)
+        return self.count("store")
+
+    @property
+    def atomics(self):
+        return sum(1 for op in self.ops if op.kind in ("lr", "sc", "amo"))
 
 
 # ELF IMAGE
@@ -174,8 +206,7 @@ def decode(word):
     """Access for a load or store instruction word, None for anything else.
 
     `word` holds at least the low 16 bits, and 32 bits for a full-length
-    instruction. Atomics and fences raise TraceError, because the stream
-    cannot carry them.
+    instruction. A reserved encoding raises TraceError.
     """
     if word & 3 != 3:
         return _decode_compressed(word & 0xFFFF)
@@ -205,10 +236,28 @@ def decode(word):
             raise TraceError(f"unsupported floating-point store {word:#010x}")
         return Access(True, FP_FUNCT3[funct3], EXT_ZERO, f"x{rs1}", store_imm, f"f{rs2}", 4)
     if opcode == 0x2F:
-        raise TraceError(f"atomic {word:#010x} cannot be streamed")
+        return _decode_atomic(word, funct3, rd, rs1, rs2)
     if opcode == 0x0F and funct3 == 0:
-        raise TraceError(f"fence {word:#010x} cannot be streamed")
+        # FENCE, FENCE.TSO and PAUSE all take the full sets in the LSU
+        return Access(False, SIZE_D, EXT_ZERO, None, 0, None, 4, kind="fence")
     return None
+
+
+def _decode_atomic(word, funct3, rd, rs1, rs2):
+    if funct3 not in (SIZE_W, SIZE_D):
+        raise TraceError(f"reserved atomic width {word:#010x}")
+    funct5 = word >> 27
+    ext = EXT_SIGN if funct3 == SIZE_W else EXT_ZERO
+    if funct5 == FUNCT5_LR:
+        if rs2 != 0:
+            raise TraceError(f"reserved LR with rs2 {rs2} {word:#010x}")
+        return Access(False, funct3, ext, f"x{rs1}", 0, f"x{rd}", 4, kind="lr")
+    if funct5 == FUNCT5_SC:
+        return Access(False, funct3, ext, f"x{rs1}", 0, f"x{rd}", 4, kind="sc", source=f"x{rs2}")
+    if funct5 not in AMO_FUNCTIONS:
+        raise TraceError(f"reserved atomic function {funct5} {word:#010x}")
+    return Access(False, funct3, ext, f"x{rs1}", 0, f"x{rd}", 4, kind="amo",
+                  function=AMO_FUNCTIONS[funct5], source=f"x{rs2}")
 
 
 def _decode_compressed(half):
@@ -283,6 +332,47 @@ def extend(raw, size, ext):
     return raw
 
 
+def amo_result(function, old, operand, size):
+    """Memory value an AMO of `function` writes, from the old value and the operand."""
+    bits = 8 << size
+    mask = (1 << bits) - 1
+    old &= mask
+    operand &= mask
+    signed = lambda value: _sext(value, bits)
+    if function == "swap":
+        return operand
+    if function == "add":
+        return (old + operand) & mask
+    if function == "xor":
+        return old ^ operand
+    if function == "and":
+        return old & operand
+    if function == "or":
+        return old | operand
+    if function == "min":
+        return operand if signed(operand) < signed(old) else old
+    if function == "max":
+        return operand if signed(operand) > signed(old) else old
+    if function == "minu":
+        return min(old, operand)
+    if function == "maxu":
+        return max(old, operand)
+    raise TraceError(f"unknown AMO function {function}")
+
+
+def _text(access):
+    suffix = ".w" if access.size == SIZE_W else ".d"
+    if access.kind == "fence":
+        return "fence"
+    if access.kind == "lr":
+        return f"lr{suffix} {access.reg}, ({access.base})"
+    if access.kind == "sc":
+        return f"sc{suffix} {access.reg}, {access.source}, ({access.base})"
+    if access.kind == "amo":
+        return f"amo{access.function}{suffix} {access.reg}, {access.source}, ({access.base})"
+    return f"{MNEMONICS[access.store, access.size, access.ext]} {access.reg}, {access.imm}({access.base})"
+
+
 def _fetch(image, pc):
     try:
         low = image[pc] | (image[pc + 1] << 8)
@@ -306,13 +396,39 @@ def _forget_written(producer, before, after, keep=None):
 def convert(name, image, states):
     """Memory operations of one traced run, checked against the program image.
 
-    The loaded value of every load comes from the trace. The memory image,
-    updated by the traced stores, must give the same value, or the trace and
-    the decode disagree and TraceError is raised.
+    The loaded value of every load and atomic comes from the trace. The
+    memory image, updated by the traced stores, SCs and AMOs, must give the
+    same value, or the trace and the decode disagree and TraceError is
+    raised. An SC may succeed only on the address of the last LR since the
+    previous SC.
     """
     memory = dict(image)
     ops = []
     producer = {}
+    reserved = None
+
+    def read(pc, addr, width):
+        try:
+            return sum(memory[addr + offset] << (8 * offset) for offset in range(width))
+        except KeyError:
+            raise TraceError(f"pc {pc:#x}: access to {addr:#x} outside the image "
+                             "and never stored") from None
+
+    def write(addr, width, value):
+        for offset in range(width):
+            memory[addr + offset] = (value >> (8 * offset)) & 0xFF
+
+    def result(op, access, after, expected):
+        # The destination value, checked against the image where it is kept
+        if access.reg == "x0":
+            return expected
+        value = after[access.reg]
+        if value != expected:
+            raise TraceError(f"pc {op.pc:#x}: {op.text} gave {value:#x} at {op.addr:#x}, "
+                             f"the image gives {expected:#x}")
+        producer[access.reg] = op.index
+        return value
+
     for position, (pc, before) in enumerate(states):
         access = decode(_fetch(image, pc))
         after = states[position + 1][1] if position + 1 < len(states) else None
@@ -322,43 +438,64 @@ def convert(name, image, states):
             continue
 
         if after is None:
-            raise TraceError(f"trace ends at {MNEMONICS[access.store, access.size, access.ext]} pc {pc:#x}")
+            raise TraceError(f"trace ends at {_text(access).split()[0]} pc {pc:#x}")
         next_pc = states[position + 1][0]
         if next_pc != pc + access.length:
             raise TraceError(f"pc {pc:#x}: next pc {next_pc:#x}, the access did not retire")
-        if access.base not in before or access.reg not in before:
-            raise TraceError(f"pc {pc:#x}: trace lacks {access.base} or {access.reg}")
+
+        if access.kind == "fence":
+            ops.append(MemOp(index=len(ops), pc=pc, store=False, size=SIZE_D, ext=EXT_ZERO, base=0,
+                             imm=0, addr=None, text="fence", kind="fence"))
+            _forget_written(producer, before, after)
+            continue
+
+        registers = [access.base, access.reg] + ([access.source] if access.source else [])
+        if any(register not in before for register in registers):
+            raise TraceError(f"pc {pc:#x}: trace lacks one of {', '.join(registers)}")
 
         base = before[access.base]
         addr = (base + access.imm) & MASK64
         width = 1 << access.size
         op = MemOp(index=len(ops), pc=pc, store=access.store, size=access.size,
                    ext=access.ext, base=base, imm=access.imm, addr=addr,
-                   base_producer=producer.get(access.base),
-                   text=f"{MNEMONICS[access.store, access.size, access.ext]} "
-                        f"{access.reg}, {access.imm}({access.base})")
-        if access.store:
+                   base_producer=producer.get(access.base), text=_text(access),
+                   kind=access.kind, function=access.function)
+        if access.kind != "load" and access.kind != "store" and addr % width:
+            raise TraceError(f"pc {pc:#x}: {op.text} at the misaligned address {addr:#x}")
+
+        if access.kind == "store":
             op.data = before[access.reg]
             op.data_producer = producer.get(access.reg)
-            for offset in range(width):
-                memory[addr + offset] = (op.data >> (8 * offset)) & 0xFF
-        else:
-            try:
-                raw = sum(memory[addr + offset] << (8 * offset) for offset in range(width))
-            except KeyError:
-                raise TraceError(f"pc {pc:#x}: load from {addr:#x} outside the image "
-                                 "and never stored") from None
-            expected = extend(raw, access.size, access.ext)
+            write(addr, width, op.data)
+        elif access.kind == "load":
+            op.value = result(op, access, after, extend(read(pc, addr, width), access.size, access.ext))
+        elif access.kind == "lr":
+            op.value = result(op, access, after, extend(read(pc, addr, width), access.size, access.ext))
+            reserved = addr
+        elif access.kind == "sc":
+            op.data = before[access.source]
+            op.data_producer = producer.get(access.source)
             if access.reg == "x0":
-                op.value = expected
+                success = reserved == addr
             else:
-                op.value = after[access.reg]
-                if op.value != expected:
-                    raise TraceError(f"pc {pc:#x}: trace loaded {op.value:#x} from {addr:#x}, "
-                                     f"the image gives {expected:#x}")
-                producer[access.reg] = op.index
+                success = after[access.reg] == 0
+                if after[access.reg] not in (0, 1):
+                    raise TraceError(f"pc {pc:#x}: {op.text} gave {after[access.reg]:#x}, not 0 or 1")
+            if success and reserved != addr:
+                raise TraceError(f"pc {pc:#x}: {op.text} succeeded at {addr:#x} without an LR of it")
+            op.value = result(op, access, after, 0 if success else 1)
+            if success:
+                write(addr, width, op.data)
+            reserved = None
+        else:
+            op.data = before[access.source]
+            op.data_producer = producer.get(access.source)
+            old = read(pc, addr, width)
+            op.value = result(op, access, after, extend(old, access.size, access.ext))
+            write(addr, width, amo_result(access.function, old, op.data, access.size))
         ops.append(op)
-        _forget_written(producer, before, after, keep=None if access.store else access.reg)
+        keep = None if access.kind == "store" else access.reg
+        _forget_written(producer, before, after, keep=keep)
     return Stream(name, ops, image)
 
 
@@ -397,6 +534,7 @@ def program_stream(name, out_dir):
 
 if __name__ == "__main__":
     import sys
-    for program in sys.argv[1:] or PROGRAMS:
+    for program in sys.argv[1:] or PROGRAMS + ATOMIC_PROGRAMS:
         stream = program_stream(program, Path("build") / "programs")
-        print(f"{program}: {stream.loads} loads, {stream.stores} stores")
+        print(f"{program}: {stream.loads} loads, {stream.stores} stores, {stream.atomics} atomics, "
+              f"{stream.count('fence')} fences")

@@ -2,9 +2,10 @@ import subprocess
 
 import pytest
 
-from .stream import (EXT_NANBOX, EXT_SIGN, EXT_ZERO, PROGRAMS, SIZE_B, SIZE_D,
-                     SIZE_H, SIZE_W, TraceError, convert, decode, extend,
-                     parse_trace, program_stream, read_elf)
+from .stream import (ATOMIC_PROGRAMS, EXT_NANBOX, EXT_SIGN, EXT_ZERO, PROGRAMS,
+                     SIZE_B, SIZE_D, SIZE_H, SIZE_W, TraceError, amo_result,
+                     convert, decode, extend, parse_trace, program_stream,
+                     read_elf)
 
 # instruction, then store, size, extension, base, offset, register
 ACCESSES = [
@@ -36,9 +37,27 @@ ACCESSES = [
     ("c.fldsp ft2, 320(sp)", False, SIZE_D, EXT_NANBOX, "x2", 320, "f2"),
     ("c.fsdsp fa5, 8(sp)", True, SIZE_D, EXT_ZERO, "x2", 8, "f15"),
 ]
+# instruction, then kind, size, extension, base, destination, operand, function
+ATOMICS = [
+    ("lr.w a0, (a1)", "lr", SIZE_W, EXT_SIGN, "x11", "x10", None, None),
+    ("lr.d.aq t0, (sp)", "lr", SIZE_D, EXT_ZERO, "x2", "x5", None, None),
+    ("sc.w t1, t4, (a0)", "sc", SIZE_W, EXT_SIGN, "x10", "x6", "x29", None),
+    ("sc.d.rl zero, s2, (s3)", "sc", SIZE_D, EXT_ZERO, "x19", "x0", "x18", None),
+    ("amoswap.w.aqrl a0, a1, (a2)", "amo", SIZE_W, EXT_SIGN, "x12", "x10", "x11", "swap"),
+    ("amoadd.d a2, t4, (a4)", "amo", SIZE_D, EXT_ZERO, "x14", "x12", "x29", "add"),
+    ("amoxor.w s0, s1, (t6)", "amo", SIZE_W, EXT_SIGN, "x31", "x8", "x9", "xor"),
+    ("amoand.d a0, a0, (a0)", "amo", SIZE_D, EXT_ZERO, "x10", "x10", "x10", "and"),
+    ("amoor.w.aq ra, gp, (tp)", "amo", SIZE_W, EXT_SIGN, "x4", "x1", "x3", "or"),
+    ("amomin.d a5, a6, (a7)", "amo", SIZE_D, EXT_ZERO, "x17", "x15", "x16", "min"),
+    ("amomax.w t2, t3, (s4)", "amo", SIZE_W, EXT_SIGN, "x20", "x7", "x28", "max"),
+    ("amominu.d s5, s6, (s7)", "amo", SIZE_D, EXT_ZERO, "x23", "x21", "x22", "minu"),
+    ("amomaxu.w.rl s8, s9, (s10)", "amo", SIZE_W, EXT_SIGN, "x26", "x24", "x25", "maxu"),
+]
+FENCES = ["fence", "fence rw, w", "fence r, rw", "fence.tso"]
 OTHERS = ["addi a0, a1, 5", "c.addi4spn a0, sp, 16", "c.li a0, 3", "c.mv a0, a1",
-          "jal ra, 0", "c.j 0", "ecall"]
-REFUSED = ["fence", "amoadd.w a0, a1, (a2)", "lr.d a0, (a1)", "sc.w a0, a1, (a2)"]
+          "jal ra, 0", "c.j 0", "ecall", "fence.i"]
+# lr.w with rs2 set, an atomic of byte width, and funct5 5 (reserved)
+REFUSED = [0x1005A52F | (3 << 20), 0x0005852F & ~(7 << 12), 0x28B6262F]
 
 
 def assemble(tmp_path, instruction):
@@ -69,11 +88,44 @@ def test_decode_other(tmp_path, instruction):
     assert decode(word) is None
 
 
-@pytest.mark.parametrize("instruction", REFUSED)
-def test_decode_refused(tmp_path, instruction):
+@pytest.mark.parametrize("case", ATOMICS, ids=[case[0] for case in ATOMICS])
+def test_decode_atomic(tmp_path, case):
+    instruction, kind, size, ext, base, destination, operand, function = case
+    word, length = assemble(tmp_path, instruction)
+    access = decode(word)
+    assert access is not None and length == 4
+    assert (access.kind, access.size, access.ext, access.store) == (kind, size, ext, False)
+    assert (access.base, access.imm, access.reg, access.source) == (base, 0, destination, operand)
+    assert access.function == function
+
+
+@pytest.mark.parametrize("instruction", FENCES)
+def test_decode_fence(tmp_path, instruction):
     word, _ = assemble(tmp_path, instruction)
+    access = decode(word)
+    assert access is not None and access.kind == "fence" and access.base is None
+
+
+@pytest.mark.parametrize("word", REFUSED, ids=[f"{word:#010x}" for word in REFUSED])
+def test_decode_refused(word):
     with pytest.raises(TraceError):
         decode(word)
+
+
+def test_amo_result():
+    assert amo_result("add", 0xFFFF_FFFF, 1, SIZE_W) == 0
+    assert amo_result("add", 0xFFFF_FFFF, 1, SIZE_D) == 0x1_0000_0000
+    assert amo_result("swap", 5, 0x1234_5678_9ABC, SIZE_W) == 0x5678_9ABC
+    assert amo_result("xor", 0xF0F0, 0xFF00, SIZE_D) == 0x0FF0
+    assert amo_result("and", 0xF0F0, 0xFF00, SIZE_D) == 0xF000
+    assert amo_result("or", 0xF0F0, 0xFF00, SIZE_D) == 0xFFF0
+    assert amo_result("min", 0x8000_0000, 1, SIZE_W) == 0x8000_0000
+    assert amo_result("min", 0x8000_0000, 1, SIZE_D) == 1
+    assert amo_result("max", 0x8000_0000, 1, SIZE_W) == 1
+    assert amo_result("max", 1 << 63, 7, SIZE_D) == 7
+    assert amo_result("minu", 0x8000_0000, 1, SIZE_W) == 1
+    assert amo_result("maxu", 0x8000_0000, 1, SIZE_W) == 0x8000_0000
+    assert amo_result("maxu", 1 << 63, 7, SIZE_D) == 1 << 63
 
 
 def test_extend():
@@ -183,6 +235,53 @@ def test_convert_rejects_trap():
         convert("synthetic", image, [(0x1000, base), (0x1008, base)])
 
 
+LR_W_A0_A1 = 0x1005A52F      # lr.w a0, (a1)
+SC_W_A2_A3_A1 = 0x18D5A62F   # sc.w a2, a3, (a1)
+AMOADD_D_A0_A3_A1 = 0x00D5B52F   # amoadd.d a0, a3, (a1)
+LH_A2_0_A1 = 0x00059603     # lh a2, 0(a1)
+
+
+def test_convert_atomics():
+    image = program([LR_W_A0_A1, SC_W_A2_A3_A1, AMOADD_D_A0_A3_A1, LH_A2_0_A1, ECALL])
+    # the word at 0x2000 holds 0x03020100, so the LR reads it sign-extended as it is
+    base = registers(x11=0x2000, x13=0xFFFF_FFF0)
+    states = [
+        (0x1000, base),
+        (0x1004, {**base, "x10": 0x03020100}),
+        (0x1008, {**base, "x10": 0x03020100, "x12": 0}),
+        (0x100C, {**base, "x10": 0x07060504_FFFFFFF0, "x12": 0}),
+        (0x1010, {**base, "x10": 0x07060504_FFFFFFF0, "x12": 0xFFFFFFFF_FFFFFFE0}),
+    ]
+    lr, sc, amo, load = convert("synthetic", image, states).ops
+    assert (lr.kind, lr.addr, lr.value, lr.size) == ("lr", 0x2000, 0x03020100, SIZE_W)
+    assert (sc.kind, sc.value, sc.data) == ("sc", 0, 0xFFFF_FFF0)
+    assert (amo.kind, amo.function, amo.value, amo.data) == ("amo", "add", 0x07060504_FFFFFFF0, 0xFFFF_FFF0)
+    # the SC wrote 0xfffffff0 and the AMO added 0xfffffff0 to the doubleword
+    assert load.value == 0xFFFFFFFF_FFFFFFE0
+
+
+def test_convert_rejects_sc_without_reservation():
+    image = program([SC_W_A2_A3_A1, ECALL])
+    base = registers(x11=0x2000, x13=5)
+    with pytest.raises(TraceError, match="without an LR"):
+        convert("synthetic", image, [(0x1000, base), (0x1004, {**base, "x12": 0})])
+
+
+def test_convert_rejects_wrong_amo_value():
+    image = program([AMOADD_D_A0_A3_A1, ECALL])
+    base = registers(x11=0x2000, x13=5)
+    with pytest.raises(TraceError, match="image gives"):
+        convert("synthetic", image, [(0x1000, base), (0x1004, {**base, "x10": 5})])
+
+
+def test_convert_failed_sc_writes_nothing():
+    image = program([SC_W_A2_A3_A1, LH_A2_0_A1, ECALL])
+    base = registers(x11=0x2000, x13=0xFFFF)
+    states = [(0x1000, base), (0x1004, {**base, "x12": 1}), (0x1008, {**base, "x12": 0x0100})]
+    sc, load = convert("synthetic", image, states).ops
+    assert sc.value == 1 and load.value == 0x0100
+
+
 # PROGRAMS
 
 def test_read_elf(tmp_path):
@@ -221,3 +320,31 @@ def test_list_walk_chases_pointers(tmp_path):
     chained = [op for op in stream.ops if not op.store and op.base_producer is not None
                and stream.ops[op.base_producer].text.startswith("ld")]
     assert len(chained) > 90
+
+
+def test_amo_counter_stream(tmp_path):
+    stream = program_stream("amo_counter", tmp_path)
+    amos = [op for op in stream.ops if op.kind == "amo"]
+    counter = [op for op in amos if op.function == "add" and op.size == SIZE_D]
+    assert len(counter) == 120 and len({op.addr for op in counter}) == 1
+    assert [op.value for op in counter] == list(range(120))
+    assert {op.function for op in amos} == {"swap", "add", "xor", "and", "or", "min", "max", "minu", "maxu"}
+    assert all(op.addr >> 6 != counter[0].addr >> 6 for op in stream.ops
+               if op.kind != "fence" and op not in counter)
+    assert stream.loads > 100 and stream.stores > 100
+
+
+def test_lr_sc_lock_stream(tmp_path):
+    stream = program_stream("lr_sc_lock", tmp_path)
+    kinds = [op.kind for op in stream.ops]
+    assert kinds[:8] == ["lr", "sc", "load", "store", "load", "store", "fence", "store"]
+    assert stream.count("lr") == 40 and stream.count("sc") == 40 and stream.count("fence") == 40
+    assert all(op.value == 0 for op in stream.ops if op.kind in ("lr", "sc"))
+    assert stream.ops[-1].kind == "load" and stream.ops[-1].value == 40
+
+
+@pytest.mark.parametrize("name", ATOMIC_PROGRAMS)
+def test_atomic_programs_aligned(tmp_path, name):
+    stream = program_stream(name, tmp_path)
+    assert all(op.addr % (1 << op.size) == 0 for op in stream.ops if op.kind != "fence")
+    assert [op.index for op in stream.ops] == list(range(len(stream.ops)))
