@@ -389,3 +389,125 @@ test name and the build, and fails when the requirement's target is missed.
        a load's issue and the completion of every older load to its data.
        Held load-cycles are printed.
      - L2 latency plus 24 cycles
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in
+``dv/cover/mfl_lsu_cover.sv``, bound to ``mfl_lsu`` in the coverage build
+only. They watch the top's ports and the signals between units named in the
+microarchitecture notes. Where these do not show an event, a point watches
+the nearest condition that does show, and its row says what it sees.
+
+Some points follow an access through the ports. The line of a load's issue
+pass, or of an STA, LR, SC or AMO issue, comes from its DTLB answer two
+cycles later. A DTLB-miss replay is not followed, so its line stays unknown.
+A probe counts as pending from its acceptance on B until its answer on C,
+and an MSHR as requested from its request on A until the last beat of its
+grant. Every point must be hit in both builds, and ``make coverage``
+counts them (top-level verification notes, Coverage).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Point
+     - Seen when
+     - Why it matters
+   * - ``c_flush_at_violating_resolve``
+     - A store's LQ search reports a violator (``violation_valid`` with
+       ``violation_train``) in a cycle with ``i_flush_valid`` high. Whether
+       the flush removes the store or the load is not seen, and a violation
+       that the flush drops may not be reported at all.
+     - A violation against a removed micro-op is dropped and others stand.
+       Requirements, corner cases.
+   * - ``c_std_during_replay``
+     - A pass is cancelled three cycles after its pipe's issue ready was low
+       (a replay), and an STD was taken in that replay's E0, E1 or E2. The
+       point does not see whether the load waits for that STD.
+     - An STD that arrives while its load is replayed is not lost.
+       Requirements, corner cases.
+   * - ``c_probe_invalidate_on_delivered_line``
+     - A line event with ``line_event_invalid`` for a line with a pending
+       ProbeInvalidate, while a load that delivered from that line on its
+       issue pass has not retired (the last four such loads of each pipe).
+     - The LQ marks that load for the load-load check. Requirements, corner
+       cases.
+   * - ``c_load_load_violation``
+     - ``violation_valid`` without ``violation_train``, a request of the
+       load-load check.
+     - Two loads to one address never see new data and then old.
+   * - ``c_mshrs_full_in_fence_drain``
+     - ``seq_csb_close`` with a FENCE at the SQ head (``sq_head_kind``),
+       ``csb_wr_valid`` high and at least ``MSHRS`` - 1 MSHRs requested. A
+       store-buffer write may not take the last free MSHR, so it is refused
+       in this state. The controller's answer itself is not watched.
+     - An MSHR-full secondary miss during a fence drain. Requirements,
+       corner cases.
+   * - ``c_sc_fail_after_probe``
+     - An SC completes with 1 on pipe 0, and a probe of the line reserved
+       by the last completed LR was accepted after that LR completed or was
+       still unanswered when it completed.
+     - A reservation lost to a probe between LR and SC. Requirements,
+       corner cases.
+   * - ``c_perform``
+     - ``o_seq_perform_valid``.
+     - An AMO or a succeeding SC announces its write.
+   * - ``c_flush_in_perform_cycle``
+     - A flush that removes the announced micro-op in the announcement
+       cycle.
+     - The write is cancelled, so the atomic takes effect at most once.
+   * - ``c_lr_window_probe``
+     - A probe of the reserved line accepted within 64 cycles of the LR's
+       completion and before the next SC completes. How long the probe
+       waits is not seen.
+     - The LR window holds the probe, and a spin loop lets it in within 64
+       cycles.
+   * - ``c_sequencer_slot``
+     - Pipe 0 delivers data with ``o_seq_cmpl_valid`` and without
+       ``o_ld_cmpl_valid``.
+     - The sequencer's result takes a claimed pipe-0 slot.
+   * - ``c_partial_cover_sleep``
+     - An issue pass is cancelled while the last resolved, unretired older
+       store covers part of its bytes in the same doubleword. A younger
+       store that is not the last resolved one may have been selected
+       instead.
+     - A partly covered load waits for the store's drain.
+   * - ``c_page_mismatch_replay``
+     - An issue pass is cancelled while the last resolved, unretired older
+       store overlaps its bytes at the same page offset on another physical
+       page.
+     - The E1 select compares the page offset only, and the load replays
+       with a narrowed search.
+   * - ``c_fill_beat_with_store_write``
+     - A GrantData beat arrives while ``csb_wr_valid`` is high. Whether the
+       two meet on one data RAM is not seen.
+     - The beat is written first, and no byte of either is lost.
+   * - ``c_probe_during_amo``
+     - A probe of an AMO's line is accepted between its announcement and
+       its completion.
+     - The probe waits for the write and takes the new data.
+   * - ``c_all_mshrs_requested``
+     - Every MSHR has a request taken on A and not yet granted.
+     - Misses and store-buffer writes find no MSHR.
+   * - ``c_two_stores_one_line``
+     - Two STAs to one line retire within four cycles of each other. The
+       merge itself is not seen. Stores committed this close are expected
+       to share the open entry of their line.
+     - Write combining of two stores into one store-buffer entry.
+   * - ``c_compack_at_limit``
+     - A CompAck leaves 32 or more cycles after the last beat of its grant.
+       The fill completes a few cycles after that beat, so a CompAck
+       released by its requester late in the window also counts.
+     - A held CompAck is sent at its 32-cycle limit.
+   * - ``c_training_two_rows``
+     - ``ss_alloc_block`` high in three cycles in a row.
+     - Training writes two SSIT rows and blocks allocation for its longest
+       time.
+   * - ``c_alloc_in_flush``
+     - An allocation group is sent in a flush cycle.
+     - The group is dropped and sent again.
+   * - ``c_probe_on_upgrade``
+     - A ProbeInvalidate is accepted for a line whose Upgrade was taken on A
+       and not yet granted.
+     - The Shared copy is lost, and the Upgrade is answered with GrantData.

@@ -437,11 +437,14 @@ Coverage
 ``--coverage-line`` (``MFL_COVERAGE=1``, under ``build/coverage``), and
 ``scripts/coverage_report.py`` merges the runs of each build with
 ``verilator_coverage`` and prints line and branch coverage per RTL file and
-in total. It fails
-when the line or branch total of either build is below 90%, when a test
-fails, or when a step cannot run (a run that left no coverage data, a build
-with no runs, an unparsed line of the merged data or the lcov export, or a
-branch count that disagrees with the summary of ``verilator_coverage``).
+in total, then the count of every cover point of the test plan. It fails
+when the line or branch total of either build is below 90%, when a cover
+point was not hit in one of the builds, when a test fails, or when a step
+cannot run (a run that left no coverage data, a build with no runs, an
+unparsed line of the merged data or the lcov export, a branch count that
+disagrees with the summary of ``verilator_coverage``, a cover point missing
+from the merged data, or a test plan and cover module that list different
+points).
 
 We count as follows:
 
@@ -454,8 +457,7 @@ We count as follows:
   points only.
 * Points are merged per source location, without instance path or
   parameter set, so unit and top-level tests add to the same points.
-* Toggle and expression coverage and the cover points of the test plan are
-  not measured.
+* Toggle and expression coverage are not measured.
 
 Exclusions are ``coverage_off`` lines in ``dv/coverage.vlt``.
 
@@ -499,3 +501,64 @@ other) is not reached. The default arm of the answer-state case in
 ``build/coverage/report``. The exclusion leaves the load queue's select
 tree unmeasured, and ``a_second_after_first`` should be made deferred or
 clocked so that it cannot fire on an unsettled value.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the top-level test plan are ``cover property``
+statements in ``dv/cover/mfl_lsu_cover.sv``. In the coverage build
+``dv/common/runner.py`` adds that file, which binds the module to
+``mfl_lsu``, and ``--coverage-user``, so the points exist only in
+top-level simulators. Verilator records each point in ``coverage.dat`` as
+a point of type ``user`` named by its label, with the number of cycles in
+which its property held. The report sums them per build over the merged
+runs and prints every count.
+
+The recorded run used ``make coverage`` with ``JOBS=3`` on the tree with
+the sequencer connected. Of 156 pytest entries 154 passed. The load queue
+testbench's ``test_random_barriers_and_slot`` failed in both builds, so
+the target failed on the tests as well as on the point that was not hit.
+The test suite took 17 minutes, 17 runs were merged per build, and the line
+and branch totals were 98.8% and 95.5% (large) and 98.5% and 94.8%
+(small).
+
+==========================================  =======  =======
+Point                                       Large    Small
+==========================================  =======  =======
+``c_flush_at_violating_resolve``            6        3
+``c_std_during_replay``                     6,539    1,479
+``c_probe_invalidate_on_delivered_line``    503      403
+``c_load_load_violation``                   262      92
+``c_mshrs_full_in_fence_drain``             12       175
+``c_sc_fail_after_probe``                   45       51
+``c_perform``                               522      518
+``c_flush_in_perform_cycle``                6        7
+``c_lr_window_probe``                       222      194
+``c_sequencer_slot``                        1,481    1,383
+``c_partial_cover_sleep``                   350      315
+``c_page_mismatch_replay``                  683      443
+``c_fill_beat_with_store_write``            1,785    2,966
+``c_probe_during_amo``                      12       9
+``c_all_mshrs_requested``                   220      775
+``c_two_stores_one_line``                   6,514    6,190
+``c_compack_at_limit``                      0        0
+``c_training_two_rows``                     454      168
+``c_alloc_in_flush``                        377      233
+``c_probe_on_upgrade``                      67       70
+==========================================  =======  =======
+
+``c_compack_at_limit`` was not hit in either build. Every CompAck of the
+top-level tests left less than 32 cycles after the last beat of its grant,
+so no test kept the store-buffer head or the oldest load away from its
+filled line until the limit. With the threshold lowered to 12 cycles in a
+copy of the module, the small build's probe tests counted 166, so the
+point itself can fire. The L1 testbench's ``test_compack_store_buffer_head``
+drives the limit at the ports of ``mfl_l1d``, where the cover module is not
+bound, and does not count here. The point stays in the list, and the
+target fails until a top-level test reaches it.
+
+Several points see a condition near the event rather than the event, as
+their rows in the test plan say. The weakest are
+``c_flush_at_violating_resolve``, which counts only violations that the
+LQ still reports in the flush cycle, and ``c_two_stores_one_line``,
+which sees two stores committed close together but not their merge.

@@ -7,11 +7,17 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 BUILDS = ("large", "small")
 TARGET = 90.0
+TEST_PLAN = ROOT / "doc" / "test_plan.rst"
+COVER_MODULE = ROOT / "dv" / "cover" / "mfl_lsu_cover.sv"
+COVER_PAGE = "v_user/mfl_lsu_cover"
 
 HIERARCHY = re.compile("\x01h\x02[^\x01']*")
 PARAMETER_SET = re.compile("(\x01page\x02v_[a-z]+/[a-z0-9_]+?)__[^\x01']*")
 POINT = re.compile(r"^C '((?:\x01[a-zA-Z]+\x02[^\x01']*)+)' (\d+)$")
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)$")
+HEADING = re.compile(r"^([-=~^])\1{3,}$")
+PLAN_POINT = re.compile(r"^\s*\* - ``(c_\w+)``\s*$")
+MODULE_POINT = re.compile(r"\b(\w+)\s*:\s*cover\s+property\b")
 
 
 class CoverageError(Exception):
@@ -105,9 +111,9 @@ def read_info(path):
     return files
 
 
-def read_branches(path):
-    """Per source file: the count of every branch point."""
-    files = {}
+def read_points(path):
+    """Fields and count of every point of a coverage file."""
+    points = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if line.startswith("#"):
             continue
@@ -115,9 +121,78 @@ def read_branches(path):
         if not match:
             raise CoverageError(f"{path}:{number}: unparsed line")
         fields = dict(field.split("\x02", 1) for field in match.group(1).split("\x01")[1:])
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_branches(path):
+    """Per source file: the count of every branch point."""
+    files = {}
+    for fields, count in read_points(path):
         if fields.get("t") == "branch":
-            files.setdefault(fields["f"], []).append(int(match.group(2)))
+            files.setdefault(fields["f"], []).append(count)
     return files
+
+
+def plan_cover_points():
+    """Names in the list table of the test plan's section "Cover points"."""
+    lines = TEST_PLAN.read_text().splitlines()
+    starts = [index for index in range(len(lines) - 1)
+              if lines[index].strip() == "Cover points" and HEADING.match(lines[index + 1])]
+    if len(starts) != 1:
+        raise CoverageError(f"{relative(TEST_PLAN)}: no single section \"Cover points\"")
+    names = []
+    for index in range(starts[0] + 2, len(lines)):
+        if index + 1 < len(lines) and lines[index].strip() and HEADING.match(lines[index + 1]):
+            break
+        match = PLAN_POINT.match(lines[index])
+        if match:
+            names.append(match.group(1))
+    if not names:
+        raise CoverageError(f"{relative(TEST_PLAN)}: the section \"Cover points\" lists no point")
+    if len(set(names)) != len(names):
+        raise CoverageError(f"{relative(TEST_PLAN)}: a cover point is listed twice")
+    return names
+
+
+def module_cover_points():
+    names = MODULE_POINT.findall(COVER_MODULE.read_text())
+    if not names:
+        raise CoverageError(f"{relative(COVER_MODULE)}: no cover property")
+    if len(set(names)) != len(names):
+        raise CoverageError(f"{relative(COVER_MODULE)}: a cover point is named twice")
+    return names
+
+
+def check_cover_lists():
+    plan = plan_cover_points()
+    module = set(module_cover_points())
+    only_plan = sorted(set(plan) - module)
+    only_module = sorted(module - set(plan))
+    if only_plan or only_module:
+        raise CoverageError("the test plan and the cover module disagree: "
+                            f"only in the plan {only_plan or 'none'}, only in the module {only_module or 'none'}")
+    return plan
+
+
+def cover_report(build, merged, names):
+    """Print the count of every cover point and return the points not hit."""
+    counts = {}
+    for fields, count in read_points(merged):
+        if fields.get("t") == "user" and fields.get("page") == COVER_PAGE:
+            name = fields.get("o")
+            counts[name] = counts.get(name, 0) + count
+    missing = [name for name in names if name not in counts]
+    if missing:
+        raise CoverageError(f"{build}: cover points missing from the merged data: {', '.join(missing)}")
+    unknown = sorted(set(counts) - set(names))
+    if unknown:
+        raise CoverageError(f"{build}: cover points in the data but not in the test plan: {', '.join(unknown)}")
+
+    print(f"\ncover points, {build} build")
+    for name in names:
+        print(f"  {name:<40}{counts[name]:>10}")
+    return [name for name in names if counts[name] == 0]
 
 
 def tool_summary(text):
@@ -190,6 +265,7 @@ def main():
     root = Path(sys.argv[1]).resolve()
     failed = False
     try:
+        names = check_cover_lists()
         runs = find_runs(root)
         for build in BUILDS:
             work = root / "report" / build
@@ -200,6 +276,10 @@ def main():
                 if value < TARGET:
                     print(f"coverage: {build} {kind} {value:.1f}% is below {TARGET:.0f}%")
                     failed = True
+            not_hit = cover_report(build, merged, names)
+            if not_hit:
+                print(f"coverage: {build} cover points not hit: {', '.join(not_hit)}")
+                failed = True
     except (CoverageError, OSError, ValueError, IndexError, UnicodeDecodeError) as error:
         print(f"coverage: {error}")
         return 1

@@ -17,11 +17,13 @@ RTL_ROOT = Path(os.environ.get("MFL_RTL_ROOT", ROOT / "rtl"))
 BUILD_ROOT = Path(os.environ.get("MFL_BUILD_ROOT", ROOT / "build"))
 
 # A coverage run builds with line and branch points, in a tree of its own so
-# that it never shares a simulator with the plain build.
+# that it never shares a simulator with the plain build. The top level also
+# gets the test plan's cover points, bound to it from their own file.
 COVERAGE = os.environ.get("MFL_COVERAGE") == "1"
 if COVERAGE:
     BUILD_ROOT = BUILD_ROOT / "coverage"
-COVERAGE_ARGS = ["--coverage-line", str(ROOT / "dv" / "coverage.vlt")] if COVERAGE else []
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt")] if COVERAGE else []
+COVER_POINTS = ROOT / "dv" / "cover" / "mfl_lsu_cover.sv"
 
 
 def source_path(name):
@@ -60,6 +62,8 @@ def run(name, toplevel, test_module, test_dir, build="large", sources=None,
     else:
         sources = all_sources
     sources = [ROOT / "lint" / "verilator.vlt"] + sources
+    if COVERAGE and toplevel == "mfl_lsu":
+        sources.append(COVER_POINTS)
 
     # One simulator build per design and build set, shared by every test module
     # and guarded by a lock so that parallel workers build it once.
