@@ -58,12 +58,6 @@ store set.
        GrantData beat.
      - The miss request stays on its cycle and memory matches at the end.
        Design review, finding 6.
-   * - ``amo_and_failing_sc_then_load``
-     - An AMO or a failing SC, then a load to its address before it
-       retires.
-     - Fails with an error, because the interface specification no longer
-       lists AMO and SC as not built and the environment has no AMO or SC
-       micro-op. Design review, finding 10.
    * - ``fill_beat_against_store_write``
      - Every way of set s holds an Exclusive line and gets a store. A miss
        to the empty set s+1 fills one of those ways, swept over 45 cycles.
@@ -323,6 +317,54 @@ The reviews assign these cases to the sequencer's tests.
      - ``dv/top/test_top_atomics.py::test_perform_flush_sweep``
      - With a flush from the AMO's id in each cycle around
        ``o_seq_perform_valid``, memory changes exactly once.
+
+Atomics tests
+-------------
+
+``dv/top/test_top_atomics.py`` and ``dv/top/test_top_atomic_programs.py`` run
+on both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it shows
+   * - ``test_amo_sc_entry_not_forwarded``
+     - Loads after an AMO or a failing SC return memory, never the operand,
+       with retire held 0 or 40 cycles.
+   * - ``test_fence_drain_mshr_full_secondary_miss``
+     - Every MSHR busy while a FENCE waits for the store buffer, with
+       secondary misses issued in that window (corner case of the
+       requirements).
+   * - ``test_reservation_lost_to_probe``
+     - ProbeInvalidate, ProbeShared or an agent write between LR and SC make
+       the SC fail and write nothing; a control run succeeds (corner case of
+       the requirements).
+   * - ``test_perform_flush_sweep``
+     - Interrupts from 8 cycles before to 4 after the announcement of AMO add
+       (double and word), AMO max (word) and SC (double and word). Each takes
+       effect exactly once or not at all, as the flush cycle decides.
+   * - ``test_reset_mid_fence_drain``, ``test_reset_mid_amo``
+     - Reset swept across the operation, then traffic allocated in the first
+       cycle after reset.
+   * - ``test_random_atomics``
+     - 2,000 operations with atomics at about one in 25, with the agent,
+       flushes, interrupts, wrong paths and a reset in the run.
+   * - ``test_lr_spin_lock_release``
+     - A loop spinning with one or four LRs a pass while the agent releases
+       the lock 0 to 63 cycles after an LR retired. The ProbeInvalidate is
+       answered within 64 cycles and the first LR after it sees the lock
+       free.
+   * - ``test_program_amo_counter``
+     - A traced program of 120 ``amoadd.d`` on a counter while the agent adds
+       to it. The old values of both sides are 0 to the final count minus
+       one, once each, and the core's strictly increase. Every other value
+       equals the trace.
+   * - ``test_program_lr_sc_lock``
+     - A traced LR/SC lock loop against an agent that takes the same lock
+       only when free. The counts read under the lock are distinct and the
+       final count is the sum of both sides' rounds.
 
 Program streams
 ---------------

@@ -48,6 +48,12 @@ Core stub
   are injected at random live ids (never between an STA and its STD), and
   mispredicted paths are allocated and flushed later. Everything removed is
   sent again.
+* FENCE, AMO, LR and SC take SQ entries (an SC or AMO with its STD). Their
+  addresses issue on the STA port with size, destination and function, and
+  FENCE is never issued. The stub drives the ROB head with the oldest
+  unretired micro-op, may send an interrupt flush at the head (knob
+  ``interrupt_rate``), and never flushes an AMO or SC from the cycle after
+  its ``o_seq_perform_valid``.
 
 DTLB and L2
 ~~~~~~~~~~~
@@ -201,6 +207,28 @@ cause. ``dv/top/env/test_model.py`` checks the reference model against the
 results that the interface specification states for byte-wise forwarding,
 load extension, exception causes and their priority, and faulting stores.
 
+Atomics
+-------
+
+The model runs FENCE, AMO, LR and SC in program order against its memory and
+keeps the reservation. The scoreboard checks the sequencer's result on pipe 0
+(wakeup, then data with ``o_ld_cmpl_valid`` low and ``o_seq_cmpl_valid``
+high), every completion and exception, that ``o_seq_perform_valid`` names an
+AMO or SC that then takes effect exactly once, and that no load younger than
+an uncompleted barrier delivers. An SC that succeeds without a reservation in
+the model fails the test. An SC that fails while the model holds one is
+accepted only if, after the LR could have set it, a probe of the line was on
+B, GrantData came for another line of the set (an eviction was possible), a
+flush removed a started LR or SC, or an earlier SC completed. The model then
+recomputes what follows that SC.
+
+The second agent can make an atomic read-modify-write of a line, taking the
+line as for a write and computing its bytes when the access takes effect. A
+test may mark lines unchecked, and their values are then judged by the
+test's own rules (the counter and lock programs). The trace reader decodes
+LR, SC, every AMO and FENCE from the qemu-riscv64 log and checks each result
+against the program image and every successful SC against the last LR.
+
 Random tests
 ------------
 
@@ -241,25 +269,37 @@ Unit testbenches
 
 The units whose rules are hardest to reach from the ports have a cocotb
 testbench in ``dv/unit``, with a Python model of the unit's rules written by
-the engineers of the unit. Each runs on both builds in ``make test``. In CI
-the mutants of the store queue, load queue, store buffer and L1 run against
+the engineers of the unit. Each runs on both builds in ``make test``. The
+mutants of the store queue, load queue, store buffer and L1 run against
 their testbench.
 
 ==================  ======================================================================
 Unit                What the tests cover
 ==================  ======================================================================
+Sequencer           every kind, the fault causes and their LR remap, word and dword
+                    results, retries after ATOM_RETRY and ATOM_MSHR (with a busy bit
+                    already low), a flush in every cycle of an operation, the reservation
+                    clear of a removed LR or SC, reset in mid operation, random runs
+Store pipe and      the kind on the STA port (DTLB store bit, no completion and no search
+allocation          for LR, SC and AMO), fault causes, replays, requests in a flush cycle,
+                    the lanes of each kind
+Load pipe           the E2 outcome order around the barrier check (also a barrier a whole
+                    lap behind the snapshot), requests in a flush cycle
 Store queue         fill in either order, youngest-older select and its E1 timing against
                     the STA write, wrap and age, retire interleavings, drain backpressure
                     and a drain during a search, flushes, DTLB-miss replay, store-set links
-                    and readiness, random runs with full queues and reset in traffic
+                    and readiness, sequencer entries (pending bits, barrier pointer, head
+                    view, never selected by a load), random runs with full queues and reset
+                    in traffic
 Load queue          allocation and retire, flush points, sleep and wake, the miss flow,
                     replay order, violations (also with a full queue), the page-mismatch
                     replay, hold bits and their flush and replay rules, the load-load
-                    check, violation training, reset in traffic, random runs
+                    check, violation training, barrier holds and WAIT_BARRIER, the
+                    sequencer's pipe-0 slot, reset in traffic, random runs
 Store buffer        random traffic checked byte by byte against a program-order memory
                     with probes, misses, refusals and retries, the hit-stream rate, the
-                    close on a line event, a probe between stores of a line, reset in
-                    traffic
+                    close on a line event, a probe between stores of a line, the barrier
+                    close until empty, reset in traffic
 Store-set           lookup and hold at allocation, bypass inside a group, prediction two
 predictor           cycles later, training of new, existing and two ids with the allocation
                     block, periodic clear, flush, reset with trained tables, allocation in
@@ -268,13 +308,19 @@ L1                  hits and misses, stores, Upgrade and ReadUnique, dirty victi
                     writeback buffers, read after a Writeback, secondary misses, the
                     oldest-load rules, fill against the previous occupant, fill-beat
                     collisions, probes against every place a line can be, CompAck timing,
-                    reset in traffic, random runs with and without probes
+                    LR, SC and every AMO against a model, perform and cancel, the
+                    reservation and its window, reset in traffic, random runs with and
+                    without probes
 ==================  ======================================================================
 
 Not checked
 -----------
 
-* FENCE, AMO, LR and SC in the environment, which never allocates them.
+* How soon a load's hold bit rises behind a barrier (the specification allows
+  from the cycle after allocation), and that a FENCE waits for older stores
+  to reach the L1, which the ports do not show.
+* The LR window's length: tests check only that a probe waits no longer
+  than it allows.
 * Which loads the store-set predictor holds, for how long and for which
   store. There is no model of the tables, so the predictor is judged by the
   ordering-flush rate, the passes of aliasing loads and the values.
