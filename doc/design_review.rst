@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before the RTL was written, and two later
+The plan was reviewed twice before the RTL was written, and three later
 changes were reviewed on their own. The reviewers had no part in the work
 they reviewed. Each finding below was shown with a concrete failing case and
 the plan was changed, except where the fix column says otherwise. The last
@@ -265,3 +265,68 @@ drain, the head's deferred CompAck and reset. A load that matches both
 entries of a line takes its bytes in E2, before either can be freed, so it
 needs no replay. The interface and microarchitecture documents were reworded
 for two entries.
+
+Sequencer change
+----------------
+
+FENCE, AMO, LR and SC take SQ entries, and the sequencer runs them at the ROB
+head. This change was reviewed from the specification after its RTL was
+written, so its findings were checked against the RTL afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Younger misses reserve every other way of a set while an LR window
+       keeps the last one. The oldest load to that set waits for a fill or
+       the end of the window, past its latency bound.
+     - medium
+     - None yet. The kept way counts as reserved for the spare-way rule of
+       later misses, but ways reserved before the LR stay. Listed in the
+       README's known issues.
+     - No test yet
+   * - 2
+     - A FENCE, LR or failing SC removed by a flush after the sequencer
+       started it still completes, clears a reused SQ entry's pending bit or
+       returns a value on pipe 0.
+     - high as written
+     - The RTL already drops every output of a removed micro-op (no
+       completion, ``seq_done``, slot, wakeup or data). The rule is now
+       written in the specification.
+     - ``dv/unit/atomic`` (flush in every cycle of each kind),
+       ``dv/top/test_top_atomics.py::test_perform_flush_sweep``,
+       ``test_random_atomics``
+   * - 3
+     - An LR completes and an interrupt removes it before it retires. The
+       reservation stays, so an SC in the handler without an LR can succeed.
+     - low
+     - None yet. Listed in the README's known issues.
+     - No test yet
+   * - 4
+     - The window stays open after an SC or a flushed LR clears the
+       reservation, and probes wait for nothing.
+     - low
+     - The RTL already ends the window with the reservation. Now written in
+       the specification.
+     - ``dv/unit/l1d`` (reservation tests)
+   * - 5
+     - The specification left out which causes an LR reports, that LR and
+       FENCE entries are never searched, that AMO and SC entries leave the SQ
+       without a drain, and whether atomic grants hold their CompAck.
+     - low
+     - Written in the specification.
+     - ``dv/unit/store_queue`` (sequencer entries),
+       ``dv/top/test_top_atomics.py::test_amo_sc_entry_not_forwarded``
+
+About twenty further cases held, among them a FENCE draining while the L1
+refuses the store buffer, the SQ full with a barrier at its head, a load
+allocated with a FENCE and issued at once, an AMO to a Shared, absent or
+written-back line, a probe in every stage of an AMO, an SC without an LR, the
+pipe-0 slot against issues and replays, and reset in mid operation.
+

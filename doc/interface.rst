@@ -276,7 +276,7 @@ write. From the next cycle on the ROB must not flush it: it retires the atomic
 and its STD, so the atomic takes effect exactly once, even when an interrupt
 arrives while it is at the head. Before the announcement (and for an LR, a
 failing SC or a FENCE, until completion) a flush may remove the micro-op at
-any time, and memory is not changed.
+any time, memory is not changed, and no completion or value of it follows.
 
 The reservation is cleared by every SC, by a probe of its line (either kind),
 by an eviction of its line, by reset, and when a flush removes an LR or SC

@@ -590,11 +590,12 @@ CompAck
 ~~~~~~~
 
 ``mfl_l1d_ack`` sends CompAck on E, one a cycle, the lowest MSHR first. A
-grant requested by a CSB write with ``csb_wr_head`` set, or by the oldest
-load's miss (``i_miss_req_oldest`` with ``i_oldest_lq_ptr`` naming that load
-in C2), is held after its fill until one of these:
+grant requested by a CSB write with ``csb_wr_head`` set, by an LR, SC or AMO,
+or by the oldest load's miss (``i_miss_req_oldest`` with ``i_oldest_lq_ptr``
+naming that load in C2), is held after its fill until one of these:
 
 * the same CSB entry's next write to the line is answered, whatever the answer
+* the next atomic request finds the line in that MSHR in C2
 * a load data read carries the recorded LQ pointer (compared a cycle after
   the read, because the read arrives late in E2)
 * ``i_oldest_valid`` and ``i_oldest_lq_ptr`` no longer name that load (it
@@ -695,7 +696,16 @@ sets it and opens the 64-cycle window unless a probe to its line is in the
 probe queue, in which case it also ends a window still open. While the window is open a probe to the line does not leave the
 probe queue and the line's way is not a victim. The sequencer clears the
 reservation with ``atom_resv_clear`` when a flush removes an LR or SC it had
-started, once its request has left the L1.
+started, once its request has left the L1. The window ends whenever the
+reservation clears.
+
+A flush that removes the sequencer's micro-op before its completion (an AMO
+or SC before its announcement) stops it: no completion, ``seq_done``, slot
+request, wakeup or data of it follows, and a request already in the L1 is
+cancelled at its perform stage. The SQ's fault cause is a store cause, and
+the sequencer reports an LR's as the load cause (6 to 4, 7 to 5, 15 to 13).
+LR and FENCE entries are never searched by loads, like AMO and SC entries,
+and every sequencer entry leaves the SQ head at its retire without a drain.
 
 ==================================  ==========================  ===========================================
 Signal (source to destinations)     Width                       Meaning
