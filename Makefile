@@ -77,9 +77,7 @@ MUTANT_UNITS ?=
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
 
-# What CI runs: the checks and tests, and the mutants of the units that have a
-# testbench of their own.
-CI_MUTANT_UNITS := store_queue load_queue l1d store_buffer
-
-ci: lint elab test
-	$(MAKE) mutants MUTANT_UNITS="$(CI_MUTANT_UNITS)"
+# What CI runs: the checks and tests, the formal proofs, coverage with the
+# test plan's cover points, and every mutant.
+ci: lint elab test formal coverage
+	$(MAKE) mutants

@@ -19,7 +19,7 @@ from env.config import (  # noqa: E402
     CAUSE_STORE_MISALIGNED, CAUSE_STORE_PAGE, D_GRANT_DATA, EXT_SIGN, EXT_ZERO, FENCE, LINE_BYTES, LR,
     LOAD, MASK64, PAGE_BYTES, SC, STD,
 )
-from env.l2 import Access  # noqa: E402
+from env.l2 import COMPACK_AFTER_FILL, FILL_AFTER_BEAT, Access  # noqa: E402
 from env.model import PageMap, RefModel, amo_result, extend, fill_dword  # noqa: E402
 from env.ports import Obs, Post  # noqa: E402
 from env.scoreboard import CheckError  # noqa: E402
@@ -370,6 +370,117 @@ async def test_perform_flush_sweep(dut):
             await env.check_memory()
         dut._log.info("%s: announcement %d cycles after the program was sent, %s", name, announce, seen)
     assert all(seen.values()), f"interrupts before, in and after the announcement cycle: {seen}"
+
+
+# HELD COMPACK AT ITS LIMIT
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 10, timeout_unit="ms")
+async def test_compack_held_to_limit(dut):
+    """An AMO or LR loses its micro-op to an interrupt between its ReadUnique and the grant.
+
+    The line is absent and the L2 answers after 40 cycles. The interrupt
+    flushes from the ROB head 0, 12 or 24 cycles after the request was taken
+    on A, and the core stub allocates nothing for 120 cycles after it, so the
+    requester makes no next attempt while the grant waits. Its CompAck must
+    then come once, more than 32 cycles after the grant's last beat, because
+    the fill completes after that beat, and within 32 + 8 + 2 cycles of it.
+    The 8 cycles are the environment's bound from last beat to fill
+    completion and the 2 the CompAck's own delay. No other grant waits in
+    that time, so the MSHRS term of the general bound does not apply. The
+    atomic sent again must return the model's value, an SC after the LR must
+    succeed, and a ProbeInvalidate of the line must be answered afterwards.
+    """
+    latency = 40
+    pause = 120
+    env, core, recorder = make(dut, 78, l2_latency=(latency, latency))
+    await env.start()
+    rng = random.Random(78)
+    bound = COMPACK_AFTER_FILL + FILL_AFTER_BEAT
+    for number, (kind, delay) in enumerate([(k, d) for k in ("amo", "lr") for d in (0, 12, 24)]):
+        await env.reset()
+        address = line_at(24 + number, 7) + 8 * rng.randrange(8)
+        line = env.pages.translate(address) >> 6
+        operand = rng.getrandbits(64)
+        if kind == "amo":
+            ops = [amo(address, AMO_ADD, operand), load(address)]
+        else:
+            ops = [lr(address), sc(address, operand), load(address)]
+        where = f"{kind}, interrupt {delay} cycles after the request"
+
+        # Interrupt after the request, then no allocation for a while
+        trigger = {}
+
+        def hook(c, trigger=trigger, line=line, delay=delay):
+            if "interrupt" in trigger or core.t0 is None:
+                return
+            sent = [entry[0] for entry in env.l2.log if entry[1] == "A" and entry[3] == line]
+            if sent and c >= sent[0] + delay:
+                trigger["interrupt"] = c + 1
+                trigger["resume"] = c + 1 + pause
+                core.interrupt(c + 1 - core.t0)
+
+        def delayed_group(c, obs, flushing, trigger=trigger, build_group=core._build_group):
+            if c < trigger.get("resume", 0):
+                return []
+            return build_group(c, obs, flushing)
+
+        env.l2.hooks.append(hook)
+        core._build_group = delayed_group
+        core.clear_script()
+        start = env.cycle
+        try:
+            results = await env.run(ops)
+        finally:
+            env.l2.hooks.remove(hook)
+            del core._build_group
+
+        # The interrupt fell between the request and the grant
+        log = [entry for entry in env.l2.log if entry[0] >= start]
+        requests = [c for c, channel, _, addr, _ in log if channel == "A" and addr == line]
+        last_beats = [c for c, channel, opcode, addr, beat in log
+                      if channel == "D" and addr == line and opcode == D_GRANT_DATA and beat == 1]
+        assert core.interrupt_log, f"{where}: the interrupt was not taken"
+        interrupt = core.interrupt_log[0][0]
+        assert interrupt == trigger["interrupt"], f"{where}: interrupt at {interrupt}, asked for {trigger}"
+        assert requests and last_beats, f"{where}: requests {requests}, last beats {last_beats}"
+        assert requests[0] < interrupt < last_beats[0], (
+            f"{where}: request {requests[0]}, interrupt {interrupt}, last beat {last_beats[0]}")
+
+        # One CompAck, at the limit, before the requester came back
+        last_beat = last_beats[0]
+        acks = [c for c, channel, _, addr, _ in log if channel == "E" and addr == line and c > last_beat]
+        others = [(c, addr) for c, channel, _, addr, beat in log
+                  if addr != line and ((channel == "D" and beat == 1) or channel == "E")
+                  and requests[0] <= c <= last_beat + bound]
+        atomic = results[0]
+        assert len(acks) == 1, f"{where}: CompAcks {acks} after the last beat at {last_beat}"
+        ack = acks[0]
+        assert not others, f"{where}: other grants or CompAcks in the window {others}"
+        assert atomic.attempts == 2 and atomic.alloc >= trigger["resume"], (
+            f"{where}: {atomic.attempts} allocations, the last at {atomic.alloc}")
+        assert ack < atomic.alloc, f"{where}: CompAck at {ack}, the atomic was sent again at {atomic.alloc}"
+        assert 32 < ack - last_beat <= bound, (
+            f"{where}: CompAck {ack - last_beat} cycles after the last beat, expected 33 to {bound}")
+        assert len(requests) == 1, f"{where}: requests for the line at {requests}"
+
+        # The atomic sent again, and what follows it
+        assert atomic.done and atomic.value == atomic.expect.value, (
+            f"{where}: returned {atomic.value:#x}, model {atomic.expect.value:#x}")
+        if kind == "lr":
+            assert results[1].value == 0, f"{where}: the SC after the LR sent again failed"
+        assert results[-1].value == results[-1].expect.value, f"{where}: the load returned {results[-1].value:#x}"
+
+        # The line can be probed again
+        probe = env.l2.access(env.cycle, line, None, B_PROBE_INVALIDATE)
+        for _ in range(200):
+            if probe.answered is not None:
+                break
+            await env.idle(1)
+        assert probe.accepted is not None and probe.answered is not None, f"{where}: the probe was not answered"
+        await env.check_memory()
+        dut._log.info("%s: request %d, interrupt %d, last beat %d, CompAck %d (%d after the last beat), "
+                      "sent again %d, probe taken %d", where, requests[0], interrupt, last_beat, ack,
+                      ack - last_beat, atomic.alloc, probe.accepted)
 
 
 # RESET IN MID OPERATION
@@ -884,7 +995,7 @@ def test_sc_failure_without_a_probe_is_caught():
 
 # Keep pytest from collecting the cocotb tests, which the runner starts
 for _test in (test_amo_sc_entry_not_forwarded, test_fence_drain_mshr_full_secondary_miss,
-              test_reservation_lost_to_probe, test_perform_flush_sweep, test_reset_mid_fence_drain,
-              test_reset_mid_amo, test_random_atomics):
+              test_reservation_lost_to_probe, test_perform_flush_sweep, test_compack_held_to_limit,
+              test_reset_mid_fence_drain, test_reset_mid_amo, test_random_atomics):
     _test.__test__ = False
 del _test
