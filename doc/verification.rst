@@ -434,16 +434,18 @@ reset cycle. No property is proved for unbounded time.
 ==================================  =========  ================================  ======  =====
 Run (``make formal``)               Engine     Depth or length                   Result  Time
 ==================================  =========  ================================  ======  =====
-``sq_forward_cover``, both covers   smtbmc     12 cycles                         pass    16 s
-``sq_forward_bmc``, all five        smtbmc     13 cycles, bounded                pass    137 s
-``drain_cover``, both covers        smtbmc     11 cycles                         pass    38 s
-``drain_bmc``, all five             smtbmc     11 cycles, bounded                pass    225 s
-``verilator_sq_forward_check``      Verilator  3 seeds of 200,000 random cycles  pass    2 s
-``verilator_drain_check``           Verilator  3 seeds of 200,000 random cycles  pass    25 s
+``sq_forward_cover``, both covers   smtbmc     12 cycles                         pass    15 s
+``sq_forward_bmc``, all five        smtbmc     13 cycles, bounded                pass    116 s
+``drain_cover``, both covers        smtbmc     11 cycles                         pass    32 s
+``drain_bmc``, all five             smtbmc     11 cycles, bounded                pass    148 s
+``verilator_sq_forward_check``      Verilator  3 seeds of 200,000 random cycles  pass    20 s
+``verilator_drain_check``           Verilator  3 seeds of 200,000 random cycles  pass    27 s
 ==================================  =========  ================================  ======  =====
 
-Times are wall-clock on a shared eight-core machine, and the Verilator
-times include the build (up to date for the forwarding run). A depth of 13
+Times are wall-clock from ``make ci`` on a clean clone, eight cores, with
+the four proofs side by side, and the Verilator times include the build. The
+drain harness drives the sequencer's close of the store buffer as a free
+input. A depth of 13
 takes a store from allocation to drain several times over and lets the queue
 wrap. A depth of 11 takes one store through its CSB entry closing on a line
 event to a done answer, with little room for a retry. Each further cycle
@@ -505,38 +507,25 @@ We count as follows:
   parameter set, so unit and top-level tests add to the same points.
 * Toggle and expression coverage are not measured.
 
-Exclusions are ``coverage_off`` lines in ``dv/coverage.vlt``.
-
-====================================  =======================================================
-Excluded                              Reason
-====================================  =======================================================
-``mfl_lq_age_pick.sv``, whole file    With counters on the ``?:`` arms of the select tree,
-                                      Verilator settles ``node_valid`` over several passes,
-                                      and the immediate assertion ``a_second_after_first``
-                                      fails on a value that has not settled. Without the
-                                      exclusion the load queue testbench stopped at time 0
-                                      and most top-level tests failed. With the file
-                                      excluded they pass, as in the plain build. Excluding
-                                      only the assertion block did not help.
-====================================  =======================================================
-
-The recorded run used ``JOBS=3``. All 120 tests of the suite at that time
-passed, 11 runs were merged per build, and the run took 4 minutes 43 seconds
-with the simulators built (15 minutes 50 seconds when it built all twelve).
+Exclusions would be ``coverage_off`` lines in ``dv/coverage.vlt``, each with
+its reason, and there are none. The select tree of ``mfl_lq_age_pick.sv`` was
+once excluded because its immediate assertion failed on unsettled values in
+the coverage build. The check now sits in the two modules that take two
+picks, as a concurrent assertion.
 
 =======  ===================  ===================  =============================================
 Build    Lines                Branches             Lowest files (lines, branches)
 =======  ===================  ===================  =============================================
-large    2,163 of 2,185,      549 of 574, 95.6%    ``mfl_lq_resolved.sv`` (96.8%, 66.7%),
-         99.0%                                     ``mfl_alloc.sv`` (93.3%, 75.0%),
-                                                   ``mfl_pkg.sv`` (75.0%, no branches)
-small    2,157 of 2,185,      544 of 574, 94.8%    ``mfl_l1d.sv`` (73.1%, 37.5%),
-         98.7%                                     ``mfl_lq_resolved.sv`` (96.8%, 66.7%),
+large    2,533 of 2,563,      663 of 694, 95.5%    ``mfl_lq_resolved.sv`` (96.8%, 66.7%),
+         98.8%                                     ``mfl_alloc.sv`` (93.3%, 75.0%),
+                                                   ``mfl_pkg.sv`` (77.8%, no branches)
+small    2,524 of 2,563,      658 of 694, 94.8%    ``mfl_l1d.sv`` (73.1%, 37.5%),
+         98.5%                                     ``mfl_lq_resolved.sv`` (96.8%, 66.7%),
                                                    ``mfl_alloc.sv`` (93.3%, 75.0%)
 =======  ===================  ===================  =============================================
 
-``mfl_lsu.sv`` holds only instances and continuous assignments, so it has no
-points. Most unreached lines are one arm of the pointer and ROB-id
+``mfl_lsu.sv`` holds instances and continuous assignments, and its few
+points are the sequencer's merge onto pipe 0. Most unreached lines are one arm of the pointer and ROB-id
 functions (compares and increments) of ``mfl_alloc.sv``,
 ``mfl_store_queue.sv``, ``mfl_store_set.sv``, ``mfl_store_pipe.sv``,
 ``mfl_load_pipe.sv`` and ``mfl_lq_resolved.sv``, and the size cases of
@@ -560,13 +549,11 @@ a point of type ``user`` named by its label, with the number of cycles in
 which its property held. The report sums them per build over the merged
 runs and prints every count.
 
-The recorded run used ``make coverage`` with ``JOBS=3`` on the tree with
-the sequencer connected. Of 156 pytest entries 154 passed. The load queue
-testbench's ``test_random_barriers_and_slot`` failed in both builds, so
-the target failed on the tests as well as on the point that was not hit.
-The test suite took 17 minutes, 17 runs were merged per build, and the line
-and branch totals were 98.8% and 95.5% (large) and 98.5% and 94.8%
-(small).
+The recorded run is the one of ``make ci`` on a clean clone of the tree with
+the sequencer, with ``JOBS`` at the machine's eight cores. All 156 pytest
+entries passed, 17 runs were merged per build, and the test suite took 8
+minutes 17 seconds. Lines and branches were 98.8% and 95.5% (large) and
+98.5% and 94.8% (small).
 
 ==========================================  =======  =======
 Point                                       Large    Small
@@ -577,31 +564,27 @@ Point                                       Large    Small
 ``c_load_load_violation``                   262      92
 ``c_mshrs_full_in_fence_drain``             12       175
 ``c_sc_fail_after_probe``                   45       51
-``c_perform``                               522      518
+``c_perform``                               528      524
 ``c_flush_in_perform_cycle``                6        7
 ``c_lr_window_probe``                       222      194
-``c_sequencer_slot``                        1,481    1,383
+``c_sequencer_slot``                        1,490    1,392
 ``c_partial_cover_sleep``                   350      315
 ``c_page_mismatch_replay``                  683      443
 ``c_fill_beat_with_store_write``            1,785    2,966
 ``c_probe_during_amo``                      12       9
 ``c_all_mshrs_requested``                   220      775
 ``c_two_stores_one_line``                   6,514    6,190
-``c_compack_at_limit``                      0        0
+``c_compack_at_limit``                      6        6
 ``c_training_two_rows``                     454      168
 ``c_alloc_in_flush``                        377      233
 ``c_probe_on_upgrade``                      67       70
 ==========================================  =======  =======
 
-``c_compack_at_limit`` was not hit in either build. Every CompAck of the
-top-level tests left less than 32 cycles after the last beat of its grant,
-so no test kept the store-buffer head or the oldest load away from its
-filled line until the limit. With the threshold lowered to 12 cycles in a
-copy of the module, the small build's probe tests counted 166, so the
-point itself can fire. The L1 testbench's ``test_compack_store_buffer_head``
-drives the limit at the ports of ``mfl_l1d``, where the cover module is not
-bound, and does not count here. The point stays in the list, and the
-target fails until a top-level test reaches it.
+``c_compack_at_limit`` is reached only by
+``dv/top/test_top_atomics.py::test_compack_held_to_limit``, whose atomic an
+interrupt removes while its grant is on the way. The held CompAck of the
+store-buffer head and of the oldest load reaches its limit only in the L1
+testbench, where the cover module is not bound.
 
 Several points see a condition near the event rather than the event, as
 their rows in the test plan say. The weakest are
