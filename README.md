@@ -17,23 +17,23 @@ non-blocking MSHRs, and it talks to a private L2 over five channels with
                    v               v     v     v          |
              +-----------+   +-----------+ +-----------+   |
              | mfl_alloc |   | load pipe | | store pipe|<--+
-             +-----------+   | E0..E4 x2 | | S0..S4,STD|
-                |     |      +-----------+ +-----------+
-                v     v        |   |   |      |    |
+             +-----------+   | E0..E4 x2 | | S0..S4,STD|   |
+                |     |      +-----------+ +-----------+   |
+                v     v        |   |   |      |    |       |
          +----------+ +----------+ |   |      |    |      +------+
          | load     |<| store    |<+   |      |    +----->| DTLB |
          | queue    | | queue    |<----|------+           +------+
-         +----------+ +----------+     |
-               |            | drain    |
-               | misses     v          |
-               |      +-----------+    |
-               |      | store     |    |
-               |      | buffer    |    |
-               |      +-----------+    |
-               v            v          v
-         +----------------------------------------+
-         | mfl_l1d: controller, state, arrays,    |
-         | MSHRs and writeback buffers            |
+         +----------+ +----------+     |                   |
+               |            | drain  head  +-----------------+
+               | misses     v      +------>| mfl_atomic:     |
+               |      +-----------+ |      | FENCE, AMO,     |
+               |      | store     |<+      | LR, SC at the   |
+               |      | buffer    | close  | ROB head        |
+               |      +-----------+        +-----------------+
+               v            v          v           |
+         +----------------------------------------+ |
+         | mfl_l1d: controller, atomics, state,   |<+
+         | arrays, MSHRs and writeback buffers    |
          +----------------------------------------+
                   | A  ^ B  | C  ^ D  | E
                   v  |      v  |      v
@@ -77,6 +77,14 @@ there is no register header.
   of the line, and a marked load with an older load to the line that runs
   later is flushed, so two loads to one address never see new data and then
   old.
+- FENCE, AMO (nine functions, word and doubleword), LR and SC executed one
+  at a time at the ROB head by the sequencer, after every older store has
+  reached the L1. Loads younger than a pending one are held. AMOs and SCs
+  read, compute and write in the L1 controller with the line held unique,
+  announce their write a cycle ahead so that an interrupt before it removes
+  them without effect, and return their value on load pipe 0. The LR/SC
+  reservation is lost to a probe or an eviction of the line, and an LR keeps
+  its line from probes for 64 cycles unless a probe to it is already waiting.
 
 ## Build and test
 
@@ -86,19 +94,19 @@ The test command, which CI runs on a clean machine through `.ci/run`:
 make ci
 ```
 
-It runs `make lint elab test` and then the mutants of the units that have a
-testbench of their own (store queue, load queue, store buffer, L1).
+It runs `make lint elab test formal coverage` and then every mutant of
+`mutants/table.csv`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `lint/verilator.vlt` |
 | `make elab` | Yosys reads each whole build and fails on latches, loops and multiple drivers |
-| `make test` | pytest over `dv/`: unit testbenches of the SQ, LQ, store buffer, store-set predictor and L1, and the top-level random, directed, probe, predictor, program and measurement tests, both builds, from random initial state with assertions on |
+| `make test` | pytest over `dv/`: unit testbenches of the SQ, store pipe, allocation, LQ, load pipe, store buffer, store-set predictor, sequencer and L1, and the top-level random, directed, probe, predictor, atomics, program and measurement tests, both builds, from random initial state with assertions on |
 | `make model` | Rumur on the two protocol models in `model/` (outside CI) |
-| `make coverage` | the `make test` suite again with Verilator line and branch coverage, merged per build, against 90% (outside CI) |
-| `make formal` | SymbiYosys bounded proofs of SQ forwarding and exactly-once drain at four-entry queues, and Verilator runs of the same harnesses (outside CI) |
-| `make mutants` | the deliberate one-line RTL faults of `mutants/table.csv` against their tests (outside CI) |
-| `make synth` | synthesis with the stock OpenROAD flow on ASAP7 and a pre-placement timing check (outside CI) |
+| `make coverage` | the `make test` suite again with Verilator line and branch coverage and the test plan's cover points, merged per build, against 90% and every point hit |
+| `make formal` | SymbiYosys bounded proofs of SQ forwarding and exactly-once drain at four-entry queues, and Verilator runs of the same harnesses |
+| `make mutants` | the deliberate one-line RTL faults of `mutants/table.csv` against their tests |
+| `make synth` | synthesis with the stock OpenROAD flow on ASAP7 and a pre-placement timing check at both corners, with every input-to-output path (outside CI; `SYNTH_BUILD=large` or `small`) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, cocotb 2.1 with pytest,
 Rumur, SymbiYosys with Bitwuzla, gcc-riscv64-unknown-elf and qemu-user, and
@@ -123,19 +131,22 @@ Every test of `make test` runs on both builds.
 | The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 52 cycles | 51 cycles | 54 |
 | Oldest load whose line a younger miss has just written back, L2 latency 16 (`make test`, `oldest_load_after_writeback`) | 36 cycles | 36 cycles | 40 |
 | Store-buffer drain with the second agent writing the head's line every 6 cycles (`make test`, `finding4_csb_head_line_contended`) | 63 cycles worst | 63 cycles worst | the test's bound, 102 |
-| Cells and area after synthesis, ASAP7 (`make synth`) | 440,657 cells, 74,852 um2, 92 macros | not run | none |
-| Worst setup and hold slack before placement, slow and fast corners, 2.5 ns, ideal clocks (`make synth`) | +91 ps setup, +19 ps hold | not run | no negative slack |
+| Cells and area after synthesis, ASAP7 (`make synth`) | 457,370 cells, 76,767 um2, 92 macros | 169,981 cells, 32,252 um2, 44 macros | none |
+| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +215.7 / +660.4 ps | +484.9 / +750.1 ps | at least 250 ps (10 % of the period) |
+| Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.3 ps | +67.6 / +7.5 ps | no negative slack |
+| ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
+| Held CompAck of an atomic removed before its grant, after the grant's last beat (`make test`, `test_compack_held_to_limit`) | 39 cycles | 39 cycles | 32 after the fill |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 160 s; controller: 3,498,297 states, no error, 166 s; eight counterexamples reproduced | | under 5 minutes each |
-| Line and branch coverage of the RTL, all tests merged (`make coverage`) | 99.0% lines, 95.6% branches | 98.7% lines, 94.8% branches | 90% each |
-| Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties, bounded to depth 13; drain exactly once: 5 properties, bounded to depth 11; covers reached; 7 min 22 s | | proofs at small sizes |
+| Line and branch coverage of the RTL, all tests merged (`make coverage`) | 98.8% lines, 95.5% branches | 98.5% lines, 94.8% branches | 90% each |
+| Cover points of the test plan (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
+| Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties, bounded to depth 13; drain exactly once: 5 properties, bounded to depth 11; covers reached; 3 min with the proofs side by side | | proofs at small sizes |
 | Mutants (`make mutants`) | 30 drawn: 27 killed, 2 waived, 1 open (three earlier rows left when their lines were rewritten, three drawn in their place) | | every survivor tested, proved or waived (at most two) |
 
 The timing figures come from the synthesized netlist without placement or
-wires, so they are optimistic. The worst path runs from the flush input
-through the load pipe's kill to the DTLB request output. The synthesis
-figures were taken on the tree before its last two L1 changes: the split of
-the controller file, which was proved equivalent, and the MSHR release fix
-for the oldest load, which adds a flop per MSHR.
+wires, so they are optimistic. The ports have a maximum delay of 30 % of the
+period and a minimum of 5 % outside the block, so an input-to-output path has
+1 ns. The only such paths left are the allocation indices, which the
+interface returns in the same cycle (+484.9 ps worst in the small build).
 
 ## Known issues
 
@@ -151,29 +162,40 @@ so this list stays current); any failed value check in them still fails.
   flushes remain, and their allocation stalls are the limit. Without aliasing
   the block reaches 1.84 and 0.92, and on recurring pairs the predictor
   removes every flush after warm-up (`ordering_flush_rate`).
+- `dv/unit/load_queue::test_random_barriers_and_slot`, large build: its second
+  random run no longer reaches a load asleep behind a barrier, since the
+  barrier check counts an SQ entry a whole lap behind a load's snapshot (a
+  bug found by the atomics tests and fixed). The test reports it as a known
+  issue and fails if the goal is reached again. The directed barrier tests
+  still reach it.
 - Layout (`make pnr`) is not set up, so there is no timing after placement
-  and routing. The full design is well past the size that routes whole, so
-  layout must go unit by unit or at reduced sizes.
-
-Features not built yet:
-
-- FENCE, AMO, LR and SC sequencing (`o_seq_cmpl_*` and `o_seq_perform_*` stay
-  low, and rename must not allocate those kinds), with the barrier holds, the
-  store buffer's barrier drain, the LR/SC reservation and the held CompAck of
-  the sequencer. Design-review finding 10, second-review cases 2 and 3 and the
-  protocol counterexample `lr_window_restart` wait for it; their tests are
-  skipped with that reason.
-- Coverage, formal proofs and the remaining top-level mutants in CI, the
-  test plan's cover points in the coverage figures, the gate-level
-  simulation of the netlist and `make pnr`. `make coverage` and
-  `make formal` run outside CI, and the formal proofs are bounded.
+  and routing, and the synthesized netlist has not been simulated at gate
+  level. The full design is well past the size that routes whole, so layout
+  must go unit by unit or at reduced sizes.
+- Timing margin, large build (`make synth`): the worst setup slack before
+  placement is +215.7 ps at the slow corner against the 250 ps (10 % of the
+  period) that the project asks, after two attempts (+12.3 ps before them,
+  on flush paths now removed). The 40 endpoints under 250 ps (215.7 to
+  245.9 ps) all run from the store port's DTLB answer
+  (`i_tlb_resp_page_fault[2]`, 750 ps into the cycle) through the SQ's
+  same-cycle STA bypass into pipe 0's youngest-older select
+  (`mfl_store_forward`, `select_r` and `o_hit`). The small build has no path
+  under 250 ps (+484.9 ps).
 
 Weaknesses found and left open:
 
-- The coverage build leaves out `mfl_lq_age_pick.sv`, because with coverage
-  counters its immediate assertion `a_second_after_first` fires at time 0
-  (a deferred form fired as well). The select tree is therefore unmeasured,
-  and the assertion needs a clocked form.
+- An LR window keeps its way from victims for up to 64 cycles. If younger
+  misses reserved the other ways of the set before the LR, the oldest load to
+  that set waits for a fill or the end of the window, past its latency bound
+  (sequencer review, finding 1; no test yet).
+- An LR that completed and is then removed by an interrupt before it retires
+  leaves the reservation set, so an SC without an LR in the handler can
+  succeed (sequencer review, finding 3).
+- An AMO's line is written Modified before its perform stage, so a write that
+  a flush cancels still leaves the line dirty and a probe gets ProbeAckData
+  with unchanged data.
+- The move of the atomic stages into `mfl_l1d_atom.sv` was proved equivalent
+  with Yosys on the small build. The proof of the large build did not finish.
 - Mutant M07 (the reset value of a free SQ entry's address-valid bit)
   survives. The bit is never read while the entry is free, but no
   equivalence proof has been run.
@@ -184,8 +206,10 @@ Weaknesses found and left open:
 - A probe marks loads that took their data from the SQ as well, which is
   safe but can cost an ordering flush that was not needed.
 - A held CompAck is sent 32 cycles after its fill at the latest, and the
-  bound of 64 cycles on a probe's wait for `o_l2b_ready` is an estimate that
-  the random tests check (longest seen: 8 cycles) but nothing proves.
+  bound of 128 cycles on a probe's wait for `o_l2b_ready` (64 plus an LR
+  window) is an estimate that the tests check but nothing proves. The held
+  CompAck of the oldest load and of the store-buffer head reaches its limit
+  only in the L1 unit tests.
 - An MSHR's busy bit stays high for one cycle after the entry frees, so that
   loads refused for lack of an MSHR ask again. Waking those loads from the LQ
   would be cleaner.
@@ -196,6 +220,8 @@ Weaknesses found and left open:
   L2 round trip for the drain and can miss again, past its latency bound
   (found in the review of the store-buffer change, no test yet).
 - The testbench sees only through values whether a committed store reached
-  the L1 exactly once, and it cannot tell which loads the predictor holds.
+  the L1 exactly once, and it cannot tell which loads the predictor holds or
+  how long the LR window lasts.
 - The unit testbenches use models written by the same engineers as the RTL.
   The top-level model and tests were written from the specification alone.
+  The sequencer change was reviewed after its RTL was written.
