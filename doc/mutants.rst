@@ -38,20 +38,19 @@ an entry).
 Results
 -------
 
-``make mutants`` on the committed tree, large build, each row against the
-test in its row:
+``make mutants`` inside ``make ci`` on a clean clone, large build, each row
+against the test in its row:
 
 ======================  =====  ======  ========  ======
 Unit                    Rows   Killed  Survived  Result
 ======================  =====  ======  ========  ======
-store queue             4      3       1         M07 open
-load queue              2      2       0
-L1 (controller, state,  15     13      2         M19, M26 waived
+store queue             5      4       1         M07 open
+load queue              3      3       0
+L1 (controller, state,  14     12      2         M19, M26 waived
 arrays, MSHRs)
 store pipe              4      4       0
 store buffer            3      3       0
 allocation              1      1       0
-load pipe               1      1       0
 ======================  =====  ======  ========  ======
 
 The survivors are recorded in the table's last column, which the run compares
@@ -66,7 +65,5 @@ against, so a new survivor, or a recorded one that is now killed, fails it:
   never read while its entry is free, but no equivalence proof has been run,
   so it is listed in the README's known issues.
 
-CI runs the rows of the store queue, the load queue, the store buffer and
-the L1, whose own testbenches pass. The other rows run only in
-``make mutants`` for now. The store-set predictor has a testbench of its own
-but no row yet, because the table was drawn before it was written.
+CI runs every row. The store-set predictor, the sequencer and the load pipe
+have no row, because no draw has landed on their lines.

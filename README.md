@@ -95,7 +95,7 @@ make ci
 ```
 
 It runs `make lint elab test formal coverage` and then every mutant of
-`mutants/table.csv`.
+`mutants/table.csv`. On a clean clone with eight cores it took 41 minutes.
 
 | Target | What it runs |
 |---|---|
@@ -140,7 +140,7 @@ Every test of `make test` runs on both builds.
 | Line and branch coverage of the RTL, all tests merged (`make coverage`) | 98.8% lines, 95.5% branches | 98.5% lines, 94.8% branches | 90% each |
 | Cover points of the test plan (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties, bounded to depth 13; drain exactly once: 5 properties, bounded to depth 11; covers reached; 3 min with the proofs side by side | | proofs at small sizes |
-| Mutants (`make mutants`) | 30 drawn: 27 killed, 2 waived, 1 open (three earlier rows left when their lines were rewritten, three drawn in their place) | | every survivor tested, proved or waived (at most two) |
+| Mutants (`make mutants`, in `make ci`) | 30 drawn: 27 killed, 2 waived, 1 open (five earlier rows left when their lines were rewritten, five drawn in their place) | | every survivor tested, proved or waived (at most two) |
 
 The timing figures come from the synthesized netlist without placement or
 wires, so they are optimistic. The ports have a maximum delay of 30 % of the
