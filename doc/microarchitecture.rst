@@ -871,3 +871,9 @@ Decisions that differ from the plan
 * An Upgrade whose Shared copy a probe takes before the request leaves is
   sent as ReadUnique, so the L1 never asks to upgrade a line it does not hold.
 * A read for a line whose Writeback has left C goes out before the WbAck.
+* FENCE and LR take SQ entries, where the plan gave FENCE none and LR an LQ
+  entry. The SQ is then the one ordered list of barriers, rename's free count
+  bounds them, and the sequencer needs no queue of its own (section
+  "Sequencer").
+* The AMO ALU sits in the L1's atomic stages rather than in the sequencer, so
+  the old dword, the new one and the write stay between flops of one unit.
