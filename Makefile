@@ -77,7 +77,8 @@ MUTANT_UNITS ?=
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
 
-# What CI runs: the checks and tests, the formal proofs, coverage with the
-# test plan's cover points, and every mutant.
-ci: lint elab test formal coverage
+# What CI runs: the checks, the formal proofs, the test suite once in the
+# coverage build (which also checks coverage and the cover points), and
+# every mutant.
+ci: lint elab formal coverage
 	$(MAKE) mutants

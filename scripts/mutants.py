@@ -190,8 +190,8 @@ def run(args):
         elif verdict != "survived" and recorded:
             flag = "  <- recorded as a survivor"
             unexpected += 1
-        elif verdict == "timed out":
-            flag = "  <- timed out"
+        elif verdict in ("timed out", "build error", "line gone"):
+            flag = f"  <- {verdict}"
             unexpected += 1
         print(f"{row['id']} {row['unit']:12} {row['class']:7} {verdict}{flag}"
               + (f" ({recorded})" if recorded else ""))
