@@ -605,9 +605,9 @@ async def contended_stores(dut, name, seed, period):
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 3, timeout_unit="ms")
-async def finding4_csb_head_line_contended(dut):
-    """Design review finding 4: the agent writes the store-buffer head's line every six cycles."""
-    await contended_stores(dut, "finding4_csb_head_line_contended", 48, 6)
+async def csb_head_line_contended(dut):
+    """The agent writes the store-buffer head's line every six cycles, and every store still drains."""
+    await contended_stores(dut, "csb_head_line_contended", 48, 6)
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 3, timeout_unit="ms")
@@ -618,8 +618,8 @@ async def head_grant_probed(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 3, timeout_unit="ms")
-async def review2_case1_probes_on_fresh_grant(dut):
-    """Second review, case 1: a probe waits for every grant of one line and follows its CompAck at once.
+async def probes_on_fresh_grant(dut):
+    """A probe waits for every grant of one line and follows its CompAck at once.
 
     A chain of dependent loads and stores needs the line again and again,
     as the oldest load and the store-buffer head. Their grants are
@@ -653,7 +653,7 @@ async def review2_case1_probes_on_fresh_grant(dut):
     probes = [c for c, _, _, _ in events(env, "B", line, start=start)]
     acks = [c for c, _, _, _ in events(env, "E", line, start=start)]
     fresh = sum(any(ack < probe <= ack + 2 for probe in probes) for ack in acks)
-    figure(dut, "review2_case1_probes_on_fresh_grant",
+    figure(dut, "probes_on_fresh_grant",
            f"{len(ops)} ops in {cycles} cycles, {len(probes)} probes to the line, {fresh} of them within "
            f"2 cycles of a CompAck")
     assert fresh >= 8, f"only {fresh} probes followed a CompAck at once"
