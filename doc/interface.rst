@@ -5,19 +5,19 @@ Mudflat-LSU is the memory side of a 64-bit RISC-V out-of-order core under
 RVWMO. Rename allocates memory micro-ops into its load queue (LQ) and store
 queue (SQ), the scheduler issues them out of order, the ROB retires and
 flushes them, a DTLB translates their addresses and a private coherent L2
-serves its L1 data cache. This document gives everything seen at the ports of
-``mfl_lsu``, which is all a testbench needs.
+serves its L1 data cache. This specification covers everything seen at the
+ports of ``mfl_lsu``.
 
 The block has one clock (``i_clk``, 400 MHz) and one synchronous active-low
-reset (``i_rst_n``). It has no software-visible registers in this release, so
-there is no register header.
+reset (``i_rst_n``). It has no software-visible registers, so there is no
+register header.
 
 Builds
 ------
 
-Both builds come from one source. The small build is selected by the define
-``MFL_BUILD_SMALL`` (``rtl/mfl_lsu_small.f``), and every parameter can also be
-overridden at the top.
+Both builds come from one source. The define ``MFL_BUILD_SMALL``
+(``rtl/mfl_lsu_small.f``) selects the small build, and every parameter can
+also be overridden at the top.
 
 =================  =========  =========
 Parameter          Large      Small
@@ -33,10 +33,10 @@ Parameter          Large      Small
 ``PREG_W``         8          8
 =================  =========  =========
 
-Derived widths: ``LQ_IDX_W`` = clog2(``LQ_ENTRIES``) and ``SQ_IDX_W`` =
-clog2(``SQ_ENTRIES``) (6 and 6 in the large build, 4 and 4 in the small),
-``TLB_PORTS`` = ``LOAD_PIPES`` + 1, and ``L2_SOURCE_W`` = clog2(``MSHRS``)
-(4 and 2). Physical addresses are 56 bits and virtual addresses 64 bits.
+``LQ_IDX_W`` = clog2(``LQ_ENTRIES``) and ``SQ_IDX_W`` = clog2(``SQ_ENTRIES``)
+are 6 in the large build and 4 in the small. ``TLB_PORTS`` is ``LOAD_PIPES``
++ 1, and ``L2_SOURCE_W`` = clog2(``MSHRS``) is 4 or 2. Physical addresses are
+56 bits and virtual addresses 64 bits.
 
 Conventions
 -----------
@@ -49,8 +49,7 @@ Conventions
   least f's, or when they differ and a's index is smaller.
 * A valid/ready transfer takes place in a cycle where both are high. Ready
   never depends combinationally on the same port's valid.
-* Enumerated fields use the encodings of ``mfl_pkg``, which are listed in the
-  tables below.
+* Enumerated fields use the encodings of ``mfl_pkg``, listed below.
 
 Micro-op kinds (``uop_kind_e``, 3 bits): LOAD 0, STA 1, STD 2, LR 3, SC 4,
 AMO 5, FENCE 6. Access sizes (``mem_size_e``): byte 0, half 1, word 2,
@@ -77,39 +76,37 @@ Port                 Dir  Width                     Meaning
 ===================  ===  ========================  =========================================
 
 Rename sends up to four micro-ops a cycle in program order, lane 0 oldest.
-A LOAD takes an LQ entry. An STA, AMO, SC, LR or FENCE takes an SQ entry. An
-STD takes no entry of its own but names the SQ entry of its store. Rename
-cracks each store into its STA (or AMO or SC) and its STD and sends them as
-adjacent memory micro-ops, the STD immediately after, in the same group or at
-the start of the next one. LR and FENCE have no STD.
-The indices are returned combinationally in the same cycle, the LQ index for
-a LOAD lane and the SQ index for an STA, AMO, SC, LR, FENCE or STD lane. The
+A LOAD takes an LQ entry, and an STA, AMO, SC, LR or FENCE takes an SQ entry.
+An STD takes no entry but names the SQ entry of its store. Rename sends each
+store's STA (or AMO or SC) and its STD as adjacent memory micro-ops, the STD
+immediately after, in the same group or at the start of the next one. LR and
+FENCE have no STD. The indices are returned combinationally in the same
+cycle, the LQ index for a LOAD lane and the SQ index for the other kinds. The
 other index outputs of a lane carry no meaning.
 
 Rename must send only a group that fits the free counts of the same cycle
-(the number of LOAD lanes at most ``o_lq_free``, the number of STA, AMO, SC,
-LR and FENCE lanes at most ``o_sq_free``). Entries freed in a cycle are counted
-from the next cycle. A group allocated in a cycle with ``i_flush_valid`` high
-is dropped whole, and rename must send it again after the flush if it still
-wants it.
+(LOAD lanes at most ``o_lq_free``, STA, AMO, SC, LR and FENCE lanes at most
+``o_sq_free``). Entries freed in a cycle are counted from the next cycle. A
+group allocated in a cycle with ``i_flush_valid`` high is dropped whole, and
+rename must send it again after the flush if it still wants it.
 
-The scheduler must not select a load whose hold bit is set. A set bit means
-that the load is known to wait, so issuing it would only spend a pipe slot.
-The bits come from flops and describe the entries of the previous cycle's
-allocation too, so a load allocated in cycle t may be held from t+1. A load
-is held while:
+The scheduler must not select a load whose hold bit is set, because that load
+is known to wait. The bits come from flops and include the previous cycle's
+allocation, so a load allocated in cycle t may be held from t+1. A load is
+held while:
 
-* its PC has a valid store-set entry and its prediction has not yet been
-  written, which takes two cycles after allocation;
+* its PC has a valid store-set entry and its prediction, written two cycles
+  after allocation, is not there yet
 * its predicted store (the last store of its set allocated before it) is
-  still in the SQ and lacks its data, or lacks its address, or an older store
-  of the same set still in the SQ lacks its address.
-* a FENCE, AMO, LR or SC allocated before it has not completed.
+  still in the SQ and lacks its data or its address, or an older store of the
+  same set still in the SQ lacks its address
+* a FENCE, AMO, LR or SC allocated before it has not completed
 
-A flush releases every load still waiting for its prediction, and such a load
-runs without one. A load is released in the cycle after the last condition
-ends. The bit of a free entry carries no meaning. The LSU's own replays obey
-the same bits. A hold never changes a value returned, only when the load runs.
+A flush releases every load still waiting for its prediction, and such a
+load runs without one. A load is released in the cycle after the last
+condition ends. The bit of a free entry carries no meaning. The LSU's own
+replays obey the same bits. A hold changes only when a load runs, never its
+value.
 
 The predictor learns from ordering flushes. Training may take the allocation
 port for up to three cycles, during which both free counts read zero. An
@@ -144,34 +141,32 @@ Port                     Dir  Width (per pipe)            Meaning
 =======================  ===  ==========================  ================================================
 
 A load is issued once, in a cycle t with valid and ready high, and the LSU
-owns it from then until it completes. The effective address is base plus the
-sign-extended offset. Ready is low only in cycles that the LSU has claimed for
-a replay of an earlier load or for a sequencer result on pipe 0, and that
-claim is made one cycle ahead.
+owns it until it completes. The effective address is base plus the
+sign-extended offset. Ready is low only in cycles that the LSU has claimed,
+one cycle ahead, for a replay of an earlier load or for a sequencer result on
+pipe 0.
 
 Every pass of a load through a pipe drives ``o_ld_wakeup_valid`` with its
-destination three cycles after it entered (t+3 for the issue pass). In the
-same cycle ``o_ld_cancel`` is high when that pass will not deliver data. A pass
-that delivers drives ``o_ld_data_valid``, ``o_ld_data_dest`` and ``o_ld_data``
-one cycle later, together with ``o_ld_cmpl_valid``. A load that hits the L1,
-or whose bytes are all covered by one older store with data, therefore wakes
-at t+3 and delivers at t+4, which gives a four-cycle load-to-use latency for a
-dependent issued at t+4. A load that cannot deliver sleeps in the LQ and runs
-again later (a replay). Its later passes wake and deliver in the same pattern,
-counted from the cycle the replay entered the pipe, which the scheduler does
-not see. A load completes exactly once. A cancelled wakeup is never followed
-by data for that pass.
+destination three cycles after it entered (t+3 for the issue pass), and
+``o_ld_cancel`` in the same cycle when that pass will not deliver. A pass that
+delivers drives ``o_ld_data_valid``, ``o_ld_data_dest``, ``o_ld_data`` and
+``o_ld_cmpl_valid`` one cycle later. A load that hits the L1, or whose bytes
+are all covered by one older store with data, wakes at t+3 and delivers at
+t+4, a load-to-use latency of four cycles. A load that cannot deliver sleeps
+in the LQ and runs again later (a replay). Its later passes follow the same
+pattern, counted from the cycle the replay entered the pipe, which the
+scheduler does not see. A load completes exactly once, and a cancelled wakeup
+is never followed by data for that pass.
 
 The value returned is, for each byte, that of the youngest store older than
 the load in program order that writes the byte, or else the byte in memory.
-A byte or half or word is extended to 64 bits by the extension field: zero,
-sign, or NaN-box (all ones above the loaded width). A doubleword is returned
-as it is.
+A byte, half or word is extended to 64 bits by zero, sign or NaN-box (all
+ones above the loaded width).
 
-Loads must be naturally aligned. A misaligned load completes with cause 4 and
-takes priority over translation. A page fault or access fault from the DTLB
-completes with cause 13 or 5. In each case ``o_ld_cmpl_tval`` is the virtual
-address, no data is delivered, and the wakeup of that pass is cancelled.
+Loads must be naturally aligned. A misaligned load completes with cause 4,
+ahead of translation, and a page or access fault from the DTLB with cause 13
+or 5. ``o_ld_cmpl_tval`` is then the virtual address, no data is delivered,
+and the wakeup of that pass is cancelled.
 
 Stores
 ------
@@ -192,7 +187,7 @@ Port                      Dir  Width         Meaning
 ``o_std_issue_ready``     out  1             from a flop
 ``i_std_issue_sq_idx``    in   ``SQ_IDX_W``  SQ index of its store
 ``i_std_issue_rob_id``    in   ``ROB_ID_W``  ROB id of the STD
-``i_std_issue_data``      in   64            data; the store writes its low bytes
+``i_std_issue_data``      in   64            data, the store writes its low bytes
 ``o_sta_cmpl_valid``      out  1             STA completion
 ``o_sta_cmpl_rob_id``     out  ``ROB_ID_W``
 ``o_sta_cmpl_exc``        out  1
@@ -211,27 +206,26 @@ Port                      Dir  Width         Meaning
 
 The STA and the STD of one store may issue in either order, each at most
 once. An STA issued in cycle t that translates on its first try completes at
-t+4. One that misses in the DTLB waits inside the LSU for a refill and then
-runs again, and completes four cycles after it re-enters; in those re-entry
-cycles ``o_sta_issue_ready`` is low. An STD issued in cycle t completes at
-t+1. A misaligned store completes with cause 6, a page or access fault with
-cause 15 or 7, with the virtual address as tval. A store whose STA faulted is
-never seen by loads and never reaches memory, and the ROB must flush it.
+t+4. One that misses in the DTLB waits inside the LSU for a refill, runs
+again with ``o_sta_issue_ready`` low in its re-entry cycle, and completes
+four cycles after it re-enters. An STD issued in cycle t completes at t+1. A
+misaligned store completes with cause 6, a page or access fault with cause
+15 or 7, with the virtual address as tval. A store whose STA faulted is never
+seen by loads and never reaches memory, and the ROB must flush it.
 
-A store becomes committed once both its STA and its STD have retired.
-Committed stores are written to the L1 exactly once, and stores to one
-address reach it in program order.
+A store is committed once both its STA and its STD have retired. Committed
+stores are written to the L1 exactly once, and stores to one address reach
+it in program order.
 
 FENCE, AMO, LR and SC
 ---------------------
 
 These four kinds run in the sequencer, one at a time and only at the ROB
-head. Each takes an SQ entry at allocation. The address of an LR, SC or AMO
-is issued on the STA port like a store address, with its size (word or
-double), its destination register and, for an AMO, its function. Such an
-issue is translated and checked but completes nothing on ``o_sta_cmpl``. A
-DTLB miss waits for a refill as for a store. The STD of an SC or AMO carries
-its operand and completes on ``o_std_cmpl`` as usual. A FENCE is never issued.
+head, each in its own SQ entry. The address of an LR, SC or AMO is issued on
+the STA port with its size (word or double), its destination register and,
+for an AMO, its function. It is translated and checked (a DTLB miss waits for
+a refill) but completes nothing on ``o_sta_cmpl``. The STD of an SC or AMO
+carries its operand and completes on ``o_std_cmpl``. A FENCE is never issued.
 
 The sequencer starts the micro-op once ``i_rob_head_valid`` is high with its
 ROB id, every older store has been written to the L1, its address has been
@@ -254,7 +248,7 @@ issued (LR, SC, AMO) and its STD has issued (SC, AMO). Then:
   or 64 bits) and returns the old value.
 
 The value returned (LR and AMO sign-extended from 32 bits for a word) is
-delivered on load pipe 0 as a pass that is never cancelled: the LSU claims
+delivered on load pipe 0 as a pass that is never cancelled. The LSU claims
 pipe 0 in some cycle e (``o_ld_issue_ready[0]`` is low), drives
 ``o_ld_wakeup_valid[0]`` with the destination at e+3, and at e+4 drives
 ``o_ld_data_valid[0]``, ``o_ld_data_dest[0]`` and ``o_ld_data[0]`` with
@@ -269,14 +263,15 @@ barrier. Loads never forward from an SC or AMO entry, whose data is an
 operand and not the value in memory, and its address starts no ordering
 check.
 
-An AMO or succeeding SC announces its write: ``o_seq_perform_valid`` is high
-with its ROB id for one cycle, and the write takes place from the next cycle
-on and is done before the completion. A flush in the announcement cycle that removes the micro-op cancels the
-write. From the next cycle on the ROB must not flush it: it retires the atomic
-and its STD, so the atomic takes effect exactly once, even when an interrupt
-arrives while it is at the head. Before the announcement (and for an LR, a
-failing SC or a FENCE, until completion) a flush may remove the micro-op at
-any time, memory is not changed, and no completion or value of it follows.
+An AMO or succeeding SC announces its write with ``o_seq_perform_valid``
+and its ROB id for one cycle. The write takes place from the next cycle on
+and is done before the completion. A flush in the announcement cycle that
+removes the micro-op cancels the write. From the next cycle on the ROB must
+not flush it but retire the atomic and its STD, so the atomic takes effect
+exactly once, even when an interrupt arrives while it is at the head. Before
+the announcement (and for an LR, a failing SC or a FENCE, until completion) a
+flush may remove the micro-op at any time, memory is not changed, and no
+completion or value of it follows.
 
 The reservation is cleared by every SC, by a probe of its line (either kind),
 by an eviction of its line, by reset, and when a flush removes an LR or SC
@@ -298,24 +293,23 @@ Port                        Dir  Width           Meaning
 
 When a store's address resolves, the LSU looks for younger loads that have
 already returned a value for an overlapping byte without seeing that store.
-The oldest such load is reported, and the request is held, from a flop, until
-a flush with an id the same as or older than it arrives. The ROB must then
-flush from that id, inclusive, and the load runs again. A load that took its
-value from a store younger than the resolving one is not reported, because that
-store covered every byte it read. A violation is dropped if a flush in the same
-cycle removes the store or the load.
-
-The request appears in the cycle of the STA completion of the store that
-caused it, unless an older request is already pending. The ROB must not retire the named load, or anything
-younger, while the request is pending.
+The oldest such load is reported in the cycle of the store's STA completion,
+unless an older request is already pending. The request is held, from a
+flop, until a flush with an id the same as or older than it arrives. The ROB
+must then flush from that id, inclusive, and the load runs again. The ROB
+must not retire the named load, or anything younger, while the request is
+pending. A load that took its value from a store younger than the resolving
+one is not reported, because that store covered every byte it read. A
+violation is dropped if a flush in the same cycle removes the store or the
+load.
 
 A load can also be reported because of a probe. When a ProbeInvalidate takes
-a line, every load that has returned a value from that line and is not
-retired is marked. If a load older than a marked load then returns a value
-from the same line, the oldest such marked load is reported in the same way,
-in the cycle the older load's data is delivered. An older load that returned
-its value before the probe reports nothing. When a store's search and this
-check report different loads in one cycle, the older one is reported.
+a line, every unretired load that has returned a value from that line is
+marked. If a load older than a marked load then returns a value from the same
+line, the oldest such marked load is reported, in the cycle the older load's
+data is delivered. An older load that returned its value before the probe
+reports nothing. When a store's search and this check report different loads
+in one cycle, the older one is reported.
 
 Retire, flush and ROB head
 --------------------------
@@ -363,11 +357,11 @@ Port                         Dir  Width                     Meaning
 
 Port p serves load pipe p, and the last port serves the store pipe. Every
 request in cycle t is answered in cycle t+1, and the DTLB has no ready. A
-page fault takes priority over an access fault. With neither fault and no hit
-the request missed. The DTLB must start a walk for a missed page by itself and
-pulse ``i_tlb_refill`` once the translation is installed. A load or STA that
-missed sleeps until a refill pulse in the cycle of its miss answer or later,
-then tries again, and repeats if it misses again.
+page fault takes priority over an access fault, and with neither fault and no
+hit the request missed. The DTLB must start a walk for a missed page by itself
+and pulse ``i_tlb_refill`` once the translation is installed. A load or STA
+that missed sleeps until a refill pulse in the cycle of its miss answer or
+later, then tries again.
 
 L2 channels
 -----------
@@ -473,10 +467,10 @@ after the answer.
   sent when the copy is taken, the L1 sends ReadUnique for the line instead.
   An Upgrade that was already on A is answered with GrantData even if the L2
   accepts it after the ProbeAck.
-* A probe is accepted at most one a cycle and runs through the controller
-  like any other operation. The time it waits for ``o_l2b_ready`` is bounded
-  while C and E are accepted; the bound is given in the microarchitecture
-  notes and checked by an assertion.
+* At most one probe is accepted a cycle. While C is ready, a probe waits at
+  most 64 cycles for ``o_l2b_ready``, plus the LR window when the queue waits
+  on the reserved line. An assertion checks 128 cycles, counting only cycles
+  with ``i_l2c_ready`` high.
 * Loads that returned data of a line that is then invalidated are checked
   against older loads to the same line, so two loads to one address never
   see new data and then old.
@@ -494,14 +488,13 @@ CompAck timing
 ~~~~~~~~~~~~~~
 
 A grant requested for the oldest store-buffer entry, for the oldest
-unfinished load or for an LR, SC or AMO is acknowledged after that requester's next attempt on the
-line, whether the attempt used it or not, or once that load has left the LQ.
-Which grants wait is decided when the request is allocated an MSHR. If
-neither happens within 32 cycles of the fill, the CompAck is sent anyway.
-Every other grant is acknowledged when the fill completes. The CompAck
-follows the grant's last beat by a bounded number of cycles in both cases, so
-the L2 can always count on it. While a grant waits for its CompAck, the L1
-sends no other request for the line.
+unfinished load or for an LR, SC or AMO is acknowledged after that
+requester's next attempt on the line, whether the attempt used it or not, or
+once that load has left the LQ, and at the latest 32 cycles after the fill.
+Which grants wait is decided when the request is allocated an MSHR. Every
+other grant is acknowledged when the fill completes. Either way the CompAck
+comes at most 32 + ``MSHRS`` + 2 cycles after the fill completes. While a
+grant waits for its CompAck, the L1 sends no other request for the line.
 
 Where requests meet
 -------------------
@@ -527,21 +520,19 @@ Committed store drains while a load reads it   The load returns the store's byte
 Flush and a store-address resolve in one       A violation against a removed store or load is
 cycle                                          dropped. Others stand.
 Flush and a pending ordering-flush request     A flush at or older than the request clears it.
-Retire and flush in one cycle                  Both take effect; retiring micro-ops are older.
+Retire and flush in one cycle                  Both take effect, and the retiring micro-ops are older.
 Allocation and flush in one cycle              The allocation is dropped.
 Two loads on one data RAM bank and way         The older proceeds and the younger replays. Only the
 (large build)                                  latency shows.
-Fill and a load to the line it replaces        The load never pairs a stale tag with a valid state:
-                                               it misses, or it reads the new line's data after the
+Fill and a load to the line it replaces        The load never pairs a stale tag with a valid state.
+                                               It misses, or it reads the new line's data after the
                                                fill is complete.
-Fill beat and a committed store on one data    The fill beat is written first; no byte of either is
-RAM                                            lost.
-Two stores to one line in the store buffer     Merged in program order. A line has at most two
-                                               entries, and the younger is written to the L1 only
-                                               after the older, so the stores reach the L1 in
-                                               program order.
+Fill beat and a committed store on one data    The fill beat is written first, and no byte of either
+RAM                                            is lost.
+Two committed stores to one line               They reach the L1 in program order, merged where the
+                                               store buffer holds both in one entry.
 Stores to different lines                      May reach the L1 out of program order, which RVWMO
-                                               allows; a FENCE waits for all.
+                                               allows. A FENCE waits for all.
 Probe and a line in the array, an MSHR or a    As in the probe table and rules above.
 writeback buffer
 Probe and a store-buffer entry for the line    The open entry of the line closes. A write that
@@ -551,15 +542,16 @@ Probe and a store-buffer entry for the line    The open entry of the line closes
 Probe and a load that read the line            A ProbeInvalidate marks the load. If an older load
                                                to the same line then runs, the marked load is
                                                flushed (ordering flush) and runs again.
-Probe and a grant for the same line            Never together: the L2 keeps one transaction per
-                                               line with this L1. A probe between a grant and its
-                                               CompAck is a protocol violation.
+Probe and a grant for the same line            Never together, because the L2 keeps one transaction
+                                               per line with this L1. A probe between a grant and
+                                               its CompAck is a protocol violation.
 Probe and an AMO or SC to the same line        The probe waits until the write is done and then
                                                takes the new data.
 Probe and the reserved line                    The probe waits while the LR window is open, then
                                                clears the reservation, so a later SC fails.
-Flush and an AMO or SC at the head             Removed in or before the announcement cycle: no
-                                               write. Later flushes of it are a protocol violation.
+Flush and an AMO or SC at the head             Removed in or before the announcement cycle, it does
+                                               not write. A later flush of it is a protocol
+                                               violation.
 Load younger than a pending FENCE, AMO, LR     The load is held and reads memory only after the
 or SC                                          barrier completes, so it sees the AMO's or SC's
                                                write and every older store.
@@ -571,11 +563,12 @@ Reset
 Reset is synchronous and active low, for the one clock domain. While
 ``i_rst_n`` is low every ready and valid output and both free counts are low,
 and no port accepts a transfer. Reset clears the LQ, the SQ, every pipe, the
-store buffer, every MSHR and writeback buffer, the ordering-flush request,
-the sequencer, the reservation and the whole cache state, so every line is Invalid. Stores that were not yet
-written to the L1 are lost, and dirty lines are lost. The L2 must be reset in
-the same cycles. The first cycle after ``i_rst_n`` rises accepts traffic: the
-free counts show full queues and the issue readies are high.
+store buffer, every MSHR and writeback buffer, the ordering-flush request, the
+sequencer, the reservation and the whole cache state, so every line is
+Invalid. Stores not yet written to the L1 and dirty lines are lost. The L2
+must be reset in the same cycles. The first cycle after ``i_rst_n`` rises
+accepts traffic: the free counts show full queues and the issue readies are
+high.
 
 Interface misuse is not answered by an error response. It is a protocol
 violation caught by assertions in simulation: allocation past the free

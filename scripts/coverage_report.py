@@ -7,7 +7,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 BUILDS = ("large", "small")
 TARGET = 90.0
-TEST_PLAN = ROOT / "doc" / "test_plan.rst"
+TEST_PLAN = ROOT / "doc" / "verification.rst"
 COVER_MODULE = ROOT / "dv" / "cover" / "mfl_lsu_cover.sv"
 COVER_PAGE = "v_user/mfl_lsu_cover"
 
@@ -135,7 +135,7 @@ def read_branches(path):
 
 
 def plan_cover_points():
-    """Names in the list table of the test plan's section "Cover points"."""
+    """Names in the list table of the section "Cover points" of the verification notes."""
     lines = TEST_PLAN.read_text().splitlines()
     starts = [index for index in range(len(lines) - 1)
               if lines[index].strip() == "Cover points" and HEADING.match(lines[index + 1])]
