@@ -170,33 +170,33 @@ buffer line, made before its RTL. Cases that held are not listed.
      - The oldest load, partly covered by the SQ head while the CSB waits on
        MSHRs, overruns its latency bound.
      - medium
-     - None yet, a known issue.
+     - None. Listed in the README's known issues.
      - none
    * - 5.1
      - Younger misses reserve every other way of a set while an LR window
        keeps the last, and the oldest load to that set overruns its bound.
      - medium
-     - None yet, a known issue. The kept way counts as reserved for later
-       misses.
+     - None. Listed in the README's known issues. The kept way counts as
+       reserved for later misses.
      - none
    * - 5.2
      - A FENCE, LR or failing SC removed by a flush after it started still
        completes or returns a value.
      - high as written
-     - The RTL already dropped every output of a removed micro-op, and the
-       specification now says so.
+     - The RTL drops every output of a removed micro-op, and the
+       specification states it.
      - ``dv/unit/atomic``, ``test_perform_flush_sweep``,
        ``test_random_atomics``
    * - 5.3
      - An interrupt removes a completed LR before it retires, and an SC in the
        handler can succeed on its reservation.
      - low
-     - None yet, a known issue.
+     - None. Listed in the README's known issues.
      - none
    * - 5.4
      - The window stays open after the reservation clears.
      - low
-     - The RTL already ended it, and the specification now says so.
+     - The RTL ends it, and the specification states it.
      - ``dv/unit/l1d`` reservation tests
    * - 5.5
      - The specification left out LR causes, that sequencer entries are never

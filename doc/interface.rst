@@ -361,7 +361,7 @@ page fault takes priority over an access fault, and with neither fault and no
 hit the request missed. The DTLB must start a walk for a missed page by itself
 and pulse ``i_tlb_refill`` once the translation is installed. A load or STA
 that missed sleeps until a refill pulse in the cycle of its miss answer or
-later, then tries again.
+later, then tries again, as often as it misses.
 
 L2 channels
 -----------

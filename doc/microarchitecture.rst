@@ -16,13 +16,10 @@ Unit                    Holds and does
 ``mfl_lsu``             Instances, wiring and reset gating of the outputs.
 ``mfl_alloc``           Lane assignment of LQ and SQ indices, STA/STD pairing, the
                         ordering-flush request register.
-``mfl_load_queue``      LQ entries and pointers, E2 updates, sleep and wake, replay
-                        pick.
-``mfl_lq_hold``         Pending marks and predicted stores of the loads, hold bits.
-``mfl_lq_order``        Store-resolve violation search, line marks, load-load check.
-``mfl_lq_resolved``     Resolved bits per SQ slot for the narrowed search.
-``mfl_lq_miss``         Miss request pick and the oldest unfinished load.
-``mfl_lq_age_pick``     Oldest-first pick over the LQ.
+``mfl_load_queue``      LQ entries and pointers, sleep and wake, replay pick, with
+                        ``mfl_lq_hold`` (hold bits), ``mfl_lq_order`` (violation
+                        searches), ``mfl_lq_resolved`` (resolved bits),
+                        ``mfl_lq_miss`` (miss requests) and ``mfl_lq_age_pick``.
 ``mfl_load_pipe``       One per pipe: AGU, DTLB request, SQ and CSB searches, tag
                         compare, data read, merge, extension, wakeup and result.
 ``mfl_store_pipe``      STA pipe (AGU, DTLB, SQ write, LQ search, completion) and the
@@ -34,25 +31,21 @@ Unit                    Holds and does
 ``mfl_store_buffer``    Eight 64-byte write-combining entries written to the L1.
 ``mfl_atomic``          The sequencer: FENCE, AMO, LR and SC at the ROB head.
 ``mfl_amo_alu``         AMO and SC write data, inside ``mfl_l1d_atom``.
-``mfl_l1d``             Load data read grant, CompAck inputs, instances below.
-``mfl_l1d_ctrl``        Controller pipeline from the C0 arbiter to the C4 read data.
-``mfl_l1d_atom``        Atomic stages after C2 and the LR/SC reservation.
-``mfl_l1d_state``       MESI, dirty and PLRU flops, way-valid bits, victim choice.
-``mfl_l1d_arrays``      Tag and data RAMs behind the RAM wrappers.
-``mfl_mshr``            MSHRs, writeback buffers, channels A and D, Writebacks to C.
-``mfl_l1d_decide``      The C2 decision: answers, allocation, eviction, probe outcome,
-                        state writes and line events.
-``mfl_l1d_probe``       Probe queue, channel B, and channel C.
-``mfl_l1d_ack``         CompAck timing per MSHR and channel E.
+``mfl_l1d``             Load data read grant and the cache: ``mfl_l1d_ctrl``
+                        (controller pipeline), ``mfl_l1d_decide`` (its C2
+                        decision), ``mfl_l1d_atom`` (atomic stages, reservation),
+                        ``mfl_l1d_state`` (state flops, victim choice),
+                        ``mfl_l1d_arrays``, ``mfl_mshr`` (MSHRs, writeback
+                        buffers, channels A and D), ``mfl_l1d_probe`` (channels B
+                        and C) and ``mfl_l1d_ack`` (channel E).
 ``mfl_ram_1r1w``,       RAM wrappers: behavioural models in simulation, ASAP7 macros
 ``mfl_ram_1rw``         when ``MFL_ASAP7_MACROS`` is defined.
 ======================  ==============================================================
 
-Each queue owns its head and tail pointers, and ``mfl_alloc`` reads the two
-tails and hands out per-lane pointers. A flush therefore rolls a tail back
-inside the queue that knows which of its entries died, and no count of
-surviving entries crosses units. Pointers carry a wrap bit (the SQ counts
-modulo 48 or 12), and age is compared on {wrap, index}.
+Each queue owns its head and tail pointers, so a flush rolls a tail back
+inside the queue that knows which of its entries died. ``mfl_alloc`` reads
+the two tails and hands out per-lane pointers. Pointers carry a wrap bit
+(the SQ counts modulo 48 or 12), and age is compared on {wrap, index}.
 
 Ages inside the LSU come from queue positions. Each load records the SQ tail
 at its allocation and each store the LQ tail at its own. A store is older
@@ -231,36 +224,20 @@ Store-set predictor
 The predictor holds a load until the stores it collided with before have
 resolved. The SSIT maps ``ssit_index(pc)`` to a 6-bit store-set id, and the
 LFST maps each of the 64 ids to the SQ pointer of the set's last allocated
-store. Only LOAD and STA lanes take part.
+store. Only LOAD and STA lanes take part. The SSIT ids sit in four copies,
+one per allocation lane, each a ``mfl_ram_1rw`` of 256 rows of four ids
+(fakeram7_256x32). The 1,024 SSIT valid bits and the LFST are flops, so the
+periodic clear of the valid bits takes one cycle, at the end of every 2^20-th
+cycle after reset (``SSIT_CLEAR_PERIOD_W``).
 
-===========  ==============================================  ==========================
-Table        Organization                                    Storage
-===========  ==============================================  ==========================
-SSIT ids     four copies, one per allocation lane, 256 rows   ``mfl_ram_1rw``, one
-             of four 6-bit ids                                fakeram7_256x32 per copy
-SSIT valid   1,024 bits                                       flops
-LFST         64 x {valid, SQ pointer}                         flops
-===========  ==============================================  ==========================
-
-The valid bits sit in flops so that the periodic clear takes one cycle, at
-the end of every 2^20-th cycle after reset (``SSIT_CLEAR_PERIOD_W``).
-
-=====  =====================================================================
-Cycle  Lookup
-=====  =====================================================================
-A      Lane c drives its PC's row into copy c. ``ss_alloc_hold`` is the valid
-       bit of each LOAD lane's PC, so a load without a store set is never held.
-A+1    Id read out. The LFST is read and written in lane order, so a load after
-       a store of its set in one group sees that store.
-A+2    Predictions to the LQ and store links to the SQ leave from flops.
-=====  =====================================================================
-
-A load gets a prediction exactly when it was held at allocation. A store gets
-a link to the previous store of its set. An LFST entry is dropped in the cycle
-after its store has left the SQ, so a stored pointer never aliases a younger
-store. A flush drops the group in its A+1 cycle. In the cycle after a flush,
-every LFST entry at or beyond the new SQ tail is cleared, so the set loses
-its older stores until its next store is allocated.
+In allocation cycle A each lane reads its PC's row from its own copy, and
+``ss_alloc_hold`` is the valid bit of each LOAD lane's PC. In A+1 the LFST is
+read and written in lane order, so a load after a store of its set in one
+group sees that store. In A+2 the predictions go to the LQ and the links to
+the previous store of each set go to the SQ. An LFST entry is dropped in the
+cycle after its store has left the SQ, so a pointer never aliases a younger
+store. A flush drops the group in its A+1 cycle and, in the next cycle,
+clears every LFST entry at or beyond the new SQ tail.
 
 Every violation from a store search trains the SSIT indices of the load and
 the store to one id: a new one (the store's index modulo 64) if neither has
@@ -271,15 +248,11 @@ a one-port RAM. It owns the RAM port for two or three cycles, and
 counts to zero. A request that arrives during training is dropped, and the
 pair trains on a later violation.
 
-Each SQ entry keeps its SSIT index and the link to the older store of its
-set. Two readiness flops per entry are updated every cycle:
-
-* address chain: the entry has its address or a fault, and its linked store
-  has left the SQ or has its own address chain set
-* ``sq_st_ready``: the address chain and the data
-
-A store is therefore ready only when every older store of its set still in
-the SQ has an address. A free entry reads ready.
+Each SQ entry keeps its link to the older store of its set and two readiness
+flops, updated every cycle. The address chain is set when the entry has its
+address or a fault and its linked store has left the SQ or has its own chain
+set. ``sq_st_ready`` adds the data. A store is therefore ready only when
+every older store of its set still in the SQ has an address.
 
 Sleep, wake, replay and hold
 ----------------------------
@@ -377,19 +350,12 @@ Entries enter the controller in order when their sets are free and are
 answered on C in the same order. ``o_l2b_ready`` is a flop, high while the
 queue has a free entry.
 
-=============================  ==================================================
-Line                           Outcome in C2
-=============================  ==================================================
-In the array, S, E or M        State written to Shared or Invalid, line event. A
-                               Modified line is read in C3 and answered
-                               ProbeAckData.
-Absent, or read by an MSHR     ProbeAck. The MSHR is left alone.
-before its grant
-Dirty victim whose Writeback   ProbeAck, held until every such Writeback of the
-has not left C                 line has left
-Shared, with an Upgrade out    ProbeAck after the state write. The way stays
-                               reserved, and the MSHR records the loss.
-=============================  ==================================================
+In C2 a probe meets its line wherever it is. A Modified line is read in C3
+and answered ProbeAckData. A dirty victim whose Writeback has not left C is
+answered ProbeAck once every such Writeback of the line has left. A Shared
+line with an Upgrade out is invalidated and answered ProbeAck, its way stays
+reserved, and the MSHR records the loss. A line that is absent, or read by an
+MSHR before its grant, is answered ProbeAck and the MSHR is left alone.
 
 Channel C carries one message at a time. An answer and a Writeback that both
 wait alternate, and an answer waits for the Writebacks it must follow.
@@ -429,21 +395,20 @@ Sequencer
 
 FENCE, AMO, LR and SC take SQ entries, so the SQ is the one ordered list of
 barriers, rename's free count bounds them, and the sequencer needs no queue.
-Each such entry has a pending bit until the sequencer completes it. The SQ
-keeps the oldest pending entry in flops (``sq_barrier_valid``,
-``sq_barrier_ptr``). These lag allocation by two cycles, and a load allocated
-with the barrier reaches E2 three cycles after allocation at the earliest,
-so the E2 check catches a load issued before its hold bit rose.
+Each such entry is pending until the sequencer completes it. The SQ keeps the
+oldest pending entry in flops (``sq_barrier_ptr``), which lag allocation by
+two cycles. A load allocated with the barrier reaches E2 three cycles after
+allocation at the earliest, so the E2 check catches a load issued before its
+hold bit rose.
 
 The sequencer works on the SQ head. It starts when the head is pending, its
-ROB id is at the ROB head, and the CSB is empty. While the head is pending
-and the CSB is not empty it holds ``seq_csb_close``. A FENCE completes at
-once. An LR, SC or AMO waits for its address and completes with the
-exception if it faulted, reporting an LR's store cause as a load cause (6 to
-4, 7 to 5, 15 to 13). Otherwise it waits for its STD (SC, AMO), sends one
-request to the L1, and repeats it after ``ATOM_MSHR`` (when that busy bit
-falls) or ``ATOM_RETRY``. The value goes to pipe 0 in a slot claimed from the
-LQ (``seq_slot_req``, ``seq_slot_grant``, never two cycles in a row), and
+ROB id is at the ROB head, and the CSB is empty, and until then it holds
+``seq_csb_close``. A FENCE completes at once. An LR, SC or AMO with a faulted
+address completes with the exception, an LR mapping the SQ's store cause to
+the load cause (6 to 4, 7 to 5, 15 to 13). Otherwise, once an SC or AMO has
+its STD, the sequencer sends one request to the L1 and repeats it after
+``ATOM_MSHR`` (when that busy bit falls) or ``ATOM_RETRY``. The value goes to
+pipe 0 in a slot claimed from the LQ, never in two cycles in a row, and
 ``seq_done`` clears the pending bit.
 
 In the controller an atomic needs its line Exclusive or Modified. Otherwise

@@ -13,12 +13,10 @@ Every test of ``make test`` runs on both builds under Verilator with
 Testbench
 ---------
 
-A test builds an ``LsuEnv`` (``dv/top/env``) for one build with a seed and
-knobs, hands it a program-order list of ``MemOp`` and gets one ``OpResult``
-per operation with the cycle of every event. Registered outputs are sampled
-at the falling edge, the models choose the inputs, and the outputs that
-depend on them (allocation indices, DTLB requests, channels A, C and E) are
-read once settled.
+A test hands an ``LsuEnv`` (``dv/top/env``) a program-order list of
+``MemOp`` and gets the cycle of every event of each operation back.
+Registered outputs are sampled at the falling edge, and the outputs that
+depend on the inputs of the same cycle are read once settled.
 
 The core stub:
 
@@ -38,16 +36,13 @@ The core stub:
   head, may send an interrupt flush at the head, and never flushes an AMO or
   SC after its ``o_seq_perform_valid`` cycle
 
-The DTLB answers from a page map (identity, or a seeded remapping with an
-optional synonym page), with faults, and with a miss rate pages start absent,
-are evicted at random, and are refilled up to the walk latency later.
-
-The L2 keeps memory per line and a directory of the L1's copy. It answers
-after a random latency, grants ReadShared as Shared or Exclusive at random,
-spaces GrantData beats, and drives random ready on A and C. A second agent
-reads and writes lines as another core would, in a set share of cycles or
-from hooks, which makes the L2 send ProbeInvalidate or ProbeShared. The L2
-keeps one transaction per line. The L2 and the agent fail the test on:
+The DTLB answers from a page map (identity, or a seeded remapping with a
+synonym page) with faults and random misses and refills. The L2 keeps memory
+and a directory of the L1's copy, answers after a random latency, grants
+ReadShared as Shared or Exclusive at random, spaces GrantData beats and
+drives random ready on A and C. A second agent reads and writes lines as
+another core would, which makes the L2 send probes. The L2 and the agent
+fail the test on:
 
 * a second request from one source or for one line, a request for a line
   that owes a CompAck or whose Writeback has sent only one beat
@@ -62,19 +57,15 @@ keeps one transaction per line. The L2 and the agent fail the test on:
   probe waiting more than 64 cycles for ``o_l2b_ready`` with C ready, or
   more than 1,000 cycles for its answer
 * a byte of a Writeback or ProbeAckData that holds neither the granted value
-  nor a committed store to it, in program order
+  nor the next committed store to it in program order
 
 Expected values
 ~~~~~~~~~~~~~~~
 
-The reference model holds memory as a byte map, filled by default from a hash
-of the address and a per-reset seed, and applies the program in program
-order. Each load returns the youngest older store or memory per byte,
-extended as specified. Misaligned comes before page fault before access
-fault, with the virtual address as tval, and a faulting or flushed operation
-has no effect. Mispredicted paths use a copy of the model. The model predicts
-values, never timing. It runs FENCE, AMO, LR and SC in order and keeps the
-reservation.
+The reference model applies the program in program order to a byte map of
+memory, filled by default from a hash of the address and a per-reset seed,
+and keeps the reservation. Mispredicted paths use a copy of the model. It
+predicts values and exceptions, never timing.
 
 With the second agent, a loaded byte may also hold a value the agent wrote
 after the youngest older own store in that byte's coherence order, if the
@@ -102,27 +93,26 @@ Checks
   data cycle up to the request, not hidden by a younger covering store, or an
   older load to its line that delivered in that window. The request stays up
   until a flush covers it and may only move to an older load.
-* Free counts never exceed unused entries, no index is handed out twice, and
-  an STD gets its STA's index. No load issues while its hold bit is set. Both
-  free counts read zero with unused LQ entries for at most three cycles.
+* Free counts never exceed unused entries, no index is handed out twice, an
+  STD gets its STA's index, and no load issues while held. Both free counts
+  read zero with unused LQ entries for at most three cycles.
 * While ``i_rst_n`` is low every ready and valid output and both free counts
   are low, and in the first cycle after reset the queues show full and every
   issue ready is high.
-* The sequencer's result arrives on pipe 0 as specified,
-  ``o_seq_perform_valid`` names an AMO or SC that then takes effect exactly
+* ``o_seq_perform_valid`` names an AMO or SC that then takes effect exactly
   once, and no load younger than an uncompleted barrier delivers. An SC that
   fails while the model holds a reservation is accepted only after a probe of
   the line, a possible eviction, a flush of a started LR or SC, or an earlier
   SC.
-* At the end, the store buffer drains, dirty lines are forced out, and every
-  written line of the L2 is compared with the model.
+* At the end, dirty lines are forced out and every written line of the L2 is
+  compared with the model.
 * A watchdog fails a test after 5,000 cycles without an allocation, a
   completion or a retire.
 
-The L2 and agent rules, the scoreboard's new-then-old check and the reference
-model have cases of their own, run by pytest without a simulator, in
-``dv/top/env/test_env.py``, ``dv/top/env/test_model.py`` and the environment
-checks of ``dv/top/test_top_probes.py``.
+The L2 and agent rules, the new-then-old check and the reference model have
+cases of their own, run by pytest without a simulator
+(``dv/top/env/test_env.py``, ``dv/top/env/test_model.py`` and the
+environment checks of ``dv/top/test_top_probes.py``).
 
 Test plan
 ---------
@@ -144,47 +134,42 @@ Directed tests (``dv/top/test_directed.py``):
    * - Test
      - Stimulus and pass criterion
    * - ``sta_load_distance``
-     - Store and younger overlapping load at STA-to-load distance -3 to +3 on
-       every pipe. At +1 or more no flush, at 0 or less exactly one flush, no
-       earlier than the STA completion.
+     - Aliasing load at STA-to-load distance -3 to +3. At +1 or more no
+       flush, at 0 or less exactly one, not before the STA completion.
    * - ``drain_against_load``
-     - Load issued from 2 cycles before to 33 after its store's retire, also
-       behind five stores. The store's bytes without a flush.
+     - Load from 2 cycles before to 33 after its store's retire. The store's
+       bytes, no flush.
    * - ``fill_against_previous_occupant``
-     - Victim load swept from 4 cycles before to 10 after the first GrantData
-       beat of the miss that evicts it, clean and dirty. Memory matches.
+     - Load to the victim from 4 cycles before to 10 after the first beat of
+       the evicting fill. Memory matches.
    * - ``fill_beat_against_store_write``
-     - Stores to every way of set s while a miss to set s+1 fills, swept over
-       45 cycles. No byte lost.
+     - Stores to every way of one set during a fill, over 45 cycles. No byte
+       lost.
    * - ``flush_with_store_resolve``
-     - Flush from the load, the store or a younger micro-op from the STA's
-       issue to its completion. A removed load or store leaves no request, a
-       younger flush leaves it standing.
+     - Flush of the load, the store or a younger micro-op during the STA. Only
+       the younger flush leaves the violation standing.
    * - ``std_during_sleep_decision``
-     - STD from one cycle before to six after a covered load. STD's data, no
-       hang or flush.
+     - STD from 1 cycle before to 6 after a covered load. STD's data.
    * - ``std_during_replay``
-     - DTLB-missing load replays into a store without data, STD swept from 3
-       before to 8 after the refill. STD's data after a replay.
+     - Load replayed after a DTLB refill meets a store without data, STD from
+       3 cycles before to 8 after the refill. STD's data.
    * - ``partial_cover_waits_for_drain``
-     - Partly covering stores, retire held 30 cycles. Cancelled first pass,
-       merged value after commit.
+     - Partly covering store, retire held 30 cycles. Merged value after
+       commit.
    * - ``covered_store_without_data``
      - STD 6, 12 or 30 cycles after the STA. STD's data, no flush.
    * - ``page_number_mismatch``
-     - Same offset on another page, and a synonym of the store's page. The
-       first returns memory unflushed, the synonym forwards and is flushed
-       exactly when it ran before the STA's write.
+     - Same offset on another page, and a synonym page. The first returns
+       memory, the synonym forwards and is flushed only if it ran first.
    * - ``exceptions_with_tval``
-     - Misaligned, page and access faults and their combinations on every
-       pipe. Cause, tval and priority, and a faulting store never seen.
+     - Misaligned, page and access faults and their combinations. Cause,
+       tval, priority, and a faulting store never seen.
    * - ``dtlb_miss_and_refill``
      - Walks of 0 and 7 cycles. Loads replay after the refill, the STA
        completes late with ready low at re-entry.
    * - ``reset_in_flight``
-     - Reset between GrantData beats, inside a Writeback, with stores
-       buffered, a load waiting for its STD and a flush request pending. A new
-       program in the first cycle after reset, memory matches.
+     - Reset between beats, inside a Writeback, with stores buffered or a
+       flush pending. A new program in the first cycle, memory matches.
 
 Predictor tests (``dv/top/test_top_predictor.py``) issue aliasing loads in
 the cycle after allocation, so only the hold bits keep them back. The loop
@@ -197,17 +182,16 @@ tests train on their first 1,000 ops and measure the rest:
    * - Test
      - Stimulus and pass criterion
    * - ``issue_after_allocation``
-     - Pointer load, two aliasing store-load pairs, a free load. Fewer than
-       one flush per 1,000 loads after training.
+     - Two aliasing pairs behind a pointer load. Under one flush per 1,000
+       loads after training.
    * - ``late_store_passes``
      - Store data behind four loads. No aliasing load makes a pass before its
        store's STD issued.
    * - ``set_resolving_out_of_order``
-     - a[i] stored, a[i-1] loaded, every even store late. Fewer than one flush
-       per 1,000 loads after training.
+     - a[i] stored, a[i-1] loaded, every even store late. Under one flush per
+       1,000 loads after training.
    * - ``training_with_partial_flush``
-     - Flushes from load, store or younger load around the violation. Memory
-       matches and a younger flush leaves the violation standing.
+     - Flushes around a violation. A younger flush leaves it standing.
    * - ``reset_with_trained_tables``
      - Reset in traffic and around an ordering flush. Allocation in the first
        cycle, memory matches.
@@ -231,15 +215,15 @@ name here, which ``test_probe_tests_cover_every_counterexample`` checks.
      - Probe 0 to 15 cycles after a read is taken. ProbeAck, and the load
        returns the agent's bytes.
    * - ``probe_on_dirty_victim``
-     - Probe on a dirty victim in the array, in the buffer and after its
-       Writeback left. All three reached, agent's bytes read back.
+     - Probe of a dirty victim in the array, in the buffer and after its
+       Writeback. All three reached.
    * - ``probe_on_store_buffer_entry``
      - Agent write from 6 cycles before a store's retire to 30 after. The
        agent's value stays if ProbeAckData carried the store, else the
        store's. Both orders reached.
    * - ``probe_between_same_address_loads``
-     - Agent write between a younger and an older load to one line, 2 to 24
-       cycles. If the older sees the new value, the younger reruns.
+     - Agent write between a younger and an older load to one line. If the
+       older sees the new value, the younger reruns.
    * - ``upgrade_dataless_after_loss``
      - ProbeInvalidate 0 to 11 cycles after an Upgrade. GrantData follows.
    * - ``upgrade_way_evicted``
@@ -263,14 +247,13 @@ name here, which ``test_probe_tests_cover_every_counterexample`` checks.
      - ``oldest_load_latency`` with agent writes to sixteen other sets. The
        same bound.
    * - ``oldest_load_after_writeback``
-     - Oldest load to a line a younger miss just wrote back, late WbAck.
-       Within L2 latency plus 24 cycles.
+     - Oldest load to a line just written back, late WbAck. Within L2
+       latency plus 24 cycles.
    * - ``read_passes_writeback``
      - As above with C held low. The read follows the Writeback's last beat
        and returns the written data.
    * - ``random_probe_storm``
-     - 2,000 operations over six lines, agent in 12% of cycles, A and C ready
-       two cycles in three, a reset in traffic.
+     - 2,000 operations on six lines, agent in 12% of cycles, a reset.
 
 Atomic tests (``dv/top/test_top_atomics.py``,
 ``dv/top/test_top_atomic_programs.py``):
@@ -294,8 +277,7 @@ Atomic tests (``dv/top/test_top_atomics.py``,
    * - ``test_reset_mid_fence_drain``, ``test_reset_mid_amo``
      - Reset swept across the operation, traffic in the first cycle after.
    * - ``test_random_atomics``
-     - 2,000 operations, one in 25 atomic, with agent, flushes, interrupts,
-       wrong paths and a reset.
+     - 2,000 operations, one in 25 atomic, with agent, flushes and a reset.
    * - ``test_compack_held_to_limit``
      - An interrupt removes an atomic while its grant is on the way. The
        CompAck leaves at its 32-cycle limit.
