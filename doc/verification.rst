@@ -57,7 +57,8 @@ fail the test on:
   probe waiting more than 64 cycles for ``o_l2b_ready`` with C ready, or
   more than 1,000 cycles for its answer
 * a byte of a Writeback or ProbeAckData that holds neither the granted value
-  nor the next committed store to it in program order
+  nor a committed store to it that has not already come back, in program
+  order
 
 Expected values
 ~~~~~~~~~~~~~~~
@@ -461,12 +462,11 @@ The cover points are ``cover property`` statements in
 ``dv/cover/mfl_lsu_cover.sv``, bound to ``mfl_lsu`` in the coverage build
 only, and recorded as Verilator ``user`` points. They watch the ports and the
 signals listed in *Mudflat-LSU microarchitecture*, section Signals between
-units. The line of an access
-comes from its DTLB answer, so a DTLB-miss replay is not followed. Where the
-ports do not show an event, a point watches the nearest condition that does,
-and its row says what it sees. ``scripts/coverage_report.py`` reads the point
-names from the first column of the table below, and the counts are from
-``make coverage``.
+units. The line of an access comes from its DTLB answer, so a DTLB-miss replay
+is not followed. Where the ports do not show an event, a point watches the
+nearest condition that does, and its row says what it sees.
+``scripts/coverage_report.py`` reads the point names from the first column of
+the table below, and the counts are from ``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -579,7 +579,8 @@ time-out is not. ``scripts/mutants.py draw`` drew the lines once with
 elsewhere, and took each fault from a fixed list of operators. A row leaves
 only when it does not build or its line is gone. M02, M09, M13, M17 and M25
 left for that reason, and M31 to M35 were drawn in their place with seeds
-20261221 to 20261224. Rows of units with their own testbench run against it.
+20261221 to 20261224, so the table holds 16 rows in control logic and 14
+elsewhere. Rows of units with their own testbench run against it.
 
 ``make mutants`` on a clean clone, large build:
 
