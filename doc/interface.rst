@@ -418,15 +418,13 @@ Port                Dir  Width              Meaning
   dataless Grant, or with GrantData if the L1's copy was taken by a probe
   after the Upgrade was sent. The beats of one GrantData come in order, may
   have idle cycles between them, and no other D message comes between them.
-* After the L1 has installed a grant it sends one CompAck for it on E. The L2
-  sends no probe for that line between the grant and the CompAck.
+* After the L1 has installed a grant it sends one CompAck for it on E.
 * A dirty line leaves as a Writeback, two beats on C with ``o_l2c_beat`` 0
   then 1 and ``o_l2c_source`` naming the writeback buffer. The L2 answers with
   WbAck to that source. A writeback buffer can send its next Writeback before
   the WbAck of the previous one, and the L2 answers one buffer's Writebacks in
-  order. The L1 sends no read for a line whose Writeback has not yet been
-  accepted on C. Clean lines are dropped silently, so the L2's directory can
-  show a copy that the L1 no longer holds.
+  order. Clean lines are dropped silently, so the L2's directory can show a
+  copy that the L1 no longer holds.
 * The L2 must take C and E and answer A whatever it is waiting for on B.
 
 Probes
@@ -467,19 +465,15 @@ after the answer.
   sent when the copy is taken, the L1 sends ReadUnique for the line instead.
   An Upgrade that was already on A is answered with GrantData even if the L2
   accepts it after the ProbeAck.
-* At most one probe is accepted a cycle. While C is ready, a probe waits at
-  most 64 cycles for ``o_l2b_ready``, plus the LR window when the queue waits
-  on the reserved line. An assertion checks 128 cycles, counting only cycles
-  with ``i_l2c_ready`` high.
-* Loads that returned data of a line that is then invalidated are checked
-  against older loads to the same line, so two loads to one address never
-  see new data and then old.
+* While C is ready, a probe waits at most 64 cycles for ``o_l2b_ready``,
+  plus the LR window when the queue waits on the reserved line. An assertion
+  checks 128 cycles, counting only cycles with ``i_l2c_ready`` high.
 
 Read after a Writeback
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The L1 may send a read for a line once the last beat of that line's
-Writeback has been accepted on C, before the WbAck. The L2 must process a
+The L1 sends a read for a line no earlier than the acceptance of the last
+beat of that line's Writeback on C, and may send it before the WbAck. The L2 must process a
 Writeback before any A request for the same line accepted after it, so the
 read returns the written data, and it must send the Writeback's WbAck before
 the grant of that read.

@@ -412,11 +412,10 @@ Run (``make formal``)               Engine     Depth or length                  
 ==================================  =========  ================================  ======  =====
 
 Times are from one ``make ci`` run on a clean clone on eight cores. A depth
-of 13 takes a store from allocation to drain several times and wraps the
-queue. A depth of 11 takes one store through a line-event close to a done
-answer. The harnesses catch faults planted in copies of the RTL: a cover bit
-from the same lap only (``a_forward_select``, step 5) and a retry that frees
-the CSB entry (``a_no_store_lost``, step 9).
+of 13 lets the queue wrap, and a depth of 11 takes one store through a
+line-event close to a done answer. Faults planted in copies of the RTL are
+caught: a cover bit from the same lap only (``a_forward_select``, step 5) and
+a retry that frees the CSB entry (``a_no_store_lost``, step 9).
 
 The proofs leave out DTLB misses, atomic entries, store-set links, the second
 load pipe, an STD in the group after its STA, progress (a store held back
