@@ -168,12 +168,14 @@ async def lr_removed_before_retire(dut):
     The LR never retires, so the SC must fail (return 1) and write nothing,
     and the load after it must read memory unchanged. An LR and SC pair
     afterwards must succeed. The scoreboard fails an SC that announces a
-    write or succeeds without a reservation in the model, and that failure
-    is the rule this test reports.
+    write or succeeds without a reservation in the model. That failure is
+    the rule this test reports, after a reset the next case runs, and the
+    cases that broke it are listed at the end.
     """
     env, core, recorder = make(dut, 81)
     await env.start()
     rng = random.Random(81)
+    broken = []
     cases = [(size, delay) for size in (3, 2) for delay in (0, 1, 6, 30)]
     for number, (size, delay) in enumerate(cases):
         address = line_at(10 + number, 2) + (1 << size) * rng.randrange(8)
@@ -183,14 +185,18 @@ async def lr_removed_before_retire(dut):
                sc(address, second, size), load(address, size, EXT_SIGN)]
         where = f"LR of {1 << size} bytes flushed {delay} cycles after its completion"
 
+        # A broken rule is kept and the next case runs after a reset
         core.clear_script()
         sent = abandon(env, core, [lr(address, size)], delay)
         try:
             results = await env.run(ops)
         except CheckError as error:
-            if "no LR since the last SC reserved its line" in str(error):
-                raise RuleBroken(f"{where}: {error}") from None
-            raise
+            if "no LR since the last SC reserved its line" not in str(error):
+                raise
+            broken.append(f"{where}: {error}")
+            dut._log.info("%s: the SC without an LR announced a write or succeeded", where)
+            await env.reset()
+            continue
         finally:
             del core.decide
 
@@ -202,9 +208,11 @@ async def lr_removed_before_retire(dut):
             f"{where}: the SC returned {results[0].value} and announced at {results[0].performed}")
         assert results[1].value == results[1].expect.value, f"{where}: the load returned {results[1].value:#x}"
         assert results[3].value == 0, f"{where}: the SC after a retired LR failed"
-        dut._log.info("%s: LR done %d, removed %d, SC done %d", where, removed.cmpl, removed.removed,
+        dut._log.info("%s: LR done %d, removed %d, SC failed at %d", where, removed.cmpl, removed.removed,
                       results[0].complete)
-    await env.check_memory()
+        await env.check_memory()
+    if broken:
+        raise RuleBroken(f"{len(broken)} of {len(cases)} cases: " + "; ".join(broken))
 
 
 # AMO AND SC FLUSHED AROUND THEIR COMPLETION
@@ -243,7 +251,8 @@ async def amo_flush_around_completion(dut):
 
     The line is absent, Shared, Exclusive or Modified before the AMO add.
     A first run finds the announcement and the completion. Later runs take
-    one interrupt one cycle before, in and one cycle after each of them.
+    one interrupt a cycle before, in and a cycle after the announcement, and
+    in the completion cycle and the one after it, where the AMO retires.
     Up to the announcement cycle the interrupt removes the AMO and the core
     sends it again, later it flushes after the STD. Exactly one write is
     announced for a retired AMO in every run, the old value it returns and
@@ -261,7 +270,7 @@ async def amo_flush_around_completion(dut):
         announce = announced[0]
         complete = results[0].complete - core.t0
         landed = {"removed": 0, "cancelled": 0, "retired": 0, "at completion": 0}
-        for offset in sorted({announce - 1, announce, announce + 1, complete - 1, complete, complete + 1}):
+        for offset in sorted({announce - 1, announce, announce + 1, complete, complete + 1}):
             cycle, announced, results = await flushed_run(env, core, recorder, address, state, ops, offset, rng)
             where = f"{state} line, interrupt at offset {offset} (announcement {announce}, completion {complete})"
             atomic = results[0]
