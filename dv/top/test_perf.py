@@ -1,6 +1,7 @@
 import os
 import random
 import sys
+import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -9,6 +10,8 @@ import cocotb  # noqa: E402
 
 from env import MemOp  # noqa: E402
 from env.config import LINE_BYTES, LOAD, PAGE_BYTES, STA, STD  # noqa: E402
+from env.core import SQ_KINDS  # noqa: E402
+from env.streams import static_pair_loop  # noqa: E402
 from scripted import EAGER, scripted_env  # noqa: E402
 
 BUILD = os.environ.get("MFL_BUILD", "large")
@@ -29,6 +32,7 @@ BASE = 0x8000_0000
 # is kept current.
 KNOWN_ISSUES = {
     ("throughput_aliasing_stream", "large"): "below 1.8 loads and 0.9 stores a cycle",
+    ("throughput_loop_static_pairs_1024", "large"): "below 1.8 loads and 0.9 stores a cycle",
 }
 
 
@@ -350,3 +354,201 @@ async def oldest_load_latency(dut):
            f"L2 latency {latency}, {env.counters.l2_writebacks} writebacks, {env.counters.held_load_cycles} "
            f"held load-cycles (target {bound})")
     check_target(worst[0] <= bound, f"oldest load took {worst[0]} cycles")
+
+
+# LOOP WITH STATIC ALIASING PAIRS
+
+class StreamProfile:
+    """Allocation stalls and ordering flushes of one program, from the core stub's own decisions.
+
+    A cycle in which the stub had micro-ops left but sent fewer than four is
+    put down to what stopped the group. Both free counts at zero while the
+    LQ has unused entries is taken as predictor training, the same rule as
+    the environment's own counter.
+    """
+
+    REASONS = ("training", "LQ full", "SQ full", "store split", "ROB window")
+
+    def __init__(self, env):
+        self.env = env
+        self.core = env.core
+        self.counts = dict.fromkeys(self.REASONS, 0)
+        self.longest_training = 0
+        self.flushed = []         # op index of each ordering flush's load
+        self._run = 0
+
+    def __enter__(self):
+        build_group, flush = self.core._build_group, self.core._flush
+
+        def counted_group(c, obs, flushing):
+            group = build_group(c, obs, flushing)
+            self._count(obs, group)
+            return group
+
+        def counted_flush(c, seq, reason, subject):
+            if reason == "order":
+                self.flushed.append(subject.index)
+            flush(c, seq, reason, subject)
+
+        self.core._build_group = counted_group
+        self.core._flush = counted_flush
+        return self
+
+    def __exit__(self, *exc):
+        del self.core._build_group
+        del self.core._flush
+
+    def _count(self, obs, group):
+        core = self.core
+        training = obs.lq_free == 0 and obs.sq_free == 0 and core.lq_live < self.env.cfg.lq_entries
+        self._run = self._run + 1 if training else 0
+        self.longest_training = max(self.longest_training, self._run)
+        waiting = core.ptr + len(group)
+        if len(group) >= 4 or waiting >= len(core.slots):
+            return
+        kind = core.slots[waiting][1]
+        loads = sum(entry[2] == LOAD for entry in group)
+        stores = sum(entry[2] in SQ_KINDS for entry in group)
+        if training:
+            reason = "training"
+        elif kind == LOAD and loads >= obs.lq_free:
+            reason = "LQ full"
+        elif kind in SQ_KINDS and stores >= obs.sq_free:
+            reason = "SQ full"
+        elif kind == STA and len(group) == 3:
+            reason = "store split"
+        else:
+            reason = "ROB window"
+        self.counts[reason] += 1
+
+    def stall_text(self):
+        blocked = sum(self.counts[reason] for reason in self.REASONS[:3])
+        parts = ", ".join(f"{self.counts[reason]} {reason}" for reason in self.REASONS[:3])
+        return (f"{blocked} allocation-stall cycles ({parts}; longest training run {self.longest_training}), "
+                f"{self.counts['store split']} cycles with a store held for the next group, "
+                f"{self.counts['ROB window']} at the ROB window")
+
+
+def replay_split(ops, results, window):
+    """Replay passes per load, by what the load meets among the last `window` stores.
+
+    An aliasing load reads a store's doubleword. A page-offset load reads a
+    doubleword at the page offset of a store on another page.
+    """
+    groups = {"aliasing": [0, 0], "page offset": [0, 0], "other": [0, 0]}
+    stores = []
+    for op, result in zip(ops, results):
+        if op.is_store:
+            stores.append(op.addr)
+            continue
+        recent = stores[-window:]
+        dword = op.addr & ~7
+        if dword in recent:
+            group = groups["aliasing"]
+        elif any((dword ^ address) % PAGE_BYTES == 0 for address in recent):
+            group = groups["page offset"]
+        else:
+            group = groups["other"]
+        group[0] += 1
+        group[1] += max(0, len(result.wakeups) - 1)
+    return ", ".join(f"{name} {replays / max(1, loads):.3f} ({loads} loads)"
+                     for name, (loads, replays) in groups.items())
+
+
+LOOP_BODIES = (64, 256, 1024)
+LOOP_SEEDS = (36, 37, 38)
+
+
+async def loop_static_pairs(dut, body):
+    """Loads and stores a cycle on 10,000 ops of a loop whose aliasing pairs are fixed by PC, three seeds.
+
+    A fifth of the body's loads read a store at most eight ops before them.
+    The core stub allocates and retires four micro-ops a cycle and issues
+    each in the cycle after its allocation. The count starts at the first
+    op, so the predictor's training is part of every run.
+    """
+    name = f"throughput_loop_static_pairs_{body}"
+    env, core, recorder = make(dut, body, full_width=True)
+    await env.start()
+    load_lines = region(0, 64, 3)
+    store_lines = region(0, 64, 4)
+    missed = []
+    started = time.monotonic()
+    for run, seed in enumerate(LOOP_SEEDS):
+        clock = time.monotonic()
+        if run:
+            await env.reset()
+        await warm(env, load_lines + store_lines)
+
+        # Each run has PCs of its own, with another SSIT index order, so
+        # training that a reset may leave behind cannot match its pairs.
+        pc_base = 0x100_0000 + 0x2_5000 * (len(LOOP_SEEDS) * LOOP_BODIES.index(body) + run)
+        ops = static_pair_loop(random.Random(seed), 10_000, body, load_lines, store_lines, pc_base=pc_base)
+        loads = sum(op.is_load for op in ops)
+        stores = len(ops) - loads
+
+        core.clear_script()
+        recorder.forget(env.cycle)
+        before = env.counters.as_dict()
+        start = env.cycle
+        with StreamProfile(env) as profile:
+            results = await env.run(ops)
+        cycles = env.cycle - start
+        wrong = [k for k, result in enumerate(results) if result.op.is_load and result.value != result.expect.value]
+        assert not wrong, f"seed {seed}: loads {wrong[:8]} returned other values than the model's"
+
+        load_rate, store_rate = loads / cycles, stores / cycles
+        counters = env.counters
+        flushes = counters.order_flushes - before["order_flushes"]
+        replays = (counters.replays - before["replays"]) / loads
+        held = (counters.held_load_cycles - before["held_load_cycles"]) / loads
+        first_pass = sum(index < body for index in profile.flushed)
+        repeats = len(profile.flushed) - len({ops[index].pc for index in profile.flushed})
+        first_flush = min(profile.flushed, default=len(ops))
+        carried = sum(result.held > 0 for result in results[:first_flush] if result.op.is_load)
+
+        figure(dut, name, f"seed {seed}: {load_rate:.3f} loads and {store_rate:.3f} stores a cycle ({loads} "
+                          f"loads, {stores} stores, {cycles} cycles), {flushes} ordering flushes "
+                          f"({first_pass} in the first iteration, {repeats} of a load PC flushed before), "
+                          f"{replays:.3f} replay passes per load, "
+                          f"{held:.3f} held cycles per load")
+        figure(dut, name, f"seed {seed}: {profile.stall_text()}")
+        figure(dut, name, f"seed {seed}: replay passes per load, {replay_split(ops, results, env.cfg.sq_entries)}")
+        figure(dut, name, f"seed {seed}: {stall_shares(env, recorder, start)}")
+        figure(dut, name, f"seed {seed}: {carried} loads held before the first ordering flush, "
+                          f"{time.monotonic() - clock:.1f} s wall time")
+
+        short = []
+        if load_rate < LOADS_PER_CYCLE[BUILD]:
+            short.append(f"{load_rate:.3f} loads")
+        if BUILD in STORES_PER_CYCLE and store_rate < STORES_PER_CYCLE[BUILD]:
+            short.append(f"{store_rate:.3f} stores")
+        if short:
+            missed.append(f"seed {seed}: {' and '.join(short)} a cycle")
+
+    targets = f"{LOADS_PER_CYCLE[BUILD]} loads" + (
+        f" and {STORES_PER_CYCLE[BUILD]} stores" if BUILD in STORES_PER_CYCLE else "")
+    figure(dut, name, f"{len(missed)} of {len(LOOP_SEEDS)} runs below {targets} a cycle, "
+                      f"{time.monotonic() - started:.1f} s wall time")
+    check_target(not missed, "; ".join(missed))
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms",
+             expect_error=known_issue("throughput_loop_static_pairs_64"))
+async def throughput_loop_static_pairs_64(dut):
+    """The loop with static aliasing pairs, 64-op body."""
+    await loop_static_pairs(dut, 64)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms",
+             expect_error=known_issue("throughput_loop_static_pairs_256"))
+async def throughput_loop_static_pairs_256(dut):
+    """The loop with static aliasing pairs, 256-op body."""
+    await loop_static_pairs(dut, 256)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms",
+             expect_error=known_issue("throughput_loop_static_pairs_1024"))
+async def throughput_loop_static_pairs_1024(dut):
+    """The loop with static aliasing pairs, 1,024-op body."""
+    await loop_static_pairs(dut, 1024)
