@@ -1,6 +1,8 @@
 import re
+import shutil
 import struct
 import subprocess
+import sys
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -10,12 +12,11 @@ ATOMIC_PROGRAMS = ("amo_counter", "lr_sc_lock")
 
 CC = "riscv64-unknown-elf-gcc"
 CFLAGS = [
-    "-march=rv64gc", "-mabi=lp64d", "-static", "-nostdlib", "-O2",
+    "-march=rv64gc", "-mabi=lp64d", "-mcmodel=medany", "-static", "-nostdlib", "-O2",
     "-ffreestanding", "-fno-builtin", "-fno-strict-aliasing",
-    "-fno-tree-loop-distribute-patterns",
+    "-fno-tree-loop-distribute-patterns", "-Wl,--no-warn-rwx-segments",
 ]
-QEMU = "qemu-riscv64"
-QEMU_FLAGS = ["-one-insn-per-tb", "-d", "cpu,fpu,nochain"]
+SPIKE_FLAGS = ["--isa=rv64gc", "-m0x80000000:0x1000000", "--log-commits"]
 
 SIZE_B, SIZE_H, SIZE_W, SIZE_D = 0, 1, 2, 3
 EXT_ZERO, EXT_SIGN, EXT_NANBOX = 0, 1, 2
@@ -125,66 +126,63 @@ def read_elf(path):
 
 # TRACE PARSING
 
-PC_LINE = re.compile(r" pc\s+([0-9a-f]{16})")
-FCSR_LINE = re.compile(r" fcsr\s+[0-9a-f]{16}")
-REG_LINE = re.compile(" " + " ".join([r"([xf]\d{1,2})/[a-z0-9]+ +([0-9a-f]{16})"] * 4))
+COMMIT_LINE = re.compile(r"core +0: [0-3] 0x([0-9a-f]{16}) \(0x([0-9a-f]{4}|[0-9a-f]{8})\)((?: +\S+)*)")
+REGISTER_TOKEN = re.compile(r"[xf]([0-9]|[12][0-9]|3[01])")
+CSR_TOKEN = re.compile(r"c[0-9]+_[a-z0-9]+")
+HEX_TOKEN = re.compile(r"0x[0-9a-f]+")
 REGISTERS = {f"{bank}{number}" for bank in "xf" for number in range(32)}
 
 
-def _register_line(line):
-    match = REG_LINE.fullmatch(line)
-    if match is None:
-        return None
-    fields = match.groups()
-    names = fields[0::2]
-    if not REGISTERS.issuperset(names) or len({name[0] for name in names}) != 1:
-        return None
-    return zip(names, [int(value, 16) for value in fields[1::2]])
+def parse_trace(lines, image):
+    """Register states and memory accesses from a Spike `--log-commits` log.
 
-
-def parse_trace(lines):
-    """Register states from a qemu `-d cpu,fpu` log, one per instruction.
-
-    Each state is (pc, registers) and holds the registers before that
-    instruction ran. Every line must be understood, or TraceError is raised.
+    Returns one state (pc, registers) for each committed instruction inside
+    the program image, holding the registers before it ran, and beside it the
+    (address, data) pairs that the log gives for that instruction; data is
+    None for a read. Instructions outside the image (the boot code) only
+    update the registers. Every line must be understood, or TraceError is
+    raised.
     """
+    registers = dict.fromkeys(REGISTERS, 0)
     states = []
-    pc = None
-    registers = None
-
-    def close(number):
-        if pc is None:
-            return
-        integer = sum(1 for name in registers if name[0] == "x")
-        if integer != 32 or len(registers) - integer not in (0, 32):
-            missing = sorted(name for name in REGISTERS if name not in registers)
-            raise TraceError(f"line {number}: state at pc {pc:#x} lacks {', '.join(missing)}")
-        states.append((pc, registers))
-
-    number = 0
+    accesses = []
     for number, line in enumerate(lines, 1):
         line = line.rstrip("\n")
-        match = PC_LINE.fullmatch(line)
-        if match:
-            close(number)
-            pc = int(match.group(1), 16)
-            registers = {}
-            continue
-        if pc is None:
-            raise TraceError(f"line {number}: register state before any pc: {line!r}")
-        if FCSR_LINE.fullmatch(line):
-            continue
-        fields = _register_line(line)
-        if fields is None:
+        match = COMMIT_LINE.fullmatch(line)
+        if match is None:
             raise TraceError(f"line {number}: cannot parse {line!r}")
-        for name, value in fields:
-            if name in registers:
-                raise TraceError(f"line {number}: {name} given twice at pc {pc:#x}")
-            registers[name] = value
-    close(number + 1)
+        pc = int(match.group(1), 16)
+        tokens = match.group(3).split()
+        writes = {}
+        memory = []
+        position = 0
+        while position < len(tokens):
+            token = tokens[position]
+            value = tokens[position + 1] if position + 1 < len(tokens) else ""
+            if not HEX_TOKEN.fullmatch(value):
+                raise TraceError(f"line {number}: {token} without a value")
+            if token == "mem":
+                data = None
+                position += 2
+                if position < len(tokens) and HEX_TOKEN.fullmatch(tokens[position]):
+                    data = int(tokens[position], 16)
+                    position += 1
+                memory.append((int(value, 16), data))
+            elif REGISTER_TOKEN.fullmatch(token):
+                writes[token] = int(value, 16) & MASK64
+                position += 2
+            elif CSR_TOKEN.fullmatch(token):
+                position += 2
+            else:
+                raise TraceError(f"line {number}: unknown field {token!r}")
+        if pc in image:
+            states.append((pc, dict(registers)))
+            accesses.append(memory)
+        writes.pop("x0", None)
+        registers.update(writes)
     if not states:
-        raise TraceError("trace holds no instruction")
-    return states
+        raise TraceError("trace holds no instruction of the program")
+    return states, accesses
 
 
 # INSTRUCTION DECODE
@@ -393,14 +391,28 @@ def _forget_written(producer, before, after, keep=None):
             producer.pop(register, None)
 
 
-def convert(name, image, states):
+def _check_logged(op, logged, width):
+    # A failed SC touches no memory, every other access at least once
+    mask = (1 << (8 * width)) - 1
+    expected_count = 0 if op.kind == "sc" and op.value else 1
+    if len(logged) < expected_count or (expected_count == 0 and logged):
+        raise TraceError(f"pc {op.pc:#x}: {op.text} logged {len(logged)} memory accesses")
+    for addr, data in logged:
+        if addr != op.addr:
+            raise TraceError(f"pc {op.pc:#x}: {op.text} decoded at {op.addr:#x}, logged at {addr:#x}")
+        if op.kind in ("store", "sc") and data is not None and data & mask != op.data & mask:
+            raise TraceError(f"pc {op.pc:#x}: {op.text} stores {op.data & mask:#x}, logged {data:#x}")
+
+
+def convert(name, image, states, accesses=None):
     """Memory operations of one traced run, checked against the program image.
 
     The loaded value of every load and atomic comes from the trace. The
     memory image, updated by the traced stores, SCs and AMOs, must give the
     same value, or the trace and the decode disagree and TraceError is
     raised. An SC may succeed only on the address of the last LR since the
-    previous SC.
+    previous SC. Where `accesses` gives the simulator's own memory accesses
+    per state, each one must match the decoded address, and each store's data.
     """
     memory = dict(image)
     ops = []
@@ -462,6 +474,7 @@ def convert(name, image, states):
                    kind=access.kind, function=access.function)
         if access.kind != "load" and access.kind != "store" and addr % width:
             raise TraceError(f"pc {pc:#x}: {op.text} at the misaligned address {addr:#x}")
+        logged = accesses[position] if accesses is not None else None
 
         if access.kind == "store":
             op.data = before[access.reg]
@@ -493,6 +506,8 @@ def convert(name, image, states):
             old = read(pc, addr, width)
             op.value = result(op, access, after, extend(old, access.size, access.ext))
             write(addr, width, amo_result(access.function, old, op.data, access.size))
+        if logged is not None:
+            _check_logged(op, logged, width)
         ops.append(op)
         keep = None if access.kind == "store" else access.reg
         _forget_written(producer, before, after, keep=keep)
@@ -502,34 +517,45 @@ def convert(name, image, states):
 # BUILD AND RUN
 
 def build(name, out_dir):
-    """Compile one program of tests/cases with the start file."""
+    """Compile one program of tests/cases with the start file and link script."""
     out_dir = Path(out_dir)
     out_dir.mkdir(parents=True, exist_ok=True)
     sources = [path for path in CASES.glob(f"{name}.*") if path.suffix in (".c", ".S")]
     if len(sources) != 1:
         raise TraceError(f"program {name}: expected one source in tests/cases, found {len(sources)}")
     elf = out_dir / f"{name}.elf"
-    subprocess.run([CC, *CFLAGS, "-o", str(elf), str(CASES / "crt0.S"), str(sources[0])],
+    subprocess.run([CC, *CFLAGS, "-T", str(CASES / "link.ld"), "-o", str(elf),
+                    str(CASES / "crt0.S"), str(sources[0])],
                    check=True, capture_output=True, text=True)
     return elf
 
 
+def spike():
+    """The Spike binary of the environment running the tests."""
+    found = shutil.which("spike") or shutil.which("spike", path=str(Path(sys.executable).parent))
+    if found is None:
+        raise TraceError("spike is not installed (pip package spike)")
+    return found
+
+
 def trace(elf, out_dir):
-    """Run the program under qemu and return the path of its state log."""
-    log = Path(out_dir) / (Path(elf).stem + ".trace")
-    result = subprocess.run([QEMU, *QEMU_FLAGS, "-D", str(log), str(elf)],
+    """Run the program on Spike and return the path of its commit log."""
+    log = Path(out_dir) / (Path(elf).stem + ".commits")
+    result = subprocess.run([spike(), *SPIKE_FLAGS, f"--log={log}", str(elf)],
                             capture_output=True, text=True, timeout=120)
     if result.returncode != 0:
-        raise TraceError(f"{elf}: program exited with {result.returncode}, its self-check failed")
+        raise TraceError(f"{elf}: program exited with {result.returncode}, its self-check failed "
+                         f"{result.stderr.strip()}")
     return log
 
 
 def program_stream(name, out_dir):
     elf = build(name, out_dir)
     log = trace(elf, out_dir)
+    image = read_elf(elf)
     with open(log) as lines:
-        states = parse_trace(lines)
-    return convert(name, read_elf(elf), states)
+        states, accesses = parse_trace(lines, image)
+    return convert(name, image, states, accesses)
 
 
 if __name__ == "__main__":

@@ -139,42 +139,67 @@ def test_extend():
 
 # SYNTHETIC TRACES
 
-def state_lines(pc, values=None, fp=False):
-    values = values or {}
-    lines = [f" pc       {pc:016x}"]
-    for bank, count in (("x", 32), ("f", 32 if fp else 0)):
-        if bank == "f":
-            lines.append(" fcsr     0000000000000000")
-        for row in range(0, count, 4):
-            lines.append("".join(f" {bank}{i}/r{i}".ljust(10) + f"{values.get(f'{bank}{i}', 0):016x}"
-                                 for i in range(row, row + 4)))
-    return lines
+def commit(pc, word, *fields):
+    width = 4 if word & 3 == 3 else 2
+    return f"core   0: 3 0x{pc:016x} (0x{word:0{2 * width}x})" + "".join(f" {field}" for field in fields)
 
 
-def test_parse_states():
-    lines = state_lines(0x100, {"x5": 7}) + state_lines(0x104, {"x5": 9, "f3": 1}, fp=True)
-    states = parse_trace(lines)
-    assert [pc for pc, _ in states] == [0x100, 0x104]
-    assert states[0][1]["x5"] == 7 and states[1][1]["x5"] == 9 and states[1][1]["f3"] == 1
+def commit_lines():
+    return [
+        commit(0x1000, 0x00000297, "x5  0x0000000000001000"),
+        commit(0x80000000, 0x00A5B423, "mem 0x0000000080002008 0x1122887766554433"),
+        commit(0x80000004, 0x00C59603, "x12 0xffffffffffff8877", "mem 0x000000008000200c"),
+        commit(0x80000008, 0x3007A073, "c768_mstatus 0x0000000000002000"),
+        commit(0x8000000C, 0x9972, "f3  0xffffffff3f800000"),
+    ]
 
 
-@pytest.mark.parametrize("damage", ["garbage", "blank", "short", "duplicate", "early", "empty"])
+def test_parse_commits():
+    image = dict.fromkeys(range(0x80000000, 0x80000010), 0)
+    states, accesses = parse_trace(commit_lines(), image)
+    assert [pc for pc, _ in states] == [0x80000000, 0x80000004, 0x80000008, 0x8000000C]
+    assert states[0][1]["x5"] == 0x1000
+    assert states[2][1]["x12"] == 0xFFFFFFFFFFFF8877 and states[1][1]["x12"] == 0
+    assert accesses[0] == [(0x80002008, 0x1122887766554433)]
+    assert accesses[1] == [(0x8000200C, None)] and accesses[2] == [] and accesses[3] == []
+
+
+@pytest.mark.parametrize("damage", ["garbage", "blank", "field", "value", "empty", "outside"])
 def test_parse_rejects(damage):
-    lines = state_lines(0x100) + state_lines(0x104)
+    image = dict.fromkeys(range(0x80000000, 0x80000010), 0)
+    lines = commit_lines()
     if damage == "garbage":
-        lines.insert(3, "IN: main")
+        lines.insert(2, "core   0: exception trap_illegal_instruction, epc 0x0000000080000004")
     elif damage == "blank":
         lines.insert(3, "")
-    elif damage == "short":
-        del lines[4]
-    elif damage == "duplicate":
-        lines[2] = lines[1]
-    elif damage == "early":
-        lines = lines[1:]
+    elif damage == "field":
+        lines[2] += " y7 0x1"
+    elif damage == "value":
+        lines[2] = lines[2].replace(" 0xffffffffffff8877", "")
     elif damage == "empty":
         lines = []
+    elif damage == "outside":
+        image = {}
     with pytest.raises(TraceError):
-        parse_trace(lines)
+        parse_trace(lines, image)
+
+
+def test_convert_rejects_logged_mismatch():
+    image = program([SD_A0_8_A1, LH_A2_12_A1, ADDI_A0_A0_1, ECALL])
+    base = registers(x10=0x1122_8877_6655_4433, x11=0x2000)
+    states = [
+        (0x1000, base),
+        (0x1004, base),
+        (0x1008, {**base, "x12": 0xFFFFFFFFFFFF8877}),
+        (0x100C, {**base, "x10": base["x10"] + 1, "x12": 0xFFFFFFFFFFFF8877}),
+    ]
+    good = [[(0x2008, base["x10"])], [(0x200C, None)], [], []]
+    assert len(convert("synthetic", image, states, good).ops) == 2
+    for damaged in ([[(0x2010, base["x10"])], [(0x200C, None)], [], []],
+                    [[(0x2008, 5)], [(0x200C, None)], [], []],
+                    [[(0x2008, base["x10"])], [], [], []]):
+        with pytest.raises(TraceError):
+            convert("synthetic", image, states, damaged)
 
 
 def program(words):
@@ -340,7 +365,9 @@ def test_lr_sc_lock_stream(tmp_path):
     assert kinds[:8] == ["lr", "sc", "load", "store", "load", "store", "fence", "store"]
     assert stream.count("lr") == 40 and stream.count("sc") == 40 and stream.count("fence") == 40
     assert all(op.value == 0 for op in stream.ops if op.kind in ("lr", "sc"))
-    assert stream.ops[-1].kind == "load" and stream.ops[-1].value == 40
+    # the exit's write of tohost comes last
+    assert stream.ops[-1].kind == "store" and stream.ops[-1].data == 1
+    assert stream.ops[-2].kind == "load" and stream.ops[-2].value == 40
 
 
 @pytest.mark.parametrize("name", ATOMIC_PROGRAMS)
