@@ -295,10 +295,13 @@ Atomic tests (``dv/top/test_top_atomics.py``,
 Program streams (``dv/top/test_programs.py``) run five RISC-V programs from
 ``dv/tests/cases`` (memcpy, linked list, stack spill, extensions with
 NaN-boxed loads, recurring aliasing pairs). Each is compiled with
-gcc-riscv64-unknown-elf and run on qemu-riscv64 in user mode, and must exit
-with 0. ``dv/top/programs/stream.py`` turns the register log into a memory
-stream and refuses unparsed lines, truncated traces and load values that
-disagree with the image. The stream runs out of order through the normal
+gcc-riscv64-unknown-elf, linked at 0x80000000 with ``dv/tests/cases/link.ld``
+and run on Spike (the PyPI package ``spike``) with ``--log-commits``, and must
+exit through the host interface with 0. ``dv/top/programs/stream.py`` rebuilds
+the register state of each instruction from the commit log and turns it into
+a memory stream. It refuses unparsed lines, truncated traces, load values that
+disagree with the image, and decoded addresses or store data that disagree
+with the accesses Spike logged. The stream runs out of order through the normal
 stub, and every value must equal both the model and the trace.
 
 Random tests (``dv/top/test_random.py``) run on fixed seeds
