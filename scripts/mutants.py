@@ -53,7 +53,7 @@ TOP_TESTS = "dv/top/test_top.py dv/top/test_top_directed.py::test_directed"
 UNITS = {
     "mfl_alloc.sv": ("alloc", TOP_TESTS),
     "mfl_store_pipe.sv": ("store_pipe", TOP_TESTS),
-    "mfl_load_pipe.sv": ("load_pipe", TOP_TESTS),
+    "mfl_load_pipe.sv": ("load_pipe", "dv/unit/load_queue/test_unit_load_pipe.py"),
     "mfl_store_buffer.sv": ("store_buffer", "dv/unit/store_buffer"),
     "mfl_store_queue.sv": ("store_queue", "dv/unit/store_queue"),
     "mfl_store_forward.sv": ("store_queue", "dv/unit/store_queue"),
@@ -123,17 +123,33 @@ def load():
         return list(csv.DictReader(handle))
 
 
+def pick(pool, count, seed):
+    picked = []
+    for kind, number in (("control", (count + 1) // 2), ("data", count // 2)):
+        if number == 0:
+            continue
+        index = [i for i, c in enumerate(pool) if c[2] == kind]
+        if len(index) < number:
+            sys.exit(f"only {len(index)} {kind} lines left to draw from")
+        picked += [pool[index[i]] for i in shuf([str(i) for i in range(len(index))],
+                                                number, seed)]
+    return picked
+
+
 def draw(args):
     rows = load()
     taken = {(r["file"], r["old"]) for r in rows}
     pool = [c for c in candidates() if (c[1], c[3]) not in taken]
-    picked = []
-    for kind, count in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
-        if count == 0:
-            continue
-        index = [i for i, c in enumerate(pool) if c[2] == kind]
-        picked += [pool[index[i]] for i in shuf([str(i) for i in range(len(index))],
-                                                count, args.seed)]
+    if args.files:
+        # one control and one data line from each named file
+        picked = []
+        for name in args.files:
+            own = [c for c in pool if c[1] == f"rtl/{name}"]
+            if not own:
+                sys.exit(f"{name}: no line to draw from")
+            picked += pick(own, 2, args.seed)
+    else:
+        picked = pick(pool, args.count, args.seed)
     next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for unit, file, kind, old, new, test in picked:
         rows.append(dict(id=f"M{next_id:02d}", unit=unit, file=file, old=old.strip(),
@@ -208,6 +224,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--files", nargs="*", default=[])
     run_parser = sub.add_parser("run")
     run_parser.add_argument("units", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
