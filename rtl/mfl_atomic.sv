@@ -87,7 +87,8 @@ module mfl_atomic
     SEQ_E1   = 4'd5,
     SEQ_E2   = 4'd6,
     SEQ_E3   = 4'd7,  // wakeup on the ports
-    SEQ_CMPL = 4'd8   // completion on the ports
+    SEQ_CMPL = 4'd8,  // completion on the ports
+    SEQ_HELD = 4'd9   // completed, still at the SQ head until it retires
   } seq_state_e;
 
   // A flush with id flush_id removes id when id is the same or younger.
@@ -144,6 +145,8 @@ module mfl_atomic
   logic       [        XLEN-1:0] result_nxt;
 
   // START AND FLUSH
+  logic                          idle;
+  logic                          head_same;
   logic                          head_ready;
   logic                          head_flushed;
   logic                          head_fault;
@@ -156,10 +159,16 @@ module mfl_atomic
   logic       [      WORD_W-1:0] resp_word;
 
   // START
+  // A completed micro-op is kept until its entry leaves the SQ head, so a
+  // flush before its retire is still seen. The sequencer is free again as
+  // soon as the head shows another entry.
+  assign head_same = i_sq_head_valid && (i_sq_head_rob_id == rob_id_r);
+  assign idle = (state_r == SEQ_IDLE) || ((state_r == SEQ_HELD) && !head_same);
+
   // The head view comes from the SQ's flops, so a head removed by a flush in
   // this cycle still shows and must not start.
   assign head_flushed = i_flush_valid && removes(i_sq_head_rob_id, i_flush_rob_id);
-  assign head_ready = (state_r == SEQ_IDLE) && i_sq_head_valid && i_sq_head_pending &&
+  assign head_ready = idle && i_sq_head_valid && i_sq_head_pending &&
       i_rob_head_valid && (i_rob_head_rob_id == i_sq_head_rob_id) && i_csb_empty && !head_flushed;
   assign head_fault = i_sq_head_addr_valid && i_sq_head_fault;
   assign head_operands = i_sq_head_addr_valid &&
@@ -171,7 +180,7 @@ module mfl_atomic
   assign o_seq_csb_close = i_sq_head_valid && i_sq_head_pending && !i_csb_empty;
 
   // FLUSH OF THE CURRENT MICRO-OP
-  assign flush_hit = (state_r != SEQ_IDLE) && i_flush_valid && removes(rob_id_r, i_flush_rob_id);
+  assign flush_hit = !idle && i_flush_valid && removes(rob_id_r, i_flush_rob_id);
   assign req_accept = o_atom_req_valid && i_atom_req_ready;
   assign reserving = (kind_r == UOP_LR) || (kind_r == UOP_SC);
 
@@ -197,13 +206,22 @@ module mfl_atomic
     resv_clear_nxt = 1'b0;
 
     unique case (state_r)
-      SEQ_IDLE: begin
-        removed_nxt = 1'b0;
-        sent_nxt    = 1'b0;
-        if (start_cmpl) begin
-          state_nxt = SEQ_CMPL;
-        end else if (start_req) begin
-          state_nxt = SEQ_REQ;
+      // An LR removed after its completion must not leave its reservation,
+      // because the handler of an interrupt taken at it may run an SC.
+      SEQ_IDLE, SEQ_HELD: begin
+        if (flush_hit) begin
+          state_nxt      = SEQ_IDLE;
+          resv_clear_nxt = sent_r && reserving;
+        end else if (idle) begin
+          removed_nxt = 1'b0;
+          sent_nxt    = 1'b0;
+          if (start_cmpl) begin
+            state_nxt = SEQ_CMPL;
+          end else if (start_req) begin
+            state_nxt = SEQ_REQ;
+          end else begin
+            state_nxt = SEQ_IDLE;
+          end
         end
       end
 
@@ -268,11 +286,13 @@ module mfl_atomic
         end
       end
 
-      // A flush in the completion cycle still removes the micro-op, so an LR
-      // or SC leaves no reservation behind.
       SEQ_CMPL: begin
-        state_nxt      = SEQ_IDLE;
-        resv_clear_nxt = flush_hit && sent_r && reserving;
+        if (flush_hit) begin
+          state_nxt      = SEQ_IDLE;
+          resv_clear_nxt = sent_r && reserving;
+        end else begin
+          state_nxt = SEQ_HELD;
+        end
       end
 
       default: state_nxt = SEQ_IDLE;
@@ -334,7 +354,7 @@ module mfl_atomic
   // The micro-op is taken from the head in every idle cycle, and the result
   // when the L1 answers done. Both are qualified by the state.
   always_ff @(posedge i_clk) begin
-    if (state_r == SEQ_IDLE) begin
+    if (idle) begin
       kind_r    <= i_sq_head_kind;
       rob_id_r  <= i_sq_head_rob_id;
       dest_r    <= i_sq_head_dest;

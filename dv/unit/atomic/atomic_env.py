@@ -138,7 +138,7 @@ class Environment:
 
     def __init__(self, dut, rng, mshrs, ready_rate=0.7, grant_rate=0.5, status_weights=(6, 2, 2),
                  answer_delay=(1, 6), busy_len=12, already_low_rate=0.3, sc_fail_rate=0.3,
-                 noise_busy=True):
+                 noise_busy=True, retire_wait=(1, 3)):
         self.dut = dut
         self.rng = rng
         self.mshrs = mshrs
@@ -150,6 +150,7 @@ class Environment:
         self.already_low_rate = already_low_rate
         self.sc_fail_rate = sc_fail_rate
         self.noise_busy = noise_busy
+        self.retire_wait = retire_wait  # completion to the head leaving the SQ, in cycles
         self.cycle = 0
         self.head = None
         self.ops = []  # every micro-op with something still due
@@ -336,11 +337,13 @@ class Environment:
             history = "; ".join(op.log[-8:]) if op is not None else ""
             raise AssertionError(f"cycle {c}: {message}" + (f" [{op.name()}: {history}]" if op else ""))
 
-        # Removal by this cycle's flush
+        # Removal by this cycle's flush. A completed micro-op can still be
+        # removed while it is at the SQ head, because it has not retired.
         if flush is not None:
             self.cover["flush"] += 1
             for op in self.ops:
-                if (op.removed_at is None and (op.completed_at is None or op.completed_at == c)
+                if (op.removed_at is None
+                        and (op.completed_at is None or op.completed_at == c or op is self.head)
                         and same_or_younger(op.rob_id, flush)):
                     if op.performed_at is not None and op.performed_at < c:
                         fail("testbench flushed a micro-op after its write was announced", op)
@@ -499,6 +502,8 @@ class Environment:
             self.cover[f"flush at grant+{c - op.granted_at}"] += 1
         elif op.completed_at == c:
             self.cover["flush in completion cycle"] += 1
+        elif op.completed_at is not None:
+            self.cover["flush before retire"] += 1
         elif op.ready_at is not None and op.kind in (LR, SC, AMO) and not op.fault:
             self.cover["flush with request offered"] += 1
 
@@ -612,7 +617,7 @@ class Environment:
         self.completed.append(op)
         if op is self.head:
             op.pending_clear_at = c + 1
-            op.retire_at = c + 1 + self.rng.randrange(3)
+            op.retire_at = c + self.rng.randint(*self.retire_wait)
 
     async def run_until_idle(self, limit, flush_policy=None):
         for _ in range(limit):

@@ -150,6 +150,53 @@ async def flush_in_every_cycle(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def flush_between_completion_and_retire(dut):
+    """A micro-op stays removable from its completion until it leaves the SQ
+    head. An LR or SC removed in that time clears the reservation, one that
+    retires clears nothing, and nothing else of either follows."""
+    env = quiet(dut, 8, retire_wait=(6, 6))
+    await env.start()
+    rng = env.rng
+    rob_id = 0x1FC
+    cases = [(LR, False, 0.0), (SC, False, 1.0), (FENCE, False, 0.0), (LR, True, 0.0)]
+    for kind, fault, fail_rate in cases:
+        env.sc_fail_rate = fail_rate
+        for delay in range(7):
+            op = make_op(rng, kind, rob_id, quick=True, fault=fault)
+            if fault:
+                op.data_delay = 10_000
+
+            def completion(op=op, fault=fault):
+                # Result at grant plus 4, and a FENCE or fault the cycle after its start
+                if kind in (LR, SC) and not fault:
+                    return None if op.granted_at is None else op.granted_at + 4
+                return None if op.ready_at is None else op.ready_at + 1
+
+            def policy(op=op, delay=delay, completion=completion):
+                if delay < 6 and completion() is not None and env.cycle == completion() + delay:
+                    return op.rob_id
+                return None
+
+            await run_op(env, op, policy)
+            assert op.completed_at is not None, f"{op.name()} did not complete"
+            if delay < 6:
+                assert op.removed_at == op.completed_at + delay, f"{op.name()} not removed"
+                wanted = int(kind in (LR, SC) and not fault)
+            else:
+                assert op.removed_at is None
+                wanted = 0
+            assert op.clear_seen == wanted, (
+                f"{op.name()} removed {delay} cycles after completion: {op.clear_seen} clears")
+            rob_id = op.rob_id if op.removed_at is not None else rob_add(rob_id, 1)
+            # The next micro-op starts as soon as the head shows it
+            follower = make_op(rng, FENCE, rob_id, quick=True)
+            await run_op(env, follower)
+            assert follower.completed_at == follower.head_at + 1, "sequencer not free for the next head"
+            rob_id = rob_add(rob_id, 1)
+    check_cover(env, ("flush before retire", "flush at grant+4", "reservation clear"))
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def younger_flush_changes_nothing(dut):
     """Flushes younger than the micro-op in every cycle leave it untouched."""
     env = quiet(dut, 4, ready_rate=0.6, status_weights=(4, 2, 2), answer_delay=(1, 5))
@@ -175,7 +222,7 @@ def random_flush(env, rate):
     if op is None or op.kind == STA:
         return rng.randrange(ROB_IDS)
     at_rob = env.cycle - op.head_at >= op.rob_delay
-    if rng.random() < 0.5 and op.performed_at is None and op.completed_at is None:
+    if rng.random() < 0.5 and op.performed_at is None:
         return rob_add(op.rob_id, 0 if at_rob else -rng.randrange(3))
     return rob_add(op.rob_id, rng.randrange(1, 6))
 
@@ -218,7 +265,8 @@ async def random_operations(dut):
                   dict(env.cover))
     check_cover(env, ("request LR", "request SC", "request AMO", "retry", "mshr", "busy already low",
                       "busy fell", "perform", "cancel", "reservation clear", "csb close", "stray grant",
-                      "flush with request in L1", "flush in slot wait", "fence", "fault LR", "fault AMO",
+                      "flush with request in L1", "flush in slot wait", "flush before retire", "fence",
+                      "fault LR", "fault AMO",
                       "sc fail", "sc success", "result LR", "result SC", "result AMO",
                       "removed across the wrap"))
 
