@@ -425,6 +425,10 @@ module mfl_atomic
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       performed_r && !removed_r |-> !flush_hit);
 
+  a_held_head_completed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_HELD) && head_same |-> !i_sq_head_pending);
+
   a_resv_clear_with_l1_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_atom_resv_clear |-> !outstanding_r && !o_atom_req_valid);
