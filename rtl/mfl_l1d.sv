@@ -192,6 +192,9 @@ module mfl_l1d
   logic    [  SET_IDX_W-1:0]                  store_wr_set;
   logic    [     LINE_W-1:0]                  store_wr_data;
   logic    [ LINE_BYTES-1:0]                  store_wr_mask;
+  logic                                       modify_valid;
+  logic    [  SET_IDX_W-1:0]                  modify_set;
+  logic    [  WAY_IDX_W-1:0]                  modify_way;
   logic                                       c2_miss;
   logic                                       c2_csb;
   logic                                       c2_fill;
@@ -378,6 +381,9 @@ module mfl_l1d
       .o_store_wr_set        (store_wr_set),
       .o_store_wr_data       (store_wr_data),
       .o_store_wr_mask       (store_wr_mask),
+      .o_modify_valid        (modify_valid),
+      .o_modify_set          (modify_set),
+      .o_modify_way          (modify_way),
       .o_alloc_valid         (alloc_valid),
       .o_alloc_opcode        (alloc_opcode),
       .o_alloc_way           (alloc_way),
@@ -463,7 +469,10 @@ module mfl_l1d
       .i_state_wr_state  (state_wr_state),
       .i_touch_valid     (touch_valid),
       .i_touch_set       (c2_set),
-      .i_touch_way       (touch_way)
+      .i_touch_way       (touch_way),
+      .i_modify_valid    (modify_valid),
+      .i_modify_set      (modify_set),
+      .i_modify_way      (modify_way)
   );
 
   // ARRAYS

@@ -262,9 +262,6 @@ module mfl_l1d_atom
       i_quick_valid || atom_finish |-> atom_busy_r);
   resv_clear_idle_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_atom_resv_clear |-> !atom_busy_r);
-  window_keeps_line_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      window_open |-> !(i_line_event_valid && i_line_event_line == resv_line_r));
   atom_stage_single_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {c3_atom_r, c4_atom_r, c5_atom_r, wr_atom_r}

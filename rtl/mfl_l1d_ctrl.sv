@@ -137,6 +137,11 @@ module mfl_l1d_ctrl
     output logic [    LINE_W-1:0] o_store_wr_data,
     output logic [LINE_BYTES-1:0] o_store_wr_mask,
 
+    // STATE WRITE OF AN ATOMIC
+    output logic                 o_modify_valid,
+    output logic [SET_IDX_W-1:0] o_modify_set,
+    output logic [WAY_IDX_W-1:0] o_modify_way,
+
     // C2 DECISION
     output logic                      o_alloc_valid,
     output l2a_op_e                   o_alloc_opcode,
@@ -439,8 +444,14 @@ module mfl_l1d_ctrl
   logic [ L1D_WAYS-1:0] c1_hit_ways;
   logic [WAY_IDX_W-1:0] c1_hit_way;
   logic [ L1D_WAYS-1:0] c1_open_ways;
+  logic                 window_yield;
 
-  assign o_lookup_reserved = i_mshr_lookup_reserved | window_ways;
+  // The LR window gives up its way when it is the only one the oldest load's
+  // miss could take. Waiting for the window or for a fill would break the
+  // oldest load's bound, and the eviction ends the window so the SC fails.
+  assign window_yield = c1_valid_r && (c1_op_r == OP_MISS) && c1_oldest_r
+      && ((i_mshr_lookup_reserved | window_ways) == '1);
+  assign o_lookup_reserved = i_mshr_lookup_reserved | (window_yield ? '0 : window_ways);
   assign c1_open_ways = ~o_lookup_reserved;
 
   always_comb begin
@@ -761,6 +772,9 @@ module mfl_l1d_ctrl
     end
   end
 
+  assign o_modify_valid      = atom_writing;
+  assign o_modify_set        = atom_wr_set;
+  assign o_modify_way        = atom_wr_way;
   assign o_resv_hold_valid   = window_open;
   assign o_resv_hold_line    = resv_line;
   assign o_probe_match_line  = c2_line_r;
@@ -839,6 +853,9 @@ module mfl_l1d_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resv_valid && tag_wr_valid && c2_set == resv_line[SET_IDX_W-1:0]
       |-> c2_way_r != resv_way);
+  window_keeps_line_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      window_open && o_line_event_valid && o_line_event_line == resv_line |-> c2_miss && c2_oldest_r);
   sc_success_reserved_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_atom && atom_kind == UOP_SC && resv_match |-> c2_hit_r && c2_hit_way_r == resv_way);

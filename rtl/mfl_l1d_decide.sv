@@ -303,7 +303,7 @@ module mfl_l1d_decide
       o_state_wr_state = i_fill_state;
       o_touch_valid    = 1'b1;
       o_tag_wr_valid   = i_fill_tag_write;
-    end else if (o_store_write || o_atom_modify) begin
+    end else if (o_store_write) begin
       o_state_wr_valid = 1'b1;
       o_state_wr_way   = i_hit_way;
       o_state_wr_state = MESI_M;

@@ -36,7 +36,12 @@ module mfl_l1d_state
     input mesi_e                 i_state_wr_state,
     input logic                  i_touch_valid,
     input logic  [SET_IDX_W-1:0] i_touch_set,
-    input logic  [WAY_IDX_W-1:0] i_touch_way
+    input logic  [WAY_IDX_W-1:0] i_touch_way,
+
+    // ATOMIC WRITE
+    input logic                 i_modify_valid,
+    input logic [SET_IDX_W-1:0] i_modify_set,
+    input logic [WAY_IDX_W-1:0] i_modify_way
 );
 
   // TREE-PLRU HELPERS
@@ -88,10 +93,15 @@ module mfl_l1d_state
   logic  [LOAD_PIPES-1:0][SET_IDX_W-1:0] touch_set_r;
   logic  [LOAD_PIPES-1:0][WAY_IDX_W-1:0] touch_way_r;
 
+  // The atomic's set is kept out of C1 and C2 until its write is done, so the
+  // two writes never meet on one set.
   always_comb begin
     state_nxt = state_r;
     if (i_state_wr_valid) begin
       state_nxt[i_state_wr_set][i_state_wr_way] = i_state_wr_state;
+    end
+    if (i_modify_valid) begin
+      state_nxt[i_modify_set][i_modify_way] = MESI_M;
     end
   end
 
@@ -198,5 +208,11 @@ module mfl_l1d_state
   clean_allowed_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_clean_valid |-> clean_allowed[o_clean_way]);
+  modify_apart_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_modify_valid && i_state_wr_valid |-> i_modify_set != i_state_wr_set);
+  modify_unique_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_modify_valid |-> state_r[i_modify_set][i_modify_way] inside {MESI_E, MESI_M});
 
 endmodule

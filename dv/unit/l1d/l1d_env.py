@@ -216,7 +216,7 @@ class L2Model:
 
     def reset(self):
         self.dir = {}  # line -> "S" or "E"
-        self.dirty = set()  # lines written by a store answered DONE and not yet returned
+        self.dirty = set()  # lines written by a store or an uncancelled atomic, not yet returned
         self.probes = []  # probes not yet on B
         self.b_current = None  # probe driven on B
         self.probes_open = []  # accepted probes not yet answered, in order
@@ -326,6 +326,8 @@ class L2Model:
         self.c_current = None
         if self.dir.get(line) != "E":
             raise TbError(f"Writeback {line:#x} while the L1 holds it as {self.dir.get(line, 'I')}")
+        if line not in self.dirty:
+            raise TbError(f"Writeback {line:#x} of a line that no write has changed")
         value = first | (data << BEAT_BITS)
         received = bytearray(value.to_bytes(LINE_BYTES, "little"))
         expected = self.env.arch_line(line)
@@ -1027,10 +1029,10 @@ class L1dEnv:
                 if self.cycle < op.perform_cycle + 2:
                     raise TbError(f"DONE {self.cycle - op.perform_cycle} cycles after perform")
                 self.atom_counts["performed"] += 1
-                self.l2.dirty.add(line)
                 if op.cancelled:
                     self.atom_counts["cancelled"] += 1
                 else:
+                    self.l2.dirty.add(line)
                     memory = self.arch_line(line)
                     memory[op.bank * 8:op.bank * 8 + 8] = op.new.to_bytes(8, "little")
         elif status == ATOM_MSHR:

@@ -1640,7 +1640,7 @@ async def test_atomic_perform_then_cancel(dut):
     if sc.sc_fail or not sc.cancelled:
         raise TbError("cancelled SC was not performed")
     await read_all_banks(env, line)
-    # the line is Modified after the performed AMOs, cancelled or not
+    # the line is Modified by the AMOs that were kept
     probe = await send_probe(env, line, True)
     if probe.answer != C_PROBE_ACK_DATA:
         raise TbError(f"probe after the AMOs answered {probe.answer}")
@@ -1821,6 +1821,203 @@ async def test_atomic_resv_clear(dut):
     sc = await env.atom_once(UOP_SC, dword_of(line, 0), 0xFF, data=7)
     if not sc.sc_fail:
         raise TbError("SC succeeded after atom_resv_clear")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_resv_clear_after_lr(dut):
+    """atom_resv_clear at a distance from the LR's answer, as the sequencer
+    sends it when a flush removes an LR that completed and has not retired.
+    The window ends with the clear, so a probe held by it goes ahead, and an
+    SC without a new LR fails. Without the clear the SC succeeds."""
+    env = await setup(dut, seed=63, exclusive_p=1.0)
+    line = make_line(0x2E00, 50)
+    await env.load_until_hit(0, line, 0)
+    for delay in (0, 1, 3, 20, 50, LR_WINDOW_CYCLES + 8):
+        _, tries = await env.atom(UOP_LR, dword_of(line, 2), 0xFF)
+        lr = tries[-1]
+        await env.wait_until(lambda: env.cycle >= lr.resp_cycle + delay, delay + 2, "clear delay")
+        env.resv_clear_pulse = True
+        await env.tick(2)
+        sc = await env.atom_once(UOP_SC, dword_of(line, 2), 0xFF, data=delay)
+        if sc.status != ATOM_DONE or not sc.sc_fail:
+            raise TbError(f"SC after a clear {delay} cycles after the LR answered {sc.status}, "
+                          f"sc_fail={sc.sc_fail}")
+    for delay in (10, 30):
+        _, tries = await env.atom(UOP_LR, dword_of(line, 2), 0xFF)
+        lr = tries[-1]
+        probe = env.l2.probe(line, False)
+        await env.wait_until(lambda: env.cycle >= lr.resp_cycle + delay, delay + 2, "clear delay")
+        if probe.done:
+            raise TbError("probe to the reserved line answered while the window was open")
+        env.resv_clear_pulse = True
+        cleared = env.cycle
+        await env.wait_until(lambda: probe.done, 40, "probe after the clear")
+        if probe.answer_cycle - cleared > 16:
+            raise TbError(f"probe answered {probe.answer_cycle - cleared} cycles after the clear")
+        await env.atom(UOP_AMO, dword_of(line, 0), 0x0F, AMO_ADD, 0)
+    _, tries = await env.atom(UOP_LR, dword_of(line, 2), 0xFF)
+    sc = await env.atom_once(UOP_SC, dword_of(line, 2), 0xFF, data=0x5C)
+    if sc.sc_fail:
+        raise TbError("SC after an LR with no clear failed")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_cancel_keeps_line_clean(dut):
+    """An AMO or succeeding SC whose write is cancelled leaves the line in the
+    state it had. A clean Exclusive line is answered ProbeAck, and evicted
+    without a Writeback. A write that is kept makes the line Modified."""
+    env = await setup(dut, seed=64, exclusive_p=1.0)
+    ways = env.cfg["ways"]
+    for index, (kind, invalidate) in enumerate(((UOP_AMO, True), (UOP_SC, False), (UOP_AMO, False),
+                                                (UOP_SC, True))):
+        line = make_line(0x2F00 + index, 52 + index)
+        await env.load_until_hit(0, line, 0)
+        if kind == UOP_SC:
+            await env.atom(UOP_LR, dword_of(line, 4), 0xFF)
+        op = await env.atom_once(kind, dword_of(line, 4), 0xFF, AMO_ADD, 0x1111_2222, cancel=True)
+        if op.status != ATOM_DONE or op.sc_fail or not op.cancelled:
+            raise TbError(f"cancelled kind {kind} answered {op.status} sc_fail={op.sc_fail}")
+        await read_all_banks(env, line)
+        probe = await send_probe(env, line, invalidate)
+        if probe.answer != C_PROBE_ACK:
+            raise TbError(f"probe after a cancelled kind {kind} to a clean line answered "
+                          f"{probe.answer}")
+
+    # eviction of a clean line after a cancelled AMO sends no Writeback
+    set_index = 60
+    line = make_line(0x2F10, set_index)
+    await env.load_until_hit(0, line, 0)
+    await env.atom_once(UOP_AMO, dword_of(line, 1), 0xFF, AMO_SWAP, 0xDEAD, cancel=True)
+    since = env.cycle
+    for tag in range(0x2F20, 0x2F20 + 2 * ways):
+        await env.load_until_hit(0, make_line(tag, set_index), 0)
+        if events_for(env, line, since):
+            break
+    if not events_for(env, line, since):
+        raise TbError("the line was never evicted")
+    await env.quiesce()
+    if any(entry[1] == line for entry in env.l2.c_log):
+        raise TbError("clean line sent as a Writeback after a cancelled AMO")
+
+    # a kept write after a cancelled one makes the line Modified
+    line = make_line(0x2F30, 61)
+    await env.load_until_hit(0, line, 0)
+    await env.atom_once(UOP_AMO, dword_of(line, 2), 0xFF, AMO_ADD, 3, cancel=True)
+    await env.atom_once(UOP_AMO, dword_of(line, 2), 0xFF, AMO_ADD, 5)
+    probe = await send_probe(env, line, True)
+    if probe.answer != C_PROBE_ACK_DATA:
+        raise TbError(f"probe after a kept AMO answered {probe.answer}")
+    if env.atom_counts["cancelled"] != 6:
+        raise TbError(f"counts {env.atom_counts}")
+    await finish(env)
+
+
+async def reserve_ways_before_lr(env, set_index, base_tag):
+    """Bring a line into an empty set, reserve every other way of the set by
+    misses the L2 does not answer, then set an LR on the line."""
+    ways = env.cfg["ways"]
+    mshrs = env.cfg["mshrs"]
+    line = make_line(base_tag, set_index)
+    await env.load_until_hit(0, line, 0)
+    env.l2.hold = True
+    # Where the MSHR rule leaves younger loads too few MSHRs, the oldest load
+    # reserves the rest.
+    younger = min(ways - 1, mshrs - 3)
+    for index in range(ways - 1):
+        request = await env.miss(make_line(base_tag + 1 + index, set_index), oldest=index >= younger)
+        if request.status != MISS_MSHR:
+            raise TbError(f"miss {index} answered {request.status}")
+    if (await env.load(0, line, 0)).result != "hit":
+        raise TbError("the misses took the line's way")
+    lr = await env.atom_once(UOP_LR, dword_of(line, 1), 0xFF)
+    if lr.status != ATOM_DONE:
+        raise TbError(f"LR to a unique line answered {lr.status}")
+    return line, lr
+
+
+@cocotb.test()
+async def test_atomic_window_yields_to_oldest_load(dut):
+    """Every way of a set but the LR's is reserved by misses sent before the
+    LR. A younger miss to the set is refused and the window keeps the line.
+    The oldest load's miss takes the LR's way at once, which ends the window,
+    and the SC fails. The oldest load's line is filled without waiting for
+    the other misses or the window."""
+    env = await setup(dut, seed=65, exclusive_p=1.0)
+    set_index = 57
+    line, lr = await reserve_ways_before_lr(env, set_index, 0x3000)
+    target = make_line(0x3020, set_index)
+    refused = await env.miss(target)
+    if refused.status != MISS_FULL:
+        raise TbError(f"younger miss with every way kept answered {refused.status}")
+    if events_for(env, line, lr.accept_cycle):
+        raise TbError("a younger miss evicted the reserved line in its window")
+    asked = env.cycle
+    if asked - lr.accept_cycle > LR_WINDOW_CYCLES - 16:
+        raise TbError("the window is nearly over, the test is too slow")
+    oldest = env.issue_miss(target, oldest=True)
+    await env.finish_request(oldest)
+    if oldest.status != MISS_MSHR:
+        raise TbError(f"oldest miss during the window answered {oldest.status}")
+    if oldest.resp_cycle - asked > 8:
+        raise TbError(f"oldest miss answered {oldest.resp_cycle - asked} cycles after it was sent")
+    if not events_for(env, line, asked):
+        raise TbError("the oldest miss did not take the reserved line's way")
+    await wait_for_a(env, target)
+    env.l2.release(oldest.mshr)
+    await env.wait_until(lambda: not env.mshr_busy(oldest.mshr), 60, "oldest load's fill")
+    if (await env.load(0, target, 0)).result != "hit":
+        raise TbError("oldest load's line missed after its fill")
+    sc = await env.atom_once(UOP_SC, dword_of(line, 1), 0xFF, data=0x77)
+    if not sc.sc_fail:
+        raise TbError("SC succeeded after the window yielded its way")
+    env.l2.hold = False
+    env.l2.release()
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_window_kept_when_a_way_is_free(dut):
+    """With a way left beside the LR's, the oldest load's miss takes that one,
+    and younger misses and store buffer writes to the set never take the
+    LR's. An LR/SC pair with misses and writes between them succeeds every
+    time, and the probe-spin bound of the window is unchanged."""
+    env = await setup(dut, seed=66, exclusive_p=1.0)
+    ways = env.cfg["ways"]
+    set_index = 58
+    line = make_line(0x3100, set_index)
+    await env.load_until_hit(0, line, 0)
+    tags = iter(range(0x3110, 0x3400))
+    for round_index in range(6):
+        _, tries = await env.atom(UOP_LR, dword_of(line, 3), 0xFF)
+        lr = tries[-1]
+        env.l2.hold = round_index % 2 == 1
+        for _ in range(2):
+            await env.miss(make_line(next(tags), set_index))
+        store = await env.csb(make_line(next(tags), set_index), new_data(env), FULL_MASK)
+        env.release_csb(store.idx)
+        if round_index % 2 == 1:
+            oldest = await env.miss(make_line(next(tags), set_index), oldest=True)
+            if ways > 2 and oldest.status == MISS_FULL:
+                raise TbError("oldest miss refused with a way free beside the LR's")
+        sc = await env.atom_once(UOP_SC, dword_of(line, 3), 0xFF, data=round_index)
+        if sc.accept_cycle - lr.accept_cycle > LR_WINDOW_CYCLES - 4:
+            raise TbError("the SC came after the window, the test is too slow")
+        if sc.sc_fail:
+            raise TbError(f"round {round_index}: SC failed, the window lost its line to "
+                          f"{events_for(env, line, lr.accept_cycle)}")
+        env.l2.hold = False
+        env.l2.release()
+        await env.quiesce()
+
+    # a probe that waits for the window is still let in when it ends
+    await env.atom(UOP_LR, dword_of(line, 3), 0xFF)
+    lr = env.atom_log[-1]
+    probe = env.l2.probe(line, True)
+    await env.wait_until(lambda: probe.done, 3 * LR_WINDOW_CYCLES, "probe of the reserved line")
+    if probe.answer_cycle - lr.accept_cycle > LR_WINDOW_CYCLES + 16:
+        raise TbError(f"probe answered {probe.answer_cycle - lr.accept_cycle} cycles after the LR")
     await finish(env)
 
 
