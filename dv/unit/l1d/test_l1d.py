@@ -1914,13 +1914,17 @@ async def test_atomic_cancel_keeps_line_clean(dut):
     await finish(env)
 
 
-async def reserve_ways_before_lr(env, set_index, base_tag):
-    """Bring a line into an empty set, reserve every other way of the set by
-    misses the L2 does not answer, then set an LR on the line."""
+async def reserve_ways_before_lr(env, set_index, base_tag, dirty=False):
+    """Bring a line into an empty set, clean or written, reserve every other
+    way of the set by misses the L2 does not answer, then set an LR on the
+    line."""
     ways = env.cfg["ways"]
     mshrs = env.cfg["mshrs"]
     line = make_line(base_tag, set_index)
-    await env.load_until_hit(0, line, 0)
+    if dirty:
+        await env.store(line, new_data(env), FULL_MASK)
+    else:
+        await env.load_until_hit(0, line, 0)
     env.l2.hold = True
     # Where the MSHR rule leaves younger loads too few MSHRs, the oldest load
     # reserves the rest.
@@ -1945,35 +1949,41 @@ async def test_atomic_window_yields_to_oldest_load(dut):
     and the SC fails. The oldest load's line is filled without waiting for
     the other misses or the window."""
     env = await setup(dut, seed=65, exclusive_p=1.0)
-    set_index = 57
-    line, lr = await reserve_ways_before_lr(env, set_index, 0x3000)
-    target = make_line(0x3020, set_index)
-    refused = await env.miss(target)
-    if refused.status != MISS_FULL:
-        raise TbError(f"younger miss with every way kept answered {refused.status}")
-    if events_for(env, line, lr.accept_cycle):
-        raise TbError("a younger miss evicted the reserved line in its window")
-    asked = env.cycle
-    if asked - lr.accept_cycle > LR_WINDOW_CYCLES - 16:
-        raise TbError("the window is nearly over, the test is too slow")
-    oldest = env.issue_miss(target, oldest=True)
-    await env.finish_request(oldest)
-    if oldest.status != MISS_MSHR:
-        raise TbError(f"oldest miss during the window answered {oldest.status}")
-    if oldest.resp_cycle - asked > 8:
-        raise TbError(f"oldest miss answered {oldest.resp_cycle - asked} cycles after it was sent")
-    if not events_for(env, line, asked):
-        raise TbError("the oldest miss did not take the reserved line's way")
-    await wait_for_a(env, target)
-    env.l2.release(oldest.mshr)
-    await env.wait_until(lambda: not env.mshr_busy(oldest.mshr), 60, "oldest load's fill")
-    if (await env.load(0, target, 0)).result != "hit":
-        raise TbError("oldest load's line missed after its fill")
-    sc = await env.atom_once(UOP_SC, dword_of(line, 1), 0xFF, data=0x77)
-    if not sc.sc_fail:
-        raise TbError("SC succeeded after the window yielded its way")
-    env.l2.hold = False
-    env.l2.release()
+    for round_index, dirty in enumerate((False, True)):
+        set_index = 57 + round_index
+        line, lr = await reserve_ways_before_lr(env, set_index, 0x3000 + 0x40 * round_index, dirty)
+        target = make_line(0x3020 + 0x40 * round_index, set_index)
+        refused = await env.miss(target)
+        if refused.status != MISS_FULL:
+            raise TbError(f"younger miss with every way kept answered {refused.status}")
+        if events_for(env, line, lr.accept_cycle):
+            raise TbError("a younger miss evicted the reserved line in its window")
+        asked = env.cycle
+        if asked - lr.accept_cycle > LR_WINDOW_CYCLES - 16:
+            raise TbError("the window is nearly over, the test is too slow")
+        oldest = env.issue_miss(target, oldest=True)
+        await env.finish_request(oldest)
+        if oldest.status != MISS_MSHR:
+            raise TbError(f"oldest miss during the window answered {oldest.status}")
+        if oldest.resp_cycle - asked > 8:
+            raise TbError(f"oldest miss answered {oldest.resp_cycle - asked} cycles after it was sent")
+        if not events_for(env, line, asked):
+            raise TbError("the oldest miss did not take the reserved line's way")
+        request = await wait_for_a(env, target, limit=40)
+        if request[0] - asked > 16:
+            raise TbError(f"oldest load's read left on A {request[0] - asked} cycles after its miss")
+        env.dut._log.info("%s reserved line: oldest load's read on A %d cycles after its miss",
+                          "dirty" if dirty else "clean", request[0] - asked)
+        env.l2.release(oldest.mshr)
+        await env.wait_until(lambda: not env.mshr_busy(oldest.mshr), 60, "oldest load's fill")
+        if (await env.load(0, target, 0)).result != "hit":
+            raise TbError("oldest load's line missed after its fill")
+        sc = await env.atom_once(UOP_SC, dword_of(line, 1), 0xFF, data=0x77)
+        if not sc.sc_fail:
+            raise TbError("SC succeeded after the window yielded its way")
+        env.l2.hold = False
+        env.l2.release()
+        await env.quiesce()
     await finish(env)
 
 
