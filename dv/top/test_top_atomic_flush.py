@@ -31,12 +31,7 @@ RUN_SEED = 5                   # random source of the models, the same in every 
 # Rules this release breaks, listed in the README. The tests still run and
 # must still break the rule; a pass is reported as an error, so the list is
 # kept current.
-KNOWN_ISSUES = {
-    ("lr_removed_before_retire", "large"): "an LR removed after its completion keeps the reservation",
-    ("lr_removed_before_retire", "small"): "an LR removed after its completion keeps the reservation",
-    ("cancelled_amo_line_probed", "large"): "a cancelled AMO leaves its clean line Modified",
-    ("cancelled_amo_line_probed", "small"): "a cancelled AMO leaves its clean line Modified",
-}
+KNOWN_ISSUES = {}
 
 
 class RuleBroken(Exception):
