@@ -266,20 +266,41 @@ check.
 An AMO or succeeding SC announces its write with ``o_seq_perform_valid``
 and its ROB id for one cycle. The write takes place from the next cycle on
 and is done before the completion. A flush in the announcement cycle that
-removes the micro-op cancels the write. From the next cycle on the ROB must
-not flush it but retire the atomic and its STD, so the atomic takes effect
-exactly once, even when an interrupt arrives while it is at the head. Before
-the announcement (and for an LR, a failing SC or a FENCE, until completion) a
-flush may remove the micro-op at any time, memory is not changed, and no
-completion or value of it follows.
+removes the micro-op cancels the write, and the line keeps the coherence
+state it had, so a clean line stays clean and a probe of it is answered
+ProbeAck. From the next cycle on, through its completion and until it
+retires, the ROB must not flush it but retire the atomic and its STD, so the
+atomic takes effect exactly once, even when an interrupt arrives while it is
+at the head.
+
+An LR, a failing SC, a FENCE and a micro-op that completes with an exception
+may be removed by a flush at any time until they retire, also in or after
+their completion cycle. An AMO or succeeding SC may be removed up to and
+including its announcement cycle. A removed micro-op changes no memory, and
+no completion or value of it follows the flush cycle.
 
 The reservation is cleared by every SC, by a probe of its line (either kind),
 by an eviction of its line, by reset, and when a flush removes an LR or SC
-that the sequencer had started and not completed. For 64 cycles after an LR
-sets it, the line is kept: a probe to it waits, and it is not chosen as a
-victim. An LR that finds a probe to its line waiting opens no window and ends
-an open one, so a loop that spins on LR lets a probe in at the latest 64
-cycles after it arrived.
+that the sequencer had started and that has not retired, whether or not it
+has completed. An SC that runs after such a flush without a new LR (in an
+interrupt handler, for example) therefore fails. An SC removed in or before
+its announcement cycle has already cleared the reservation, so it fails when
+it runs again unless a new LR comes first.
+
+For 64 cycles after an LR sets the reservation, the line is kept: a probe to
+it waits, and it is not chosen as a victim except by the oldest load's miss.
+The window ends when the reservation clears. An LR that finds a probe to its
+line waiting opens no window and ends an open one, so a loop that spins on LR
+lets a probe in at the latest 64 cycles after it arrived.
+
+The window gives way to the oldest unfinished load. When that load misses in
+the set of the reserved line and every other way of the set is reserved for a
+fill in flight, its miss takes the reserved line's way as its victim. The
+eviction clears the reservation and ends the window, so the next SC fails,
+and the load keeps its bound of L2 latency plus 24 cycles. Other misses and
+store-buffer writes never take the line while the window is open. A
+constrained LR/SC loop has no load between its LR and its SC and is never
+affected, because every load after the SC is held until the SC completes.
 
 Ordering flush
 --------------
@@ -543,9 +564,14 @@ Probe and an AMO or SC to the same line        The probe waits until the write i
                                                takes the new data.
 Probe and the reserved line                    The probe waits while the LR window is open, then
                                                clears the reservation, so a later SC fails.
-Flush and an AMO or SC at the head             Removed in or before the announcement cycle, it does
-                                               not write. A later flush of it is a protocol
-                                               violation.
+Oldest load's miss and the reserved line, all  The miss evicts the reserved line at once, the
+other ways of its set reserved                 reservation and window end, and the next SC fails.
+Flush and an AMO or succeeding SC              Removed in or before the announcement cycle: no
+                                               write, and the line's state is unchanged. A flush
+                                               that removes it later, up to its retire, is a
+                                               protocol violation.
+Flush and an LR, failing SC or FENCE that      Removed. An LR or SC leaves no reservation, so an
+completed and has not retired                  SC without a new LR fails.
 Load younger than a pending FENCE, AMO, LR     The load is held and reads memory only after the
 or SC                                          barrier completes, so it sees the AMO's or SC's
                                                write and every older store.

@@ -341,6 +341,11 @@ cycles, so it goes first wherever misses compete:
 * An MSHR frees once its CompAck and its victim's WbAck are done, and its busy
   bit pulses again then, because a refused load asks again only when a busy
   bit falls.
+* The LR window keeps its way from every victim choice except that of the
+  oldest load's miss, which takes it in C1 when every other way of the set is
+  reserved (``window_yield``). The eviction clears the reservation. Otherwise
+  the oldest load would wait for the window to end or for another miss's
+  fill.
 
 Probes
 ~~~~~~
@@ -422,16 +427,20 @@ eviction of the line clears it.
 Stage  Atomic
 =====  ======================================================================
 C2     Decision. ``ATOM_MSHR``, ``ATOM_RETRY`` and a failing SC answered next
-       cycle. State to Modified (AMO, succeeding SC), or reservation set (LR).
+       cycle. An LR sets the reservation and every SC clears it. PLRU touch.
 C3     Dword read.
 C4     Old dword registered.
 C5     New dword registered (``mfl_amo_alu``), ``atom_perform``, ``atom_cancel``
        sampled.
-C6     Write, later while a fill beat holds the RAM. ``ATOM_DONE`` next cycle.
+C6     Write and state to Modified at the same edge, later while a fill beat
+       holds the RAM. ``ATOM_DONE`` next cycle.
 =====  ======================================================================
 
-The state is written in C2 even for a write cancelled later, so a probe may
-then be answered ProbeAckData with unchanged data. ``ATOM_DONE`` comes no
+The state becomes Modified through a second write port of the state flops in
+``mfl_l1d_state``, in the cycle of the dword write and only for a write that
+was not cancelled, so a cancelled write leaves the state as it was. The
+atomic's set stays out of C1 and C2 until the write is done, so the two ports
+never write one set in a cycle (``modify_apart_a``). ``ATOM_DONE`` comes no
 earlier than the write, so the loads behind the atomic see it.
 ``o_seq_perform_valid`` is ``atom_perform`` of a micro-op that no flush has
 removed, and ``atom_cancel`` is high once it is removed, also by a flush in
@@ -441,7 +450,15 @@ after the flush.
 The reservation is a valid bit and a line address in the controller. While
 its window is open, a probe to the line stays in the probe queue and the
 line's way is no victim. ``atom_resv_clear`` clears it in the cycle after a
-flush removes an accepted LR or SC, or after that request's answer if later.
+flush removes an accepted LR or SC that has not retired, or after that
+request's answer if later.
+
+After its completion the sequencer keeps the micro-op (``SEQ_HELD``) until the
+SQ head shows another entry, two cycles after the retire. A flush that removes
+it there sends ``atom_resv_clear`` for an LR or SC, and
+``a_no_flush_after_perform`` checks that no flush removes an announced AMO or
+SC until then. The sequencer starts the next head in the cycle the head
+changes, so holding costs no cycle.
 
 Signals between units
 ---------------------
