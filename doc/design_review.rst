@@ -176,9 +176,10 @@ buffer line, made before its RTL. Cases that held are not listed.
      - Younger misses reserve every other way of a set while an LR window
        keeps the last, and the oldest load to that set overruns its bound.
      - medium
-     - None. Listed in the README's known issues. The kept way counts as
-       reserved for later misses.
-     - none
+     - The oldest load's miss takes the window's way when every other way of
+       the set is reserved, which clears the reservation.
+     - ``dv/top/test_top_bounds.py::oldest_load_lr_window``,
+       ``dv/unit/l1d::test_atomic_window_yields_to_oldest_load``
    * - 5.2
      - A FENCE, LR or failing SC removed by a flush after it started still
        completes or returns a value.
@@ -191,8 +192,10 @@ buffer line, made before its RTL. Cases that held are not listed.
      - An interrupt removes a completed LR before it retires, and an SC in the
        handler can succeed on its reservation.
      - low
-     - None. Listed in the README's known issues.
-     - none
+     - The sequencer keeps a completed micro-op until it leaves the SQ head,
+       and a flush there clears the reservation of an LR or SC.
+     - ``dv/top/test_top_atomic_flush.py::lr_removed_before_retire``,
+       ``dv/unit/atomic::flush_between_completion_and_retire``
    * - 5.4
      - The window stays open after the reservation clears.
      - low
