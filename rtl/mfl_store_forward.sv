@@ -22,6 +22,7 @@ module mfl_store_forward
 
     // ADDRESS WRITTEN BY S2 IN THIS CYCLE
     input logic [     SQ_ENTRIES-1:0] i_bypass_entry,
+    input logic                       i_bypass_ok,      // late, from the DTLB answer
     input logic [DWORD_IN_PAGE_W-1:0] i_bypass_offset,
     input logic [    DWORD_BYTES-1:0] i_bypass_mask,
 
@@ -80,20 +81,15 @@ module mfl_store_forward
 
   always_comb begin
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-      if (i_bypass_entry[entry]) begin
-        match[entry]  = bypass_match;
-        covers[entry] = bypass_cover;
-      end else begin
-        match[entry] = i_entry_searchable[entry] && (i_entry_offset[entry] == i_search_offset) &&
-            |(i_entry_mask[entry] & i_search_mask);
-        covers[entry] = (i_entry_mask[entry] & i_search_mask) == i_search_mask;
-      end
-      same_lap[entry]       = i_entry_wrap[entry] == search_wrap;
+      match[entry] = i_entry_searchable[entry] && (i_entry_offset[entry] == i_search_offset) &&
+          |(i_entry_mask[entry] & i_search_mask);
+      covers[entry] = (i_entry_mask[entry] & i_search_mask) == i_search_mask;
+      same_lap[entry] = i_entry_wrap[entry] == search_wrap;
       below_snapshot[entry] = SQ_IDX_W'(entry) < search_idx;
     end
   end
 
-  // E1 SELECT
+  // E1 SELECT AMONG STORED ADDRESSES
   // Older entries on the snapshot's lap sit below its index, and those of the
   // previous lap sit at or above it (at it only when the queue is full). The
   // first group is younger than the second, and each is priority encoded on
@@ -104,15 +100,44 @@ module mfl_store_forward
   logic [SQ_ENTRIES-1:0] far_pick;
   logic                  near_any;
   logic                  far_any;
-  logic [SQ_ENTRIES-1:0] pick;
+  logic [SQ_ENTRIES-1:0] stored_pick;
+  logic [  SQ_PTR_W-1:0] stored_sq_ptr;
+  logic                  stored_cover;
 
-  assign near      = match & same_lap & below_snapshot;
-  assign far       = match & ~same_lap & ~below_snapshot;
-  assign near_pick = youngest(near);
-  assign far_pick  = youngest(far);
-  assign near_any  = |near;
-  assign far_any   = |far;
-  assign pick      = near_any ? near_pick : far_pick;
+  assign near          = match & same_lap & below_snapshot;
+  assign far           = match & ~same_lap & ~below_snapshot;
+  assign near_pick     = youngest(near);
+  assign far_pick      = youngest(far);
+  assign near_any      = |near;
+  assign far_any       = |far;
+  assign stored_pick   = near_any ? near_pick : far_pick;
+  assign stored_sq_ptr = {near_any ? search_wrap : ~search_wrap, encode(stored_pick)};
+  assign stored_cover  = |(stored_pick & covers);
+
+  // E1 BYPASS
+  // The DTLB answer of the S2 write arrives late in the cycle, so it only
+  // chooses between the stored pick and the written entry at the end. Where
+  // the written entry stands against the stored pick is found without it.
+  logic [SQ_ENTRIES-1:0] bypass_above;
+  logic                  bypass_near;
+  logic                  bypass_far;
+  logic                  bypass_wins;
+  logic                  bypass_take;
+  logic [  SQ_PTR_W-1:0] bypass_sq_ptr;
+
+  always_comb begin
+    bypass_above = i_bypass_entry << 1;
+    for (int step = 1; step < SQ_ENTRIES; step = step * 2) begin
+      bypass_above = bypass_above | (bypass_above << step);
+    end
+  end
+
+  assign bypass_near = |(i_bypass_entry & same_lap & below_snapshot);
+  assign bypass_far = |(i_bypass_entry & ~same_lap & ~below_snapshot);
+  assign bypass_wins = bypass_match && ((bypass_near && !(|(near & bypass_above))) ||
+      (bypass_far && !near_any && !(|(far & bypass_above))));
+  assign bypass_take = bypass_wins && i_bypass_ok;
+  assign bypass_sq_ptr = {bypass_near ? search_wrap : ~search_wrap, encode(i_bypass_entry)};
 
   // E1/E2 REGISTERS
   logic                  hit_nxt;
@@ -124,10 +149,10 @@ module mfl_store_forward
   logic                  cover_r;
   logic [SQ_ENTRIES-1:0] select_r;
 
-  assign hit_nxt    = i_search_valid && (near_any || far_any);
-  assign sq_ptr_nxt = {near_any ? search_wrap : ~search_wrap, encode(pick)};
-  assign cover_nxt  = |(pick & covers);
-  assign select_nxt = hit_nxt ? pick : '0;
+  assign hit_nxt    = i_search_valid && (near_any || far_any || bypass_take);
+  assign sq_ptr_nxt = bypass_take ? bypass_sq_ptr : stored_sq_ptr;
+  assign cover_nxt  = bypass_take ? bypass_cover : stored_cover;
+  assign select_nxt = !i_search_valid ? '0 : bypass_take ? i_bypass_entry : stored_pick;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -728,8 +728,8 @@ module mfl_store_queue
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       searchable[entry] = valid_r[entry] && kind_r[entry] == UOP_STA && !fault_r[entry] &&
           addr_valid_r[entry];
-      bypass_entry[entry] = sta_write[entry] && sta_ok && valid_r[entry] &&
-          kind_r[entry] == UOP_STA && !fault_r[entry];
+      bypass_entry[entry] = sta_write[entry] && valid_r[entry] && kind_r[entry] == UOP_STA &&
+          !fault_r[entry];
       entry_offset[entry] = addr_r[entry][DWORD_IN_PAGE_W-1:0];
       entry_ppn[entry] = addr_r[entry][DWORD_ADDR_W-1:DWORD_IN_PAGE_W];
     end
@@ -750,6 +750,7 @@ module mfl_store_queue
         .i_entry_data       (data_r),
         .i_entry_byte_offset(byte_offset_r),
         .i_bypass_entry     (bypass_entry),
+        .i_bypass_ok        (sta_ok),
         .i_bypass_offset    (i_sta_dword[DWORD_IN_PAGE_W-1:0]),
         .i_bypass_mask      (i_sta_mask),
         .i_search_valid     (i_search_valid[pipe]),

@@ -602,6 +602,57 @@ async def sta_to_load_distance(dut):
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
+async def bypass_status_against_stored(dut):
+    """An address written in the search cycle with each DTLB outcome, between
+    an older and a younger store of the same doubleword, at every head
+    position, so the written entry meets stored ones on both laps."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    statuses = (STA_OK, STA_FAULT, STA_TLB_MISS)
+    for shift in range(N + 3):
+        records = []
+        for _ in range(3):
+            inputs = h.idle()
+            records.append(s.alloc(inputs, [STA, STD]))
+            await h.cycle(inputs)
+        pos = [sta["pos"] for sta, _ in records]
+        for index in (0, 2):
+            inputs = h.idle()
+            s.sta(inputs, pos[index], ppn=0x50 + index, dword_in_page=5, offset=0, size=3)
+            s.std(inputs, pos[index], 0x1111 * (index + 1))
+            await h.cycle(inputs)
+
+        status = statuses[shift % len(statuses)]
+        inputs = h.idle()
+        s.sta(inputs, pos[1], status=status, ppn=0x51, dword_in_page=5, offset=4, size=2)
+        s.search(inputs, 0, pos[1] + 1, 5, 4, 2)
+        if PIPES > 1:
+            s.search(inputs, 1, pos[2] + 1, 5, 4, 2)
+        await h.cycle(inputs)
+        got = await h.cycle()
+        expect(got["fwd_hit"][0] == 1, f"shift {shift}: no hit on pipe 0")
+        chosen = pos[1] if status == STA_OK else pos[0]
+        expect(got["fwd_sq_ptr"][0] == h.model.ptr(chosen),
+               f"shift {shift} status {status}: pipe 0 selected {got['fwd_sq_ptr'][0]:#x}")
+        expect(got["fwd_cover"][0] == 1, f"shift {shift}: pipe 0 cover")
+        if PIPES > 1:
+            expect(got["fwd_sq_ptr"][1] == h.model.ptr(pos[2]),
+                   f"shift {shift}: pipe 1 selected {got['fwd_sq_ptr'][1]:#x}")
+
+        # Commit the oldest store and flush the others, so the head moves on by one.
+        await s.commit(records[:1])
+        await h.run_until(lambda: h.model.committed_empty(), 20, "drain",
+                          lambda: {**h.idle(), "drain_ready": 1})
+        inputs = h.idle()
+        s.flush(inputs, records[1][0]["seq"])
+        await h.cycle(inputs)
+    expect(h.cover["forward from the S2 write"] > 0, "no select of the S2 write")
+    expect(h.cover["forward across the wrap"] > 0, "no select across the wrap")
+    h.finish(500)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
 async def wrap_and_age(dut):
     """Fill the queue at every head position, so the youngest older select
     sees its candidates on one lap, on the other, and split across the wrap."""
