@@ -64,8 +64,10 @@ module mfl_load_pipe
     input  logic                       i_sq_fwd_hit,
     input  logic [       SQ_PTR_W-1:0] i_sq_fwd_sq_ptr,
     input  logic                       i_sq_fwd_cover,
+    input  logic                       i_sq_fwd_alone,
     input  logic                       i_sq_fwd_data_valid,
     input  logic [          PPN_W-1:0] i_sq_fwd_ppn,
+    input  logic [    PAGE_HINT_W-1:0] i_sq_fwd_page_hint,
     input  logic [           XLEN-1:0] i_sq_fwd_data,
 
     // STORE BUFFER SEARCH
@@ -204,6 +206,8 @@ module mfl_load_pipe
   logic                          l1_hit;
   logic        [  WAY_IDX_W-1:0] hit_way;
   logic                          sq_page_match;
+  logic                          sq_read_past;
+  logic                          sq_stops;
   logic                          data_rd_request;
   ld_outcome_e                   e2_outcome;
   ld_wait_e                      e2_wait;
@@ -372,13 +376,23 @@ module mfl_load_pipe
   // allocation by two cycles and a first pass takes three to reach E2.
   assign e2_barrier = i_sq_barrier_valid && sq_before_snapshot(i_sq_barrier_ptr, e2_snapshot_r);
 
+  // E2 STORE ON ANOTHER PAGE
+  // When the selected store is the only older one at this page offset and its
+  // low VPN bits differ from the load's, the L1 is read as if no store had
+  // matched. The page-number compare then decides between that read and the
+  // store. The choice of the read comes from flops only, so the late DTLB
+  // answer adds nothing in front of the data RAM request.
+  assign sq_read_past = i_sq_fwd_alone &&
+      (i_sq_fwd_page_hint != e2_va_r[PAGE_OFFSET_W+:PAGE_HINT_W]);
+  assign sq_stops = i_sq_fwd_hit && !(sq_read_past && !sq_page_match);
+
   // E2 DATA READ
   // The request is kept apart from the outcome logic, which reads the grant
   // that the arbiter derives from it in the same cycle. The read and the CSB
   // search leave without this cycle's flush. A killed load loses every bank to
   // the older survivors, and its data is dropped at E3.
-  assign data_rd_request = !e2_misaligned_r && e2_translated && !i_sq_fwd_hit && l1_hit &&
-      !e2_barrier;
+  assign data_rd_request = !e2_misaligned_r && e2_translated &&
+      (!i_sq_fwd_hit || sq_read_past) && l1_hit && !e2_barrier;
 
   assign o_data_rd_valid = e2_valid_r && data_rd_request;
   assign o_data_rd_way = hit_way;
@@ -409,7 +423,7 @@ module mfl_load_pipe
     end else if (tlb_miss) begin
       e2_outcome = LD_SLEEP;
       e2_wait    = WAIT_TLB;
-    end else if (i_sq_fwd_hit) begin
+    end else if (sq_stops) begin
       // A store on another page may hide an older one on this page. The load
       // replays at once, and the LQ searches again below that store.
       if (!sq_page_match) begin
@@ -610,10 +624,20 @@ module mfl_load_pipe
       o_lq_upd_valid && o_lq_upd_fwd_valid |-> o_lq_upd_outcome == LD_DONE)
   else $error("forwarded load not done");
 
-  a_data_rd_not_forwarded :
+  a_data_rd_translated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_data_rd_valid |-> o_lq_upd_valid && o_lq_upd_translated && !o_lq_upd_fwd_valid)
-  else $error("data read for a load without a translated L1 hit");
+      o_data_rd_valid |-> o_lq_upd_valid && o_lq_upd_translated)
+  else $error("data read for a load without a translation");
+
+  a_data_rd_past_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_data_rd_valid && i_sq_fwd_hit |-> sq_read_past)
+  else $error("data read for a load that selected a store on its own page");
+
+  a_no_forward_from_other_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lq_upd_valid && o_lq_upd_fwd_valid |-> i_sq_fwd_hit && sq_page_match)
+  else $error("forward from a store on another page");
 
   a_replay_on_refused_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -624,7 +648,8 @@ module mfl_load_pipe
   a_page_replay_on_other_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_lq_upd_valid && o_lq_upd_outcome == LD_REPLAY && o_lq_upd_wait == WAIT_SQ_DRAIN
-      |-> i_sq_fwd_hit && !sq_page_match && o_lq_upd_wait_sq_ptr == i_sq_fwd_sq_ptr)
+      |-> i_sq_fwd_hit && !sq_page_match && !sq_read_past &&
+      o_lq_upd_wait_sq_ptr == i_sq_fwd_sq_ptr)
   else $error("page replay without a selected store on another page");
 
   a_done_has_source :

@@ -232,6 +232,8 @@ module mfl_lsu
   logic [LOAD_PIPES-1:0]                      sq_fwd_hit;
   logic [LOAD_PIPES-1:0][       SQ_PTR_W-1:0] sq_fwd_sq_ptr;
   logic [LOAD_PIPES-1:0]                      sq_fwd_cover;
+  logic [LOAD_PIPES-1:0]                      sq_fwd_alone;
+  logic [LOAD_PIPES-1:0][    PAGE_HINT_W-1:0] sq_fwd_page_hint;
   logic [LOAD_PIPES-1:0]                      sq_fwd_data_valid;
   logic [LOAD_PIPES-1:0][          PPN_W-1:0] sq_fwd_ppn;
   logic [LOAD_PIPES-1:0][           XLEN-1:0] sq_fwd_data;
@@ -592,8 +594,10 @@ module mfl_lsu
         .i_sq_fwd_hit           (sq_fwd_hit[pipe]),
         .i_sq_fwd_sq_ptr        (sq_fwd_sq_ptr[pipe]),
         .i_sq_fwd_cover         (sq_fwd_cover[pipe]),
+        .i_sq_fwd_alone         (sq_fwd_alone[pipe]),
         .i_sq_fwd_data_valid    (sq_fwd_data_valid[pipe]),
         .i_sq_fwd_ppn           (sq_fwd_ppn[pipe]),
+        .i_sq_fwd_page_hint     (sq_fwd_page_hint[pipe]),
         .i_sq_fwd_data          (sq_fwd_data[pipe]),
         .o_csb_search_valid     (csb_search_valid[pipe]),
         .o_csb_search_dword     (csb_search_dword[pipe]),
@@ -784,8 +788,10 @@ module mfl_lsu
       .o_fwd_hit          (sq_fwd_hit),
       .o_fwd_sq_ptr       (sq_fwd_sq_ptr),
       .o_fwd_cover        (sq_fwd_cover),
+      .o_fwd_alone        (sq_fwd_alone),
       .o_fwd_data_valid   (sq_fwd_data_valid),
       .o_fwd_ppn          (sq_fwd_ppn),
+      .o_fwd_page_hint    (sq_fwd_page_hint),
       .o_fwd_data         (sq_fwd_data),
       .o_data_valid       (sq_data_valid),
       .o_head_ptr         (sq_head_ptr),

@@ -45,6 +45,7 @@ package mfl_pkg;
   localparam int PAGE_OFFSET_W = 12;
   localparam int PPN_W = PA_W - PAGE_OFFSET_W;
   localparam int VPN_W = VA_W - PAGE_OFFSET_W;
+  localparam int PAGE_HINT_W = 8;  // low VPN bits kept with a store address
   localparam int LINE_BYTES = 64;
   localparam int LINE_OFFSET_W = 6;
   localparam int LINE_ADDR_W = PA_W - LINE_OFFSET_W;

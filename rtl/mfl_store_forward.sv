@@ -19,6 +19,7 @@ module mfl_store_forward
     input logic [SQ_ENTRIES-1:0][          PPN_W-1:0] i_entry_ppn,
     input logic [SQ_ENTRIES-1:0][           XLEN-1:0] i_entry_data,
     input logic [SQ_ENTRIES-1:0][ DWORD_OFFSET_W-1:0] i_entry_byte_offset,
+    input logic [SQ_ENTRIES-1:0][    PAGE_HINT_W-1:0] i_entry_page_hint,
 
     // ADDRESS WRITTEN BY S2 IN THIS CYCLE
     input logic [     SQ_ENTRIES-1:0] i_bypass_entry,
@@ -36,11 +37,13 @@ module mfl_store_forward
     output logic                o_hit,
     output logic [SQ_PTR_W-1:0] o_sq_ptr,
     output logic                o_cover,
+    output logic                o_alone,
 
     // E2 READ
-    output logic             o_data_valid,
-    output logic [PPN_W-1:0] o_ppn,
-    output logic [ XLEN-1:0] o_data
+    output logic                   o_data_valid,
+    output logic [      PPN_W-1:0] o_ppn,
+    output logic [PAGE_HINT_W-1:0] o_page_hint,
+    output logic [       XLEN-1:0] o_data
 );
 
   // HELPERS
@@ -103,16 +106,18 @@ module mfl_store_forward
   logic [SQ_ENTRIES-1:0] stored_pick;
   logic [  SQ_PTR_W-1:0] stored_sq_ptr;
   logic                  stored_cover;
+  logic                  stored_several;
 
-  assign near          = match & same_lap & below_snapshot;
-  assign far           = match & ~same_lap & ~below_snapshot;
-  assign near_pick     = youngest(near);
-  assign far_pick      = youngest(far);
-  assign near_any      = |near;
-  assign far_any       = |far;
-  assign stored_pick   = near_any ? near_pick : far_pick;
-  assign stored_sq_ptr = {near_any ? search_wrap : ~search_wrap, encode(stored_pick)};
-  assign stored_cover  = |(stored_pick & covers);
+  assign near           = match & same_lap & below_snapshot;
+  assign far            = match & ~same_lap & ~below_snapshot;
+  assign near_pick      = youngest(near);
+  assign far_pick       = youngest(far);
+  assign near_any       = |near;
+  assign far_any        = |far;
+  assign stored_pick    = near_any ? near_pick : far_pick;
+  assign stored_sq_ptr  = {near_any ? search_wrap : ~search_wrap, encode(stored_pick)};
+  assign stored_cover   = |(stored_pick & covers);
+  assign stored_several = |(near & ~near_pick) || |(far & ~far_pick) || (near_any && far_any);
 
   // E1 BYPASS
   // The DTLB answer of the S2 write arrives late in the cycle, so it only
@@ -123,6 +128,7 @@ module mfl_store_forward
   logic                  bypass_far;
   logic                  bypass_wins;
   logic                  bypass_take;
+  logic                  bypass_counts;
   logic [  SQ_PTR_W-1:0] bypass_sq_ptr;
 
   always_comb begin
@@ -137,21 +143,25 @@ module mfl_store_forward
   assign bypass_wins = bypass_match && ((bypass_near && !(|(near & bypass_above))) ||
       (bypass_far && !near_any && !(|(far & bypass_above))));
   assign bypass_take = bypass_wins && i_bypass_ok;
+  assign bypass_counts = bypass_match && (bypass_near || bypass_far) && i_bypass_ok;
   assign bypass_sq_ptr = {bypass_near ? search_wrap : ~search_wrap, encode(i_bypass_entry)};
 
   // E1/E2 REGISTERS
   logic                  hit_nxt;
   logic [  SQ_PTR_W-1:0] sq_ptr_nxt;
   logic                  cover_nxt;
+  logic                  alone_nxt;
   logic [SQ_ENTRIES-1:0] select_nxt;
   logic                  hit_r;
   logic [  SQ_PTR_W-1:0] sq_ptr_r;
   logic                  cover_r;
+  logic                  alone_r;  // no other older store matched the offset
   logic [SQ_ENTRIES-1:0] select_r;
 
   assign hit_nxt    = i_search_valid && (near_any || far_any || bypass_take);
   assign sq_ptr_nxt = bypass_take ? bypass_sq_ptr : stored_sq_ptr;
   assign cover_nxt  = bypass_take ? bypass_cover : stored_cover;
+  assign alone_nxt  = bypass_counts ? !(near_any || far_any) : !stored_several;
   assign select_nxt = !i_search_valid ? '0 : bypass_take ? i_bypass_entry : stored_pick;
 
   always_ff @(posedge i_clk) begin
@@ -159,11 +169,13 @@ module mfl_store_forward
       hit_r    <= 1'b0;
       sq_ptr_r <= '0;
       cover_r  <= 1'b0;
+      alone_r  <= 1'b0;
       select_r <= '0;
     end else begin
       hit_r    <= hit_nxt;
       sq_ptr_r <= sq_ptr_nxt;
       cover_r  <= cover_nxt;
+      alone_r  <= alone_nxt;
       select_r <= select_nxt;
     end
   end
@@ -171,6 +183,7 @@ module mfl_store_forward
   assign o_hit    = hit_r;
   assign o_sq_ptr = sq_ptr_r;
   assign o_cover  = cover_r;
+  assign o_alone  = alone_r;
 
   // E2 READ
   logic [DWORD_OFFSET_W-1:0] byte_offset;
@@ -179,12 +192,14 @@ module mfl_store_forward
   always_comb begin
     o_data_valid = 1'b0;
     o_ppn        = '0;
+    o_page_hint  = '0;
     raw_data     = '0;
     byte_offset  = '0;
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       if (select_r[entry]) begin
         o_data_valid = o_data_valid | i_entry_data_valid[entry];
         o_ppn        = o_ppn | i_entry_ppn[entry];
+        o_page_hint  = o_page_hint | i_entry_page_hint[entry];
         raw_data     = raw_data | i_entry_data[entry];
         byte_offset  = byte_offset | i_entry_byte_offset[entry];
       end

@@ -85,8 +85,10 @@ module mfl_store_queue
     output logic [LOAD_PIPES-1:0]                      o_fwd_hit,
     output logic [LOAD_PIPES-1:0][       SQ_PTR_W-1:0] o_fwd_sq_ptr,
     output logic [LOAD_PIPES-1:0]                      o_fwd_cover,
+    output logic [LOAD_PIPES-1:0]                      o_fwd_alone,
     output logic [LOAD_PIPES-1:0]                      o_fwd_data_valid,
     output logic [LOAD_PIPES-1:0][          PPN_W-1:0] o_fwd_ppn,
+    output logic [LOAD_PIPES-1:0][    PAGE_HINT_W-1:0] o_fwd_page_hint,
     output logic [LOAD_PIPES-1:0][           XLEN-1:0] o_fwd_data,
 
     // STATUS
@@ -210,6 +212,7 @@ module mfl_store_queue
   logic [SQ_ENTRIES-1:0][PREG_W-1:0] dest_r;
   logic [SQ_ENTRIES-1:0][DWORD_BYTES-1:0] mask_r;
   logic [SQ_ENTRIES-1:0][DWORD_OFFSET_W-1:0] byte_offset_r;
+  logic [SQ_ENTRIES-1:0][PAGE_HINT_W-1:0] page_hint_r;  // low VPN bits of the store
   logic [SQ_ENTRIES-1:0] data_valid_r;
   logic [SQ_ENTRIES-1:0][XLEN-1:0] data_r;
   logic [SQ_ENTRIES-1:0][SSIT_IDX_W-1:0] ssit_idx_r;
@@ -604,10 +607,11 @@ module mfl_store_queue
         addr_r[entry] <= i_sta_va;
       end
       if (sta_write[entry]) begin
-        size_r[entry]     <= i_sta_size;
-        cause_r[entry]    <= i_sta_cause;
-        amo_func_r[entry] <= i_sta_amo_func;
-        dest_r[entry]     <= i_sta_dest;
+        page_hint_r[entry] <= i_sta_va[PAGE_OFFSET_W+:PAGE_HINT_W];
+        size_r[entry]      <= i_sta_size;
+        cause_r[entry]     <= i_sta_cause;
+        amo_func_r[entry]  <= i_sta_amo_func;
+        dest_r[entry]      <= i_sta_dest;
       end
       if (std_write[entry]) begin
         data_r[entry] <= i_std_data;
@@ -749,6 +753,7 @@ module mfl_store_queue
         .i_entry_ppn        (entry_ppn),
         .i_entry_data       (data_r),
         .i_entry_byte_offset(byte_offset_r),
+        .i_entry_page_hint  (page_hint_r),
         .i_bypass_entry     (bypass_entry),
         .i_bypass_ok        (sta_ok),
         .i_bypass_offset    (i_sta_dword[DWORD_IN_PAGE_W-1:0]),
@@ -760,8 +765,10 @@ module mfl_store_queue
         .o_hit              (o_fwd_hit[pipe]),
         .o_sq_ptr           (o_fwd_sq_ptr[pipe]),
         .o_cover            (o_fwd_cover[pipe]),
+        .o_alone            (o_fwd_alone[pipe]),
         .o_data_valid       (o_fwd_data_valid[pipe]),
         .o_ppn              (o_fwd_ppn[pipe]),
+        .o_page_hint        (o_fwd_page_hint[pipe]),
         .o_data             (o_fwd_data[pipe])
     );
   end

@@ -1,4 +1,5 @@
-"""Directed tests of mfl_load_pipe: the barrier check at E2 and requests in a flush cycle."""
+"""Directed tests of mfl_load_pipe: the E2 outcome, the read past a store on another page
+and requests in a flush cycle."""
 
 import os
 import sys
@@ -21,6 +22,7 @@ TAG_W = 44
 CAUSE_MISALIGNED, CAUSE_ACCESS, CAUSE_PAGE = 4, 5, 13
 PAGE = 0x5_0000_1234
 VA = (0x7_7777 << 12) | (0x15 << 6) | (0x3 << 3)
+PAGE_HINT = (VA >> 12) & 0xFF  # low VPN bits the SQ keeps with a store
 
 
 @dataclass
@@ -38,6 +40,13 @@ class Case:
     sq_same_page: int = 1
     sq_cover: int = 1
     sq_data: int = 1
+    sq_alone: int = 0  # no other older store matched the page offset
+    sq_other_hint: int = 0  # the store's low VPN bits differ from the load's
+
+
+def reads_past(case):
+    """The selected store is the only candidate and its low VPN bits differ."""
+    return case.sq_hit and case.sq_alone and case.sq_other_hint
 
 
 def expected(case):
@@ -55,7 +64,7 @@ def expected(case):
         return LD_SLEEP, WAIT_BARRIER, None
     if case.tlb == "miss":
         return LD_SLEEP, WAIT_TLB, None
-    if case.sq_hit:
+    if case.sq_hit and not (reads_past(case) and not case.sq_same_page):
         if not case.sq_same_page:
             return LD_REPLAY, WAIT_SQ_DRAIN, None
         if not case.sq_cover:
@@ -86,7 +95,7 @@ class PipeBench:
                      "i_lq_rd_translated", "i_lq_rd_ppn", "i_flush_rob_id", "i_sq_barrier_ptr",
                      "i_tlb_resp_ppn", "i_sq_fwd_sq_ptr", "i_sq_fwd_cover", "i_sq_fwd_data_valid",
                      "i_sq_fwd_ppn", "i_sq_fwd_data", "i_csb_fwd_data", "i_tag_rd_tags",
-                     "i_data_rd_data"):
+                     "i_data_rd_data", "i_sq_fwd_alone", "i_sq_fwd_page_hint"):
             getattr(dut, name).value = 0
 
     def answers(self, case):
@@ -107,6 +116,8 @@ class PipeBench:
         dut.i_sq_fwd_cover.value = case.sq_cover
         dut.i_sq_fwd_data_valid.value = case.sq_data
         dut.i_sq_fwd_data.value = 0x0102_0304_0506_0708
+        dut.i_sq_fwd_alone.value = case.sq_alone
+        dut.i_sq_fwd_page_hint.value = PAGE_HINT ^ 1 if case.sq_other_hint else PAGE_HINT
 
     async def run_case(self, case, flush_at=None):
         """Issue one load and watch E1 to E4. flush_at names the stage (1 or 2)
@@ -174,7 +185,10 @@ def check_pass(case, seen):
     e2, e3, e4 = seen[2], seen[3], seen[4]
     if not e2["upd"] or e2["outcome"] != outcome or e2["wait"] != wait:
         fail(f"{case}: E2 update {e2}, expected outcome {outcome} wait {wait}")
-    reads = outcome == LD_DONE and not case.sq_hit or outcome == LD_REPLAY and wait == WAIT_NONE
+    misaligned = case.offset % (1 << case.size) != 0
+    behind = case.barrier_valid and before_snapshot(case.barrier_ptr, case.snapshot, CFG.sq_idx_w)
+    reads = (not misaligned and case.tlb == "hit" and not behind and case.l1_hit
+             and (not case.sq_hit or reads_past(case)))
     if e2["data_rd"] != int(reads):
         fail(f"{case}: data read {e2['data_rd']}, expected {int(reads)}")
     if wait == WAIT_BARRIER and (e2["csb"] or e2["fwd"]):
@@ -227,6 +241,41 @@ async def test_barrier_outcome(dut):
     ]
     for case in cases:
         check_pass(case, await bench.run_case(case))
+
+
+@cocotb.test()
+async def test_store_on_other_page(dut):
+    """A selected store that is the only candidate and whose low VPN bits differ
+    from the load's lets the load read the L1 in the same pass. The page-number
+    compare then picks the L1 or the store."""
+    bench = await start(dut)
+    cases = []
+    for alone in (0, 1):
+        for other_hint in (0, 1):
+            for same_page in (0, 1):
+                cases.append(Case(sq_hit=1, sq_alone=alone, sq_other_hint=other_hint,
+                                  sq_same_page=same_page))
+    past = dict(sq_hit=1, sq_alone=1, sq_other_hint=1)
+    cases += [
+        Case(sq_same_page=0, l1_hit=0, **past),
+        Case(sq_same_page=0, grant=0, **past),
+        Case(sq_same_page=0, tlb="miss", **past),
+        Case(sq_same_page=0, tlb="page", **past),
+        Case(sq_same_page=1, sq_cover=0, **past),
+        Case(sq_same_page=1, sq_data=0, **past),
+        Case(sq_same_page=0, sq_cover=0, sq_data=0, **past),
+        Case(sq_same_page=0, barrier_valid=1, barrier_ptr=sq_ptr(0, 4), snapshot=sq_ptr(0, 7),
+             **past),
+        # Without a hit the two new answers mean nothing
+        Case(sq_alone=1, sq_other_hint=1),
+    ]
+    for case in cases:
+        seen = await bench.run_case(case)
+        check_pass(case, seen)
+        outcome, _, _ = expected(case)
+        forwards = outcome == LD_DONE and case.sq_hit and case.sq_same_page
+        if seen[2]["fwd"] != int(forwards):
+            fail(f"{case}: forward {seen[2]['fwd']}, expected {int(forwards)}")
 
 
 @cocotb.test()

@@ -8,6 +8,8 @@ ALLOC_LANES = 4
 RETIRE_LANES = 4
 MASK64 = (1 << 64) - 1
 PAGE_DWORD_BITS = 9
+PAGE_OFFSET_BITS = 12
+PAGE_HINT_MASK = 0xFF  # low VPN bits the SQ keeps with an address
 SSIT_ENTRIES = 1024
 ENTRY_KINDS = (STA, AMO, SC, LR, FENCE)  # kinds that take an SQ entry
 SEQ_KINDS = (LR, SC, AMO, FENCE)  # run by the sequencer at the ROB head
@@ -90,6 +92,7 @@ class Slot:
     dest: int = 0
     tlb: str = "none"  # none, wait (no refill yet), ready (refill seen), flight
     va: int = 0
+    page_hint: int = 0  # low VPN bits of the last address write
     size: int = 0
     data_valid: bool = False
     data: int = 0
@@ -104,6 +107,7 @@ class Forward:
     pos: int
     ptr: int
     cover: bool
+    alone: bool  # no other older store matched
 
 
 @dataclass
@@ -282,18 +286,22 @@ class StoreQueueModel:
             out["sta_ptr"] = None
             out["sta_ssit_idx"] = None
 
-        for name in ("fwd_hit", "fwd_sq_ptr", "fwd_cover", "fwd_data_valid", "fwd_ppn",
-                     "fwd_data"):
+        fields = ("fwd_sq_ptr", "fwd_cover", "fwd_alone", "fwd_data_valid", "fwd_ppn",
+                  "fwd_page_hint", "fwd_data")
+        out["fwd_hit"] = []
+        for name in fields:
             out[name] = []
         for fwd in self.forward:
             out["fwd_hit"].append(int(fwd is not None))
             if fwd is None:
-                for name in ("fwd_sq_ptr", "fwd_cover", "fwd_data_valid", "fwd_ppn", "fwd_data"):
+                for name in fields:
                     out[name].append(None)
                 continue
             fslot = self.slot_at(fwd.pos)
             out["fwd_sq_ptr"].append(fwd.ptr)
             out["fwd_cover"].append(int(fwd.cover))
+            out["fwd_alone"].append(int(fwd.alone))
+            out["fwd_page_hint"].append(fslot.page_hint)
             out["fwd_data_valid"].append(int(fslot.data_valid))
             out["fwd_ppn"].append(fslot.dword >> PAGE_DWORD_BITS)
             out["fwd_data"].append(self.lane_data(fslot.data, fslot.byte_offset)
@@ -348,6 +356,7 @@ class StoreQueueModel:
                              f"[{self.head}, {self.tail}]")
         load_mask = inputs["search_mask"][pipe]
         best = None
+        candidates = 0
         for pos in range(self.head, snapshot):
             slot = self.slot_at(pos)
             if slot.kind != STA or slot.fault:
@@ -363,7 +372,10 @@ class StoreQueueModel:
             else:
                 continue
             if offset == inputs["search_offset"][pipe] and mask & load_mask:
-                best = Forward(pos, self.ptr(pos), (mask & load_mask) == load_mask)
+                best = Forward(pos, self.ptr(pos), (mask & load_mask) == load_mask, False)
+                candidates += 1
+        if best is not None:
+            best.alone = candidates == 1
         return best
 
     # CLOCK EDGE
@@ -467,6 +479,7 @@ class StoreQueueModel:
                 raise ModelError(f"STA write to entry {inputs['sta_idx']} that is not waiting")
             status = inputs["sta_status"]
             slot.tlb = "none"
+            slot.page_hint = (inputs["sta_va"] >> PAGE_OFFSET_BITS) & PAGE_HINT_MASK
             slot.size = inputs["sta_size"]
             slot.amo_func = inputs["sta_amo_func"]
             slot.dest = inputs["sta_dest"]

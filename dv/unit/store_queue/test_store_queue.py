@@ -56,8 +56,8 @@ INPUT_WIDTHS = {
     "seq_done": 1,
 }
 OUTPUT_LANES = {
-    "fwd_hit": 1, "fwd_sq_ptr": SQ_PTR_W, "fwd_cover": 1, "fwd_data_valid": 1, "fwd_ppn": 44,
-    "fwd_data": 64,
+    "fwd_hit": 1, "fwd_sq_ptr": SQ_PTR_W, "fwd_cover": 1, "fwd_alone": 1, "fwd_data_valid": 1,
+    "fwd_ppn": 44, "fwd_page_hint": 8, "fwd_data": 64,
 }
 OUTPUT_SCALARS = (
     "tail_ptr", "free", "head_ptr", "data_valid", "committed_empty", "drain_valid",
@@ -605,7 +605,9 @@ async def sta_to_load_distance(dut):
 async def bypass_status_against_stored(dut):
     """An address written in the search cycle with each DTLB outcome, between
     an older and a younger store of the same doubleword, at every head
-    position, so the written entry meets stored ones on both laps."""
+    position, so the written entry meets stored ones on both laps. The older
+    store covers the low word and the younger one the whole doubleword, so
+    pipe 1's upper-word load meets the written entry below its pick."""
     h = Harness(dut)
     await h.start()
     s = Script(h)
@@ -617,16 +619,16 @@ async def bypass_status_against_stored(dut):
             records.append(s.alloc(inputs, [STA, STD]))
             await h.cycle(inputs)
         pos = [sta["pos"] for sta, _ in records]
-        for index in (0, 2):
+        for index, size in ((0, 2), (2, 3)):
             inputs = h.idle()
-            s.sta(inputs, pos[index], ppn=0x50 + index, dword_in_page=5, offset=0, size=3)
+            s.sta(inputs, pos[index], ppn=0x50 + index, dword_in_page=5, offset=0, size=size)
             s.std(inputs, pos[index], 0x1111 * (index + 1))
             await h.cycle(inputs)
 
         status = statuses[shift % len(statuses)]
         inputs = h.idle()
         s.sta(inputs, pos[1], status=status, ppn=0x51, dword_in_page=5, offset=4, size=2)
-        s.search(inputs, 0, pos[1] + 1, 5, 4, 2)
+        s.search(inputs, 0, pos[1] + 1, 5, 0, 3)
         if PIPES > 1:
             s.search(inputs, 1, pos[2] + 1, 5, 4, 2)
         await h.cycle(inputs)
@@ -635,10 +637,12 @@ async def bypass_status_against_stored(dut):
         chosen = pos[1] if status == STA_OK else pos[0]
         expect(got["fwd_sq_ptr"][0] == h.model.ptr(chosen),
                f"shift {shift} status {status}: pipe 0 selected {got['fwd_sq_ptr'][0]:#x}")
-        expect(got["fwd_cover"][0] == 1, f"shift {shift}: pipe 0 cover")
+        expect(got["fwd_cover"][0] == 0, f"shift {shift}: pipe 0 cover")
+        expect(got["fwd_alone"][0] == int(status != STA_OK), f"shift {shift}: pipe 0 alone")
         if PIPES > 1:
             expect(got["fwd_sq_ptr"][1] == h.model.ptr(pos[2]),
                    f"shift {shift}: pipe 1 selected {got['fwd_sq_ptr'][1]:#x}")
+            expect(got["fwd_alone"][1] == int(status != STA_OK), f"shift {shift}: pipe 1 alone")
 
         # Commit the oldest store and flush the others, so the head moves on by one.
         await s.commit(records[:1])
