@@ -572,6 +572,10 @@ Flush and an AMO or succeeding SC              Removed in or before the announce
                                                protocol violation.
 Flush and an LR, failing SC or FENCE that      Removed. An LR or SC leaves no reservation, so an
 completed and has not retired                  SC without a new LR fails.
+Load and an older store at the same page       The load returns memory. Only the latency shows: it
+offset on another physical page                replays once when another older store also matches
+                                               the page offset, or when the two VAs agree in bits
+                                               19:12.
 Load younger than a pending FENCE, AMO, LR     The load is held and reads memory only after the
 or SC                                          barrier completes, so it sees the AMO's or SC's
                                                write and every older store.

@@ -62,10 +62,12 @@ Stage  Work
 E0     Issue or replay enters. AGU, misaligned check, LQ read of the entry.
 E1     DTLB request. Tag RAM read by VA[11:6] in the pipe's own tag copy, with
        the way-valid bits sampled from the state flops. SQ youngest-older select
-       on PA[11:3] and byte mask, including the store pipe's write of this cycle.
-E2     DTLB response, tag compare, page-number compare of the selected store,
-       CSB search on the full doubleword address, data RAM read of the hit way
-       (granted by age). Outcome decided, LQ entry written.
+       on PA[11:3] and byte mask, including the store pipe's write of this
+       cycle, and whether the selected store was the only match.
+E2     DTLB response, tag compare, page-number compare of the selected store
+       and its VA[19:12] against the load's, CSB search on the full doubleword
+       address, data RAM read of the hit way (granted by age). Outcome
+       decided, LQ entry written.
 E3     Wakeup and cancel from flops. Merge of L1, CSB or SQ bytes, alignment and
        extension.
 E4     Data, destination and completion from flops.
@@ -81,7 +83,8 @@ The outcome in E2 is, in priority order:
 #. a fault completes the load
 #. a load younger than a pending barrier sleeps (WAIT_BARRIER)
 #. a DTLB miss sleeps until a refill
-#. a selected store on another page replays at once with a narrowed search
+#. a selected store on another page replays at once with a narrowed search,
+   unless the load read the L1 past it (below)
 #. a store that covers part of the load sleeps until it leaves the SQ
 #. a covering store without data sleeps until the STD
 #. a covering store with data forwards
@@ -97,6 +100,17 @@ younger than the SQ head when the outcome is written. Otherwise the load
 sleeps until that store leaves or a store in the range resolves, and runs
 with its own bound. The original bound returns once the head passes the
 narrowed one.
+
+Most such picks are a single store on another page. The SQ keeps VA[19:12]
+of each store (``PAGE_HINT_W``) and reads it out in E2 with the page number.
+When the selected store was the only older store that matched in E1 and its
+VA[19:12] differs from the load's, the load requests its data RAM read as if
+no store had been selected, and the page-number compare then decides. If the
+pages differ, the store is ignored and the load completes from the L1 and the
+CSB in this pass, or replays on a lost grant or sleeps on a miss like any
+load. If they are equal (a synonym), the store's outcome applies and the read
+is discarded. The choice of the read comes from flops, so the DTLB answer
+reaches the data RAM request only through the tag compare.
 
 Only the hit way's data RAM is read, so two loads meet only on one bank and
 way. Controller reads come first, then the older load, and two loads reading
@@ -132,7 +146,11 @@ Store-load ordering
 -------------------
 
 A load whose E1 is in or after a store's S2 sees the store through a bypass
-into the select. A load whose E1 came earlier has set its executed bit by the
+into the select. The DTLB answer of the S2 write comes late in the cycle and
+is kept out of the priority select: the select picks among the entries that
+already hold an address, the written entry is placed against that pick from
+flops, and the answer only chooses between the two, so an STA that misses the
+DTLB or faults is never selected. A load whose E1 came earlier has set its executed bit by the
 end of the store's S2, so the S3 search sees it. The search skips a load that
 forwarded from a store younger than the resolving one. The oldest violator
 goes to the request register in ``mfl_alloc``, which keeps the oldest pending
