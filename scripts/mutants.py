@@ -147,6 +147,12 @@ def draw(args):
             own = [c for c in pool if c[1] == f"rtl/{name}"]
             if not own:
                 sys.exit(f"{name}: no line to draw from")
+            if len({c[2] for c in own}) == 1:
+                # a file of one class (a datapath) gives two lines of that class
+                print(f"{name}: only {own[0][2]} lines, two drawn from them")
+                index = shuf([str(i) for i in range(len(own))], 2, args.seed)
+                picked += [own[i] for i in index]
+                continue
             picked += pick(own, 2, args.seed)
     else:
         picked = pick(pool, args.count, args.seed)
@@ -193,7 +199,8 @@ def run_one(row):
 
 def run(args):
     """Run the rows; a survivor fails unless its row records it (waived or open)."""
-    rows = [r for r in load() if not args.units or r["unit"] in args.units]
+    rows = [r for r in load() if (not args.units or r["unit"] in args.units)
+            and (not args.ids or r["id"] in args.ids)]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(run_one, rows))
     unexpected = 0
@@ -227,6 +234,7 @@ def main():
     draw_parser.add_argument("--files", nargs="*", default=[])
     run_parser = sub.add_parser("run")
     run_parser.add_argument("units", nargs="*")
+    run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
     {"draw": draw, "run": run}[args.command](args)
