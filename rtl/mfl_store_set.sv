@@ -92,54 +92,176 @@ module mfl_store_set
 
   assign o_alloc_hold = lane_load & lane_known;
 
-  // TRAINING SEQUENCE
+  // TRAINING
+  // A request trains one pair at a time: both rows are read, the id is merged,
+  // and the new rows are written to every copy. Each read and write uses a copy
+  // whose allocation lane carries no LOAD or STA in that cycle, so training
+  // costs no allocation cycles unless a step has waited TRAIN_WAIT_LIMIT cycles.
+  localparam int TRAIN_WAIT_LIMIT = 32;
+  localparam int AGE_W = $clog2(TRAIN_WAIT_LIMIT + 1);
+
   typedef enum logic [1:0] {
-    TRAIN_IDLE        = 2'd0,
-    TRAIN_READ        = 2'd1,  // both rows read, load row from copy 0, store row from copy 1
-    TRAIN_WRITE_LOAD  = 2'd2,  // merged id written to the load row of every copy
-    TRAIN_WRITE_STORE = 2'd3   // store row written when it differs
+    TRAIN_IDLE  = 2'd0,
+    TRAIN_READ  = 2'd1,  // rows read on idle copies
+    TRAIN_MERGE = 2'd2,  // rows of the last read merged into the write registers
+    TRAIN_WRITE = 2'd3   // each copy written when it is idle
   } train_state_e;
 
+  logic         [ALLOC_LANES-1:0]            port_free;
   train_state_e                              train_state_r;
   train_state_e                              train_state_nxt;
+  logic         [      AGE_W-1:0]            train_age_r;
+  logic         [      AGE_W-1:0]            train_age_nxt;
   logic                                      block_r;
+  logic                                      block_nxt;
+
+  // Request buffer
+  logic                                      pend_valid_r;
+  logic         [ SSIT_IDX_W-1:0]            pend_load_idx_r;
+  logic         [ SSIT_IDX_W-1:0]            pend_store_idx_r;
+  logic                                      train_start;
+  logic                                      take_direct;
+  logic                                      buffer_in;
+  logic         [ SSIT_IDX_W-1:0]            start_load_idx;
+  logic         [ SSIT_IDX_W-1:0]            start_store_idx;
+
+  // Pair in training
   logic         [ SSIT_IDX_W-1:0]            train_load_idx_r;
   logic         [ SSIT_IDX_W-1:0]            train_store_idx_r;
-  logic         [      ROW_W-1:0]            train_store_row_r;
   logic                                      train_same_row;
-  logic                                      train_start;
-  logic                                      train_merge;
+  logic                                      train_done;
+
+  // Row reads
+  logic                                      load_rd_need_r;
+  logic                                      store_rd_need_r;
+  logic                                      load_rd;
+  logic                                      store_rd;
+  logic         [ALLOC_LANES-1:0]            load_rd_copy;
+  logic         [ALLOC_LANES-1:0]            store_rd_copy;
+  logic         [ALLOC_LANES-1:0]            free_after_load;
+  logic                                      load_rd_r;
+  logic                                      store_rd_r;
+  logic         [ALLOC_LANES-1:0]            load_rd_copy_r;
+  logic         [ALLOC_LANES-1:0]            store_rd_copy_r;
+  logic         [      ROW_W-1:0]            load_row_r;
+  logic         [      ROW_W-1:0]            store_row_r;
+  logic         [      ROW_W-1:0]            load_row_in;
+  logic         [      ROW_W-1:0]            store_row_in;
+
+  // Row writes
+  logic         [ALLOC_LANES-1:0]            wr_load_left_r;
+  logic         [ALLOC_LANES-1:0]            wr_store_left_r;
+  logic         [ALLOC_LANES-1:0]            wr_load;
+  logic         [ALLOC_LANES-1:0]            wr_store;
 
   logic         [ALLOC_LANES-1:0][ROW_W-1:0] ram_rd_data;
 
+  assign port_free = ~(lane_load | lane_store);
   assign train_same_row = train_load_idx_r[SSIT_IDX_W-1:SLOT_W] ==
       train_store_idx_r[SSIT_IDX_W-1:SLOT_W];
-  assign train_start = i_train_valid && train_state_r == TRAIN_IDLE;
-  assign train_merge = train_state_r == TRAIN_WRITE_LOAD;
 
+  // REQUEST BUFFER
+  // A request that arrives while a pair trains waits in one buffer entry, and
+  // one that finds the entry taken is dropped.
+  assign train_start = train_state_r == TRAIN_IDLE && (pend_valid_r || i_train_valid);
+  assign take_direct = train_start && !pend_valid_r;
+  assign buffer_in = i_train_valid && !take_direct && (!pend_valid_r || train_start);
+  assign start_load_idx = pend_valid_r ? pend_load_idx_r : i_train_load_ssit_idx;
+  assign start_store_idx = pend_valid_r ? pend_store_idx_r : i_train_store_ssit_idx;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= 1'b0;
+    end else begin
+      pend_valid_r <= buffer_in || (pend_valid_r && !train_start);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (buffer_in) begin
+      pend_load_idx_r  <= i_train_load_ssit_idx;
+      pend_store_idx_r <= i_train_store_ssit_idx;
+    end
+  end
+
+  // ROW READS
+  // The load row goes to the lowest idle copy and the store row to the next.
   always_comb begin
+    load_rd_copy    = port_free & ~(port_free - 1'b1);
+    load_rd         = train_state_r == TRAIN_READ && load_rd_need_r && |port_free;
+    free_after_load = load_rd ? port_free & ~load_rd_copy : port_free;
+    store_rd_copy   = free_after_load & ~(free_after_load - 1'b1);
+    store_rd        = train_state_r == TRAIN_READ && store_rd_need_r && |free_after_load;
+    if (!load_rd) begin
+      load_rd_copy = '0;
+    end
+    if (!store_rd) begin
+      store_rd_copy = '0;
+    end
+  end
+
+  // ROW WRITES
+  // An idle copy takes the load row first and the store row in a later cycle.
+  always_comb begin
+    for (int copy = 0; copy < ALLOC_LANES; copy++) begin
+      wr_load[copy] = train_state_r == TRAIN_WRITE && port_free[copy] && wr_load_left_r[copy];
+      wr_store[copy] = train_state_r == TRAIN_WRITE && port_free[copy] &&
+          !wr_load_left_r[copy] && wr_store_left_r[copy];
+    end
+  end
+
+  assign train_done = train_state_r == TRAIN_WRITE &&
+      (wr_load_left_r & ~wr_load) == '0 && (wr_store_left_r & ~wr_store) == '0;
+
+  // SEQUENCE
+  always_comb begin
+    train_state_nxt = train_state_r;
     unique case (train_state_r)
-      TRAIN_IDLE:       train_state_nxt = i_train_valid ? TRAIN_READ : TRAIN_IDLE;
-      TRAIN_READ:       train_state_nxt = TRAIN_WRITE_LOAD;
-      TRAIN_WRITE_LOAD: train_state_nxt = train_same_row ? TRAIN_IDLE : TRAIN_WRITE_STORE;
-      default:          train_state_nxt = TRAIN_IDLE;
+      TRAIN_IDLE: begin
+        if (train_start) begin
+          train_state_nxt = TRAIN_READ;
+        end
+      end
+      TRAIN_READ: begin
+        if (!(load_rd_need_r && !load_rd) && !(store_rd_need_r && !store_rd)) begin
+          train_state_nxt = TRAIN_MERGE;
+        end
+      end
+      TRAIN_MERGE: train_state_nxt = TRAIN_WRITE;
+      default: begin
+        if (train_done) begin
+          train_state_nxt = TRAIN_IDLE;
+        end
+      end
     endcase
+  end
+
+  // A step that has waited TRAIN_WAIT_LIMIT cycles blocks allocation, which
+  // leaves every copy idle, so the sequence ends within three more blocks.
+  always_comb begin
+    train_age_nxt = train_age_r;
+    if (train_start) begin
+      train_age_nxt = '0;
+    end else if (train_state_r != TRAIN_IDLE && train_age_r != AGE_W'(TRAIN_WAIT_LIMIT)) begin
+      train_age_nxt = train_age_r + 1'b1;
+    end
+    block_nxt = (train_state_nxt == TRAIN_READ || train_state_nxt == TRAIN_WRITE) &&
+        train_age_nxt == AGE_W'(TRAIN_WAIT_LIMIT);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       train_state_r <= TRAIN_IDLE;
+      train_age_r   <= '0;
       block_r       <= 1'b0;
+      load_rd_r     <= 1'b0;
+      store_rd_r    <= 1'b0;
     end else begin
       train_state_r <= train_state_nxt;
-      block_r       <= train_state_nxt != TRAIN_IDLE;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (train_start) begin
-      train_load_idx_r  <= i_train_load_ssit_idx;
-      train_store_idx_r <= i_train_store_ssit_idx;
+      train_age_r   <= train_age_nxt;
+      block_r       <= block_nxt;
+      load_rd_r     <= load_rd;
+      store_rd_r    <= store_rd;
     end
   end
 
@@ -147,7 +269,8 @@ module mfl_store_set
 
   // MERGE
   // Both entries take one id: the existing one, the smaller of two, or a new
-  // one made from the store's index.
+  // one made from the store's index. A row read in the previous cycle comes
+  // straight from its copy, an earlier one from its register.
   logic [SLOT_W-1:0] load_slot;
   logic [SLOT_W-1:0] store_slot;
   logic [SSID_W-1:0] load_id;
@@ -158,10 +281,26 @@ module mfl_store_set
   logic [ ROW_W-1:0] load_row_nxt;
   logic [ ROW_W-1:0] store_row_nxt;
 
+  always_comb begin
+    load_row_in  = load_row_r;
+    store_row_in = store_row_r;
+    for (int copy = 0; copy < ALLOC_LANES; copy++) begin
+      if (load_rd_r && load_rd_copy_r[copy]) begin
+        load_row_in = ram_rd_data[copy];
+      end
+      if (store_rd_r && store_rd_copy_r[copy]) begin
+        store_row_in = ram_rd_data[copy];
+      end
+    end
+    if (train_same_row) begin
+      store_row_in = load_row_in;
+    end
+  end
+
   assign load_slot   = train_load_idx_r[SLOT_W-1:0];
   assign store_slot  = train_store_idx_r[SLOT_W-1:0];
-  assign load_id     = slot_id(ram_rd_data[0], load_slot);
-  assign store_id    = slot_id(ram_rd_data[1], store_slot);
+  assign load_id     = slot_id(load_row_in, load_slot);
+  assign store_id    = slot_id(store_row_in, store_slot);
   assign load_known  = ssit_valid_r[train_load_idx_r];
   assign store_known = ssit_valid_r[train_store_idx_r];
 
@@ -177,8 +316,8 @@ module mfl_store_set
   end
 
   always_comb begin
-    load_row_nxt = ram_rd_data[0];
-    store_row_nxt = ram_rd_data[1];
+    load_row_nxt = load_row_in;
+    store_row_nxt = store_row_in;
     load_row_nxt[load_slot*SSID_W+:SSID_W] = merged_id;
     if (train_same_row) begin
       load_row_nxt[store_slot*SSID_W+:SSID_W] = merged_id;
@@ -187,12 +326,46 @@ module mfl_store_set
   end
 
   always_ff @(posedge i_clk) begin
-    if (train_merge) begin
-      train_store_row_r <= store_row_nxt;
+    if (train_start) begin
+      train_load_idx_r  <= start_load_idx;
+      train_store_idx_r <= start_store_idx;
+    end
+    if (load_rd) begin
+      load_rd_copy_r <= load_rd_copy;
+    end
+    if (store_rd) begin
+      store_rd_copy_r <= store_rd_copy;
+    end
+    if (train_state_r == TRAIN_MERGE) begin
+      load_row_r  <= load_row_nxt;
+      store_row_r <= store_row_nxt;
+    end else if (train_state_r == TRAIN_READ) begin
+      load_row_r  <= load_row_in;
+      store_row_r <= store_row_in;
+    end
+  end
+
+  // The read and write flags are qualified by the state, so they need no reset.
+  always_ff @(posedge i_clk) begin
+    if (train_start) begin
+      load_rd_need_r <= 1'b1;
+      store_rd_need_r <= start_load_idx[SSIT_IDX_W-1:SLOT_W] != start_store_idx[SSIT_IDX_W-1:SLOT_W];
+    end else begin
+      load_rd_need_r  <= load_rd_need_r && !load_rd;
+      store_rd_need_r <= store_rd_need_r && !store_rd;
+    end
+    if (train_state_r == TRAIN_MERGE) begin
+      wr_load_left_r  <= '1;
+      wr_store_left_r <= train_same_row ? '0 : '1;
+    end else begin
+      wr_load_left_r  <= wr_load_left_r & ~wr_load;
+      wr_store_left_r <= wr_store_left_r & ~wr_store;
     end
   end
 
   // SSIT VALID BITS
+  // Both entries become valid when the last copy is written, so no lookup
+  // finds a valid bit with an id that its copy does not hold yet.
   logic [CLEAR_PERIOD_W-1:0] clear_count_r;
   logic                      clear_now;
 
@@ -205,8 +378,8 @@ module mfl_store_set
     end else begin
       clear_count_r <= clear_count_r + 1'b1;
       for (int entry = 0; entry < SSIT_ENTRIES; entry++) begin
-        if (train_merge && (train_load_idx_r == SSIT_IDX_W'(entry) ||
-                            train_store_idx_r == SSIT_IDX_W'(entry))) begin
+        if (train_done && (train_load_idx_r == SSIT_IDX_W'(entry) ||
+                           train_store_idx_r == SSIT_IDX_W'(entry))) begin
           ssit_valid_r[entry] <= 1'b1;
         end else if (clear_now) begin
           ssit_valid_r[entry] <= 1'b0;
@@ -216,36 +389,24 @@ module mfl_store_set
   end
 
   // SSIT RAM COPIES
-  // Lane c reads copy c at allocation. Training reads the load row from copy 0
-  // and the store row from copy 1 in one cycle, then writes every copy.
   logic [ALLOC_LANES-1:0]                 ram_en;
-  logic                                   ram_we;
+  logic [ALLOC_LANES-1:0]                 ram_we;
   logic [ALLOC_LANES-1:0][ROW_ADDR_W-1:0] ram_addr;
-  logic [      ROW_W-1:0]                 ram_wr_data;
-
-  assign ram_we = train_state_r == TRAIN_WRITE_LOAD || train_state_r == TRAIN_WRITE_STORE;
-  assign ram_wr_data = train_state_r == TRAIN_WRITE_LOAD ? load_row_nxt : train_store_row_r;
+  logic [ALLOC_LANES-1:0][     ROW_W-1:0] ram_wr_data;
 
   always_comb begin
     for (int copy = 0; copy < ALLOC_LANES; copy++) begin
-      ram_en[copy]   = lane_load[copy] || lane_store[copy];
-      ram_addr[copy] = lane_ssit_idx[copy][SSIT_IDX_W-1:SLOT_W];
-      unique case (train_state_r)
-        TRAIN_READ: begin
-          ram_en[copy] = copy < 2;
-          ram_addr[copy] = copy == 0 ? train_load_idx_r[SSIT_IDX_W-1:SLOT_W] :
-              train_store_idx_r[SSIT_IDX_W-1:SLOT_W];
-        end
-        TRAIN_WRITE_LOAD: begin
-          ram_en[copy]   = 1'b1;
-          ram_addr[copy] = train_load_idx_r[SSIT_IDX_W-1:SLOT_W];
-        end
-        TRAIN_WRITE_STORE: begin
-          ram_en[copy]   = 1'b1;
-          ram_addr[copy] = train_store_idx_r[SSIT_IDX_W-1:SLOT_W];
-        end
-        default: ;
-      endcase
+      ram_en[copy] = !port_free[copy] || load_rd_copy[copy] || store_rd_copy[copy] ||
+          wr_load[copy] || wr_store[copy];
+      ram_we[copy] = wr_load[copy] || wr_store[copy];
+      ram_wr_data[copy] = wr_load[copy] ? load_row_r : store_row_r;
+      if (!port_free[copy]) begin
+        ram_addr[copy] = lane_ssit_idx[copy][SSIT_IDX_W-1:SLOT_W];
+      end else if (store_rd_copy[copy] || wr_store[copy]) begin
+        ram_addr[copy] = train_store_idx_r[SSIT_IDX_W-1:SLOT_W];
+      end else begin
+        ram_addr[copy] = train_load_idx_r[SSIT_IDX_W-1:SLOT_W];
+      end
     end
   end
 
@@ -256,9 +417,9 @@ module mfl_store_set
     ) u_ssit (
         .i_clk    (i_clk),
         .i_en     (ram_en[copy]),
-        .i_we     (ram_we),
+        .i_we     (ram_we[copy]),
         .i_addr   (ram_addr[copy]),
-        .i_wr_data(ram_wr_data),
+        .i_wr_data(ram_wr_data[copy]),
         .o_rd_data(ram_rd_data[copy])
     );
   end
@@ -394,14 +555,25 @@ module mfl_store_set
       block_r |-> !(|i_lq_alloc_valid) && !(|i_sq_alloc_valid))
   else $error("allocation while training owns the SSIT port");
 
-  a_block_matches_training :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_r == (train_state_r != TRAIN_IDLE))
-  else $error("allocation block disagrees with the training state");
-
-  a_block_length :
+  a_block_only_after_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      train_start |=> block_r ##1 block_r ##1 (block_r == !train_same_row))
-  else $error("training blocked allocation for the wrong number of cycles");
+      block_r |-> train_age_r == AGE_W'(TRAIN_WAIT_LIMIT) &&
+      (train_state_r == TRAIN_READ || train_state_r == TRAIN_WRITE))
+  else $error("allocation blocked before training had waited its limit");
+
+  a_training_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      train_start |-> ##[3:TRAIN_WAIT_LIMIT+4] train_done)
+  else $error("training did not end within its bound");
+
+  a_train_port_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((load_rd_copy | store_rd_copy | wr_load | wr_store) & ~port_free) == '0)
+  else $error("training used a copy that allocation reads");
+
+  a_one_row_per_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (load_rd_copy & store_rd_copy) == '0 && (wr_load & wr_store) == '0);
 
   for (genvar lane = 0; lane < ALLOC_LANES; lane++) begin : g_lane_assert
     a_pred_only_for_held_load :

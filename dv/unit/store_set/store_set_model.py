@@ -6,6 +6,7 @@ SSIT_ENTRIES = 1024
 SSIT_IDX_W = 10
 SSID_W = 6
 ROW_SLOTS = 4
+TRAIN_WAIT_LIMIT = 32  # cycles a training step waits for idle copies before it blocks allocation
 
 
 def ssit_index(pc):
@@ -42,7 +43,7 @@ class StoreSetModel:
 
     def __init__(self, clear_period_w):
         self.clear_period = 1 << clear_period_w
-        self.ids = {}
+        self.ids = [{} for _ in range(ALLOC_LANES)]  # id per SSIT index, one table per RAM copy
         self.reset()
 
     # RESET
@@ -55,17 +56,21 @@ class StoreSetModel:
         self.pending = None  # group allocated in the previous cycle
         self.presented = None  # predictions and links on the outputs now
         self.train = None
+        self.waiting = None  # request buffered behind the training
         self.flush_before = False
         self.dropped_trains = 0
+        self.blocked_cycles = 0
         self.trains = 0
         self.merges = []
         self.bypasses = 0
 
     # OUTPUTS OF THE CURRENT CYCLE
     def block(self):
-        if self.train is None:
+        """Allocation is blocked while a read or write step has waited its limit."""
+        train = self.train
+        if train is None or train["phase"] not in ("read", "write"):
             return False
-        return 1 <= self.cycle - self.train["start"] <= self.train["length"]
+        return self.cycle - train["start"] - 1 >= TRAIN_WAIT_LIMIT
 
     def lane_uses(self, inputs, lane):
         kind = inputs["alloc_kind"][lane]
@@ -86,6 +91,8 @@ class StoreSetModel:
 
     # ADVANCE ONE CLOCK
     def step(self, inputs):
+        if self.block():
+            self.blocked_cycles += 1
         assert not (self.block() and (any(inputs["lq_alloc_valid"]) or
                                       any(inputs["sq_alloc_valid"]))), \
             "stimulus allocated while training blocks allocation"
@@ -119,7 +126,7 @@ class StoreSetModel:
                 load, store = self.lane_uses(inputs, lane)
                 index = ssit_index(inputs["alloc_pc"][lane])
                 if (load or store) and index in self.valid:
-                    group.append((LOAD if load else STA, self.ids[index],
+                    group.append((LOAD if load else STA, self.ids[lane][index],
                                   inputs["lq_alloc_pos"][lane], inputs["sq_alloc_pos"][lane]))
                 else:
                     group.append((None, None, None, None))
@@ -134,36 +141,74 @@ class StoreSetModel:
                 del self.lfst[ssid]
         self.lfst.update(lfst_writes)
 
-        # Training: accepted only while no training runs, merged two cycles
-        # after the request with the valid bits of that cycle.
-        merge = None
-        if self.train is not None and self.cycle - self.train["start"] == 2:
-            merge = self.train
-        if inputs["train_valid"]:
-            if self.block():
-                self.dropped_trains += 1
+        # Training. Reads and writes use only the copies whose lane allocates no
+        # LOAD or STA in this cycle, lowest copy first.
+        idle = [lane for lane in range(ALLOC_LANES) if not any(self.lane_uses(inputs, lane))]
+        done = None
+        starting = self.train is None and (self.waiting is not None or inputs["train_valid"])
+        train = self.train
+        if train is not None:
+            if train["phase"] == "read":
+                free = list(idle)
+                if train["load_need"] and free:
+                    train["read_copy"] = free.pop(0)
+                    train["load_need"] = False
+                if train["store_need"] and free:
+                    free.pop(0)
+                    train["store_need"] = False
+                if not train["load_need"] and not train["store_need"]:
+                    train["phase"] = "merge"
+            elif train["phase"] == "merge":
+                load_idx, store_idx = train["load"], train["store"]
+                ids = self.ids[train["read_copy"]]
+                known = [i for i in (load_idx, store_idx) if i in valid_now]
+                if len(known) == 2:
+                    ssid = min(ids[load_idx], ids[store_idx])
+                elif known:
+                    ssid = ids[known[0]]
+                else:
+                    ssid = store_idx & ((1 << SSID_W) - 1)
+                train["ssid"] = ssid
+                train["write_load"] = set(range(ALLOC_LANES))
+                train["write_store"] = set() if train["same_row"] else set(range(ALLOC_LANES))
+                train["phase"] = "write"
             else:
-                load_idx = inputs["train_load_ssit_idx"]
-                store_idx = inputs["train_store_ssit_idx"]
-                length = 2 if ssit_row(load_idx) == ssit_row(store_idx) else 3
-                self.train = {"start": self.cycle, "length": length,
-                              "load": load_idx, "store": store_idx}
-                self.trains += 1
+                for copy in idle:
+                    if copy in train["write_load"]:
+                        train["write_load"].discard(copy)
+                        self.ids[copy][train["load"]] = train["ssid"]
+                        if train["same_row"]:
+                            self.ids[copy][train["store"]] = train["ssid"]
+                    elif copy in train["write_store"]:
+                        train["write_store"].discard(copy)
+                        self.ids[copy][train["store"]] = train["ssid"]
+                if not train["write_load"] and not train["write_store"]:
+                    done = train
+                    self.train = None
+
+        # Requests: one waits in the buffer while a pair trains, others drop.
+        direct = starting and self.waiting is None
+        request = (inputs["train_valid"], inputs["train_load_ssit_idx"], inputs["train_store_ssit_idx"])
+        if starting:
+            load_idx, store_idx = (request[1], request[2]) if direct else self.waiting
+            self.waiting = None
+            same_row = ssit_row(load_idx) == ssit_row(store_idx)
+            self.train = {"start": self.cycle, "phase": "read", "load": load_idx, "store": store_idx,
+                          "same_row": same_row, "load_need": True, "store_need": not same_row}
+            self.trains += 1
+        if request[0] and not direct:
+            if self.waiting is None:
+                self.waiting = (request[1], request[2])
+            else:
+                self.dropped_trains += 1
+
+        # Valid bits: the periodic clear, and a training's pair once its last
+        # copy is written, which wins over the clear.
         if self.cycle % self.clear_period == self.clear_period - 1:
             self.valid = set()
-        if merge is not None:
-            load_idx, store_idx = merge["load"], merge["store"]
-            known = [i for i in (load_idx, store_idx) if i in valid_now]
-            if len(known) == 2:
-                ssid = min(self.ids[load_idx], self.ids[store_idx])
-            elif known:
-                ssid = self.ids[known[0]]
-            else:
-                ssid = store_idx & ((1 << SSID_W) - 1)
-            self.ids[load_idx] = ssid
-            self.ids[store_idx] = ssid
-            self.valid |= {load_idx, store_idx}
-            self.merges.append((load_idx, store_idx, ssid))
+        if done is not None:
+            self.valid |= {done["load"], done["store"]}
+            self.merges.append((done["load"], done["store"], done["ssid"]))
 
         self.pending = group
         self.presented = presented

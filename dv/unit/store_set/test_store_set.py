@@ -173,12 +173,8 @@ class Harness:
             link = expected["st_link"][lane]
             if link is not None and link[1] is not None:
                 self.cover["store link"] += 1
-        if inputs["train_valid"] and got["alloc_block"]:
-            self.cover["training dropped"] += 1
         if inputs["flush_valid"]:
             self.cover["flush"] += 1
-        if got["alloc_block"]:
-            self.cover["blocked cycle"] += 1
 
     async def cycle(self, inputs=None, reset=False):
         """One clock: drive, check the outputs, then advance the model and the
@@ -210,6 +206,8 @@ class Harness:
     def finish(self, minimum_checks, needed=()):
         assert self.checks >= minimum_checks, f"only {self.checks} port values were compared"
         self.cover["bypass inside the group"] = self.model.bypasses
+        self.cover["training dropped"] = self.model.dropped_trains
+        self.cover["blocked cycle"] = self.model.blocked_cycles
         for item in needed:
             assert self.cover[item] > 0, f"stimulus never reached: {item}"
         self.dut._log.info("compared %d port values over %d cycles; %s", self.checks,
@@ -269,15 +267,15 @@ class Script:
             await self.h.cycle()
 
     async def trained(self, load_idx, store_idx):
-        """Train one pair and wait until allocation is allowed again."""
+        """Train one pair and wait until it has been written to every copy."""
         inputs = self.inputs()
         self.train(inputs, load_idx, store_idx)
         await self.h.cycle(inputs)
         for _ in range(8):
-            got = await self.h.cycle()
-            if not got["alloc_block"]:
+            await self.h.cycle()
+            if self.h.model.train is None and self.h.model.waiting is None:
                 return
-        raise AssertionError("watchdog: training never released allocation")
+        raise AssertionError("watchdog: training did not finish")
 
 
 def expect(condition, message):
@@ -390,19 +388,25 @@ async def training_cases(dut):
         s.train(inputs, load_idx, store_idx)
         await h.cycle(inputs)
         blocked = 0
-        for _ in range(6):
-            got = await h.cycle()
+        held = []
+        for cycle in range(7):
+            inputs = s.inputs()
+            lane = cycle % ALLOC_LANES
+            s.alloc(inputs, [(STD, 0)] * lane + [(LOAD, pc_for(load_idx))])
+            got = await h.cycle(inputs)
             blocked += got["alloc_block"]
-        expect(blocked == (2 if ssit_row(load_idx) == ssit_row(store_idx) else 3),
-               f"training {load_idx:#x}/{store_idx:#x} blocked {blocked} cycles")
-    expect(h.model.ids[LOAD_A] == STORE_A & 0x3F and h.model.ids[LOAD_B] == STORE_B & 0x3F,
+            held.append(got["alloc_hold"][lane])
+        expect(blocked == 0, f"training {load_idx:#x}/{store_idx:#x} blocked {blocked} cycles")
+        expect(held[:3] == [0, 0, 0] and held[-1] == 1,
+               f"training {load_idx:#x}/{store_idx:#x}: holds {held}")
+    expect(h.model.ids[0][LOAD_A] == STORE_A & 0x3F and h.model.ids[0][LOAD_B] == STORE_B & 0x3F,
            "model did not take new ids from the store index")
     # An existing id: a new load PC joins the set of STORE_B.
     await s.trained(OTHER, STORE_B)
     # Two ids: the pair takes the smaller one.
     await s.trained(LOAD_A, STORE_B)
     smaller = min(STORE_A & 0x3F, STORE_B & 0x3F)
-    expect(h.model.ids[LOAD_A] == smaller and h.model.ids[STORE_B] == smaller,
+    expect(h.model.ids[0][LOAD_A] == smaller and h.model.ids[0][STORE_B] == smaller,
            "two ids not merged to the smaller in the model")
     # The merged ids as the RTL sees them: a store under STORE_B and a load
     # under LOAD_A fall in one set.
@@ -421,17 +425,98 @@ async def training_cases(dut):
     got = await h.cycle()
     expect(got["pred_store_valid"][2] == 1 and got["pred_sq_ptr"][2] == sq_ptr(store[0]),
            "merge did not keep the smaller id")
-    # A request in every blocked cycle is dropped.
+    # A request made while a pair trains waits in the buffer, and the next
+    # ones are dropped until the buffer is free again.
     inputs = s.inputs()
     s.train(inputs, LOAD_B, OTHER)
     await h.cycle(inputs)
-    for _ in range(3):
+    inputs = s.inputs()
+    s.train(inputs, STORE_A, 0x2AA)
+    await h.cycle(inputs)
+    for _ in range(2):
         inputs = s.inputs()
         s.train(inputs, STORE_A, 0x155)
         await h.cycle(inputs)
-    await s.idle(4)
-    expect(0x155 not in h.model.valid, "a request made while blocked was taken")
+    await s.idle(10)
+    expect(0x2AA in h.model.valid, "a request buffered behind a training was not trained")
+    expect(0x155 not in h.model.valid, "a request that found the buffer taken was trained")
     h.finish(300, needed=("training dropped",))
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def training_on_idle_copies(dut):
+    """Training that meets allocation on some lanes: the rows are read and
+    written on the idle copies one cycle at a time, a set that changes id is
+    seen with the old id on a copy not yet written, and no allocation cycle
+    is lost."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    await s.trained(LOAD_A, STORE_A)
+    await s.trained(LOAD_B, STORE_B)
+    # One store in each set, so a prediction shows which id a copy returns.
+    inputs = s.inputs()
+    stores = s.alloc(inputs, [(STA, pc_for(STORE_A)), (STD, 0), (STA, pc_for(STORE_B)), (STD, 0)])
+    await h.cycle(inputs)
+    # LOAD_B joins the set of STORE_A, whose id is the smaller one, while
+    # only one copy is idle in each cycle, in turn, and the other lanes look
+    # LOAD_B up.
+    inputs = s.inputs()
+    s.train(inputs, LOAD_B, STORE_A)
+    await h.cycle(inputs)
+    seen = Counter()
+    for cycle in range(16):
+        inputs = s.inputs()
+        lanes = [(LOAD, pc_for(LOAD_B))] * ALLOC_LANES
+        lanes[cycle % ALLOC_LANES] = (STD, 0)
+        s.alloc(inputs, lanes)
+        got = await h.cycle(inputs)
+        expect(got["alloc_block"] == 0, "training blocked allocation")
+        for lane in range(ALLOC_LANES):
+            if got["pred_valid"][lane] and got["pred_store_valid"][lane]:
+                seen[got["pred_sq_ptr"][lane]] += 1
+    expect(h.model.train is None, "training on one idle copy a cycle did not finish")
+    expect(seen[sq_ptr(stores[0])] and seen[sq_ptr(stores[2])],
+           f"predictions during the writes did not show both ids: {dict(seen)}")
+    # Loads of LOAD_B on every lane now find STORE_A's set.
+    inputs = s.inputs()
+    store = s.alloc(inputs, [(STA, pc_for(STORE_A)), (STD, 0)])
+    await h.cycle(inputs)
+    for lane in range(ALLOC_LANES):
+        inputs = s.inputs()
+        s.alloc(inputs, [(STD, 0)] * lane + [(LOAD, pc_for(LOAD_B))])
+        await h.cycle(inputs)
+        await h.cycle()
+        got = await h.cycle()
+        expect(got["pred_store_valid"][lane] == 1 and got["pred_sq_ptr"][lane] == sq_ptr(store[0]),
+               f"lane {lane} load not predicted on the merged set")
+    h.finish(200)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def training_starved(dut):
+    """Allocation on every lane in every cycle leaves no copy idle, so the
+    read step waits its limit, then allocation is blocked for the read, and
+    again for the writes."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    inputs = s.inputs()
+    s.train(inputs, LOAD_B, STORE_B)
+    await h.cycle(inputs)
+    blocked_at = []
+    for cycle in range(48):
+        await s.drain(2)
+        inputs = s.inputs()
+        if not h.model.block():
+            s.alloc(inputs, [(LOAD, pc_for(OTHER)), (STA, pc_for(OTHER)), (LOAD, pc_for(LOAD_A)),
+                             (STA, pc_for(STORE_A))])
+        got = await h.cycle(inputs)
+        if got["alloc_block"]:
+            blocked_at.append(cycle)
+    expect(blocked_at == [32, 34, 35], f"blocked in cycles {blocked_at} after the request")
+    expect({LOAD_B, STORE_B} <= h.model.valid, "starved training did not finish")
+    h.finish(500, needed=("blocked cycle",))
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
@@ -595,7 +680,7 @@ async def random_mixed(dut):
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def random_heavy_training(dut):
     h = await random_run(dut, seed=12, cycles=4000, train_rate=0.3, flush_rate=0.01)
-    h.finish(30000, needed=("training dropped", "blocked cycle"))
+    h.finish(30000, needed=("training dropped",))
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
