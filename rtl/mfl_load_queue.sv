@@ -195,6 +195,8 @@ module mfl_load_queue
   logic         [LQ_ENTRIES-1:0]                  narrowed_nxt;
   logic         [LQ_ENTRIES-1:0]                  recheck_r;
   logic         [LQ_ENTRIES-1:0]                  recheck_nxt;
+  logic         [LQ_ENTRIES-1:0]                  early_sent_r;
+  logic         [LQ_ENTRIES-1:0]                  early_sent_nxt;
 
   // ENTRY DATA
   logic         [LQ_ENTRIES-1:0]                  wrap_r;
@@ -567,18 +569,46 @@ module mfl_load_queue
   end
 
   // MISS REQUEST AND OLDEST LOAD
+  // The oldest load asleep on a store's drain asks for its line once, so that
+  // the line is in the L1 when the drain ends. The answer is ignored because
+  // the entry is not waiting for one, and a grant it caused is held for the
+  // oldest load like that of its own miss.
   logic [LQ_ENTRIES-1:0]                  miss_cand;
+  logic [LQ_ENTRIES-1:0]                  early_cand;
   logic [LQ_ENTRIES-1:0]                  open_entry;
   logic [LQ_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_line;
   logic                                   miss_accept;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      miss_cand[i]  = state_r[i] == ENTRY_MISS;
+      early_cand[i] = o_oldest_valid && o_oldest_ptr[LQ_IDX_W-1:0] == LQ_IDX_W'(i) &&
+          state_r[i] == ENTRY_SLEEP && wait_r[i] == WAIT_SQ_DRAIN && !early_sent_r[i];
+      miss_cand[i] = state_r[i] == ENTRY_MISS || early_cand[i];
       open_entry[i] = entry_valid[i] && state_r[i] != ENTRY_DONE;
       entry_line[i] = {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:LINE_OFFSET_W]};
     end
   end
+
+  // A later invalidation of the line, by a probe or an eviction, lets it ask
+  // again. The event is registered before its compare.
+  logic                   line_lost_valid_r;
+  logic [LINE_ADDR_W-1:0] line_lost_r;
+  logic                   oldest_line_lost;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_lost_valid_r <= 1'b0;
+    end else begin
+      line_lost_valid_r <= i_line_event_valid && i_line_event_invalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    line_lost_r <= i_line_event_line;
+  end
+
+  assign oldest_line_lost = line_lost_valid_r && o_oldest_valid &&
+      entry_line[o_oldest_ptr[LQ_IDX_W-1:0]] == line_lost_r;
 
   mfl_lq_miss #(
       .LQ_ENTRIES(LQ_ENTRIES)
@@ -661,6 +691,20 @@ module mfl_load_queue
       .o_violation_store_ssit_idx(o_violation_store_ssit_idx)
   );
 
+  // EARLY REQUEST FLAGS
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      early_sent_nxt[i] = early_sent_r[i] &&
+          !(oldest_line_lost && o_oldest_ptr[LQ_IDX_W-1:0] == LQ_IDX_W'(i));
+      if (miss_accept && o_miss_req_idx == LQ_IDX_W'(i)) begin
+        early_sent_nxt[i] = 1'b1;
+      end
+      if (alloc_hit[i] || upd_hit[i]) begin
+        early_sent_nxt[i] = 1'b0;
+      end
+    end
+  end
+
   // ENTRY NEXT STATE
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
@@ -723,6 +767,7 @@ module mfl_load_queue
       executed_r       <= '0;
       narrowed_r       <= '0;
       recheck_r        <= '0;
+      early_sent_r     <= '0;
       mshr_busy_r      <= '0;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
         state_r[i] <= ENTRY_FREE;
@@ -740,6 +785,7 @@ module mfl_load_queue
       executed_r       <= executed_nxt;
       narrowed_r       <= narrowed_nxt;
       recheck_r        <= recheck_nxt;
+      early_sent_r     <= early_sent_nxt;
       mshr_busy_r      <= i_mshr_busy;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
         state_r[i] <= state_nxt[i];
@@ -817,6 +863,7 @@ module mfl_load_queue
   logic [  LQ_ENTRIES-1:0] hold_e1_r;
   logic [  LQ_ENTRIES-1:0] hold_e2_r;
   logic                    miss_target_ok;
+  logic [  LQ_ENTRIES-1:0] early_cand_r;
   logic [  LQ_ENTRIES-1:0] bound_ok;
   logic [  LQ_ENTRIES-1:0] alloc_e1_r;
   logic [  LQ_ENTRIES-1:0] alloc_e2_r;
@@ -846,7 +893,14 @@ module mfl_load_queue
   end
 
   assign occupancy = tail_r - head_r;
-  assign miss_target_ok = !o_miss_req_valid || state_r[o_miss_req_idx] == ENTRY_MISS;
+  // An early request is picked from last cycle's states, and its entry may
+  // have woken since.
+  always_ff @(posedge i_clk) begin
+    early_cand_r <= early_cand;
+  end
+
+  assign miss_target_ok = !o_miss_req_valid || state_r[o_miss_req_idx] == ENTRY_MISS ||
+      early_cand_r[o_miss_req_idx];
 
   // A first pass reaches its E2 update two cycles after its issue, so the
   // hold bits are delayed to meet it.

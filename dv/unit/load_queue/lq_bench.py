@@ -558,6 +558,8 @@ class Bench:
         lines = [model.entries[idx].line for idx in model.age_order()
                  if model.entries[idx].executed]
         lines += [(u.ppn << 6) | ((u.va >> 6) & 0x3F) for u in inp.updates if u is not None]
+        lines += [model.entries[idx].line for idx in model.age_order()
+                  if model.entries[idx].state == "sleeping" and model.entries[idx].wait == WAIT_SQ_DRAIN]
         if lines and rng.random() < 0.8:
             line = rng.choice(lines)
         else:

@@ -111,6 +111,7 @@ class Entry:
     ssit: int = 0
     pending: bool = False
     predicted: bool = False
+    early_sent: bool = False  # the oldest load has asked for its line while it waits for a drain
     store_ptr: int = 0
     mark: bool = False
 
@@ -394,7 +395,8 @@ class LoadQueueModel:
         accepted = self.miss_req["idx"] if self.miss_req and inp.miss_req_ready else None
         order = self.age_order()
         open_entries = [idx for idx in order if self.entries[idx].state != "completed"]
-        waiting = [idx for idx in order if self.entries[idx].state == "needs_request"]
+        waiting = [idx for idx in order
+                   if self.entries[idx].state == "needs_request" or self._early_candidate(idx)]
         if waiting and waiting[0] == accepted:
             waiting = waiting[1:]
             if waiting:
@@ -407,6 +409,14 @@ class LoadQueueModel:
             self.events["miss_pick_killed"] += 1
             return None
         return {"idx": idx, "line": entry.line, "oldest": int(idx == open_entries[0])}
+
+    def _early_candidate(self, idx):
+        """The previous cycle's oldest unfinished load, asleep on a store's
+        drain, asks for its line once per pass."""
+        entry = self.entries[idx]
+        return (self.oldest is not None and idx == self.oldest % self.cfg.lq
+                and entry.state == "sleeping" and entry.wait == WAIT_SQ_DRAIN
+                and not entry.early_sent)
 
     def replay_pick(self, inp):
         picks = []
@@ -432,6 +442,12 @@ class LoadQueueModel:
             return
         cfg = self.cfg
         miss_next = self.next_miss_request(inp)
+        # Last cycle's invalidation of the previous oldest load's line lets it ask again
+        lost = None
+        if self.event_line is not None and self.oldest is not None:
+            lost = self.oldest % cfg.lq
+            if self.entries[lost] is None or self.entries[lost].line != self.event_line:
+                lost = None
         picks = self.replay_pick(inp)
         # The sequencer's slot takes pipe 0 ahead of any replay, never twice running
         grant_next = bool(inp.seq_slot_req) and not self.grant
@@ -546,6 +562,10 @@ class LoadQueueModel:
 
         # Miss request handshake: a request for an entry killed in this
         # cycle still goes out, and its answer is dropped later
+        if lost is not None and self.entries[lost] is not None:
+            if self.entries[lost].early_sent:
+                self.events["early_rearmed"] += 1
+            self.entries[lost].early_sent = False
         miss = self.miss_req
         if miss is not None and inp.miss_req_ready:
             self.events["miss_accept"] += 1
@@ -553,8 +573,11 @@ class LoadQueueModel:
                 self.events["miss_accept_oldest"] += 1
             if miss["idx"] in killed:
                 self.events["miss_accept_killed"] += 1
-            else:
+            elif start_state.get(miss["idx"]) == "needs_request":
                 self.entries[miss["idx"]].state = "awaiting_answer"
+            else:
+                self.entries[miss["idx"]].early_sent = True
+                self.events["early_request"] += 1
         self.miss_req = miss_next
 
         # Replay pick
@@ -692,6 +715,7 @@ class LoadQueueModel:
         entry.mask, entry.fwd_valid, entry.fwd_sq_ptr = upd.mask, upd.fwd_valid, upd.fwd_sq_ptr
         entry.executed = upd.outcome == LD_DONE
         entry.recheck = False
+        entry.early_sent = False
         if upd.outcome in (LD_DONE, LD_FAULT):
             entry.state = "completed"
         elif upd.outcome == LD_REPLAY and upd.wait == WAIT_SQ_DRAIN:

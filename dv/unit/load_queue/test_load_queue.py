@@ -64,12 +64,14 @@ async def expect_request(bench, idx, cycles):
 
 
 async def expect_quiet(bench, idx, cycles):
-    """idx neither replays nor asks for an MSHR for some cycles."""
+    """idx neither replays nor asks for an MSHR for some cycles. The oldest
+    load asleep on a drain asks for its line, which the model checks."""
     for _ in range(cycles):
         await bench.step()
         if replayed(bench, idx):
             bench.fail(f"entry {idx} replayed while asleep")
-        if bench.obs["miss_valid"] and bench.obs["miss_idx"] == idx:
+        early = bench.model.entries[idx].wait == WAIT_SQ_DRAIN
+        if bench.obs["miss_valid"] and bench.obs["miss_idx"] == idx and not early:
             bench.fail(f"entry {idx} asked for an MSHR while asleep")
 
 
@@ -596,6 +598,85 @@ async def test_drain_wait_full_sq(dut):
     await expect_quiet(bench, load, 3)
     bench.sq_head = CFG.sq
     await expect_replay(bench, load, 3)
+    await drain(bench)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_early_request_on_drain(dut):
+    """The oldest load asleep on a store's drain asks once for its line and
+    ignores the answer, and asks again after an invalidation of the line. A
+    younger one asks only once it is the oldest, and a new pass that sleeps
+    on a drain again asks again."""
+    bench = await start(dut, 909, quiet_knobs())
+    done = dict(outcome=LD_DONE)
+    ppn, va = address(0x812, 0x35)
+    line = (ppn << 6) | ((va >> 6) & 0x3F)
+    drain_sleep = dict(outcome=LD_SLEEP, wait=WAIT_SQ_DRAIN, wait_sq_ptr=bench.sq_ptr(0), ppn=ppn,
+                       va=va, size=3, mask=0xFF)
+
+    # The oldest load asks two cycles after its sleep is written, flagged oldest
+    load, = await alloc(bench, ["store", "load"])
+    await issue(bench, load, [drain_sleep, done])
+    await expect_request(bench, load, 2)
+    if (bench.obs["miss_line"], bench.obs["miss_oldest"]) != (line, 1):
+        bench.fail(f"early request {bench.obs} does not name the line as the oldest")
+    bench.answer_plan[load] = (MISS_MSHR, 2)
+    bench.pending["miss_ready"] = 1
+    await bench.step()
+    await expect_quiet(bench, load, 8)
+    if bench.state(load) != "sleeping" or bench.obs["miss_valid"]:
+        bench.fail("the answer to the early request moved the load, or it asked twice")
+
+    # A downgrade of the line changes nothing, an invalidation lets it ask again
+    bench.pending["line_event"] = (line, 0)
+    for _ in range(5):
+        await bench.step()
+        if bench.obs["miss_valid"]:
+            bench.fail("a downgrade of the line made the load ask again")
+    bench.pending["line_event"] = (line, 1)
+    await bench.run_until(lambda: bench.obs["miss_valid"] and bench.obs["miss_idx"] == load, 4,
+                          "a new early request after the line was invalidated")
+    bench.answer_plan[load] = (MISS_MSHR, 1)
+    bench.pending["miss_ready"] = 1
+    await bench.step()
+    await expect_quiet(bench, load, 4)
+    if bench.obs["miss_valid"]:
+        bench.fail("the load asked a third time")
+    bench.sq_head = 1
+    await expect_replay(bench, load, 3)
+    await bench.run(4)
+
+    # A younger load on a drain waits behind an older sleeper, then asks
+    older_load, younger = await alloc(bench, ["store", "store", "load", "load"])
+    await issue(bench, older_load, [dict(outcome=LD_SLEEP, wait=WAIT_STD,
+                                         wait_sq_ptr=bench.sq_ptr(1)), done])
+    await issue(bench, younger, [dict(drain_sleep, wait_sq_ptr=bench.sq_ptr(1)),
+                                 dict(drain_sleep, wait_sq_ptr=bench.sq_ptr(2)), done])
+    for _ in range(6):
+        await bench.step()
+        if bench.obs["miss_valid"]:
+            bench.fail("a load that is not the oldest asked for its line while asleep")
+    bench.sq_valid[1] = 1
+    await expect_replay(bench, older_load, 3)
+    await bench.run_until(lambda: bench.obs["miss_valid"] and bench.obs["miss_idx"] == younger,
+                          10, "the early request of the new oldest load")
+    bench.answer_plan[younger] = (MISS_PRESENT, 0)
+    bench.pending["miss_ready"] = 1
+    await bench.step()
+    await expect_quiet(bench, younger, 6)
+
+    # Its next pass sleeps on a drain again and asks again
+    bench.sq_head = 2
+    await expect_replay(bench, younger, 3)
+    await bench.run_until(lambda: bench.obs["miss_valid"] and bench.obs["miss_idx"] == younger,
+                          10, "the early request of the second pass")
+    bench.answer_plan[younger] = (MISS_FULL, 0)
+    bench.pending["miss_ready"] = 1
+    await bench.step()
+    await expect_quiet(bench, younger, 4)
+    bench.sq_head = 3
+    await expect_replay(bench, younger, 3)
+    require_events(bench, ["early_request", "early_rearmed", "answer_ignored"])
     await drain(bench)
 
 
