@@ -79,6 +79,7 @@ module mfl_store_set
   logic [ ALLOC_LANES-1:0]                 lane_store;
   logic [ ALLOC_LANES-1:0][SSIT_IDX_W-1:0] lane_ssit_idx;
   logic [ ALLOC_LANES-1:0]                 lane_known;
+  logic [ ALLOC_LANES-1:0]                 lane_in_pair;
   logic [SSIT_ENTRIES-1:0]                 ssit_valid_r;
 
   always_comb begin
@@ -86,7 +87,7 @@ module mfl_store_set
       lane_load[lane]     = i_lq_alloc_valid[lane] && i_alloc_kind[lane] == UOP_LOAD;
       lane_store[lane]    = i_sq_alloc_valid[lane] && i_alloc_kind[lane] == UOP_STA;
       lane_ssit_idx[lane] = ssit_index(i_alloc_pc[lane]);
-      lane_known[lane]    = ssit_valid_r[lane_ssit_idx[lane]];
+      lane_known[lane]    = ssit_valid_r[lane_ssit_idx[lane]] || lane_in_pair[lane];
     end
   end
 
@@ -153,10 +154,49 @@ module mfl_store_set
   logic         [ALLOC_LANES-1:0]            wr_store_left_r;
   logic         [ALLOC_LANES-1:0]            wr_load;
   logic         [ALLOC_LANES-1:0]            wr_store;
+  logic         [ALLOC_LANES-1:0]            wr_load_left_nxt;
+  logic         [ALLOC_LANES-1:0]            wr_store_left_nxt;
 
   logic         [ALLOC_LANES-1:0][ROW_W-1:0] ram_rd_data;
 
-  assign port_free = ~(lane_load | lane_store);
+  // LANE TO COPY ROTATION
+  // Lane l reads copy (l + rot) mod 4. Lane 0 is idle least often, since an
+  // STD there needs its STA at the end of the previous group, and lane 3 most
+  // often, since short groups leave it empty. The rotation puts the lowest
+  // copy that training still has to write under lane 3. It comes from a
+  // flop, so the late allocation valids reach no address select.
+  localparam int LANE_W = $clog2(ALLOC_LANES);
+
+  logic [     LANE_W-1:0] rot_r;
+  logic [     LANE_W-1:0] rot_nxt;
+  logic [     LANE_W-1:0] s1_rot_r;
+  logic [ALLOC_LANES-1:0] copy_busy;
+  logic [ALLOC_LANES-1:0] wr_left_nxt;
+
+  always_comb begin
+    for (int copy = 0; copy < ALLOC_LANES; copy++) begin
+      copy_busy[copy] = lane_load[LANE_W'(copy)-rot_r] || lane_store[LANE_W'(copy)-rot_r];
+    end
+  end
+
+  assign port_free = ~copy_busy;
+
+  always_comb begin
+    rot_nxt = rot_r;
+    for (int copy = ALLOC_LANES - 1; copy >= 0; copy--) begin
+      if (wr_left_nxt[copy]) begin
+        rot_nxt = LANE_W'(copy) + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rot_r <= '0;
+    end else begin
+      rot_r <= rot_nxt;
+    end
+  end
   assign train_same_row = train_load_idx_r[SSIT_IDX_W-1:SLOT_W] ==
       train_store_idx_r[SSIT_IDX_W-1:SLOT_W];
 
@@ -208,6 +248,17 @@ module mfl_store_set
       wr_store[copy] = train_state_r == TRAIN_WRITE && port_free[copy] &&
           !wr_load_left_r[copy] && wr_store_left_r[copy];
     end
+  end
+
+  always_comb begin
+    if (train_state_r == TRAIN_MERGE) begin
+      wr_load_left_nxt  = '1;
+      wr_store_left_nxt = train_same_row ? '0 : '1;
+    end else begin
+      wr_load_left_nxt  = wr_load_left_r & ~wr_load;
+      wr_store_left_nxt = wr_store_left_r & ~wr_store;
+    end
+    wr_left_nxt = train_state_nxt == TRAIN_WRITE ? wr_load_left_nxt | wr_store_left_nxt : '0;
   end
 
   assign train_done = train_state_r == TRAIN_WRITE &&
@@ -325,6 +376,24 @@ module mfl_store_set
     store_row_nxt[store_slot*SSID_W+:SSID_W] = merged_id;
   end
 
+  // From the merge cycle until the last copy is written, a lookup of either
+  // index of the pair takes the merged id from this register, so a load
+  // allocated right after its ordering flush is already held.
+  logic [SSID_W-1:0] merged_id_r;
+
+  always_comb begin
+    for (int lane = 0; lane < ALLOC_LANES; lane++) begin
+      lane_in_pair[lane] = (train_state_r == TRAIN_MERGE || train_state_r == TRAIN_WRITE) &&
+          (lane_ssit_idx[lane] == train_load_idx_r || lane_ssit_idx[lane] == train_store_idx_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (train_state_r == TRAIN_MERGE) begin
+      merged_id_r <= merged_id;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (train_start) begin
       train_load_idx_r  <= start_load_idx;
@@ -354,18 +423,13 @@ module mfl_store_set
       load_rd_need_r  <= load_rd_need_r && !load_rd;
       store_rd_need_r <= store_rd_need_r && !store_rd;
     end
-    if (train_state_r == TRAIN_MERGE) begin
-      wr_load_left_r  <= '1;
-      wr_store_left_r <= train_same_row ? '0 : '1;
-    end else begin
-      wr_load_left_r  <= wr_load_left_r & ~wr_load;
-      wr_store_left_r <= wr_store_left_r & ~wr_store;
-    end
+    wr_load_left_r  <= wr_load_left_nxt;
+    wr_store_left_r <= wr_store_left_nxt;
   end
 
   // SSIT VALID BITS
-  // Both entries become valid when the last copy is written, so no lookup
-  // finds a valid bit with an id that its copy does not hold yet.
+  // Both entries become valid when the last copy is written. Until then the
+  // pair's lookups are covered by the merged id above.
   logic [CLEAR_PERIOD_W-1:0] clear_count_r;
   logic                      clear_now;
 
@@ -401,7 +465,7 @@ module mfl_store_set
       ram_we[copy] = wr_load[copy] || wr_store[copy];
       ram_wr_data[copy] = wr_load[copy] ? load_row_r : store_row_r;
       if (!port_free[copy]) begin
-        ram_addr[copy] = lane_ssit_idx[copy][SSIT_IDX_W-1:SLOT_W];
+        ram_addr[copy] = lane_ssit_idx[LANE_W'(copy)-rot_r][SSIT_IDX_W-1:SLOT_W];
       end else if (store_rd_copy[copy] || wr_store[copy]) begin
         ram_addr[copy] = train_store_idx_r[SSIT_IDX_W-1:SLOT_W];
       end else begin
@@ -430,6 +494,7 @@ module mfl_store_set
   logic [ALLOC_LANES-1:0]               s1_load_r;
   logic [ALLOC_LANES-1:0]               s1_store_r;
   logic [ALLOC_LANES-1:0][  SLOT_W-1:0] s1_slot_r;
+  logic [ALLOC_LANES-1:0]               s1_in_pair_r;
   logic [ALLOC_LANES-1:0][LQ_PTR_W-1:0] s1_lq_ptr_r;
   logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] s1_sq_ptr_r;
   logic                                 flush_r;
@@ -448,8 +513,10 @@ module mfl_store_set
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < ALLOC_LANES; lane++) begin
-      s1_slot_r[lane] <= lane_ssit_idx[lane][SLOT_W-1:0];
+      s1_slot_r[lane]    <= lane_ssit_idx[lane][SLOT_W-1:0];
+      s1_in_pair_r[lane] <= lane_in_pair[lane];
     end
+    s1_rot_r    <= rot_r;
     s1_lq_ptr_r <= i_lq_alloc_ptr;
     s1_sq_ptr_r <= i_sq_alloc_ptr;
   end
@@ -471,9 +538,10 @@ module mfl_store_set
 
   always_comb begin
     for (int lane = 0; lane < ALLOC_LANES; lane++) begin
-      s1_id[lane]      = slot_id(ram_rd_data[lane], s1_slot_r[lane]);
+      s1_id[lane] = s1_in_pair_r[lane] ? merged_id_r :
+          slot_id(ram_rd_data[LANE_W'(lane)+s1_rot_r], s1_slot_r[lane]);
       seen_valid[lane] = lfst_valid_r[s1_id[lane]];
-      seen_ptr[lane]   = lfst_ptr_r[s1_id[lane]];
+      seen_ptr[lane] = lfst_ptr_r[s1_id[lane]];
       for (int earlier = 0; earlier < lane; earlier++) begin
         if (s1_store[earlier] && s1_id[earlier] == s1_id[lane]) begin
           seen_valid[lane] = 1'b1;

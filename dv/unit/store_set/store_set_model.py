@@ -60,6 +60,8 @@ class StoreSetModel:
         self.flush_before = False
         self.dropped_trains = 0
         self.blocked_cycles = 0
+        self.pair_lookups = 0
+        self.rot = 0  # lane l reads copy (l + rot) mod 4
         self.trains = 0
         self.merges = []
         self.bypasses = 0
@@ -72,6 +74,16 @@ class StoreSetModel:
             return False
         return self.cycle - train["start"] - 1 >= TRAIN_WAIT_LIMIT
 
+    def in_pair(self, index):
+        """From its merge cycle until its last write, a training answers
+        lookups of its two indices with the merged id."""
+        train = self.train
+        return (train is not None and train["phase"] in ("merge", "write")
+                and index in (train["load"], train["store"]))
+
+    def known(self, index):
+        return index in self.valid or self.in_pair(index)
+
     def lane_uses(self, inputs, lane):
         kind = inputs["alloc_kind"][lane]
         load = inputs["lq_alloc_valid"][lane] and kind == LOAD
@@ -82,7 +94,7 @@ class StoreSetModel:
         hold = []
         for lane in range(ALLOC_LANES):
             load, _ = self.lane_uses(inputs, lane)
-            hold.append(int(load and ssit_index(inputs["alloc_pc"][lane]) in self.valid))
+            hold.append(int(load and self.known(ssit_index(inputs["alloc_pc"][lane]))))
         out = {"alloc_hold": hold, "alloc_block": int(self.block())}
         presented = self.presented or {}
         out["ld_pred"] = presented.get("ld_pred", [None] * ALLOC_LANES)
@@ -108,6 +120,9 @@ class StoreSetModel:
             for lane, (kind, ssid, lq_pos, sq_pos) in enumerate(self.pending):
                 if kind is None:
                     continue
+                if isinstance(ssid, dict):
+                    ssid = ssid["ssid"]
+                    self.pair_lookups += 1
                 prev = view.get(ssid)
                 if ssid in lfst_writes:
                     self.bypasses += 1
@@ -125,8 +140,11 @@ class StoreSetModel:
             for lane in range(ALLOC_LANES):
                 load, store = self.lane_uses(inputs, lane)
                 index = ssit_index(inputs["alloc_pc"][lane])
-                if (load or store) and index in self.valid:
-                    group.append((LOAD if load else STA, self.ids[lane][index],
+                if (load or store) and self.known(index):
+                    # The merged id is taken in the next cycle, once the merge has run
+                    copy = (lane + self.rot) % ALLOC_LANES
+                    ssid = self.train if self.in_pair(index) else self.ids[copy][index]
+                    group.append((LOAD if load else STA, ssid,
                                   inputs["lq_alloc_pos"][lane], inputs["sq_alloc_pos"][lane]))
                 else:
                     group.append((None, None, None, None))
@@ -143,7 +161,8 @@ class StoreSetModel:
 
         # Training. Reads and writes use only the copies whose lane allocates no
         # LOAD or STA in this cycle, lowest copy first.
-        idle = [lane for lane in range(ALLOC_LANES) if not any(self.lane_uses(inputs, lane))]
+        idle = [copy for copy in range(ALLOC_LANES)
+                if not any(self.lane_uses(inputs, (copy - self.rot) % ALLOC_LANES))]
         done = None
         starting = self.train is None and (self.waiting is not None or inputs["train_valid"])
         train = self.train
@@ -185,6 +204,12 @@ class StoreSetModel:
                 if not train["write_load"] and not train["write_store"]:
                     done = train
                     self.train = None
+
+        # The lowest copy still to be written goes under lane 3 next cycle.
+        if self.train is not None and self.train["phase"] == "write":
+            left = self.train["write_load"] | self.train["write_store"]
+            if left:
+                self.rot = (min(left) + 1) % ALLOC_LANES
 
         # Requests: one waits in the buffer while a pair trains, others drop.
         direct = starting and self.waiting is None

@@ -208,6 +208,7 @@ class Harness:
         self.cover["bypass inside the group"] = self.model.bypasses
         self.cover["training dropped"] = self.model.dropped_trains
         self.cover["blocked cycle"] = self.model.blocked_cycles
+        self.cover["pair lookup"] = self.model.pair_lookups
         for item in needed:
             assert self.cover[item] > 0, f"stimulus never reached: {item}"
         self.dut._log.info("compared %d port values over %d cycles; %s", self.checks,
@@ -397,8 +398,9 @@ async def training_cases(dut):
             blocked += got["alloc_block"]
             held.append(got["alloc_hold"][lane])
         expect(blocked == 0, f"training {load_idx:#x}/{store_idx:#x} blocked {blocked} cycles")
-        expect(held[:3] == [0, 0, 0] and held[-1] == 1,
-               f"training {load_idx:#x}/{store_idx:#x}: holds {held}")
+        # Reads in the cycle after the request, merge in the next, and the
+        # pair is looked up with the merged id from the merge cycle on.
+        expect(held == [0, 1, 1, 1, 1, 1, 1], f"training {load_idx:#x}/{store_idx:#x}: holds {held}")
     expect(h.model.ids[0][LOAD_A] == STORE_A & 0x3F and h.model.ids[0][LOAD_B] == STORE_B & 0x3F,
            "model did not take new ids from the store index")
     # An existing id: a new load PC joins the set of STORE_B.
@@ -446,9 +448,9 @@ async def training_cases(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def training_on_idle_copies(dut):
     """Training that meets allocation on some lanes: the rows are read and
-    written on the idle copies one cycle at a time, a set that changes id is
-    seen with the old id on a copy not yet written, and no allocation cycle
-    is lost."""
+    written on the idle copies one cycle at a time, lookups of the pair take
+    the merged id before their copy is written, and no allocation cycle is
+    lost."""
     h = Harness(dut)
     await h.start()
     s = Script(h)
@@ -476,8 +478,9 @@ async def training_on_idle_copies(dut):
             if got["pred_valid"][lane] and got["pred_store_valid"][lane]:
                 seen[got["pred_sq_ptr"][lane]] += 1
     expect(h.model.train is None, "training on one idle copy a cycle did not finish")
+    # The old id before the merge cycle, the merged one from it on
     expect(seen[sq_ptr(stores[0])] and seen[sq_ptr(stores[2])],
-           f"predictions during the writes did not show both ids: {dict(seen)}")
+           f"predictions during training did not show both ids: {dict(seen)}")
     # Loads of LOAD_B on every lane now find STORE_A's set.
     inputs = s.inputs()
     store = s.alloc(inputs, [(STA, pc_for(STORE_A)), (STD, 0)])
@@ -490,7 +493,7 @@ async def training_on_idle_copies(dut):
         got = await h.cycle()
         expect(got["pred_store_valid"][lane] == 1 and got["pred_sq_ptr"][lane] == sq_ptr(store[0]),
                f"lane {lane} load not predicted on the merged set")
-    h.finish(200)
+    h.finish(200, needed=("pair lookup",))
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
