@@ -96,8 +96,8 @@ module mfl_store_set
   // TRAINING
   // A request trains one pair at a time: both rows are read, the id is merged,
   // and the new rows are written to every copy. Each read and write uses a copy
-  // whose allocation lane carries no LOAD or STA in that cycle, so training
-  // costs no allocation cycles unless a step has waited TRAIN_WAIT_LIMIT cycles.
+  // that no allocation lane reads in that cycle, so training costs no
+  // allocation cycles unless a step has waited TRAIN_WAIT_LIMIT cycles.
   localparam int TRAIN_WAIT_LIMIT = 32;
   localparam int AGE_W = $clog2(TRAIN_WAIT_LIMIT + 1);
 
@@ -197,6 +197,8 @@ module mfl_store_set
       rot_r <= rot_nxt;
     end
   end
+
+  // PAIR IN TRAINING
   assign train_same_row = train_load_idx_r[SSIT_IDX_W-1:SLOT_W] ==
       train_store_idx_r[SSIT_IDX_W-1:SLOT_W];
 
