@@ -6,6 +6,7 @@ SSIT_ENTRIES = 1024
 SSIT_IDX_W = 10
 SSID_W = 6
 ROW_SLOTS = 4
+TRAIN_WAIT_LIMIT = 32  # cycles a training step waits for idle copies before it blocks allocation
 
 
 def ssit_index(pc):
@@ -42,7 +43,7 @@ class StoreSetModel:
 
     def __init__(self, clear_period_w):
         self.clear_period = 1 << clear_period_w
-        self.ids = {}
+        self.ids = [{} for _ in range(ALLOC_LANES)]  # id per SSIT index, one table per RAM copy
         self.reset()
 
     # RESET
@@ -55,17 +56,33 @@ class StoreSetModel:
         self.pending = None  # group allocated in the previous cycle
         self.presented = None  # predictions and links on the outputs now
         self.train = None
+        self.waiting = None  # request buffered behind the training
         self.flush_before = False
         self.dropped_trains = 0
+        self.blocked_cycles = 0
+        self.pair_lookups = 0
+        self.rot = 0  # lane l reads copy (l + rot) mod 4
         self.trains = 0
         self.merges = []
         self.bypasses = 0
 
     # OUTPUTS OF THE CURRENT CYCLE
     def block(self):
-        if self.train is None:
+        """Allocation is blocked while a read or write step has waited its limit."""
+        train = self.train
+        if train is None or train["phase"] not in ("read", "write"):
             return False
-        return 1 <= self.cycle - self.train["start"] <= self.train["length"]
+        return self.cycle - train["start"] - 1 >= TRAIN_WAIT_LIMIT
+
+    def in_pair(self, index):
+        """From its merge cycle until its last write, a training answers
+        lookups of its two indices with the merged id."""
+        train = self.train
+        return (train is not None and train["phase"] in ("merge", "write")
+                and index in (train["load"], train["store"]))
+
+    def known(self, index):
+        return index in self.valid or self.in_pair(index)
 
     def lane_uses(self, inputs, lane):
         kind = inputs["alloc_kind"][lane]
@@ -77,7 +94,7 @@ class StoreSetModel:
         hold = []
         for lane in range(ALLOC_LANES):
             load, _ = self.lane_uses(inputs, lane)
-            hold.append(int(load and ssit_index(inputs["alloc_pc"][lane]) in self.valid))
+            hold.append(int(load and self.known(ssit_index(inputs["alloc_pc"][lane]))))
         out = {"alloc_hold": hold, "alloc_block": int(self.block())}
         presented = self.presented or {}
         out["ld_pred"] = presented.get("ld_pred", [None] * ALLOC_LANES)
@@ -86,6 +103,8 @@ class StoreSetModel:
 
     # ADVANCE ONE CLOCK
     def step(self, inputs):
+        if self.block():
+            self.blocked_cycles += 1
         assert not (self.block() and (any(inputs["lq_alloc_valid"]) or
                                       any(inputs["sq_alloc_valid"]))), \
             "stimulus allocated while training blocks allocation"
@@ -101,6 +120,9 @@ class StoreSetModel:
             for lane, (kind, ssid, lq_pos, sq_pos) in enumerate(self.pending):
                 if kind is None:
                     continue
+                if isinstance(ssid, dict):
+                    ssid = ssid["ssid"]
+                    self.pair_lookups += 1
                 prev = view.get(ssid)
                 if ssid in lfst_writes:
                     self.bypasses += 1
@@ -118,8 +140,11 @@ class StoreSetModel:
             for lane in range(ALLOC_LANES):
                 load, store = self.lane_uses(inputs, lane)
                 index = ssit_index(inputs["alloc_pc"][lane])
-                if (load or store) and index in self.valid:
-                    group.append((LOAD if load else STA, self.ids[index],
+                if (load or store) and self.known(index):
+                    # The merged id is taken in the next cycle, once the merge has run
+                    copy = (lane + self.rot) % ALLOC_LANES
+                    ssid = self.train if self.in_pair(index) else self.ids[copy][index]
+                    group.append((LOAD if load else STA, ssid,
                                   inputs["lq_alloc_pos"][lane], inputs["sq_alloc_pos"][lane]))
                 else:
                     group.append((None, None, None, None))
@@ -134,36 +159,81 @@ class StoreSetModel:
                 del self.lfst[ssid]
         self.lfst.update(lfst_writes)
 
-        # Training: accepted only while no training runs, merged two cycles
-        # after the request with the valid bits of that cycle.
-        merge = None
-        if self.train is not None and self.cycle - self.train["start"] == 2:
-            merge = self.train
-        if inputs["train_valid"]:
-            if self.block():
-                self.dropped_trains += 1
+        # Training. Reads and writes use only the copies whose lane allocates no
+        # LOAD or STA in this cycle, lowest copy first.
+        idle = [copy for copy in range(ALLOC_LANES)
+                if not any(self.lane_uses(inputs, (copy - self.rot) % ALLOC_LANES))]
+        done = None
+        starting = self.train is None and (self.waiting is not None or inputs["train_valid"])
+        train = self.train
+        if train is not None:
+            if train["phase"] == "read":
+                free = list(idle)
+                if train["load_need"] and free:
+                    train["read_copy"] = free.pop(0)
+                    train["load_need"] = False
+                if train["store_need"] and free:
+                    free.pop(0)
+                    train["store_need"] = False
+                if not train["load_need"] and not train["store_need"]:
+                    train["phase"] = "merge"
+            elif train["phase"] == "merge":
+                load_idx, store_idx = train["load"], train["store"]
+                ids = self.ids[train["read_copy"]]
+                known = [i for i in (load_idx, store_idx) if i in valid_now]
+                if len(known) == 2:
+                    ssid = min(ids[load_idx], ids[store_idx])
+                elif known:
+                    ssid = ids[known[0]]
+                else:
+                    ssid = store_idx & ((1 << SSID_W) - 1)
+                train["ssid"] = ssid
+                train["write_load"] = set(range(ALLOC_LANES))
+                train["write_store"] = set() if train["same_row"] else set(range(ALLOC_LANES))
+                train["phase"] = "write"
             else:
-                load_idx = inputs["train_load_ssit_idx"]
-                store_idx = inputs["train_store_ssit_idx"]
-                length = 2 if ssit_row(load_idx) == ssit_row(store_idx) else 3
-                self.train = {"start": self.cycle, "length": length,
-                              "load": load_idx, "store": store_idx}
-                self.trains += 1
+                for copy in idle:
+                    if copy in train["write_load"]:
+                        train["write_load"].discard(copy)
+                        self.ids[copy][train["load"]] = train["ssid"]
+                        if train["same_row"]:
+                            self.ids[copy][train["store"]] = train["ssid"]
+                    elif copy in train["write_store"]:
+                        train["write_store"].discard(copy)
+                        self.ids[copy][train["store"]] = train["ssid"]
+                if not train["write_load"] and not train["write_store"]:
+                    done = train
+                    self.train = None
+
+        # The lowest copy still to be written goes under lane 3 next cycle.
+        if self.train is not None and self.train["phase"] == "write":
+            left = self.train["write_load"] | self.train["write_store"]
+            if left:
+                self.rot = (min(left) + 1) % ALLOC_LANES
+
+        # Requests: one waits in the buffer while a pair trains, others drop.
+        direct = starting and self.waiting is None
+        request = (inputs["train_valid"], inputs["train_load_ssit_idx"], inputs["train_store_ssit_idx"])
+        if starting:
+            load_idx, store_idx = (request[1], request[2]) if direct else self.waiting
+            self.waiting = None
+            same_row = ssit_row(load_idx) == ssit_row(store_idx)
+            self.train = {"start": self.cycle, "phase": "read", "load": load_idx, "store": store_idx,
+                          "same_row": same_row, "load_need": True, "store_need": not same_row}
+            self.trains += 1
+        if request[0] and not direct:
+            if self.waiting is None:
+                self.waiting = (request[1], request[2])
+            else:
+                self.dropped_trains += 1
+
+        # Valid bits: the periodic clear, and a training's pair once its last
+        # copy is written, which wins over the clear.
         if self.cycle % self.clear_period == self.clear_period - 1:
             self.valid = set()
-        if merge is not None:
-            load_idx, store_idx = merge["load"], merge["store"]
-            known = [i for i in (load_idx, store_idx) if i in valid_now]
-            if len(known) == 2:
-                ssid = min(self.ids[load_idx], self.ids[store_idx])
-            elif known:
-                ssid = self.ids[known[0]]
-            else:
-                ssid = store_idx & ((1 << SSID_W) - 1)
-            self.ids[load_idx] = ssid
-            self.ids[store_idx] = ssid
-            self.valid |= {load_idx, store_idx}
-            self.merges.append((load_idx, store_idx, ssid))
+        if done is not None:
+            self.valid |= {done["load"], done["store"]}
+            self.merges.append((done["load"], done["store"], done["ssid"]))
 
         self.pending = group
         self.presented = presented
