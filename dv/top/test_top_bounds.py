@@ -31,8 +31,6 @@ NEVER = 1 << 40
 # must still miss the bound; a pass is reported as an error, so the list is
 # kept current.
 KNOWN_ISSUES = {
-    ("oldest_load_partial_cover_full_csb", "large"): "the covering store waits for a free store-buffer entry",
-    ("oldest_load_partial_cover_full_csb", "small"): "the covering store waits for a free store-buffer entry",
 }
 
 
