@@ -108,9 +108,20 @@ condition ends. The bit of a free entry carries no meaning. The LSU's own
 replays obey the same bits. A hold changes only when a load runs, never its
 value.
 
-The predictor learns from ordering flushes. Training may take the allocation
-port for up to three cycles, during which both free counts read zero. An
-ordering flush requested while training runs is not learned.
+The predictor learns from the ordering flushes that a store's address
+causes. Training uses the predictor's RAMs only in cycles that allocation
+leaves free. A load of the trained pair that is allocated after the ordering
+flush is held on its new prediction, unless its training waited behind an
+earlier one. If a training step finds no free RAM for 32 cycles, both free
+counts read zero while it completes: at most three cycles for one training
+and never more than two in a row. While one ordering flush is learned one
+more waits, and a third that arrives meanwhile is not learned.
+
+While the oldest unfinished load waits for an older store that covers it in
+part to leave the SQ, the LSU asks once for the load's line. If the line is
+not in the L1, a read for it is sent on A, and its CompAck waits as for the
+oldest load's own miss. If a probe or an eviction invalidates the line while
+the load still waits, the LSU asks again.
 
 Load issue and results
 ----------------------
@@ -576,6 +587,8 @@ Load and an older store at the same page       The load returns memory. Only the
 offset on another physical page                replays once when another older store also matches
                                                the page offset, or when the two VAs agree in bits
                                                19:12.
+Oldest load partly covered by a store that     The load waits for the store to leave the SQ and
+waits for a full store buffer                  asks for its line meanwhile.
 Load younger than a pending FENCE, AMO, LR     The load is held and reads memory only after the
 or SC                                          barrier completes, so it sees the AMO's or SC's
                                                write and every older store.

@@ -243,12 +243,12 @@ The predictor holds a load until the stores it collided with before have
 resolved. The SSIT maps ``ssit_index(pc)`` to a 6-bit store-set id, and the
 LFST maps each of the 64 ids to the SQ pointer of the set's last allocated
 store. Only LOAD and STA lanes take part. The SSIT ids sit in four copies,
-one per allocation lane, each a ``mfl_ram_1rw`` of 256 rows of four ids
-(fakeram7_256x32). The 1,024 SSIT valid bits and the LFST are flops, so the
+each a ``mfl_ram_1rw`` of 256 rows of four ids (fakeram7_256x32), and lane l
+reads copy (l + rot) mod 4. The 1,024 SSIT valid bits and the LFST are flops, so the
 periodic clear of the valid bits takes one cycle, at the end of every 2^20-th
 cycle after reset (``SSIT_CLEAR_PERIOD_W``).
 
-In allocation cycle A each lane reads its PC's row from its own copy, and
+In allocation cycle A each lane reads its PC's row from its copy, and
 ``ss_alloc_hold`` is the valid bit of each LOAD lane's PC. In A+1 the LFST is
 read and written in lane order, so a load after a store of its set in one
 group sees that store. In A+2 the predictions go to the LQ and the links to
@@ -260,11 +260,31 @@ clears every LFST entry at or beyond the new SQ tail.
 Every violation from a store search trains the SSIT indices of the load and
 the store to one id: a new one (the store's index modulo 64) if neither has
 a valid entry, the existing one if one has, and the smaller if both have.
-Training reads both rows and writes every copy, which may change two rows of
-a one-port RAM. It owns the RAM port for two or three cycles, and
-``ss_alloc_block`` is high in exactly those cycles, which force both free
-counts to zero. A request that arrives during training is dropped, and the
-pair trains on a later violation.
+Training reads both rows, merges the id and writes the two new rows to every
+copy. It uses a copy only in a cycle in which no allocation lane reads it.
+
+=====  ==================================================================
+Step   Work
+=====  ==================================================================
+Read   From the cycle after the request. The load row is read from the
+       lowest idle copy and the store row from the next, in one cycle or
+       two. A row read earlier is kept in a register.
+Merge  The cycle after the last read. The id is merged with this cycle's
+       valid bits and the new rows and the id are registered.
+Write  Each idle copy writes the load row, and the store row in a later
+       cycle when the rows differ. Both valid bits are set when the last
+       copy is written, which wins over a clear at the same edge.
+=====  ==================================================================
+
+From the merge cycle until the last write, a lookup of either index of the
+pair is held and takes the merged id from its register. A flush cycle
+allocates nothing, so the merge comes no later than the cycle after the
+ordering flush when no other training runs. The rotation ``rot`` (a flop)
+puts the lowest copy still to be written under lane 3, which short groups
+leave idle most often. A step that has waited 32 cycles raises
+``ss_alloc_block``, which zeroes both free counts, so the read takes one
+blocked cycle and the writes at most two. A request that arrives during
+training waits in a one-entry buffer, and one that finds it full is dropped.
 
 Each SQ entry keeps its link to the older store of its set and two readiness
 flops, updated every cycle. The address chain is set when the entry has its
@@ -297,6 +317,14 @@ from the next state.
 
 The LQ drives ``lq_oldest_valid`` and ``lq_oldest_ptr`` from flops: the
 oldest unfinished load, whose miss requests are flagged oldest.
+
+The oldest unfinished load asleep on WAIT_SQ_DRAIN is a miss candidate once.
+Its request is flagged oldest and its answer is ignored, because the entry
+keeps sleeping on the store. The oldest load comes from last cycle's flops,
+so the request leaves two cycles after the sleep write at the earliest. An
+invalidating line event for its line, compared in the next cycle, lets it
+ask again, and a new pass clears the mark. When the line was already
+present, the request can delay a CSB write by an arbiter slot.
 
 L1 data cache
 -------------
@@ -491,7 +519,8 @@ Signal (source to sink)        Meaning
 ``line_event_valid``,          L1 to LQ and CSB, from C2: the line's state flop is written
 ``line_event_line``,           at the end of this cycle, to Invalid (1) or Shared (0)
 ``line_event_invalid``
-``ss_alloc_block``             store set to top, flop: training owns the SSIT port
+``ss_alloc_block``             store set to top, flop: a training step has waited 32
+                               cycles for idle SSIT copies, so both free counts read zero
 ``csb_wr_valid``,              CSB to L1: a write request, from the oldest entry when
 ``csb_wr_head``                ``csb_wr_head`` is set
 ``sq_head_kind``               SQ to sequencer, flop: kind of the head entry
