@@ -170,8 +170,12 @@ buffer line, made before its RTL. Cases that held are not listed.
      - The oldest load, partly covered by the SQ head while the CSB waits on
        MSHRs, overruns its latency bound.
      - medium
-     - None. Listed in the README's known issues.
-     - none
+     - The oldest load asleep on a drain asks for its line at once. When the
+       stores ahead of it commit after it issues, the drain alone still
+       takes longer than the bound, because the load must wait for the
+       store's drain. Listed in the README's known issues.
+     - ``dv/top/test_top_bounds.py::oldest_load_partial_cover_full_csb``,
+       ``dv/unit/load_queue::test_early_request_on_drain``
    * - 5.1
      - Younger misses reserve every other way of a set while an LR window
        keeps the last, and the oldest load to that set overruns its bound.
