@@ -370,4 +370,79 @@ module mfl_sq_driver
   assign o_shadow_head_leaves    = head_leaves;
   assign o_shadow_seq_next       = seq_next_r;
 
+  // ASSERTIONS
+  // Facts of the shadow that an induction step needs. They hold from the first
+  // reset on, and reset_seen_r is the one flop that starts from a known value.
+  logic reset_seen_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reset_seen_r <= 1'b1;
+    end
+  end
+
+  logic [SQ_PTR_W-1:0] sta_rank;
+  logic [SQ_PTR_W-1:0] std_rank;
+  logic                pointers_ok;
+  logic                slots_ok;
+  logic                rob_order_ok;
+
+  assign sta_rank = rank(head_r, sta_retire_ptr_r);
+  assign std_rank = rank(head_r, std_retire_ptr_r);
+  assign pointers_ok = occupancy <= SQ_PTR_W'(SQ_ENTRIES) && std_rank <= sta_rank &&
+      sta_rank <= occupancy && sta_rank - std_rank <= SQ_PTR_W'(1);
+
+  always_comb begin
+    slots_ok     = 1'b1;
+    rob_order_ok = 1'b1;
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      logic [SQ_PTR_W-1:0] entry_rank;
+      logic [ROB_ID_W-1:0] rob_gap;
+      logic [ROB_ID_W-1:0] stores;
+      entry_rank = rank(head_r, {wrap_r[entry], SQ_IDX_W'(entry)});
+      if (valid_r[entry] != (SQ_PTR_W'(SQ_IDX_W'(SQ_IDX_W'(entry) - head_idx)) < occupancy)) begin
+        slots_ok = 1'b0;
+      end
+      if (valid_r[entry] && (entry_rank >= occupancy ||
+          sta_retired_r[entry] != (entry_rank < sta_rank) ||
+          std_retired_r[entry] != (entry_rank < std_rank))) begin
+        slots_ok = 1'b0;
+      end
+      if ((sta_retired_r[entry] && !addr_valid_r[entry]) ||
+          (std_retired_r[entry] && !data_valid_r[entry]) ||
+          (addr_valid_r[entry] && fault_r[entry])) begin
+        slots_ok = 1'b0;
+      end
+
+      // Each store takes two or three ROB ids
+      rob_gap = rob_next_r - rob_id_r[entry];
+      stores  = ROB_ID_W'(occupancy - entry_rank);
+      if (valid_r[entry] && (rob_gap < 2 * stores || rob_gap > 3 * stores)) begin
+        rob_order_ok = 1'b0;
+      end
+      for (int other = 0; other < SQ_ENTRIES; other++) begin
+        logic [SQ_PTR_W-1:0] other_rank;
+        other_rank = rank(head_r, {wrap_r[other], SQ_IDX_W'(other)});
+        rob_gap    = rob_id_r[other] - rob_id_r[entry];
+        stores     = ROB_ID_W'(other_rank - entry_rank);
+        if (valid_r[entry] && valid_r[other] && entry_rank < other_rank &&
+            (rob_gap < 2 * stores || rob_gap > 3 * stores)) begin
+          rob_order_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Head, retire pointers and tail in order
+  a_shadow_pointers :
+  assert property (@(posedge i_clk) !reset_seen_r || pointers_ok);
+
+  // Valid slots between head and tail, retired ones below the retire pointers
+  a_shadow_slots :
+  assert property (@(posedge i_clk) !reset_seen_r || slots_ok);
+
+  // ROB ids rise along the queue
+  a_shadow_rob_order :
+  assert property (@(posedge i_clk) !reset_seen_r || rob_order_ok);
+
 endmodule
