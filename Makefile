@@ -40,10 +40,10 @@ coverage:
 	  if [ $$tests -ne 0 ]; then echo "coverage: the test suite failed"; fi; \
 	  [ $$tests -eq 0 ] && [ $$report -eq 0 ]
 
-# Bounded proofs of the SQ forwarding and of the drain to the L1, and the
+# Unbounded proofs of the SQ forwarding and of the drain to the L1, and the
 # same harnesses in Verilator with random stimulus.
 formal:
-	bash formal/run.sh
+	FORMAL_JOBS=$(JOBS) bash formal/run.sh
 
 clean:
 	rm -rf build

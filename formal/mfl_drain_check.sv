@@ -180,91 +180,91 @@ module mfl_drain_check
       .SQ_ENTRIES(SQ_ENTRIES),
       .ROB_ID_W  (ROB_ID_W)
   ) u_sq (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_alloc_valid      (alloc_valid),
-      .i_alloc_ptr        (alloc_ptr),
-      .i_alloc_lq_ptr     ('0),
-      .i_alloc_kind       (alloc_kind),
-      .i_alloc_rob_id     (alloc_rob_id),
-      .i_alloc_pc         ('0),
-      .i_link_valid       ('0),
-      .i_link_sq_ptr      ('0),
-      .i_link_prev_valid  ('0),
-      .i_link_prev_sq_ptr ('0),
-      .o_st_ready         (),
-      .i_std_alloc_valid  (std_alloc_valid),
-      .i_std_alloc_ptr    (std_alloc_ptr),
-      .o_tail_ptr         (tail_ptr),
-      .o_free             (),
-      .i_retire_valid     (retire_valid),
-      .i_retire_kind      (retire_kind),
-      .i_retire_rob_id    (retire_rob_id),
-      .i_flush_valid      (flush_valid),
-      .i_flush_rob_id     (flush_rob_id),
-      .i_sta_valid        (sta_valid),
-      .i_sta_idx          (sta_idx),
-      .i_sta_status       (sta_status),
-      .i_sta_va           (VA_W'(sta_dword)),
-      .i_sta_size         (SIZE_D),
-      .i_sta_dword        (sta_dword),
-      .i_sta_mask         (sta_mask),
-      .i_sta_cause        (EXC_STORE_ACCESS),
-      .i_sta_amo_func     (AMO_SWAP),
-      .i_sta_dest         ('0),
-      .i_sta_issue_sq_idx ('0),
-      .o_sta_issue_kind   (),
-      .o_sta_lq_ptr       (),
-      .o_sta_ptr          (),
-      .o_sta_ssit_idx     (),
-      .i_tlb_refill       (1'b0),
-      .o_sta_issue_ready  (),
-      .o_sta_replay_valid (),
-      .o_sta_replay_idx   (),
-      .o_sta_replay_va    (),
-      .o_sta_replay_size  (),
-      .o_sta_replay_rob_id(),
-      .o_sta_replay_kind  (),
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_alloc_valid        (alloc_valid),
+      .i_alloc_ptr          (alloc_ptr),
+      .i_alloc_lq_ptr       ('0),
+      .i_alloc_kind         (alloc_kind),
+      .i_alloc_rob_id       (alloc_rob_id),
+      .i_alloc_pc           ('0),
+      .i_link_valid         ('0),
+      .i_link_sq_ptr        ('0),
+      .i_link_prev_valid    ('0),
+      .i_link_prev_sq_ptr   ('0),
+      .o_st_ready           (),
+      .i_std_alloc_valid    (std_alloc_valid),
+      .i_std_alloc_ptr      (std_alloc_ptr),
+      .o_tail_ptr           (tail_ptr),
+      .o_free               (),
+      .i_retire_valid       (retire_valid),
+      .i_retire_kind        (retire_kind),
+      .i_retire_rob_id      (retire_rob_id),
+      .i_flush_valid        (flush_valid),
+      .i_flush_rob_id       (flush_rob_id),
+      .i_sta_valid          (sta_valid),
+      .i_sta_idx            (sta_idx),
+      .i_sta_status         (sta_status),
+      .i_sta_va             (VA_W'(sta_dword)),
+      .i_sta_size           (SIZE_D),
+      .i_sta_dword          (sta_dword),
+      .i_sta_mask           (sta_mask),
+      .i_sta_cause          (EXC_STORE_ACCESS),
+      .i_sta_amo_func       (AMO_SWAP),
+      .i_sta_dest           ('0),
+      .i_sta_issue_sq_idx   ('0),
+      .o_sta_issue_kind     (),
+      .o_sta_lq_ptr         (),
+      .o_sta_ptr            (),
+      .o_sta_ssit_idx       (),
+      .i_tlb_refill         (1'b0),
+      .o_sta_issue_ready    (),
+      .o_sta_replay_valid   (),
+      .o_sta_replay_idx     (),
+      .o_sta_replay_va      (),
+      .o_sta_replay_size    (),
+      .o_sta_replay_rob_id  (),
+      .o_sta_replay_kind    (),
       .o_sta_replay_amo_func(),
-      .o_sta_replay_dest  (),
-      .i_std_valid        (std_valid),
-      .i_std_idx          (std_idx),
-      .i_std_data         (std_data),
-      .i_search_valid     (1'b0),
-      .i_search_offset    ('0),
-      .i_search_mask      ('0),
-      .i_search_sq_ptr    ('0),
-      .o_fwd_hit          (),
-      .o_fwd_sq_ptr       (),
-      .o_fwd_cover        (),
-      .o_fwd_data_valid   (),
-      .o_fwd_ppn          (),
-      .o_fwd_data         (),
-      .o_data_valid       (),
-      .o_head_ptr         (head_ptr),
-      .o_committed_empty  (),
-      .o_sq_head_valid (),
-      .o_sq_head_kind (),
-      .o_sq_head_rob_id (),
-      .o_sq_head_pending (),
+      .o_sta_replay_dest    (),
+      .i_std_valid          (std_valid),
+      .i_std_idx            (std_idx),
+      .i_std_data           (std_data),
+      .i_search_valid       (1'b0),
+      .i_search_offset      ('0),
+      .i_search_mask        ('0),
+      .i_search_sq_ptr      ('0),
+      .o_fwd_hit            (),
+      .o_fwd_sq_ptr         (),
+      .o_fwd_cover          (),
+      .o_fwd_data_valid     (),
+      .o_fwd_ppn            (),
+      .o_fwd_data           (),
+      .o_data_valid         (),
+      .o_head_ptr           (head_ptr),
+      .o_committed_empty    (),
+      .o_sq_head_valid      (),
+      .o_sq_head_kind       (),
+      .o_sq_head_rob_id     (),
+      .o_sq_head_pending    (),
       .o_sq_head_addr_valid (),
-      .o_sq_head_fault (),
-      .o_sq_head_cause (),
-      .o_sq_head_va (),
-      .o_sq_head_dword (),
-      .o_sq_head_size (),
-      .o_sq_head_amo_func (),
-      .o_sq_head_dest (),
+      .o_sq_head_fault      (),
+      .o_sq_head_cause      (),
+      .o_sq_head_va         (),
+      .o_sq_head_dword      (),
+      .o_sq_head_size       (),
+      .o_sq_head_amo_func   (),
+      .o_sq_head_dest       (),
       .o_sq_head_data_valid (),
-      .o_sq_head_data (),
-      .i_seq_done         (1'b0),
-      .o_sq_barrier_valid (),
-      .o_sq_barrier_ptr   (),
-      .o_drain_valid      (drain_valid),
-      .o_drain_dword      (drain_dword),
-      .o_drain_mask       (drain_mask),
-      .o_drain_data       (drain_data),
-      .i_drain_ready      (drain_ready)
+      .o_sq_head_data       (),
+      .i_seq_done           (1'b0),
+      .o_sq_barrier_valid   (),
+      .o_sq_barrier_ptr     (),
+      .o_drain_valid        (drain_valid),
+      .o_drain_dword        (drain_dword),
+      .o_drain_mask         (drain_mask),
+      .o_drain_data         (drain_data),
+      .i_drain_ready        (drain_ready)
   );
 
   // STORE BUFFER
@@ -467,13 +467,213 @@ module mfl_drain_check
     if (!i_rst_n) begin
       checking_r <= 1'b0;
     end else begin
-      checking_r <= 1'b1;
+      checking_r <= u_driver.reset_seen_r;
+    end
+  end
+
+  // INVARIANTS
+  // Facts of the queues and of the shadows that the induction step needs.
+  // Store numbers are compared by their distance from the floor, which stays
+  // below the tag range.
+  mfl_sq_state_check #(.SQ_ENTRIES(SQ_ENTRIES)) u_state_check (.i_clk(i_clk));
+
+  // Store numbers
+  logic [SQ_ENTRIES-1:0][SEQ_W-1:0] entry_number;  // distance from the floor
+  logic [      TAGS-1:0][SEQ_W-1:0] pending_number;
+  logic [     SEQ_W-1:0]            next_number;
+  logic                             numbers_ok;
+
+  always_comb begin
+    next_number = SEQ_W'(shadow_seq_next - floor_r);
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      entry_number[entry] = SEQ_W'(shadow_seq[entry] - floor_r);
+    end
+    for (int tag = 0; tag < TAGS; tag++) begin
+      pending_number[tag] = SEQ_W'(pending_seq_r[tag] - floor_r);
+    end
+  end
+
+  always_comb begin
+    numbers_ok = next_number <= SEQ_W'(SEQ_WINDOW + 1);
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      logic [SQ_PTR_W-1:0] entry_rank;
+      entry_rank = {shadow_wrap[entry], SQ_IDX_W'(entry)} - shadow_head;
+      if (shadow_valid[entry] && entry_number[entry] >= next_number) begin
+        numbers_ok = 1'b0;
+      end
+      for (int lane = 0; lane < DWORD_BYTES; lane++) begin
+        if (shadow_valid[entry] && shadow_data_valid[entry] &&
+            shadow_data[entry][8*lane+:8] != {shadow_seq[entry][TAG_W-1:0], 3'(lane)}) begin
+          numbers_ok = 1'b0;
+        end
+      end
+      for (int other = 0; other < SQ_ENTRIES; other++) begin
+        logic [SQ_PTR_W-1:0] other_rank;
+        other_rank = {shadow_wrap[other], SQ_IDX_W'(other)} - shadow_head;
+        if (shadow_valid[entry] && shadow_valid[other] && entry_rank < other_rank &&
+            entry_number[entry] >= entry_number[other]) begin
+          numbers_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Pending stores
+  logic pending_ok;
+
+  always_comb begin
+    pending_ok = pending_r == '0 || pending_r[newest_tag_r];
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (pending_r[tag] && (pending_seq_r[tag][TAG_W-1:0] != TAG_W'(tag) ||
+          pending_number[tag] >= next_number ||
+          pending_number[tag] > pending_number[newest_tag_r])) begin
+        pending_ok = 1'b0;
+      end
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        if (pending_r[tag] && shadow_valid[entry] &&
+            pending_number[tag] >= entry_number[entry]) begin
+          pending_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // CSB entries of one line
+  // The states are those of the CSB's own enumeration.
+  localparam logic [1:0] CSB_STATE_OPEN = 2'd0;
+  localparam logic [1:0] CSB_STATE_CLOSED = 2'd1;
+  localparam logic [1:0] CSB_STATE_SENT = 2'd2;
+
+  logic [CSB_ENTRIES-1:0] csb_valid;
+  logic [CSB_ENTRIES-1:0] csb_behind;
+  logic                   csb_lines_ok;
+  logic                   csb_send_ok;
+
+  assign csb_valid  = u_csb.valid_r;
+  assign csb_behind = u_csb.behind_r;
+
+  always_comb begin
+    csb_lines_ok = 1'b1;
+    csb_send_ok  = (u_csb.send_sel_r & (u_csb.send_sel_r - 1'b1)) == '0;
+    for (int entry = 0; entry < CSB_ENTRIES; entry++) begin
+      logic [CSB_IDX_W-1:0] ahead;
+      ahead = u_csb.ahead_r[entry];
+      for (int other = 0; other < CSB_ENTRIES; other++) begin
+        if (other != entry && csb_valid[entry] && csb_valid[other] &&
+            u_csb.line_r[entry] == u_csb.line_r[other] &&
+            csb_behind[entry] == csb_behind[other]) begin
+          csb_lines_ok = 1'b0;
+        end
+        if (other != entry && csb_valid[entry] && csb_valid[other] &&
+            u_csb.older_r[entry][other] == u_csb.older_r[other][entry]) begin
+          csb_send_ok = 1'b0;
+        end
+      end
+      if (csb_valid[entry] && csb_behind[entry] &&
+          (!csb_valid[ahead] || csb_behind[ahead] || u_csb.state_r[ahead] == CSB_STATE_OPEN ||
+           u_csb.line_r[ahead] != u_csb.line_r[entry] ||
+           !(u_csb.state_r[entry] inside {CSB_STATE_OPEN, CSB_STATE_CLOSED}))) begin
+        csb_lines_ok = 1'b0;
+      end
+      if (sent_r[entry] != (csb_valid[entry] && u_csb.state_r[entry] == CSB_STATE_SENT)) begin
+        csb_send_ok = 1'b0;
+      end
+      if (u_csb.send_sel_r[entry] &&
+          (!csb_valid[entry] || csb_behind[entry] || u_csb.state_r[entry] != CSB_STATE_CLOSED)) begin
+        csb_send_ok = 1'b0;
+      end
+    end
+  end
+
+  // Watched byte in the CSB
+  logic [CSB_ENTRIES-1:0]            csb_watch;
+  logic [CSB_ENTRIES-1:0][      7:0] csb_byte;
+  logic [CSB_ENTRIES-1:0][TAG_W-1:0] csb_tag;
+  logic                              csb_bytes_ok;
+  logic                              csb_newest_ok;
+  logic                              sent_ok;
+
+  always_comb begin
+    for (int entry = 0; entry < CSB_ENTRIES; entry++) begin
+      csb_watch[entry] = csb_valid[entry] && u_csb.line_r[entry] == watch_line &&
+          u_csb.mask_r[entry][watch_pos];
+      csb_byte[entry] = u_csb.data_r[entry][8*watch_pos+:8];
+      csb_tag[entry] = csb_byte[entry][7:3];
+    end
+  end
+
+  always_comb begin
+    csb_bytes_ok  = 1'b1;
+    csb_newest_ok = pending_r == '0;
+    sent_ok       = 1'b1;
+    for (int entry = 0; entry < CSB_ENTRIES; entry++) begin
+      if (csb_watch[entry] && (!pending_r[csb_tag[entry]] ||
+          pending_lane_r[csb_tag[entry]] != csb_byte[entry][2:0])) begin
+        csb_bytes_ok = 1'b0;
+      end
+      if (csb_watch[entry] && csb_behind[entry] && csb_watch[u_csb.ahead_r[entry]] &&
+          pending_number[csb_tag[u_csb.ahead_r[entry]]] >= pending_number[csb_tag[entry]]) begin
+        csb_bytes_ok = 1'b0;
+      end
+      if (csb_watch[entry] && (csb_behind[entry] || (csb_watch & csb_behind) == '0) &&
+          csb_tag[entry] == newest_tag_r) begin
+        csb_newest_ok = 1'b1;
+      end
+      if (sent_r[entry] && (sent_watch_r[entry] != csb_watch[entry] ||
+          (sent_watch_r[entry] && sent_byte_r[entry] != csb_byte[entry]))) begin
+        sent_ok = 1'b0;
+      end
+    end
+    for (int tag = 0; tag < TAGS; tag++) begin
+      logic covered;
+      covered = 1'b0;
+      for (int entry = 0; entry < CSB_ENTRIES; entry++) begin
+        if (csb_watch[entry] && pending_number[csb_tag[entry]] >= pending_number[tag]) begin
+          covered = 1'b1;
+        end
+      end
+      if (pending_r[tag] && !covered) begin
+        csb_bytes_ok = 1'b0;
+      end
     end
   end
 
   // ASSERTIONS
   // One clocked expression each, so that Yosys proves them and Verilator runs
   // the same properties.
+
+  // Checks start only after a reset
+  a_checking_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n || !checking_r || u_driver.reset_seen_r);
+
+  // Live store numbers lie above the floor, rise along the SQ and tag the data
+  a_store_numbers :
+  assert property (@(posedge i_clk) !u_driver.reset_seen_r || numbers_ok);
+
+  // Pending stores are older than the SQ's and no newer than the newest
+  a_pending_stores :
+  assert property (@(posedge i_clk) !u_driver.reset_seen_r || pending_ok);
+
+  // At most two CSB entries a line, the younger behind a closed older one
+  a_csb_lines :
+  assert property (@(posedge i_clk) !u_driver.reset_seen_r || csb_lines_ok);
+
+  // One closed entry requested, and the controller holds the sent ones
+  a_csb_send :
+  assert property (@(posedge i_clk) !u_driver.reset_seen_r || csb_send_ok);
+
+  // Watched bytes in the CSB are pending stores in age order, covering all
+  a_csb_watched_bytes :
+  assert property (@(posedge i_clk) !u_driver.reset_seen_r || csb_bytes_ok);
+
+  // The youngest watched byte is the newest store's
+  a_csb_newest :
+  assert property (@(posedge i_clk) !u_driver.reset_seen_r || csb_newest_ok);
+
+  // A sent write carries the entry's watched byte
+  a_sent_byte :
+  assert property (@(posedge i_clk) !u_driver.reset_seen_r || sent_ok);
+
   a_sq_drain_once :
   assert property (@(posedge i_clk) !i_rst_n || !checking_r || sq_drain_ok);
 

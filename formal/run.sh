@@ -5,18 +5,24 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/formal
 mkdir -p "$work"
 
+# The drain proof is split in five, each proving its own invariants and
+# assuming those of the runs named before it: prove_queue and prove_buffer
+# stand alone, prove_pending assumes prove_queue, prove_watch assumes all three,
+# and prove_result assumes all four. A run counts only with its predecessors.
 tasks=(
-  "sq_forward cover"
-  "sq_forward bmc"
+  "drain prove_watch"
+  "drain prove_pending"
+  "drain prove_result"
   "drain cover"
-  "drain bmc"
+  "drain prove_queue"
+  "drain prove_buffer"
+  "sq_forward prove"
+  "sq_forward cover"
 )
 seeds=(1 2 3)
 cycles=200000
+jobs=${FORMAL_JOBS:-2}
 
-# A run named in FORMAL_KNOWN_FAILURES is reported with its status but does
-# not fail the target.
-known=" ${FORMAL_KNOWN_FAILURES:-} "
 failed=0
 summary=()
 
@@ -24,12 +30,25 @@ report() {
   summary+=("$(printf '%-28s %-12s %6ss' "$1" "$2" "$3")")
 }
 
+# STRIPPED RTL
+# read_slang cannot parse the units' own assertions, so the proofs read copies
+# without them. The assertions still run in Verilator below.
+if ! bash "$root/formal/strip_assertions.sh" "$work/rtl" "$root/rtl/mfl_pkg.sv" \
+  "$root/rtl/mfl_store_forward.sv" "$root/rtl/mfl_store_queue.sv" "$root/rtl/mfl_store_buffer.sv"; then
+  echo "formal: cannot strip the RTL assertions" >&2
+  exit 1
+fi
+
 # PROOFS
-# The four runs are independent and single-threaded, so they run side by side.
+# The runs are independent and single-threaded, at most FORMAL_JOBS at a time,
+# longest first.
 for entry in "${tasks[@]}"; do
   read -r file task <<<"$entry"
   name=${file}_${task}
   rm -rf "${work:?}/$name" "$work/$name.elapsed"
+  while [ "$(jobs -pr | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
   (
     start=$(date +%s)
     cd "$root/formal" && sby -f -d "$work/$name" "$file.sby" "$task" >"$work/$name.log" 2>&1
@@ -45,11 +64,7 @@ for entry in "${tasks[@]}"; do
   elapsed=$(cat "$work/$name.elapsed" 2>/dev/null || echo "?")
   [ -n "$status" ] || status=ERROR
   if [ "$status" != PASS ]; then
-    if [[ $known == *" $name "* ]]; then
-      status="$status(known)"
-    else
-      failed=1
-    fi
+    failed=1
   fi
   report "$name" "$status" "$elapsed"
 done
@@ -64,8 +79,8 @@ build_sim() {
 }
 
 sims=(
-  "mfl_sq_forward_check TOP_FORWARD rtl/mfl_pkg.sv rtl/mfl_store_forward.sv rtl/mfl_store_queue.sv formal/mfl_sq_driver.sv formal/mfl_sq_forward_check.sv"
-  "mfl_drain_check TOP_DRAIN rtl/mfl_pkg.sv rtl/mfl_store_forward.sv rtl/mfl_store_queue.sv rtl/mfl_store_buffer.sv formal/mfl_sq_driver.sv formal/mfl_drain_check.sv"
+  "mfl_sq_forward_check TOP_FORWARD rtl/mfl_pkg.sv rtl/mfl_store_forward.sv rtl/mfl_store_queue.sv formal/mfl_sq_driver.sv formal/mfl_sq_state_check.sv formal/mfl_sq_forward_check.sv"
+  "mfl_drain_check TOP_DRAIN rtl/mfl_pkg.sv rtl/mfl_store_forward.sv rtl/mfl_store_queue.sv rtl/mfl_store_buffer.sv formal/mfl_sq_driver.sv formal/mfl_sq_state_check.sv formal/mfl_drain_check.sv"
 )
 
 for entry in "${sims[@]}"; do
@@ -89,11 +104,7 @@ for entry in "${sims[@]}"; do
   elapsed=$(($(date +%s) - start))
   name=verilator_${top#mfl_}
   if [ "$status" != PASS ]; then
-    if [[ $known == *" $name "* ]]; then
-      status="$status(known)"
-    else
-      failed=1
-    fi
+    failed=1
   fi
   report "$name" "$status" "$elapsed"
 done

@@ -7,28 +7,23 @@ prove
 bmc: mode bmc
 bmc: depth 13
 prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 12
 multiclock off
 timeout 480
 
 [engines]
-bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
-prove: abc pdr
+smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions mfl_pkg.sv mfl_store_forward.sv mfl_store_queue.sv --top mfl_store_queue -G SQ_ENTRIES=4 -G LOAD_PIPES=1 -G LQ_ENTRIES=2
-read_slang -DFORMAL -Wno-undefined-param-override mfl_pkg.sv mfl_sq_driver.sv mfl_sq_forward_check.sv --top mfl_sq_forward_check
+read_slang -DFORMAL mfl_pkg.sv mfl_store_forward.sv mfl_store_queue.sv mfl_sq_driver.sv mfl_sq_state_check.sv mfl_sq_forward_check.sv --top mfl_sq_forward_check
 prep -top mfl_sq_forward_check
-prove: flatten
-prove: techmap
-prove: opt -fast
-prove: setundef -anyseq
 
 [files]
-../rtl/mfl_pkg.sv
-../rtl/mfl_store_forward.sv
-../rtl/mfl_store_queue.sv
+../build/formal/rtl/mfl_pkg.sv
+../build/formal/rtl/mfl_store_forward.sv
+../build/formal/rtl/mfl_store_queue.sv
 mfl_sq_driver.sv
+mfl_sq_state_check.sv
 mfl_sq_forward_check.sv
