@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Proves that a store-queue mutant of mutants/table.csv cannot be told apart
-# from the RTL at the SQ ports (bash formal/prove_mutant.sh M07).
 set -eu
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -12,6 +10,8 @@ bash "$root/formal/strip_assertions.sh" "$work" \
   "$root/rtl/mfl_pkg.sv" "$root/rtl/mfl_store_forward.sv" "$root/rtl/mfl_store_queue.sv"
 
 # MUTANT COPY
+# The row of mutants/table.csv is applied to a copy, which the miter compares
+# with the RTL at every SQ port.
 python3 - "$root/mutants/table.csv" "$id" "$work" <<'PYTHON'
 import csv
 import sys

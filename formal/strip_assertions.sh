@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
-# Copies RTL files without their ASSERTIONS sections, which read_slang cannot
-# parse, into a work folder.
 set -eu
 
 out=$1
 shift
 mkdir -p "$out"
+
+# COPIES WITHOUT ASSERTIONS
+# read_slang cannot parse the units' own assertions, so each copy ends its
+# module at the ASSERTIONS label.
 for source in "$@"; do
   target=$out/$(basename "$source")
   awk '/^  \/\/ ASSERTIONS$/ {skip = 1} /^endmodule/ {skip = 0} !skip' "$source" >"$target"
