@@ -380,8 +380,7 @@ run of each. Both drive ``mfl_store_queue`` with ``SQ_ENTRIES`` = 4 and one
 load pipe through ``mfl_sq_driver``, which turns free inputs into legal
 traffic (up to two stores a cycle, STA and STD in either order, faults,
 retires, flushes) and keeps a shadow of every slot. Expected values come from
-the shadow alone. The units' own assertions use implication, which Yosys
-cannot read, so they run only in Verilator.
+the shadow alone.
 
 The forwarding harness (``mfl_sq_forward_check``) searches with any size,
 offset and snapshot. The drain harness (``mfl_drain_check``) adds
@@ -399,31 +398,127 @@ carries an unwritten store with no older one after it
 (``a_no_store_lost``), and that a CSB search returns the newest unwritten
 byte (``a_search_newest_unwritten``). Each cover task must reach its covers
 (``c_forward_full``, ``c_forward_far_lap``, ``c_search_unwritten``,
-``c_write_with_other_pending``). All proofs are bounded model checks with
-smtbmc and Bitwuzla. A depth of N covers every trace of N cycles from reset,
-and no property is proved for unbounded time.
+``c_write_with_other_pending``).
 
-==================================  =========  ================================  ======  =====
-Run (``make formal``)               Engine     Depth or length                   Result  Time
-==================================  =========  ================================  ======  =====
-``sq_forward_cover``                smtbmc     12 cycles                         pass    15 s
-``sq_forward_bmc``                  smtbmc     13 cycles, bounded                pass    116 s
-``drain_cover``                     smtbmc     11 cycles                         pass    32 s
-``drain_bmc``                       smtbmc     11 cycles, bounded                pass    148 s
-``verilator_sq_forward_check``      Verilator  3 seeds of 200,000 random cycles  pass    20 s
-``verilator_drain_check``           Verilator  3 seeds of 200,000 random cycles  pass    27 s
-==================================  =========  ================================  ======  =====
+Induction
+~~~~~~~~~
 
-Times are from one ``make ci`` run on a clean clone on eight cores. A depth
-of 13 lets the queue wrap, and a depth of 11 takes one store through a
-line-event close to a done answer. Faults planted in copies of the RTL are
-caught: a cover bit from the same lap only (``a_forward_select``, step 5) and
-a retry that frees the CSB entry (``a_no_store_lost``, step 9).
+Every property is proved for all depths by k-induction with smtbmc and
+Bitwuzla. The step starts from any state in which the assertions held for the
+previous cycles, including states that no trace from reset reaches, so the
+harnesses also assert invariants that tie the shadow to state inside the
+units and close off those states. The invariants are proved together with the
+properties, and the Verilator runs check them too. The checker
+``mfl_sq_state_check`` reaches ``u_sq`` and ``u_driver`` by upward
+hierarchical names, so the RTL has no port for formal. The invariants hold
+from the first reset on, which ``reset_seen_r`` in the driver marks. It is the
+driver's one flop with an initial value.
 
-The proofs leave out DTLB misses, atomic entries, store-set links, the second
-load pipe, an STD in the group after its STA, progress (a store held back
-forever shows only when the CSB empties), and traces longer than the depths
-except in the Verilator runs.
+The invariants of the units are facts of the RTL:
+
+=========================  ====  ===========================================================
+Invariant                  Unit  Holds
+=========================  ====  ===========================================================
+``a_sq_state_pointers``    SQ    head, tail, free count and STA retire pointer equal the
+                                 shadow's, and the last-retired pointer is one entry behind
+``a_sq_state_status``      SQ    the valid, address-valid, fault, data-valid and both retired
+                                 bits of every entry, live or free, equal the shadow's
+``a_sq_state_owner``       SQ    a live entry is an STA with its STD allocated, with the
+                                 shadow's lap bit and both ROB ids
+``a_sq_state_address``     SQ    an entry with a translated address holds the shadow's dword,
+                                 mask and low byte
+``a_sq_state_data``        SQ    an entry with data holds the shadow's data
+``a_csb_lines``            CSB   a line has at most two live entries, the younger behind the
+                                 older, which is of the same line and no longer open, and an
+                                 entry behind is open or closed
+``a_csb_send``             CSB   the write request is one-hot and names a closed entry that
+                                 is not behind, the age matrix orders every live pair one way,
+                                 and an entry is sent exactly while the controller model holds
+                                 its write
+``a_csb_watched_bytes``    CSB   every watched byte in the CSB belongs to a pending store, the
+                                 entry behind holds a younger store than the one ahead, and
+                                 every pending store has its own or a younger store's byte in
+                                 the CSB
+``a_csb_newest``           CSB   the youngest watched byte in the CSB is the newest pending
+                                 store's
+``a_sent_byte``            CSB   a write that is sent carries its entry's watched byte
+=========================  ====  ===========================================================
+
+The other invariants are facts of the shadows. ``a_shadow_pointers``,
+``a_shadow_slots`` and ``a_shadow_rob_order`` keep the driver's slots between
+head and tail, its retired bits below the retire pointers and its ROB ids
+rising by two or three a store. ``a_store_numbers`` and ``a_pending_stores``
+keep the drain harness's live store numbers within 29 above the floor and
+rising along the SQ, with every pending store older than any store in the
+SQ. ``a_checking_after_reset`` starts the checks only after a reset.
+
+Yosys samples a clocked assertion and checks it one cycle later, so an
+induction length of 2 is the shortest that covers a registered operand.
+
+The drain proof is split in five runs, because the step over the whole
+harness did not finish in ten minutes. Each run proves its own assertions and
+assumes only those that earlier runs prove:
+
+* ``prove_queue``: the SQ, driver and store-number invariants with
+  ``a_sq_drain_once`` and ``a_sq_pointers``, assuming nothing
+* ``prove_buffer``: ``a_csb_lines`` and ``a_csb_send``, assuming nothing
+* ``prove_pending``: ``a_pending_stores``, assuming ``prove_queue``
+* ``prove_watch``: ``a_csb_watched_bytes`` and ``a_sent_byte``, assuming the
+  three runs above
+* ``prove_result``: ``a_csb_newest`` and the other three properties, assuming
+  all four runs above
+
+Each run checks with ``select -assert-count`` that it proves as many
+assertions as it should, so a split that removes too much fails.
+
+read_slang cannot parse the units' own assertions (implication,
+``$onehot0``, ``$stable``). ``formal/strip_assertions.sh`` therefore copies
+the RTL without the part of each module from the ``// ASSERTIONS`` label on,
+and the proofs read the copies. The script fails when that part contains an
+``always`` block. The units' assertions run in Verilator, where they also
+check that the driver keeps each unit's input rules.
+
+Results
+~~~~~~~
+
+================================================  =========  ==============================  ======  =====
+Run (``make formal``)                             Engine     Depth or length                 Result  Time
+================================================  =========  ==============================  ======  =====
+``sq_forward_prove``, 5 properties, 9 invariants  smtbmc     k-induction, length 3           pass    20 s
+``sq_forward_cover``, both covers                 smtbmc     12 cycles                       pass    12 s
+``drain_prove_queue``, 2 properties, 10 invar.    smtbmc     k-induction, length 2           pass    58 s
+``drain_prove_buffer``, 2 invariants              smtbmc     k-induction, length 2           pass    22 s
+``drain_prove_pending``, 1 invariant              smtbmc     k-induction, length 2           pass    134 s
+``drain_prove_watch``, 2 invariants               smtbmc     k-induction, length 2           pass    158 s
+``drain_prove_result``, 3 properties, 1 invar.    smtbmc     k-induction, length 2           pass    115 s
+``drain_cover``, both covers                      smtbmc     11 cycles                       pass    43 s
+``verilator_sq_forward_check``                    Verilator  3 seeds of 200,000 cycles       pass    29 s
+``verilator_drain_check``                         Verilator  3 seeds of 200,000 cycles       pass    35 s
+================================================  =========  ==============================  ======  =====
+
+Times are wall-clock from ``make formal JOBS=2`` (two runs at a time, 5 min
+47 s in all) after removing ``build/formal``, on an eight-core machine shared
+with other jobs. The Verilator times include the build.
+
+The harnesses were checked against faults planted in copies of the RTL
+(deliberate test faults, not part of the design). Selecting the cover bit
+from the same-lap group only fails the induction of ``a_forward_select``. A
+retry answer that frees the CSB entry fails ``a_csb_lines`` in
+``prove_buffer`` and ``a_csb_watched_bytes`` in ``prove_watch``. Such a fault
+shows as a failed induction step, which fails the target, and the ``bmc``
+task of the same ``.sby`` file gives a trace from reset.
+
+The proofs leave out:
+
+* DTLB misses and STA replay, AMO, SC, LR and FENCE entries, store-set links
+  and the second load pipe, which the driver never produces
+* an STD allocated in the group after its STA, because the driver sends both
+  in one group
+* progress, because no property bounds the time for a committed store to
+  reach the L1, and a store held back forever shows only when the CSB empties
+* the units' own assertions, which run only in Verilator
+* logic written after a module's ``// ASSERTIONS`` label, which the copy
+  leaves out (the copy script fails only on an ``always`` block there)
 
 Coverage
 --------
@@ -604,8 +699,16 @@ fails:
   evicted.
 * M26 (``>`` for ``>=`` in the data-read grant's age compare) is waived,
   because two live loads never share an LQ index.
-* M07 (reset value of a free SQ entry's address-valid bit) is open. The bit
-  is not read while its entry is free, but no equivalence proof has been run.
+* M07 (reset value of a free SQ entry's address-valid bit) is equivalent.
+  ``bash formal/prove_mutant.sh M07`` applies the row to a copy of the SQ and
+  proves by k-induction (length 3) that a miter of the RTL and the copy keeps
+  the same state, except the address-valid and address-chain bits of free
+  entries. Its outputs are the same too, except the head view's address-valid
+  bit while the head entry is free, which the sequencer reads only with a
+  valid head. Both copies take the formal driver's traffic and store-set
+  links that keep the SQ's link rules, with no atomic entries and no DTLB
+  misses. The run takes 26 s and stays outside CI. The same script fails on
+  M01, M23 and M35.
 
 The store-set predictor, the sequencer and the load pipe have no row, because
 no draw has landed on their lines.
