@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parent / "common"))
 import cocotb  # noqa: E402
 
 from env import MemOp  # noqa: E402
-from env.config import EXT_SIGN, EXT_ZERO, LINE_BYTES, LOAD, PAGE_BYTES  # noqa: E402
+from env.config import EXT_SIGN, EXT_ZERO, LINE_BYTES, LOAD, PAGE_BYTES, STA, STD  # noqa: E402
 from env.core import WrongPath  # noqa: E402
 from scripted import EAGER, scripted_env  # noqa: E402
 
@@ -31,6 +31,8 @@ NEVER = 1 << 40
 # must still miss the bound; a pass is reported as an error, so the list is
 # kept current.
 KNOWN_ISSUES = {
+    ("oldest_load_partial_cover_late_commit", "large"): "store-buffer reads leave after the load issues",
+    ("oldest_load_partial_cover_late_commit", "small"): "store-buffer reads leave after the load issues",
 }
 
 
@@ -89,6 +91,13 @@ def figure(dut, name, text):
 def release(core, index, c):
     """Issue the load of op `index` from the cycle after `c`."""
     core.issue_at[(index, LOAD)] = (c + 1 - core.t0, 0)
+
+
+def live(core, index, kind):
+    for uop in core.rob:
+        if not uop.wrong and uop.index == index and uop.kind == kind:
+            return uop
+    return None
 
 
 def held(core, index):
@@ -325,7 +334,97 @@ async def oldest_load_partial_cover_full_csb(dut):
     check_bound(worst[0], bound, f"oldest load behind a partial cover and a full store buffer ({worst[1]})")
 
 
+# PARTIAL COVER WITH A LATE COMMIT
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms",
+             expect_error=known_issue("oldest_load_partial_cover_late_commit"))
+async def oldest_load_partial_cover_late_commit(dut):
+    """The oldest load waits for a partly covering store that commits after the load has issued.
+
+    The program is that of the full store buffer case: eight stores to
+    absent lines of eight sets, a word store, and the oldest load of the
+    doubleword that holds the word. The load issues once every STA and STD
+    has completed, and no store retires before the cycle after its issue.
+    The eight stores then fill the store buffer, whose ownership reads leave
+    on A after the load's issue, and the word store drains only once one of
+    those lines has been filled and written. The load's line is absent in a
+    first run and in the L1 in a second. It must complete within L2 latency
+    plus 24 cycles of its issue.
+    """
+    env, core, recorder = make(dut, 93, l2_latency=(LATENCY, LATENCY))
+    await env.start()
+    rng = random.Random(93)
+    entries = env.cfg.csb_entries
+    bound = LATENCY + OLDEST_LOAD_MARGIN
+    measured = []
+    for resident in (False, True):
+        where = "line in the L1" if resident else "line absent"
+        await env.reset()
+        target = line_at(30, 6) + 8
+        if resident:
+            core.clear_script()
+            await env.run([load(target)])
+            await quiet(env)
+        ops = [store(line_at(2 + k, 7) + 8 * rng.randrange(8), rng.getrandbits(64)) for k in range(entries)]
+        ops += [store(target + 4, rng.getrandbits(32), 2), load(target)]
+        oldest = entries + 1
+        filling = {env.pages.translate(op.addr) >> 6 for op in ops[:entries]}
+
+        # Stores retire from the cycle after the load's issue
+        def release_oldest(c):
+            if core.t0 is None or 0 not in core.retire_after:
+                return
+            load_uop = live(core, oldest, LOAD)
+            if (oldest, LOAD) in core.scripted_done:
+                if load_uop is not None and load_uop.issue is not None:
+                    del core.retire_after[0]
+                return
+            stores = [live(core, index, kind) for index in range(oldest) for kind in (STA, STD)]
+            if held(core, oldest) or any(uop is None or uop.cmpl is None for uop in stores):
+                return
+            if core.issue_at[(oldest, LOAD)][0] == LATER:
+                release(core, oldest, c)
+
+        env.l2.hooks.append(release_oldest)
+        core.clear_script()
+        core.issue(oldest, LOAD, LATER)
+        core.hold(0, NEVER)
+        start = env.cycle
+        try:
+            results = await env.run(ops)
+        finally:
+            env.l2.hooks.remove(release_oldest)
+
+        load_ = results[oldest]
+        latency = load_.data - load_.issue
+        line = env.pages.translate(target) >> 6
+        store_requests = requests(env, filling, start)
+        retired = min(min(result.retire, result.std_retire) for result in results[:oldest])
+        sq_free = recorder.obs[load_.issue].sq_free
+        drained = [c for c, obs in sorted(recorder.obs.items())
+                   if c > load_.issue and obs.sq_free == env.cfg.sq_entries]
+        dut._log.info("%s: oldest load issued %d with SQ free %d, first store retired %d, store lines requested "
+                      "at %s, store drained by %s, load wakeups %s, data %d, requests of its line %s", where,
+                      load_.issue, sq_free, retired, [c for c, _ in store_requests], drained[:1], load_.wakeups,
+                      load_.data, requests(env, {line}, start))
+        assert retired > load_.issue, (
+            f"{where}: a store retired at {retired}, before the load issued at {load_.issue}")
+        assert store_requests and store_requests[0][0] > load_.issue, (
+            f"{where}: store line requests at {store_requests}, the load issued at {load_.issue}")
+        assert sq_free == env.cfg.sq_entries - oldest, (
+            f"{where}: SQ free count {sq_free} when the load issued, expected every store in the SQ")
+        assert load_.wakeups and load_.wakeups[0] == load_.issue + 3 and len(load_.wakeups) > 1, (
+            f"{where}: the oldest load did not wait (wakeups {load_.wakeups})")
+        measured.append((latency, f"{latency} cycles with the {where}"))
+        await quiet(env)
+        await env.check_memory()
+    worst = max(measured)
+    figure(dut, "oldest_load_partial_cover_late_commit", f"{'; '.join(text for _, text in measured)}, from the "
+                                                         f"load's issue, L2 latency {LATENCY} (target {bound})")
+    check_bound(worst[0], bound, f"oldest load behind a partial cover committed after its issue ({worst[1]})")
+
+
 # Keep pytest from collecting the cocotb tests, which the runner starts
-for _test in (oldest_load_lr_window, oldest_load_partial_cover_full_csb):
+for _test in (oldest_load_lr_window, oldest_load_partial_cover_full_csb, oldest_load_partial_cover_late_commit):
     _test.__test__ = False
 del _test
