@@ -53,6 +53,7 @@ class Knobs:
     barrier: float = 0.0
     barrier_done: float = 0.3
     barrier_lag: int = 2
+    barrier_group: float = 0.0  # a barrier leads the group while none is pending
     slot: float = 0.0
     slot_again: float = 0.3
     watchdog: int = 3000
@@ -464,6 +465,8 @@ class Bench:
         cfg, rng, model = self.cfg, self.rng, self.model
         if "alloc" in plan:
             layout = list(plan["alloc"])
+        elif self.barrier_group_due():
+            layout = ["barrier"] + ["load"] * rng.randint(1, min(ALLOC_LANES - 1, model.free))
         elif rng.random() < self.k.alloc:
             loads = rng.randint(0, min(ALLOC_LANES, model.free))
             layout = ["load"] * loads + ["other"] * (ALLOC_LANES - loads)
@@ -516,6 +519,16 @@ class Bench:
                 inp.alloc_rob[lane] = rng.getrandbits(self.cfg.rob_w)
             if not inp.alloc_valid[lane]:
                 inp.alloc_ptr[lane] = rng.getrandbits(cfg.lq_idx_w + 1)
+
+    def barrier_group_due(self):
+        """A barrier with loads behind it in one group, while none is pending
+        in the SQ's flops, so that the loads can issue before their hold bits rise."""
+        k, model = self.k, self.model
+        if not k.barrier_group or self.barriers or any(valid for valid, _ in self.barrier_hist):
+            return False
+        if not model.free or self.sq_tail - self.sq_head >= self.cfg.sq:
+            return False
+        return self.rng.random() < k.barrier_group
 
     def schedule_prediction(self, lane, ptr, snap):
         """Prediction two cycles after allocation, from the directed list if any."""

@@ -1203,12 +1203,6 @@ async def test_random_holds_and_probes(dut):
     await random_run(dut, 51, 4000, knobs, ORDER_EVENTS)
 
 
-# Since the barrier compare counts an SQ entry a whole lap behind a load's
-# snapshot (the SQ was full at the load's allocation), the second random run
-# below no longer reaches a load asleep behind a barrier in the large build.
-# The directed barrier tests still do. Listed in the README's known issues.
-BARRIER_SLEEP_UNREACHED = {"large"}
-
 BARRIER_EVENTS = ["hold_on_barrier", "barrier_done", "slot_grant", "slot_refused_after_grant",
                   "lr_retire_ignored", "retire"]
 
@@ -1221,23 +1215,17 @@ async def test_random_barriers_and_slot(dut):
     knobs = Knobs(barrier=0.05, barrier_done=0.5, barrier_lag=1, slot=0.05, flush=0.01,
                   issue_young=0.5)
     await random_run(dut, 61, 3000, knobs, events + ["flush_removes"])
-    knobs = Knobs(barrier=0.1, barrier_done=0.5, slot=0.3, slot_again=0.5, flush=0,
-                  issue_young=0.5)
-    if BUILD not in BARRIER_SLEEP_UNREACHED:
-        await random_run(dut, 62, 3000, knobs, events + ["barrier_sleep", f"wake_{WAIT_BARRIER}"])
-        return
-    # Known issue: see BARRIER_SLEEP_UNREACHED. Every check but the stimulus
-    # goal still fails the test, and reaching the goal fails it too, so the
-    # known-issue list stays current.
-    try:
-        await random_run(dut, 62, 3000, knobs, events + ["barrier_sleep", f"wake_{WAIT_BARRIER}"])
-    except AssertionError as error:
-        if "stimulus never reached ['barrier_sleep', 'wake_7']" not in str(error):
-            raise
-        dut._log.warning("known issue: %s", str(error)[:120])
-    else:
-        raise AssertionError("the random barrier run now reaches a barrier sleep: "
-                             "remove it from BARRIER_SLEEP_UNREACHED and the known issues")
+
+    # A load allocated while a barrier sits in the SQ's flops is held from the
+    # next cycle and never reaches E2 behind it. Only a load allocated with a
+    # barrier that no older one precedes, and issued in the two cycles before
+    # its hold bit rises, sleeps there. Barrier groups are therefore sent
+    # whenever no barrier is pending, and stores drain and loads complete fast
+    # enough that such idle spells recur.
+    knobs = Knobs(barrier=0.02, barrier_group=1.0, barrier_done=0.5, slot=0.3, slot_again=0.5,
+                  flush=0, issue=0.9, issue_young=0.5, sq_drain=0.8, store_lane=0.15, done=8,
+                  alloc=0.4)
+    await random_run(dut, 62, 3000, knobs, events + ["barrier_sleep", f"wake_{WAIT_BARRIER}"])
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
