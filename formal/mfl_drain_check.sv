@@ -240,6 +240,8 @@ module mfl_drain_check
       .o_fwd_data_valid     (),
       .o_fwd_ppn            (),
       .o_fwd_data           (),
+      .o_fwd_alone          (),
+      .o_fwd_page_hint      (),
       .o_data_valid         (),
       .o_head_ptr           (head_ptr),
       .o_committed_empty    (),

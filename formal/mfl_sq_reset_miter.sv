@@ -317,6 +317,8 @@ module mfl_sq_reset_miter
       .o_fwd_data_valid     (fwd_data_valid),
       .o_fwd_ppn            (fwd_ppn),
       .o_fwd_data           (fwd_data),
+      .o_fwd_alone          (),
+      .o_fwd_page_hint      (),
       .o_data_valid         (data_valid),
       .o_head_ptr           (head_ptr),
       .o_committed_empty    (committed_empty),

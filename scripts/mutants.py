@@ -91,11 +91,13 @@ def candidates():
             owner = next(p for p in UNITS if path.name.startswith(p[:-3] + "_"))
             unit = UNITS[owner]
         text = path.read_text().splitlines()
+        stripped = [line.strip() for line in text]
         in_property = False
         for line in text:
             if re.search(r"\bproperty\b", line):
                 in_property = not re.search(r"\bendproperty\b", line)
-            if in_property or SKIP.search(line) or text.count(line) != 1:
+            # a row is applied by its stripped text, which must name one line
+            if in_property or SKIP.search(line) or stripped.count(line.strip()) != 1:
                 continue
             new = mutate(line)
             if new is None or new == line:
