@@ -183,7 +183,8 @@ def run_one(row):
     indent = lines[hits[0]][:len(lines[hits[0]]) - len(lines[hits[0]].lstrip())]
     lines[hits[0]] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    env = dict(os.environ, MFL_RTL_ROOT=str(work / "rtl"), MFL_BUILD_ROOT=str(work / "build"))
+    env = dict(os.environ, MFL_RTL_ROOT=str(work / "rtl"), MFL_BUILD_ROOT=str(work / "build"),
+               MFL_FAIL_FAST="1")
     try:
         result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
                                  "-k", "large", *row["test"].split()],

@@ -104,9 +104,11 @@ def run(name, toplevel, test_module, test_dir, build="large", sources=None,
         coverage_file = run_dir / "coverage.dat"
         coverage_file.unlink(missing_ok=True)
         plusargs.append(f"+verilator+coverage+file+{coverage_file}")
+    # A mutant run stops at the first failing test
+    modules = ["mfl_fail_fast", test_module] if os.environ.get("MFL_FAIL_FAST") == "1" else test_module
     results = runner.test(
         hdl_toplevel=toplevel,
-        test_module=test_module,
+        test_module=modules,
         test_dir=run_dir,
         build_dir=build_dir,
         testcase=testcase,
