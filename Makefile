@@ -70,6 +70,35 @@ synth:
 	    { echo "synth: no input to output $$check paths at $$corner"; exit 1; }; \
 	done; done
 
+# One top-level test on the synthesized netlist of the small build, outside CI.
+# A netlist that exists is used as it is, so make synth renews it after an RTL
+# change. The cells are modelled from their Liberty functions, because the
+# flops of the PDK's Verilog models are clocked through a specify block, which
+# Verilator ignores. Cells without a function are left out and fail the check.
+GATE_BUILD   := small
+GATE_NETLIST := build/synth/$(GATE_BUILD)/results/asap7/mfl_lsu_$(GATE_BUILD)/base/1_2_yosys.v
+GATE_FLAT    := build/gate/mfl_lsu_$(GATE_BUILD).v
+GATE_LIBS     = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
+                  AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
+                  OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib \
+                  SIMPLE_RVT_TT_nldm_211120.lib.gz)
+GATE_MACROS  := $(wildcard $(CURDIR)/syn/models/*.v)
+
+.PHONY: gate_test
+
+$(GATE_NETLIST):
+	$(MAKE) synth SYNTH_BUILD=$(GATE_BUILD)
+
+$(GATE_FLAT): $(GATE_NETLIST)
+	mkdir -p $(dir $@)
+	yosys -q -l build/gate/flatten.log -p "read_liberty -ignore_miss_func $(GATE_LIBS); \
+	  read_verilog -lib $(GATE_MACROS); read_verilog $<; hierarchy -check -top mfl_lsu; \
+	  flatten -noscopeinfo; opt_clean; write_verilog -noattr $@"
+
+gate_test: $(GATE_FLAT)
+	MFL_GATE_NETLIST=$(CURDIR)/$(GATE_FLAT) MFL_GATE_MODELS="$(GATE_MACROS)" \
+	  $(PYTHON) scripts/gate_test.py $(GATE_BUILD) test_random plain_mix
+
 # Deliberate one-line faults, each applied to a copy of rtl/ and run against
 # its test. MUTANT_UNITS limits the run to some units.
 MUTANT_UNITS ?=

@@ -25,6 +25,14 @@ if COVERAGE:
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt")] if COVERAGE else []
 COVER_POINTS = ROOT / "dv" / "cover" / "mfl_lsu_cover.sv"
 
+# A gate run builds the top from a synthesized netlist and its cell and RAM
+# macro models (a list separated by spaces) instead of the .f list, in a tree
+# of its own. No assertions survive synthesis, so it builds without --assert.
+GATE_NETLIST = os.environ.get("MFL_GATE_NETLIST")
+GATE_MODELS = os.environ.get("MFL_GATE_MODELS", "").split()
+if GATE_NETLIST:
+    BUILD_ROOT = BUILD_ROOT / "gate"
+
 
 def source_path(name):
     """Path of a source named relative to the repository root."""
@@ -50,20 +58,38 @@ def filelist(build):
     return sources, defines
 
 
-def run(name, toplevel, test_module, test_dir, build="large", sources=None,
-        parameters=None, testcase=None, seed=1, extra_env=None):
-    """Build `toplevel` from the build's file list (or `sources`) and run `test_module`.
+def gate_sources(toplevel, sources, parameters):
+    """Cell and macro models followed by the netlist, for a gate run of the top level."""
+    if toplevel != "mfl_lsu" or sources is not None or parameters:
+        raise RuntimeError(f"a gate run builds only the whole mfl_lsu, not {toplevel}")
+    if COVERAGE:
+        raise RuntimeError("a gate run has no coverage build")
+    if not GATE_MODELS:
+        raise RuntimeError("a gate run needs the cell models in MFL_GATE_MODELS")
+    paths = [Path(model).resolve() for model in GATE_MODELS] + [Path(GATE_NETLIST).resolve()]
+    for path in paths:
+        if not path.is_file():
+            raise FileNotFoundError(f"gate run: {path} is missing")
+    return paths
 
-    Raises AssertionError when a test fails or no test ran.
+
+def build_simulator(toplevel, build="large", sources=None, parameters=None):
+    """Build `toplevel` from the build's file list (or `sources`), unless it is up to date.
+
+    Returns the cocotb runner and its build folder.
     """
-    all_sources, defines = filelist(build)
-    if sources is not None:
-        sources = [source_path(s) for s in sources]
+    if GATE_NETLIST:
+        sources = gate_sources(toplevel, sources, parameters)
+        defines = {}
     else:
-        sources = all_sources
-    sources = [ROOT / "lint" / "verilator.vlt"] + sources
-    if COVERAGE and toplevel == "mfl_lsu":
-        sources.append(COVER_POINTS)
+        all_sources, defines = filelist(build)
+        if sources is not None:
+            sources = [source_path(s) for s in sources]
+        else:
+            sources = all_sources
+        sources = [ROOT / "lint" / "verilator.vlt"] + sources
+        if COVERAGE and toplevel == "mfl_lsu":
+            sources.append(COVER_POINTS)
 
     # One simulator build per design and build set, shared by every test module
     # and guarded by a lock so that parallel workers build it once.
@@ -80,8 +106,7 @@ def run(name, toplevel, test_module, test_dir, build="large", sources=None,
             build_dir=build_dir,
             defines=defines,
             parameters=parameters or {},
-            build_args=[
-                "--assert",
+            build_args=([] if GATE_NETLIST else ["--assert"]) + [
                 "--x-assign", "unique",
                 "--x-initial", "unique",
                 "-Wno-fatal",
@@ -92,7 +117,16 @@ def run(name, toplevel, test_module, test_dir, build="large", sources=None,
             timescale=("1ns", "1ps"),
             log_file=build_dir / "build.log",
         )
+    return runner, build_dir
 
+
+def run(name, toplevel, test_module, test_dir, build="large", sources=None,
+        parameters=None, testcase=None, seed=1, extra_env=None):
+    """Build `toplevel` from the build's file list (or `sources`) and run `test_module`.
+
+    Raises AssertionError when a test fails or no test ran.
+    """
+    runner, build_dir = build_simulator(toplevel, build, sources, parameters)
     run_dir = BUILD_ROOT / name / build / (test_module + (f".{testcase}" if testcase else ""))
     run_dir.mkdir(parents=True, exist_ok=True)
     if str(test_dir) not in sys.path:
