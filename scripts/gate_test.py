@@ -28,10 +28,9 @@ def main():
 
     start = time.monotonic()
     runner.build_simulator("mfl_lsu", args.build)
-    build_s = time.monotonic() - start
-    build_mib = peak_child_mib()
-    print(f"gate_test: simulator build {build_s:.0f} s, peak memory {build_mib:.0f} MiB "
-          f"(a build that is up to date takes seconds)")
+    build_seconds = time.monotonic() - start
+    build_memory = peak_child_mib()
+    print(f"gate_test: simulator build {build_seconds:.0f} s, largest process {build_memory:.0f} MiB")
 
     start = time.monotonic()
     try:

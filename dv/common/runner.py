@@ -7,7 +7,7 @@ import sys
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILDS = ("large", "small")
@@ -58,6 +58,20 @@ def filelist(build):
     return sources, defines
 
 
+class GateVerilator(Verilator):
+    """Verilator runner that makes only the ports of the top visible to cocotb.
+
+    The flat netlist holds every signal in the top module. With all of them
+    public, Verilator keeps every wire and writes a symbol table of some 150 MB
+    of C++.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        return commands
+
+
 def gate_sources(toplevel, sources, parameters):
     """Cell and macro models followed by the netlist, for a gate run of the top level."""
     if toplevel != "mfl_lsu" or sources is not None or parameters:
@@ -70,7 +84,15 @@ def gate_sources(toplevel, sources, parameters):
     for path in paths:
         if not path.is_file():
             raise FileNotFoundError(f"gate run: {path} is missing")
-    return paths
+    # Rewritten only on a change, so that an up-to-date simulator is not rebuilt
+    ports = BUILD_ROOT / "sim" / "gate_ports.vlt"
+    text = ("`verilator_config\n"
+            f'public_flat_rw -module "{toplevel}" -var "i_*"\n'
+            f'public_flat_rw -module "{toplevel}" -var "o_*"\n')
+    ports.parent.mkdir(parents=True, exist_ok=True)
+    if not ports.is_file() or ports.read_text() != text:
+        ports.write_text(text)
+    return [ports] + paths
 
 
 def build_simulator(toplevel, build="large", sources=None, parameters=None):
@@ -97,7 +119,7 @@ def build_simulator(toplevel, build="large", sources=None, parameters=None):
                              sorted((parameters or {}).items()))).encode()).hexdigest()[:10]
     build_dir = BUILD_ROOT / "sim" / f"{toplevel}_{build}_{key}"
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator")
+    runner = GateVerilator() if GATE_NETLIST else get_runner("verilator")
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         runner.build(
