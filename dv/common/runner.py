@@ -25,9 +25,10 @@ if COVERAGE:
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt")] if COVERAGE else []
 COVER_POINTS = ROOT / "dv" / "cover" / "mfl_lsu_cover.sv"
 
-# A gate run builds the top from a synthesized netlist and its cell and RAM
-# macro models (a list separated by spaces) instead of the .f list, in a tree
-# of its own. No assertions survive synthesis, so it builds without --assert.
+# A gate run builds the top from a synthesized netlist and the models of the
+# cells and macros that it instantiates (a list separated by spaces) instead
+# of the .f list, in a tree of its own. No assertions survive synthesis, so it
+# builds without --assert.
 GATE_NETLIST = os.environ.get("MFL_GATE_NETLIST")
 GATE_MODELS = os.environ.get("MFL_GATE_MODELS", "").split()
 if GATE_NETLIST:
@@ -73,13 +74,11 @@ class GateVerilator(Verilator):
 
 
 def gate_sources(toplevel, sources, parameters):
-    """Cell and macro models followed by the netlist, for a gate run of the top level."""
+    """Models followed by the netlist, for a gate run of the top level."""
     if toplevel != "mfl_lsu" or sources is not None or parameters:
         raise RuntimeError(f"a gate run builds only the whole mfl_lsu, not {toplevel}")
     if COVERAGE:
         raise RuntimeError("a gate run has no coverage build")
-    if not GATE_MODELS:
-        raise RuntimeError("a gate run needs the cell models in MFL_GATE_MODELS")
     paths = [Path(model).resolve() for model in GATE_MODELS] + [Path(GATE_NETLIST).resolve()]
     for path in paths:
         if not path.is_file():
