@@ -7,7 +7,7 @@ import sys
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILDS = ("large", "small")
@@ -24,6 +24,15 @@ if COVERAGE:
     BUILD_ROOT = BUILD_ROOT / "coverage"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt")] if COVERAGE else []
 COVER_POINTS = ROOT / "dv" / "cover" / "mfl_lsu_cover.sv"
+
+# A gate run builds the top from a synthesized netlist and the models of the
+# cells and macros that it instantiates (a list separated by spaces) instead
+# of the .f list, in a tree of its own. No assertions survive synthesis, so it
+# builds without --assert.
+GATE_NETLIST = os.environ.get("MFL_GATE_NETLIST")
+GATE_MODELS = os.environ.get("MFL_GATE_MODELS", "").split()
+if GATE_NETLIST:
+    BUILD_ROOT = BUILD_ROOT / "gate"
 
 
 def source_path(name):
@@ -50,20 +59,58 @@ def filelist(build):
     return sources, defines
 
 
-def run(name, toplevel, test_module, test_dir, build="large", sources=None,
-        parameters=None, testcase=None, seed=1, extra_env=None):
-    """Build `toplevel` from the build's file list (or `sources`) and run `test_module`.
+class GateVerilator(Verilator):
+    """Verilator runner that makes only the ports of the top visible to cocotb.
 
-    Raises AssertionError when a test fails or no test ran.
+    The flat netlist holds every signal in the top module. With all of them
+    public, Verilator keeps every wire and writes a symbol table of some 150 MB
+    of C++.
     """
-    all_sources, defines = filelist(build)
-    if sources is not None:
-        sources = [source_path(s) for s in sources]
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        return commands
+
+
+def gate_sources(toplevel, sources, parameters):
+    """Models followed by the netlist, for a gate run of the top level."""
+    if toplevel != "mfl_lsu" or sources is not None or parameters:
+        raise RuntimeError(f"a gate run builds only the whole mfl_lsu, not {toplevel}")
+    if COVERAGE:
+        raise RuntimeError("a gate run has no coverage build")
+    paths = [Path(model).resolve() for model in GATE_MODELS] + [Path(GATE_NETLIST).resolve()]
+    for path in paths:
+        if not path.is_file():
+            raise FileNotFoundError(f"gate run: {path} is missing")
+    # Rewritten only on a change, so that an up-to-date simulator is not rebuilt
+    ports = BUILD_ROOT / "sim" / "gate_ports.vlt"
+    text = ("`verilator_config\n"
+            f'public_flat_rw -module "{toplevel}" -var "i_*"\n'
+            f'public_flat_rw -module "{toplevel}" -var "o_*"\n')
+    ports.parent.mkdir(parents=True, exist_ok=True)
+    if not ports.is_file() or ports.read_text() != text:
+        ports.write_text(text)
+    return [ports] + paths
+
+
+def build_simulator(toplevel, build="large", sources=None, parameters=None):
+    """Build `toplevel` from the build's file list (or `sources`), unless it is up to date.
+
+    Returns the cocotb runner and its build folder.
+    """
+    if GATE_NETLIST:
+        sources = gate_sources(toplevel, sources, parameters)
+        defines = {}
     else:
-        sources = all_sources
-    sources = [ROOT / "lint" / "verilator.vlt"] + sources
-    if COVERAGE and toplevel == "mfl_lsu":
-        sources.append(COVER_POINTS)
+        all_sources, defines = filelist(build)
+        if sources is not None:
+            sources = [source_path(s) for s in sources]
+        else:
+            sources = all_sources
+        sources = [ROOT / "lint" / "verilator.vlt"] + sources
+        if COVERAGE and toplevel == "mfl_lsu":
+            sources.append(COVER_POINTS)
 
     # One simulator build per design and build set, shared by every test module
     # and guarded by a lock so that parallel workers build it once.
@@ -71,7 +118,7 @@ def run(name, toplevel, test_module, test_dir, build="large", sources=None,
                              sorted((parameters or {}).items()))).encode()).hexdigest()[:10]
     build_dir = BUILD_ROOT / "sim" / f"{toplevel}_{build}_{key}"
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator")
+    runner = GateVerilator() if GATE_NETLIST else get_runner("verilator")
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         runner.build(
@@ -80,8 +127,7 @@ def run(name, toplevel, test_module, test_dir, build="large", sources=None,
             build_dir=build_dir,
             defines=defines,
             parameters=parameters or {},
-            build_args=[
-                "--assert",
+            build_args=([] if GATE_NETLIST else ["--assert"]) + [
                 "--x-assign", "unique",
                 "--x-initial", "unique",
                 "-Wno-fatal",
@@ -92,7 +138,16 @@ def run(name, toplevel, test_module, test_dir, build="large", sources=None,
             timescale=("1ns", "1ps"),
             log_file=build_dir / "build.log",
         )
+    return runner, build_dir
 
+
+def run(name, toplevel, test_module, test_dir, build="large", sources=None,
+        parameters=None, testcase=None, seed=1, extra_env=None):
+    """Build `toplevel` from the build's file list (or `sources`) and run `test_module`.
+
+    Raises AssertionError when a test fails or no test ran.
+    """
+    runner, build_dir = build_simulator(toplevel, build, sources, parameters)
     run_dir = BUILD_ROOT / name / build / (test_module + (f".{testcase}" if testcase else ""))
     run_dir.mkdir(parents=True, exist_ok=True)
     if str(test_dir) not in sys.path:
