@@ -173,6 +173,11 @@ module mfl_l1d_state
   logic [ L1D_WAYS-1:0] invalid_allowed;
   logic [ L1D_WAYS-1:0] clean_allowed;
   logic [WAY_IDX_W-1:0] invalid_way;
+  logic [WAY_IDX_W-1:0] start_way;
+  logic [ L1D_WAYS-1:0] from_start;  // ways at or after start_way
+  logic [ L1D_WAYS-1:0] invalid_from_start;
+  logic [WAY_IDX_W-1:0] invalid_way_from_start;
+  logic [WAY_IDX_W-1:0] invalid_way_lowest;
 
   assign o_lookup_state = state_r[i_lookup_set];
 
@@ -187,14 +192,34 @@ module mfl_l1d_state
     end
   end
 
+  // An empty set fills from way (set mod L1D_WAYS) upwards, wrapping, so that
+  // lines of neighbouring sets land in different ways and two loads meet on a
+  // data RAM less often. The start mask comes from the set flops, and the late
+  // reserved bits pass only an AND and a priority pick.
+  assign start_way = i_lookup_set[WAY_IDX_W-1:0];
+
   always_comb begin
-    invalid_way = '0;
+    for (int way = 0; way < L1D_WAYS; way++) begin
+      from_start[way] = WAY_IDX_W'(way) >= start_way;
+    end
+  end
+
+  assign invalid_from_start = invalid_allowed & from_start;
+
+  always_comb begin
+    invalid_way_from_start = '0;
+    invalid_way_lowest     = '0;
     for (int way = L1D_WAYS - 1; way >= 0; way--) begin
+      if (invalid_from_start[way]) begin
+        invalid_way_from_start = WAY_IDX_W'(way);
+      end
       if (invalid_allowed[way]) begin
-        invalid_way = WAY_IDX_W'(way);
+        invalid_way_lowest = WAY_IDX_W'(way);
       end
     end
   end
+
+  assign invalid_way = (|invalid_from_start) ? invalid_way_from_start : invalid_way_lowest;
 
   assign o_victim_valid = |allowed;
   assign o_victim_way = (|invalid_allowed) ? invalid_way : plru_pick(plru_r[i_lookup_set], allowed);
@@ -202,6 +227,23 @@ module mfl_l1d_state
   assign o_clean_way = plru_pick(plru_r[i_lookup_set], clean_allowed);
 
   // ASSERTIONS
+  // Invalid ways that come before the victim, counting from start_way with wrap
+  logic [WAY_IDX_W-1:0] victim_distance;
+  logic [WAY_IDX_W-1:0] way_distance    [L1D_WAYS];
+  logic [ L1D_WAYS-1:0] invalid_passed;
+
+  assign victim_distance = o_victim_way - start_way;
+
+  always_comb begin
+    for (int way = 0; way < L1D_WAYS; way++) begin
+      way_distance[way]   = WAY_IDX_W'(way) - start_way;
+      invalid_passed[way] = invalid_allowed[way] && (way_distance[way] < victim_distance);
+    end
+  end
+
+  victim_invalid_first_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |invalid_allowed |-> invalid_allowed[o_victim_way] && (invalid_passed == '0));
   victim_allowed_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_victim_valid |-> allowed[o_victim_way]);

@@ -357,6 +357,77 @@ async def test_last_buffer_kept_for_oldest(dut):
     await finish(env)
 
 
+def first_invalid_way(set_index, invalid, ways):
+    """Victim among invalid, unreserved ways: the first at or after way
+    (set mod ways), wrapping."""
+    for step in range(ways):
+        way = (set_index + step) % ways
+        if way in invalid:
+            return way
+    raise TbError(f"set {set_index:#x} has no invalid way to choose")
+
+
+@cocotb.test()
+async def test_invalid_victim_starts_at_set_offset(dut):
+    env = await setup(dut, seed=28, latency=(2, 6))
+    ways = env.cfg["ways"]
+    sets = sorted({0, 1, ways - 1, ways, ways + 2, 2 * ways + 3, 37, 62, 63})
+
+    # empty sets filled one line at a time
+    for set_index in sets:
+        invalid = set(range(ways))
+        by_way = {}
+        for index in range(ways):
+            line = make_line(0x1A00 + index, set_index)
+            expected = first_invalid_way(set_index, invalid, ways)
+            placed = await env.load_until_hit(0, line, index % BANKS)
+            if placed.way != expected:
+                raise TbError(f"set {set_index} fill {index}: way {placed.way}, expected {expected}")
+            invalid.discard(placed.way)
+            by_way[placed.way] = line
+
+        # two holes, one on each side of the start way
+        holes = [(set_index - 1) % ways, (set_index + 2) % ways]
+        for way in holes:
+            probe = await send_probe(env, by_way[way], True)
+            if probe.answer != C_PROBE_ACK:
+                raise TbError(f"probe of a clean line answered {probe.answer}")
+        invalid = set(holes)
+        for index in range(len(holes)):
+            line = make_line(0x1A40 + index, set_index)
+            expected = first_invalid_way(set_index, invalid, ways)
+            placed = await env.load_until_hit(0, line, 0)
+            if placed.way != expected:
+                raise TbError(f"set {set_index} refill {index}: way {placed.way}, expected {expected}")
+            invalid.discard(placed.way)
+
+    # misses held in flight reserve their ways, which stay Invalid until the fill
+    in_flight = min(3, env.cfg["mshrs"] - 1)
+    for set_index in (5, 46, 59):
+        env.l2.hold = True
+        invalid = set(range(ways))
+        expected = []
+        requests = []
+        for index in range(in_flight):
+            line = make_line(0x1A80 + index, set_index)
+            expected.append(first_invalid_way(set_index, invalid, ways))
+            invalid.discard(expected[-1])
+            request = await env.miss(line, oldest=True)
+            if request.status != MISS_MSHR:
+                raise TbError(f"set {set_index} miss {index} answered {request.status}")
+            requests.append(request)
+        env.l2.hold = False
+        env.l2.release()
+        for request in requests:
+            await env.wait_until(lambda: not env.mshr_busy(request.mshr), 200, "fill")
+        for index, request in enumerate(requests):
+            placed = await env.load(0, request.line, 1)
+            if placed.result != "hit" or placed.way != expected[index]:
+                raise TbError(f"set {set_index} held miss {index}: {placed.result} in way {placed.way}, "
+                              f"expected way {expected[index]}")
+    await finish(env)
+
+
 # MSHR SHARING AND RESERVATION
 
 
@@ -608,11 +679,17 @@ async def test_refused_store_bounded(dut):
     target = make_line(0x1300, target_set)
     placed = await env.load_until_hit(0, target, 0)
     way = placed.way
-    feed = [make_line(0x1340 + index, index) for index in range(64) if index != target_set]
+    ways = env.cfg["ways"]
     done = []
 
-    # Misses to empty sets fill the lowest invalid way, so every fill below
-    # lands in the target's way and keeps its data RAMs busy.
+    # An empty set fills from way (set mod ways) upwards, so each set gets the
+    # lines that take it up to the target's way. Sets that need the fewest go
+    # first, so that the early fills keep the target's data RAMs busy.
+    others = sorted((index for index in range(64) if index != target_set),
+                    key=lambda index: (way - index) % ways)
+    feed = [make_line(0x1340 + 0x40 * step + index, index)
+            for index in others for step in range((way - index) % ways + 1)]
+
     async def feeder():
         pending = list(feed)
         asked = []
@@ -1652,14 +1729,21 @@ async def test_atomic_perform_then_cancel(dut):
 @cocotb.test()
 async def test_atomic_write_meets_fill_beat(dut):
     """A fill beat on the data RAM of the AMO's write delays the write by a
-    cycle and loses neither. With an empty cache every line fills way 0, so
-    the fill of a line in another set lands on the AMO's RAM."""
+    cycle and loses neither. Each other set is first filled up to the way
+    before the AMO's, so the fill of its next line lands on the AMO's RAM."""
     env = await setup(dut, seed=54, beat_gap=(0, 0), exclusive_p=1.0)
+    ways = env.cfg["ways"]
     line = make_line(0x2500, 20)
     await unique_line(env, line)
+    amo_way = (await env.load_until_hit(0, line, 0)).way
     delays = []
     for offset in range(10):
-        other = make_line(0x2510 + offset, 21 + offset)
+        set_index = 21 + offset
+        invalid = set(range(ways))
+        while first_invalid_way(set_index, invalid, ways) != amo_way:
+            filler = await env.load_until_hit(0, make_line(0x2520 + 0x10 * len(invalid), set_index), 0)
+            invalid.discard(filler.way)
+        other = make_line(0x2510 + offset, set_index)
         env.l2.hold = True
         miss = await env.miss(other)
         if miss.status != MISS_MSHR:
