@@ -368,6 +368,15 @@ Shared line's way the same way. The fill writes the beats, then tag and state,
 and clears the MSHR's busy bit once loads can see the state, which wakes its
 sleepers. The way stays reserved until the CompAck has left.
 
+The victim is chosen in C1 among the ways of the set that are not kept from
+it: a way reserved for a fill or an Upgrade in flight, and the LR window's
+way except under ``window_yield``. An Invalid way is taken first, and among
+the Invalid ways the first one at or after way (set mod ways), wrapping past
+the last way. An empty set therefore fills from way (set mod ways) upwards,
+and lines of neighbouring sets sit in different ways, so two loads in one
+cycle meet on a data RAM read port only when both their ways and their banks
+match. When no way is Invalid, the tree-PLRU way is taken.
+
 Oldest load
 ~~~~~~~~~~~
 
