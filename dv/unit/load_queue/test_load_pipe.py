@@ -1,5 +1,5 @@
-"""Directed tests of mfl_load_pipe: the E2 outcome, the read past a store on another page
-and requests in a flush cycle."""
+"""Directed tests of mfl_load_pipe: the E2 outcome, the read past a store on another page,
+requests in a flush cycle and the returned value."""
 
 import os
 import sys
@@ -20,6 +20,7 @@ CFG = CONFIGS[BUILD]
 WAYS = 8 if BUILD == "large" else 4
 TAG_W = 44
 CAUSE_MISALIGNED, CAUSE_ACCESS, CAUSE_PAGE = 4, 5, 13
+EXT_ZERO, EXT_SIGN, EXT_NANBOX = 0, 1, 2
 PAGE = 0x5_0000_1234
 VA = (0x7_7777 << 12) | (0x15 << 6) | (0x3 << 3)
 PAGE_HINT = (VA >> 12) & 0xFF  # low VPN bits the SQ keeps with a store
@@ -42,11 +43,36 @@ class Case:
     sq_data: int = 1
     sq_alone: int = 0  # no other older store matched the page offset
     sq_other_hint: int = 0  # the store's low VPN bits differ from the load's
+    ext: int = EXT_ZERO
+    memory: int = 0x1122_3344_5566_7788  # the L1 dword
+    store_data: int = 0x0102_0304_0506_0708
+    csb_mask: int = 0
+    csb_data: int = 0
 
 
 def reads_past(case):
     """The selected store is the only candidate and its low VPN bits differ."""
     return case.sq_hit and case.sq_alone and case.sq_other_hint
+
+
+def loaded_value(case):
+    """The value a delivering pass returns: the load's bytes from the store or
+    from the L1 dword with the CSB's bytes over it, extended to 64 bits."""
+    if case.sq_hit and case.sq_same_page:
+        dword = case.store_data
+    else:
+        dword = 0
+        for byte in range(8):
+            source = case.csb_data if case.csb_mask >> byte & 1 else case.memory
+            dword |= source & (0xFF << 8 * byte)
+    width = 8 << case.size
+    value = (dword >> 8 * case.offset) & ((1 << width) - 1)
+    if width == 64:
+        return value
+    upper = ((1 << 64) - 1) ^ ((1 << width) - 1)
+    if case.ext == EXT_NANBOX or (case.ext == EXT_SIGN and value >> (width - 1)):
+        value |= upper
+    return value
 
 
 def expected(case):
@@ -110,12 +136,14 @@ class PipeBench:
         dut.i_tag_rd_tags.value = PAGE << (TAG_W * 1)  # way 1 holds the page
         dut.i_tag_rd_way_valid.value = 0b10 if case.l1_hit else 0
         dut.i_data_rd_grant.value = case.grant
-        dut.i_data_rd_data.value = 0x1122_3344_5566_7788
+        dut.i_data_rd_data.value = case.memory
+        dut.i_csb_fwd_mask.value = case.csb_mask
+        dut.i_csb_fwd_data.value = case.csb_data
         dut.i_sq_fwd_hit.value = case.sq_hit
         dut.i_sq_fwd_ppn.value = PAGE if case.sq_same_page else PAGE ^ 1
         dut.i_sq_fwd_cover.value = case.sq_cover
         dut.i_sq_fwd_data_valid.value = case.sq_data
-        dut.i_sq_fwd_data.value = 0x0102_0304_0506_0708
+        dut.i_sq_fwd_data.value = case.store_data
         dut.i_sq_fwd_alone.value = case.sq_alone
         dut.i_sq_fwd_page_hint.value = PAGE_HINT ^ 1 if case.sq_other_hint else PAGE_HINT
 
@@ -134,6 +162,7 @@ class PipeBench:
             dut.i_issue_base.value = VA - case.offset
             dut.i_issue_imm.value = 2 * case.offset
             dut.i_issue_size.value = case.size
+            dut.i_issue_ext.value = case.ext
             dut.i_issue_dest.value = 0x2A
             dut.i_lq_rd_rob_id.value = self.rob
             dut.i_lq_rd_ptr.value = 3
@@ -155,6 +184,7 @@ class PipeBench:
                 "wakeup": int(dut.o_wakeup_valid.value),
                 "cancel": int(dut.o_cancel.value),
                 "data": int(dut.o_data_valid.value),
+                "value": int(dut.o_data.value),
                 "cmpl": int(dut.o_cmpl_valid.value),
                 "exc": int(dut.o_cmpl_exc.value),
                 "cause": int(dut.o_cmpl_cause.value),
@@ -300,3 +330,26 @@ async def test_flush_requests(dut):
     seen = await bench.run_case(Case(), flush_at=3)
     if not seen[3]["wakeup"] or seen[4]["data"] or seen[4]["cmpl"]:
         fail("a load killed in E3 delivered")
+
+
+@cocotb.test()
+async def test_load_values(dut):
+    """Every size at every aligned offset with zero, sign and NaN-box
+    extension, from the L1, from a store and with CSB bytes merged."""
+    bench = await start(dut)
+    patterns = (0x8F9E_ADBC_CBDA_E9F8, 0x7061_5243_3425_1607, 0x80FF_017F_FE00_8001)
+    cases = []
+    for size in range(4):
+        for offset in range(0, 8, 1 << size):
+            for ext in (EXT_ZERO, EXT_SIGN, EXT_NANBOX):
+                for memory in patterns:
+                    cases.append(Case(size=size, offset=offset, ext=ext, memory=memory))
+                cases.append(Case(size=size, offset=offset, ext=ext, sq_hit=1,
+                                  store_data=0xF00D_8765_C3A1_9AB4))
+                cases.append(Case(size=size, offset=offset, ext=ext, memory=patterns[1],
+                                  csb_mask=0b1010_0101, csb_data=0xE1D2_C3B4_A596_8778))
+    for case in cases:
+        seen = await bench.run_case(case)
+        check_pass(case, seen)
+        if seen[4]["value"] != loaded_value(case):
+            fail(f"{case}: value {seen[4]['value']:#018x}, expected {loaded_value(case):#018x}")
