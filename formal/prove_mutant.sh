@@ -4,42 +4,90 @@ set -eu
 root=$(cd "$(dirname "$0")/.." && pwd)
 id=${1:-M07}
 work=$root/build/formal/mutant_$id
+sources=$(grep -v '^+' "$root/rtl/mfl_lsu_large.f")
 
 rm -rf "$work"
-bash "$root/formal/strip_assertions.sh" "$work" \
-  "$root/rtl/mfl_pkg.sv" "$root/rtl/mfl_store_forward.sv" "$root/rtl/mfl_store_queue.sv"
+mkdir -p "$work/gate"
 
 # MUTANT COPY
-# The row of mutants/table.csv is applied to a copy, which the miter compares
-# with the RTL at every SQ port.
-python3 - "$root/mutants/table.csv" "$id" "$work" <<'PYTHON'
+# The row of mutants/table.csv is applied to gate/ under the module's own name
+# for eqy, and once more under a _mutant name for the miters.
+read -r file < <(python3 - "$root" "$id" "$work" <<'PYTHON'
 import csv
 import sys
 from pathlib import Path
 
-table, row_id, work = sys.argv[1], sys.argv[2], Path(sys.argv[3])
-row = next(r for r in csv.DictReader(open(table)) if r["id"] == row_id)
-if row["file"] != "rtl/mfl_store_queue.sv":
-    sys.exit(f"{row_id} is not a store-queue mutant")
-lines = (work / "mfl_store_queue.sv").read_text().splitlines(keepends=True)
+root, row_id, work = Path(sys.argv[1]), sys.argv[2], Path(sys.argv[3])
+row = next(r for r in csv.DictReader(open(root / "mutants/table.csv")) if r["id"] == row_id)
+source = root / row["file"]
+lines = source.read_text().splitlines(keepends=True)
 hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
 if len(hits) != 1:
     sys.exit(f"{row_id}: {len(hits)} lines match the old text")
 line = lines[hits[0]]
 lines[hits[0]] = line[:len(line) - len(line.lstrip())] + row["new"] + "\n"
-text = "".join(lines).replace("module mfl_store_queue\n", "module mfl_store_queue_mutant\n", 1)
-(work / "mfl_store_queue_mutant.sv").write_text(text)
-print(f"{row_id}: line {hits[0] + 1}: {row['new']}")
+text = "".join(lines)
+(work / "gate" / source.name).write_text(text)
+module = source.stem
+(work / f"{module}_mutant.sv").write_text(
+    text.replace(f"module {module}\n", f"module {module}_mutant\n", 1))
+print(f"{row_id}: line {hits[0] + 1}: {row['new']}", file=sys.stderr)
+print(row["file"])
 PYTHON
-
-# PROOF
-# The .sby file names its sources without a folder, so it runs from a copy
-# beside the stripped RTL.
-cp "$root/formal/sq_reset_miter.sby" "$root/formal/mfl_sq_driver.sv" \
-  "$root/formal/mfl_sq_state_check.sv" "$root/formal/mfl_sq_reset_miter.sv" "$work"
+)
+module=$(basename "$file" .sv)
 start=$(date +%s)
-cd "$work"
-sby -f -d proof sq_reset_miter.sby prove >"$work/sby.log" 2>&1 || true
-status=$(awk '{print $1}' "$work/proof/status" 2>/dev/null || true)
-echo "$id miter: ${status:-ERROR} in $(($(date +%s) - start)) s (log in build/formal/mutant_$id)"
+
+# MITER
+# A miter names its sources without a folder, so it runs from a copy beside
+# the stripped RTL.
+miter() {
+  local name=$1
+  shift
+  bash "$root/formal/strip_assertions.sh" "$work" "$root/rtl/mfl_pkg.sv" "${@/#/$root/rtl/}"
+  bash "$root/formal/strip_assertions.sh" "$work/stripped" "$work/${module}_mutant.sv"
+  mv "$work/stripped/${module}_mutant.sv" "$work"
+  cp "$root/formal/$name.sby" "$root"/formal/mfl_*.sv "$work"
+  (cd "$work" && sby -f -d proof "$name.sby" prove >"$work/sby.log" 2>&1) || true
+  status=$(awk '{print $1}' "$work/proof/status" 2>/dev/null || true)
+}
+
+# EQUIVALENCE
+# Ports and registers (the _r names) are matched by name and nothing else, so
+# every partition reaches back to registers and inputs. A unit with a view in
+# formal/ is compared through it.
+equivalence() {
+  local top=$module gate_sources view=$root/formal/${module}_view.sv
+  gate_sources=$(sed "s|^$file\$|$work/gate/$module.sv|" <<<"$sources")
+  [ -f "$view" ] && top=${module}_view || view=
+  cat >"$work/mutant.eqy" <<EQY
+[gold]
+read_slang --ignore-assertions $(cd "$root" && realpath $sources | tr '\n' ' ') $view --top $top
+prep -top $top
+
+[gate]
+read_slang --ignore-assertions $(cd "$root" && realpath $gate_sources | tr '\n' ' ') $view --top $top
+prep -top $top
+
+[match *]
+nodefault
+gold-match i_*
+gold-match o_*
+gold-match *_r
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+EQY
+  (cd "$work" && eqy -j 3 -f mutant.eqy >"$work/eqy.log" 2>&1) || true
+  status=$(grep -q 'DONE (PASS' "$work/eqy.log" && echo PASS || echo FAIL)
+}
+
+case $file in
+  rtl/mfl_store_queue.sv) miter sq_reset_miter mfl_store_forward.sv mfl_store_queue.sv ;;
+  *) equivalence ;;
+esac
+
+echo "$id: ${status:-ERROR} in $(($(date +%s) - start)) s (log in build/formal/mutant_$id)"
 [ "$status" = PASS ]
