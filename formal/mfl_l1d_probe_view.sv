@@ -67,7 +67,9 @@ module mfl_l1d_probe_view
       .*
   );
 
-  // The source names a writeback buffer and means nothing on a ProbeAck.
-  assign o_l2c_writeback_source = o_l2c_opcode == C_WRITEBACK ? source : '0;
+  // The source names a writeback buffer and means nothing on a ProbeAck, which
+  // is on C exactly while a probe answer is busy. The mask reads that register
+  // and not the opcode port, because eqy cuts the design at every port.
+  assign o_l2c_writeback_source = u_probe.answer_busy_r ? '0 : source;
 
 endmodule

@@ -45,8 +45,8 @@ miter() {
   local name=$1
   shift
   bash "$root/formal/strip_assertions.sh" "$work" "$root/rtl/mfl_pkg.sv" "${@/#/$root/rtl/}"
-  bash "$root/formal/strip_assertions.sh" "$work/stripped" "$work/${module}_mutant.sv"
-  mv "$work/stripped/${module}_mutant.sv" "$work"
+  bash "$root/formal/strip_assertions.sh" "$work/stripped" "$work"/*_mutant.sv
+  mv "$work"/stripped/*_mutant.sv "$work"
   cp "$root/formal/$name.sby" "$root"/formal/mfl_*.sv "$work"
   (cd "$work" && sby -f -d proof "$name.sby" prove >"$work/sby.log" 2>&1) || true
   status=$(awk '{print $1}' "$work/proof/status" 2>/dev/null || true)
@@ -86,6 +86,14 @@ EQY
 
 case $file in
   rtl/mfl_store_queue.sv) miter sq_reset_miter mfl_store_forward.sv mfl_store_queue.sv ;;
+  rtl/mfl_lq_hold.sv)
+    # The copy of the LQ differs only in the hold unit it instantiates.
+    sed -e 's/^module mfl_load_queue$/module mfl_load_queue_mutant/' \
+      -e 's/^  mfl_lq_hold #($/  mfl_lq_hold_mutant #(/' "$root/rtl/mfl_load_queue.sv" \
+      >"$work/mfl_load_queue_mutant.sv"
+    miter lq_hold_miter mfl_lq_age_pick.sv mfl_lq_hold.sv mfl_lq_miss.sv mfl_lq_resolved.sv \
+      mfl_lq_order.sv mfl_load_queue.sv
+    ;;
   *) equivalence ;;
 esac
 
