@@ -59,6 +59,7 @@ miter() {
 equivalence() {
   local top=$module gate_sources view=$root/formal/${module}_view.sv
   gate_sources=$(sed "s|^$file\$|$work/gate/$module.sv|" <<<"$sources")
+  grep -q "$work/gate" <<<"$gate_sources" || { echo "$file is not in the file list" >&2; exit 1; }
   [ -f "$view" ] && top=${module}_view || view=
   cat >"$work/mutant.eqy" <<EQY
 [gold]
@@ -91,6 +92,7 @@ case $file in
     sed -e 's/^module mfl_load_queue$/module mfl_load_queue_mutant/' \
       -e 's/^  mfl_lq_hold #($/  mfl_lq_hold_mutant #(/' "$root/rtl/mfl_load_queue.sv" \
       >"$work/mfl_load_queue_mutant.sv"
+    grep -q '^  mfl_lq_hold_mutant #($' "$work/mfl_load_queue_mutant.sv"
     miter lq_hold_miter mfl_lq_age_pick.sv mfl_lq_hold.sv mfl_lq_miss.sv mfl_lq_resolved.sv \
       mfl_lq_order.sv mfl_load_queue.sv
     ;;
