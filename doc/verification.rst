@@ -670,30 +670,47 @@ Mutants
 The rows of ``mutants/table.csv`` are deliberate test bugs. Each is a one-line
 RTL fault that ``scripts/mutants.py run`` applies to a copy of ``rtl/``, never
 to the product, before running the test named in its row. A test failure or
-the testbench's cycle watchdog is a kill. A build error or a wall-clock
-time-out is not. ``scripts/mutants.py draw`` drew the lines once with
-``shuf`` (seed 20261220) across the unit files, 15 in control logic and 15
-elsewhere, and took each fault from a fixed list of operators. A row leaves
-only when it does not build or its line is gone. M02, M09, M13, M17 and M25
-left for that reason, and M31 to M35 were drawn in their place with seeds
-20261221 to 20261224, so the table holds 16 rows in control logic and 14
-elsewhere. Rows of units with their own testbench run against it.
+the testbench's cycle watchdog is a kill, and the run stops at the first
+failing cocotb test (``dv/common/mfl_fail_fast.py``). A build error, a line
+that no longer applies and a wall-clock time-out are no kill and fail the
+run. ``scripts/mutants.py draw`` draws lines with ``shuf`` and takes each
+fault from a fixed list of operators. A row leaves only when it does not
+build or its line is gone.
 
-``make mutants`` on a clean clone, large build:
+The table was drawn in three parts:
 
-======================  =====  ======  ========
-Unit                    Rows   Killed  Survived
-======================  =====  ======  ========
+* M01 to M30 across the unit files (seed 20261220), 15 in control logic and
+  15 elsewhere. M02, M09, M13, M17 and M25 left when their lines were
+  rewritten, and M31 to M35 were drawn in their place (seeds 20261221 to
+  20261224).
+* M36 to M55 with ``--files`` (seed 17), one control and one data line from
+  each of the sequencer, probe queue, CompAck logic, atomic stages, AMO ALU
+  (two data lines, because it has no control line), load pipe, the LQ's
+  hold, resolved and miss logic, and the store-set predictor.
+* M38 and M39 left because their text stood on two lines of the probe queue,
+  so a row could not name one line. The draw now takes only lines whose text
+  is unique, and M56 and M57 were drawn in their place.
+
+The table holds 50 rows, 25 in control logic. Rows of units with their own
+testbench run against it, the allocation and store-pipe rows against the
+top-level tests.
+
+======================  =====  ======  ==========  ======
+Unit                    Rows   Killed  Equivalent  Waived
+======================  =====  ======  ==========  ======
+L1                      22     18      M41, M57    M19, M26
+load queue              9      8       M49
 store queue             5      4       M07
-load queue              3      3
-L1                      14     12      M19, M26
 store pipe              4      4
 store buffer            3      3
+load pipe               2      2
+sequencer               2      2
+store-set predictor     2      2
 allocation              1      1
-======================  =====  ======  ========
+======================  =====  ======  ==========  ======
 
-The table's last column records the survivors, and a run that differs from it
-fails:
+The table's last column records the survivors, and a run that differs from
+it fails:
 
 * M19 (PLRU reset value) is waived, because no rule fixes which valid way is
   evicted.
@@ -707,8 +724,32 @@ fails:
   bit while the head entry is free, which the sequencer reads only with a
   valid head. Both copies take the formal driver's traffic and store-set
   links that keep the SQ's link rules, with no atomic entries and no DTLB
-  misses. The run takes 26 s and stays outside CI. The same script fails on
-  M01, M23 and M35.
+  misses. The run takes about 30 s. The same script fails on M01, M23 and
+  M35.
+* M41 (default index of the channel E pick in the CompAck unit) is
+  equivalent. ``bash formal/prove_mutant.sh M41`` runs eqy on the unit in the
+  large build against a copy with the row applied, with ports and registers
+  matched by name and nothing else. Every register and output is proved
+  equal, because the default index is read only in cycles with a pick, and in
+  those the loop always overwrites it. The run takes 66 s. The same script
+  fails on M40.
+* M49 (reset value of the LQ's pending hold bits) is equivalent.
+  ``bash formal/prove_mutant.sh M49`` builds a copy of the LQ that
+  instantiates the mutated hold unit and proves by k-induction (length 2)
+  that a miter of the two LQs (4 entries, SQ of 4, two load pipes, 2 MSHRs)
+  keeps the same state, except the pending and hold bits of free entries.
+  Its outputs are also the same, except the hold bits of free entries, which
+  carry no meaning. The inputs are unconstrained except that every E2 update
+  names an allocated entry, the rule that the LQ's own update assertion
+  checks in simulation. The run takes 9 to 29 s. With the hold bits of free
+  entries compared, or without the update rule, the miter fails within three
+  cycles.
+* M57 (source field of a ProbeAck on channel C) is equivalent.
+  ``bash formal/prove_mutant.sh M57`` runs eqy on the probe queue through
+  ``formal/mfl_l1d_probe_view.sv``, which shows the channel C source only
+  while no probe answer is on C, because the source names a writeback buffer
+  and carries no meaning on a ProbeAck. Every other output and every
+  register are proved equal. The run takes 49 s. The same script fails on
+  M56.
 
-The store-set predictor, the sequencer and the load pipe have no row, because
-no draw has landed on their lines.
+The four proofs run outside CI.
