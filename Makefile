@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module mfl_lsu lint/verilator.vlt
 
-.PHONY: lint elab test model synth mutants ci clean formal coverage
+.PHONY: lint elab test model synth pnr gate mutants ci clean formal coverage
 
 lint:
 	@set -e; for build in $(BUILDS); do \
@@ -69,6 +69,37 @@ synth:
 	    grep -q -E '^No paths found|^i_[^ ]+ +o_[^ ]+ +-?[0-9.]+$$' || \
 	    { echo "synth: no input to output $$check paths at $$corner"; exit 1; }; \
 	done; done
+
+# Layout of one unit with the stock OpenROAD flow, at the sizes of one build,
+# with the synthesis SDC. PNR_UNIT names the module without its mfl_ prefix.
+PNR_UNIT    ?= store_queue
+PNR_BUILD   ?= large
+PNR_CORES   ?= 4
+PNR_WORK    := $(CURDIR)/build/pnr/$(PNR_UNIT)_$(PNR_BUILD)
+PNR_SOURCES = $(addprefix $(CURDIR)/,$(filter-out +define+%,$(shell cat rtl/mfl_lsu_$(PNR_BUILD).f)))
+PNR_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(shell cat rtl/mfl_lsu_$(PNR_BUILD).f)))
+PNR_FLOW    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk \
+  WORK_HOME=$(PNR_WORK) MFL_ROOT=$(CURDIR) MFL_UNIT=$(PNR_UNIT) MFL_BUILD=$(PNR_BUILD) \
+  MFL_SOURCES="$(PNR_SOURCES)" MFL_DEFINES="$(PNR_DEFINES)" NUM_CORES=$(PNR_CORES)
+
+pnr:
+	mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=7_corners
+	$(PYTHON) scripts/pnr_report.py $(PNR_WORK)/logs/asap7/mfl_$(PNR_UNIT)_$(PNR_BUILD)/base \
+	  $(PNR_WORK)/reports/asap7/mfl_$(PNR_UNIT)_$(PNR_BUILD)/base
+
+# Reset from X of the synthesized netlist in Icarus, with the platform's cell
+# models. The netlist is synthesized first when it is missing.
+GATE_BUILD   ?= small
+GATE_WORK    := $(CURDIR)/build/gate/$(GATE_BUILD)
+GATE_NETLIST := $(CURDIR)/build/synth/$(GATE_BUILD)/results/asap7/mfl_lsu_$(GATE_BUILD)/base/1_2_yosys.v
+GATE_MODELS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v) \
+                $(wildcard $(CURDIR)/syn/models/*.v)
+
+gate:
+	test -f $(GATE_NETLIST) || $(MAKE) synth SYNTH_BUILD=$(GATE_BUILD)
+	$(PYTHON) syn/gate_reset.py $(GATE_NETLIST) mfl_lsu $(GATE_WORK) $(GATE_MODELS)
 
 # Deliberate one-line faults, each applied to a copy of rtl/ and run against
 # its test. MUTANT_UNITS limits the run to some units.

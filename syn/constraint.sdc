@@ -1,5 +1,3 @@
-current_design mfl_lsu
-
 set clk_period 2500
 set port_max_pct 0.30
 set port_min_pct 0.05
