@@ -72,7 +72,11 @@ synth:
 
 # Layout of one unit with the stock OpenROAD flow, at the sizes of one build,
 # with the synthesis SDC. PNR_UNIT names the module without its mfl_ prefix.
-PNR_UNIT    ?= store_queue
+# Without it every unit of PNR_LAYOUTS is laid out in turn. The store queue
+# and the load queue are past the size that routes here at the large build's
+# sizes, so they are laid out at the small build's.
+PNR_LAYOUTS := store_queue:small load_pipe:large load_queue:small l1d_ctrl:large mshr:large
+PNR_UNIT    ?=
 PNR_BUILD   ?= large
 PNR_CORES   ?= 4
 PNR_WORK    := $(CURDIR)/build/pnr/$(PNR_UNIT)_$(PNR_BUILD)
@@ -82,12 +86,20 @@ PNR_FLOW    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.m
   WORK_HOME=$(PNR_WORK) MFL_ROOT=$(CURDIR) MFL_UNIT=$(PNR_UNIT) MFL_BUILD=$(PNR_BUILD) \
   MFL_SOURCES="$(PNR_SOURCES)" MFL_DEFINES="$(PNR_DEFINES)" NUM_CORES=$(PNR_CORES)
 
+ifeq ($(PNR_UNIT),)
+pnr:
+	@failed=""; for layout in $(PNR_LAYOUTS); do \
+	  $(MAKE) pnr PNR_UNIT=$${layout%:*} PNR_BUILD=$${layout#*:} || failed="$$failed $$layout"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+else
 pnr:
 	mkdir -p $(PNR_WORK)
 	$(PNR_FLOW) finish
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=7_corners
 	$(PYTHON) scripts/pnr_report.py $(PNR_WORK)/logs/asap7/mfl_$(PNR_UNIT)_$(PNR_BUILD)/base \
 	  $(PNR_WORK)/reports/asap7/mfl_$(PNR_UNIT)_$(PNR_BUILD)/base
+endif
 
 # Reset from X of the synthesized netlist in Icarus, with the platform's cell
 # models. The netlist is synthesized first when it is missing.

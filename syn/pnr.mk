@@ -4,7 +4,10 @@ export DESIGN_NAME         = mfl_$(MFL_UNIT)
 export DESIGN_NICKNAME     = mfl_$(MFL_UNIT)_$(MFL_BUILD)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION    = 40
+# A unit with many ports for its area gets a lower utilization, so that its
+# pins fit on the die edge at the default pin spacing.
+UTILIZATION_l1d_ctrl       = 30
+export CORE_UTILIZATION    = $(or $(UTILIZATION_$(MFL_UNIT)),40)
 export PLACE_DENSITY       = 0.60
 
 # TIMING REPAIR
