@@ -11,5 +11,7 @@ export CORE_UTILIZATION    = $(or $(UTILIZATION_$(MFL_UNIT)),40)
 export PLACE_DENSITY       = 0.60
 
 # TIMING REPAIR
-export SETUP_SLACK_MARGIN  = 0
-export HOLD_SLACK_MARGIN   = 0
+# Repair aims above zero slack to leave room for the change from estimated to
+# extracted parasitics after routing. The constraints themselves are not touched.
+export SETUP_SLACK_MARGIN  = 50
+export HOLD_SLACK_MARGIN   = 20
