@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module mfl_lsu lint/verilator.vlt
 
-.PHONY: lint elab test model synth mutants ci clean formal coverage
+.PHONY: lint elab test model synth pnr gate mutants ci clean formal coverage
 
 lint:
 	@set -e; for build in $(BUILDS); do \
@@ -70,13 +70,54 @@ synth:
 	    { echo "synth: no input to output $$check paths at $$corner"; exit 1; }; \
 	done; done
 
+# Layout of one unit with the stock OpenROAD flow, at the sizes of one build,
+# with the synthesis SDC. PNR_UNIT names the module without its mfl_ prefix.
+# Without it every unit of PNR_LAYOUTS is laid out in turn. The store queue
+# and the load queue are past the size that routes here at the large build's
+# sizes, so they are laid out at the small build's.
+PNR_LAYOUTS := store_queue:small load_pipe:large load_queue:small l1d_ctrl:large mshr:large
+PNR_UNIT    ?=
+PNR_BUILD   ?= large
+PNR_CORES   ?= 4
+PNR_WORK    := $(CURDIR)/build/pnr/$(PNR_UNIT)_$(PNR_BUILD)
+PNR_SOURCES = $(addprefix $(CURDIR)/,$(filter-out +define+%,$(shell cat rtl/mfl_lsu_$(PNR_BUILD).f)))
+PNR_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(shell cat rtl/mfl_lsu_$(PNR_BUILD).f)))
+PNR_FLOW    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk \
+  WORK_HOME=$(PNR_WORK) MFL_ROOT=$(CURDIR) MFL_UNIT=$(PNR_UNIT) MFL_BUILD=$(PNR_BUILD) \
+  MFL_SOURCES="$(PNR_SOURCES)" MFL_DEFINES="$(PNR_DEFINES)" NUM_CORES=$(PNR_CORES)
+
+ifeq ($(PNR_UNIT),)
+pnr:
+	@failed=""; for layout in $(PNR_LAYOUTS); do \
+	  $(MAKE) pnr PNR_UNIT=$${layout%:*} PNR_BUILD=$${layout#*:} || failed="$$failed $$layout"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+else
+pnr:
+	mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=7_corners
+	$(PYTHON) scripts/pnr_report.py $(PNR_WORK)/logs/asap7/mfl_$(PNR_UNIT)_$(PNR_BUILD)/base \
+	  $(PNR_WORK)/reports/asap7/mfl_$(PNR_UNIT)_$(PNR_BUILD)/base
+endif
+
+# Reset from X of the synthesized netlist in Icarus, with the platform's cell
+# models. The netlist is synthesized first when it is missing.
+GATE_BUILD   ?= small
+GATE_WORK    := $(CURDIR)/build/gate/$(GATE_BUILD)
+GATE_NETLIST := $(CURDIR)/build/synth/$(GATE_BUILD)/results/asap7/mfl_lsu_$(GATE_BUILD)/base/1_2_yosys.v
+GATE_MODELS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v) \
+                $(wildcard $(CURDIR)/syn/models/*.v)
+
+gate:
+	test -f $(GATE_NETLIST) || $(MAKE) synth SYNTH_BUILD=$(GATE_BUILD)
+	$(PYTHON) syn/gate_reset.py $(GATE_NETLIST) mfl_lsu $(GATE_WORK) $(GATE_MODELS)
+
 # One top-level test on the synthesized netlist of the small build, outside CI.
 # A netlist that exists is used as it is, so make synth renews it after an RTL
 # change. The cells are modelled from their Liberty functions, because the
 # flops of the PDK's Verilog models are clocked through a specify block, which
 # Verilator ignores. Cells without a function are left out and fail the check.
-GATE_BUILD   := small
-GATE_NETLIST := build/synth/$(GATE_BUILD)/results/asap7/mfl_lsu_$(GATE_BUILD)/base/1_2_yosys.v
 GATE_FLAT    := build/gate/mfl_lsu_$(GATE_BUILD).v
 GATE_LIBS     = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
                   AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
