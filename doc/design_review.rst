@@ -6,7 +6,11 @@ and only faults shown with a failing case are listed. Findings 1.x and 2.x
 come from two reviews of the plan before any RTL. Finding 3.1 comes from the
 review of the page-mismatch replay and 5.x from the review of the sequencer,
 both made after their RTL, and 4.x from the review of the two-entry store
-buffer line, made before its RTL. Cases that held are not listed.
+buffer line, made before its RTL. Findings 6.x come from a review, made
+after their RTL, of the load that reads the L1 past a lone store on another
+page, the store-answer bypass, SSIT training on idle copies, the oldest
+load's early line request, and the atomics and victim changes of release
+1.0. Cases that held are not listed.
 
 .. list-table::
    :header-rows: 1
@@ -211,3 +215,35 @@ buffer line, made before its RTL. Cases that held are not listed.
      - low
      - Written in the specification.
      - ``dv/unit/store_queue``, ``test_amo_sc_entry_not_forwarded``
+   * - 6.1
+     - Rename leaves one SSIT copy idle only every fourth cycle. A training
+       makes steady progress, yet the free counts read zero about 33 cycles
+       after it started, where the specification said a step must find no
+       free RAM for 32 cycles.
+     - low
+     - The specification now states the RTL's rule: the count runs from the
+       start of the training.
+     - ``dv/unit/store_set::training_starved``
+   * - 6.2
+     - The oldest load's early ReadShared wins the arbiter over an older
+       store-buffer write to the same line. The write is refused while the
+       held CompAck waits and then needs an Upgrade, a second L2 round trip.
+     - low
+     - None. Costs up to 32 cycles and a round trip, with no wrong value.
+       Listed in the README's known issues.
+     - none
+   * - 6.3
+     - The oldest load's early request, made while it waits for a drain,
+       takes the LR window's way when every other way is reserved, although
+       the load has not missed, so a following SC fails.
+     - medium as written
+     - The specification now counts the early request as the oldest load's
+       miss for the window. An SC failing is a legal outcome.
+     - ``dv/unit/l1d::test_atomic_window_yields_to_oldest_load``
+   * - 6.4
+     - The specification bounded the replays of a load past an other-page
+       store at one, left the early request's type and rules out, and gave
+       two rules for a faulted LR that a flush removes.
+     - low
+     - Written in the specification.
+     - ``dv/unit/load_queue::test_store_on_other_page``

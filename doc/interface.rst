@@ -112,16 +112,19 @@ The predictor learns from the ordering flushes that a store's address
 causes. Training uses the predictor's RAMs only in cycles that allocation
 leaves free. A load of the trained pair that is allocated after the ordering
 flush is held on its new prediction, unless its training waited behind an
-earlier one. If a training step finds no free RAM for 32 cycles, both free
-counts read zero while it completes: at most three cycles for one training
-and never more than two in a row. While one ordering flush is learned one
+earlier one. If a training has not finished 32 cycles after it started,
+both free counts read zero while it completes: at most three cycles for one
+training and never more than two in a row. While one ordering flush is learned one
 more waits, and a third that arrives meanwhile is not learned.
 
 While the oldest unfinished load waits for an older store that covers it in
 part to leave the SQ, the LSU asks once for the load's line. If the line is
-not in the L1, a read for it is sent on A, and its CompAck waits as for the
-oldest load's own miss. If a probe or an eviction invalidates the line while
-the load still waits, the LSU asks again.
+not in the L1, a ReadShared for it is sent on A. The request counts as the
+oldest load's miss for every rule that favours that miss (the kept MSHR and
+writeback buffer, the arbiter order and the LR window's way), and its
+CompAck waits as for the oldest load's own miss, so a store-buffer write to
+that line is refused until the CompAck has left. If a probe or an eviction
+invalidates the line while the load still waits, the LSU asks again.
 
 Load issue and results
 ----------------------
@@ -292,8 +295,9 @@ no completion or value of it follows the flush cycle.
 
 The reservation is cleared by every SC, by a probe of its line (either kind),
 by an eviction of its line, by reset, and when a flush removes an LR or SC
-that the sequencer had started and that has not retired, whether or not it
-has completed. An SC that runs after such a flush without a new LR (in an
+whose request the sequencer had sent to the L1 and that has not retired,
+whether or not it has completed. An LR that faults sends no request and
+leaves the reservation as it was. An SC that runs after such a flush without a new LR (in an
 interrupt handler, for example) therefore fails. An SC removed in or before
 its announcement cycle has already cleared the reservation, so it fails when
 it runs again unless a new LR comes first.
@@ -304,8 +308,8 @@ The window ends when the reservation clears. An LR that finds a probe to its
 line waiting opens no window and ends an open one, so a loop that spins on LR
 lets a probe in at the latest 64 cycles after it arrived.
 
-The window gives way to the oldest unfinished load. When that load misses in
-the set of the reserved line and every other way of the set is reserved for a
+The window gives way to the oldest unfinished load. When that load misses (or
+asks for its line while it waits for a drain) in the set of the reserved line and every other way of the set is reserved for a
 fill in flight, its miss takes the reserved line's way as its victim. The
 eviction clears the reservation and ends the window, so the next SC fails,
 and the load keeps its bound of L2 latency plus 24 cycles. Other misses and
@@ -584,9 +588,11 @@ Flush and an AMO or succeeding SC              Removed in or before the announce
 Flush and an LR, failing SC or FENCE that      Removed. An LR or SC leaves no reservation, so an
 completed and has not retired                  SC without a new LR fails.
 Load and an older store at the same page       The load returns memory. Only the latency shows: it
-offset on another physical page                replays once when another older store also matches
-                                               the page offset, or when the two VAs agree in bits
-                                               19:12.
+offset on another physical page                replays with a narrowed search for each selected
+                                               store when another older store also matches the
+                                               page offset or the two VAs agree in bits 19:12, and
+                                               sleeps while the store is the SQ head or a store in
+                                               the range has no address.
 Oldest load partly covered by a store that     The load waits for the store to leave the SQ and
 waits for a full store buffer                  asks for its line meanwhile.
 Load younger than a pending FENCE, AMO, LR     The load is held and reads memory only after the

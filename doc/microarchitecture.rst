@@ -148,9 +148,10 @@ Store-load ordering
 A load whose E1 is in or after a store's S2 sees the store through a bypass
 into the select. The DTLB answer of the S2 write comes late in the cycle and
 is kept out of the priority select: the select picks among the entries that
-already hold an address, the written entry is placed against that pick from
-flops, and the answer only chooses between the two, so an STA that misses the
-DTLB or faults is never selected. A load whose E1 came earlier has set its executed bit by the
+already hold an address, the written entry is placed against that pick with
+this cycle's match vectors but without the answer, and the answer only
+chooses between the two, so an STA that misses the DTLB or faults is never
+selected. A load whose E1 came earlier has set its executed bit by the
 end of the store's S2, so the S3 search sees it. The search skips a load that
 forwarded from a store younger than the resolving one. The oldest violator
 goes to the request register in ``mfl_alloc``, which keeps the oldest pending
@@ -281,9 +282,9 @@ pair is held and takes the merged id from its register. A flush cycle
 allocates nothing, so the merge comes no later than the cycle after the
 ordering flush when no other training runs. The rotation ``rot`` (a flop)
 puts the lowest copy still to be written under lane 3, which short groups
-leave idle most often. A step that has waited 32 cycles raises
-``ss_alloc_block``, which zeroes both free counts, so the read takes one
-blocked cycle and the writes at most two. A request that arrives during
+leave idle most often. A training that has not finished 32 cycles after
+it started raises ``ss_alloc_block``, which zeroes both free counts, so the
+read takes one blocked cycle and the writes at most two. A request that arrives during
 training waits in a one-entry buffer, and one that finds it full is dropped.
 
 Each SQ entry keeps its link to the older store of its set and two readiness
@@ -528,8 +529,8 @@ Signal (source to sink)        Meaning
 ``line_event_valid``,          L1 to LQ and CSB, from C2: the line's state flop is written
 ``line_event_line``,           at the end of this cycle, to Invalid (1) or Shared (0)
 ``line_event_invalid``
-``ss_alloc_block``             store set to top, flop: a training step has waited 32
-                               cycles for idle SSIT copies, so both free counts read zero
+``ss_alloc_block``             store set to top, flop: a training has run 32 cycles
+                               without finishing, so both free counts read zero
 ``csb_wr_valid``,              CSB to L1: a write request, from the oldest entry when
 ``csb_wr_head``                ``csb_wr_head`` is set
 ``sq_head_kind``               SQ to sequencer, flop: kind of the head entry
