@@ -689,16 +689,17 @@ The table was drawn in three parts:
   hold, resolved and miss logic, and the store-set predictor.
 * M38 and M39 left because their text stood on two lines of the probe queue,
   so a row could not name one line. The draw now takes only lines whose text
-  is unique, and M56 and M57 were drawn in their place.
+  is unique, and M56 and M57 were drawn in their place. M58 and M59 come
+  from the controller pipeline.
 
-The table holds 50 rows, 25 in control logic. Rows of units with their own
+The table holds 52 rows, 26 in control logic. Rows of units with their own
 testbench run against it, the allocation and store-pipe rows against the
 top-level tests.
 
 ======================  =====  ======  ==========  ======
 Unit                    Rows   Killed  Equivalent  Waived
 ======================  =====  ======  ==========  ======
-L1                      22     18      M41, M57    M19, M26
+L1                      24     20      M41, M57    M19, M26
 load queue              9      8       M49
 store queue             5      4       M07
 store pipe              4      4
