@@ -652,9 +652,9 @@ the table below, and the counts are from ``make coverage``.
      - 6
      - 6
    * - ``c_training_two_rows``
-     - ``ss_alloc_block`` high three cycles in a row.
-     - 454
-     - 168
+     - A training of two different SSIT rows reaches its merge step.
+     - 113 (predictor tests only)
+     - 55 (predictor tests only)
    * - ``c_alloc_in_flush``
      - An allocation group in a flush cycle.
      - 377

@@ -89,7 +89,7 @@ module mfl_lsu_cover #(
     // SIGNALS BETWEEN UNITS
     input logic                   violation_valid,
     input logic                   violation_train,
-    input logic                   ss_alloc_block,
+    input logic                   ss_merge_two_rows,
     input logic [     KIND_W-1:0] sq_head_kind,
     input logic                   seq_csb_close,
     input logic                   line_event_valid,
@@ -698,8 +698,7 @@ module mfl_lsu_cover #(
       o_l2e_valid && ack_wait_r[o_l2e_source] && ack_age_r[o_l2e_source] >= AGE_W'(ACK_LIMIT));
 
   c_training_two_rows :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      ss_alloc_block ##1 ss_alloc_block ##1 ss_alloc_block);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ss_merge_two_rows);
 
   c_alloc_in_flush :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |i_alloc_valid && i_flush_valid);
@@ -776,7 +775,7 @@ bind mfl_lsu mfl_lsu_cover #(
     .o_l2e_source           (o_l2e_source),
     .violation_valid        (violation_valid),
     .violation_train        (violation_train),
-    .ss_alloc_block         (ss_alloc_block),
+    .ss_merge_two_rows      (u_store_set.train_state_r == 2'd2 && !u_store_set.train_same_row),
     .sq_head_kind           (sq_head_kind),
     .seq_csb_close          (seq_csb_close),
     .line_event_valid       (line_event_valid),
