@@ -538,18 +538,17 @@ no exclusion.
 =======  ========================  ===================  ====================================
 Build    Lines                     Branches             Lowest files (lines, branches)
 =======  ========================  ===================  ====================================
-large    2,533 of 2,563, 98.8%     663 of 694, 95.5%    ``mfl_lq_resolved.sv`` (96.8%,
-                                                        66.7%), ``mfl_alloc.sv`` (93.3%,
+large    2,679 of 2,709, 98.9%     725 of 756, 95.9%    ``mfl_pkg.sv`` (77.8%, no
+                                                        points), ``mfl_alloc.sv`` (93.3%,
                                                         75.0%)
-small    2,524 of 2,563, 98.5%     658 of 694, 94.8%    ``mfl_l1d.sv`` (73.1%, 37.5%),
-                                                        ``mfl_lq_resolved.sv``,
-                                                        ``mfl_alloc.sv``
+small    2,670 of 2,709, 98.6%     720 of 756, 95.2%    ``mfl_l1d.sv`` (73.1%, 37.5%),
+                                                        ``mfl_pkg.sv``, ``mfl_alloc.sv``
 =======  ========================  ===================  ====================================
 
 Most unreached lines are one arm of the pointer and ROB-id functions, and the
 size cases of ``misaligned`` in ``mfl_pkg.sv``. The small build never reaches
 the second-pipe ordering in ``mfl_l1d.sv``. The figures come from one
-``make ci`` run on a clean clone with ``JOBS`` at eight, in which all 156
+``make ci`` run on a clean clone of the release tree, in which all 170
 pytest entries passed.
 
 Cover points
@@ -563,7 +562,7 @@ units. The line of an access comes from its DTLB answer, so a DTLB-miss replay
 is not followed. Where the ports do not show an event, a point watches the
 nearest condition that does, and its row says what it sees.
 ``scripts/coverage_report.py`` reads the point names from the first column of
-the table below, and the counts are from ``make coverage``.
+the table below, and the counts are from one ``make coverage`` run of the release tree.
 
 .. list-table::
    :header-rows: 1
@@ -577,92 +576,92 @@ the table below, and the counts are from ``make coverage``.
      - ``violation_valid`` with ``violation_train`` in a flush cycle. A
        violation that the flush drops may not be reported, so only those
        still reported count.
-     - 6
-     - 3
+     - 10
+     - 4
    * - ``c_std_during_replay``
      - A replay pass is cancelled and an STD was taken in its E0 to E2.
        Whether the load waits for that STD is not seen.
-     - 6,539
-     - 1,479
+     - 3,999
+     - 605
    * - ``c_probe_invalidate_on_delivered_line``
      - An invalidating line event from a ProbeInvalidate hits a line from
        which an unretired load delivered on its issue pass.
      - 503
-     - 403
+     - 374
    * - ``c_load_load_violation``
      - ``violation_valid`` without ``violation_train``.
-     - 262
-     - 92
+     - 213
+     - 85
    * - ``c_mshrs_full_in_fence_drain``
      - ``seq_csb_close`` with a FENCE at the SQ head, a CSB write request, and
        at least ``MSHRS`` - 1 MSHRs requested. The answer is not watched.
      - 12
-     - 175
+     - 171
    * - ``c_sc_fail_after_probe``
      - An SC returns 1 after a probe of the line reserved by the last LR.
-     - 45
-     - 51
+     - 49
+     - 47
    * - ``c_perform``
      - ``o_seq_perform_valid``.
-     - 528
-     - 524
+     - 583
+     - 583
    * - ``c_flush_in_perform_cycle``
      - A flush removes the announced micro-op in its announcement cycle.
-     - 6
-     - 7
+     - 17
+     - 14
    * - ``c_lr_window_probe``
      - A probe of the reserved line within 64 cycles of the LR's completion
        and before the next SC. Its wait is not seen.
-     - 222
-     - 194
+     - 221
+     - 192
    * - ``c_sequencer_slot``
      - Pipe 0 delivers with ``o_seq_cmpl_valid`` and no ``o_ld_cmpl_valid``.
-     - 1,490
-     - 1,392
+     - 1,582
+     - 1,484
    * - ``c_partial_cover_sleep``
      - An issue pass is cancelled while the last resolved older store covers
        part of its bytes. Another store may have been selected.
-     - 350
-     - 315
+     - 349
+     - 304
    * - ``c_page_mismatch_replay``
      - An issue pass is cancelled while the last resolved older store
        overlaps it at the same offset on another page.
-     - 683
-     - 443
+     - 441
+     - 270
    * - ``c_fill_beat_with_store_write``
      - A GrantData beat while ``csb_wr_valid`` is high. Whether both use one
        RAM is not seen.
-     - 1,785
-     - 2,966
+     - 1,825
+     - 3,083
    * - ``c_probe_during_amo``
      - A probe of an AMO's line between its announcement and completion.
-     - 12
-     - 9
+     - 13
+     - 19
    * - ``c_all_mshrs_requested``
      - Every MSHR has a request on A not yet granted.
      - 220
-     - 775
+     - 841
    * - ``c_two_stores_one_line``
      - Two STAs to one line retire within four cycles. The merge is not seen.
-     - 6,514
-     - 6,190
+     - 7,096
+     - 6,709
    * - ``c_compack_at_limit``
      - A CompAck 32 or more cycles after its grant's last beat. Reached only
        by ``test_compack_held_to_limit``.
-     - 6
-     - 6
+     - 26
+     - 9
    * - ``c_training_two_rows``
      - A training of two different SSIT rows reaches its merge step.
-     - 113 (predictor tests only)
-     - 55 (predictor tests only)
+     - 684
+     - 186
    * - ``c_alloc_in_flush``
      - An allocation group in a flush cycle.
-     - 377
-     - 233
+     - 487
+     - 257
    * - ``c_probe_on_upgrade``
      - A ProbeInvalidate for a line whose Upgrade is on A and not granted.
-     - 67
-     - 70
+     - 63
+     - 64
 
 Mutants
 -------
