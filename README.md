@@ -40,6 +40,9 @@ non-blocking MSHRs, and it talks to a private L2 over five channels with
                              L2
 ```
 
+This is release 1.0. Its measured results and its known issues are listed
+below.
+
 The ports, their timing and every case where requests meet are specified in
 `doc/interface.rst`, and the units, pipelines and ordering rules in
 `doc/microarchitecture.rst`. The block has no software-visible registers, so
@@ -55,9 +58,12 @@ there is no register header.
   order, forwarding from the youngest older store that covers a load, and
   sleep and replay of loads that wait for a store's data or drain.
 - Store-load ordering: a store that resolves its address finds younger loads
-  that read stale bytes and requests a flush from the oldest.
+  that read stale bytes and requests a flush from the oldest. A load whose
+  page offset matches a lone older store on another page reads the L1 in the
+  same pass.
 - A store-set predictor (1,024-entry SSIT in RAM macros, 64-entry LFST) read
-  at allocation and trained on ordering flushes. Loads that are known to wait
+  at allocation and trained on ordering flushes, in cycles that allocation
+  leaves the SSIT copies idle, so training costs no allocation cycle. Loads that are known to wait
   for a store of their set are held through registered per-entry hold bits,
   so the scheduler does not spend pipe slots on them.
 - Partial flush to any ROB id in one cycle, precise misaligned, page-fault and
@@ -67,7 +73,10 @@ there is no register header.
   being written.
 - A 64-set VIPT L1 with MESI state, PLRU replacement, dirty victims written
   back through two buffers, and non-blocking MSHRs with secondary-miss merge,
-  ReadShared, ReadUnique and Upgrade. The oldest load is served first.
+  ReadShared, ReadUnique and Upgrade. An empty set fills from way (set mod
+  ways), so loads of neighbouring sets do not meet on one data RAM. The
+  oldest load is served first, and it asks for its line while it waits for a
+  partly covering store to drain.
 - Probes on channel B (ProbeInvalidate and ProbeShared) against lines in the
   array, in MSHRs, in writeback buffers and under an Upgrade, answered in
   order on channel C. CompAck is held for the store-buffer head and the
@@ -82,9 +91,11 @@ there is no register header.
   reached the L1. Loads younger than a pending one are held. AMOs and SCs
   read, compute and write in the L1 controller with the line held unique,
   announce their write a cycle ahead so that an interrupt before it removes
-  them without effect, and return their value on load pipe 0. The LR/SC
-  reservation is lost to a probe or an eviction of the line, and an LR keeps
-  its line from probes for 64 cycles unless a probe to it is already waiting.
+  them without effect (the line keeps its state), and return their value on
+  load pipe 0. The LR/SC reservation is lost to a probe, an eviction of the
+  line or a flush of the LR before it retires. An LR keeps its line from
+  probes and victims for 64 cycles, unless a probe to it is already waiting
+  or the oldest load needs its way.
 
 ## Build and test
 
@@ -94,26 +105,33 @@ The test command, which CI runs on a clean machine through `.ci/run`:
 make ci
 ```
 
-It runs `make lint elab test formal coverage` and then every mutant of
-`mutants/table.csv`. On a clean clone with eight cores it took 41 minutes.
+It runs `make lint elab formal coverage` and then every mutant of
+`mutants/table.csv`. The test suite runs once, in the coverage build, which
+also checks coverage and the cover points. `.ci/run` on a clean clone with
+eight cores took 29 minutes (28.8, with the package installs): lint and elab
+about 1 minute, formal 4, the test suite with coverage 13 and the 52 mutants
+10. The aim is under 25 minutes with eight jobs (see the known issues).
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `lint/verilator.vlt` |
 | `make elab` | Yosys reads each whole build and fails on latches, loops and multiple drivers |
-| `make test` | pytest over `dv/`: unit testbenches of the SQ, store pipe, allocation, LQ, load pipe, store buffer, store-set predictor, sequencer and L1, and the top-level random, directed, probe, predictor, atomics, program and measurement tests, both builds, from random initial state with assertions on |
-| `make model` | Rumur on the two protocol models in `model/` (outside CI) |
-| `make coverage` | the `make test` suite again with Verilator line and branch coverage and the test plan's cover points, merged per build, against 90% and every point hit |
-| `make formal` | SymbiYosys bounded proofs of SQ forwarding and exactly-once drain at four-entry queues, and Verilator runs of the same harnesses |
+| `make test` | pytest over `dv/`: unit testbenches of the SQ, store pipe, allocation, LQ, load pipe, store buffer, store-set predictor, sequencer and L1, and the top-level random, directed, probe, predictor, bound, atomics, program and measurement tests, both builds, from random initial state with assertions on |
+| `make coverage` | the `make test` suite with Verilator line and branch coverage and the cover points of *Mudflat-LSU verification*, merged per build, against 90% and every point hit |
+| `make formal` | SymbiYosys proofs for every depth (k-induction) of SQ forwarding and exactly-once drain at four-entry queues, their covers, and Verilator runs of the same harnesses |
 | `make mutants` | the deliberate one-line RTL faults of `mutants/table.csv` against their tests |
+| `make model` | Rumur on the two protocol models in `model/` (outside CI) |
 | `make synth` | synthesis with the stock OpenROAD flow on ASAP7 and a pre-placement timing check at both corners, with every input-to-output path (outside CI; `SYNTH_BUILD=large` or `small`) |
+| `make pnr` | layout with the stock OpenROAD flow on ASAP7, unit by unit, with the synthesis SDC and port budgets, to routing and timing at both corners after extraction, and a report that fails on a missing section, an unparsed line, a DRC violation or negative slack (outside CI; `PNR_UNIT=load_pipe PNR_BUILD=large` for one unit, without them every unit of `PNR_LAYOUTS`) |
+| `make gate` | the small build's synthesized netlist in Icarus with the ASAP7 cell models, started from X, with every control output known after reset (outside CI) |
+| `make gate_test` | one top-level test (`test_random.py::plain_mix`) on the synthesized small netlist in Verilator, with ASAP7 cells modelled from their Liberty functions and the RAM macro models of `syn/models`; synthesizes the small build first if its netlist is missing (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, cocotb 2.1 with pytest,
-Rumur, SymbiYosys with Bitwuzla, gcc-riscv64-unknown-elf and qemu-user, and
-OpenROAD-flow-scripts for ASAP7. Spike is not served by any package registry
-the project can use, so program streams come from qemu-riscv64 (Debian package
-qemu-user), whose per-instruction register log gives the same memory stream
-and loaded values as Spike's commit log.
+Rumur, SymbiYosys with Bitwuzla, eqy, gcc-riscv64-unknown-elf, Spike (PyPI
+package `spike` 0.0.5.dev20, with Debian's device-tree-compiler), Icarus
+Verilog and OpenROAD-flow-scripts for ASAP7. The program tests run their
+programs on Spike with `--log-commits`, which gives both the memory stream
+and the loaded values.
 
 ## Measured results
 
@@ -124,85 +142,128 @@ Every test of `make test` runs on both builds.
 |---|---|---|---|
 | Load-to-use on an L1 hit (`make test`, `dv/top/test_perf.py::load_to_use_hit`) | 4 cycles | 4 cycles | 4 |
 | Load-to-use on a covering store forward (`make test`, `load_to_use_forward`) | 4 cycles | 4 cycles | 4 |
-| Loads and stores a cycle, 10,000-op L1-hit stream with 20% aliasing (`make test`, `throughput_aliasing_stream`) | 1.48 loads, 0.76 stores | 0.99 loads | 1.8 and 0.9 (large), 0.9 (small) |
-| The same stream without aliasing (reported by the same test) | 1.84 loads, 0.92 stores | 0.99 loads | none |
+| Loads and stores a cycle, first 10,000 ops of an L1-hit loop whose aliasing pairs are fixed by PC (20% of the body's loads), 64-op body, worst of three seeds (`make test`, `throughput_loop_static_pairs_64`) | 1.940 loads, 0.947 stores | 0.999 loads | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.840 loads, 0.915 stores | 0.993 loads | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.740 loads, 0.870 stores, 37 to 42 ordering flushes | 0.991 loads | 1.8 and 0.9 (large), 0.9 (small) |
+| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.457 loads, 0.751 stores, 148 ordering flushes | 0.991 loads, 3 ordering flushes | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
+| The same stream without aliasing (reported by the same test) | 1.859 loads, 0.927 stores, 0.009 replay passes a load | 0.995 loads | none |
+| Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 0 | 0 | none |
 | Ordering flushes per 1,000 loads after 1,000 ops of recurring aliasing pairs (`make test`, `ordering_flush_rate`) | 0.0 | 0.0 | below 1 |
 | Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 52 cycles | 51 cycles | 54 |
 | The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 52 cycles | 51 cycles | 54 |
 | Oldest load whose line a younger miss has just written back, L2 latency 16 (`make test`, `oldest_load_after_writeback`) | 36 cycles | 36 cycles | 40 |
-| Store-buffer drain with the second agent writing the head's line every 6 cycles (`make test`, `finding4_csb_head_line_contended`) | 63 cycles worst | 63 cycles worst | the test's bound, 102 |
-| Cells and area after synthesis, ASAP7 (`make synth`) | 457,370 cells, 76,767 um2, 92 macros | 169,981 cells, 32,252 um2, 44 macros | none |
-| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +215.7 / +660.4 ps | +484.9 / +750.1 ps | at least 250 ps (10 % of the period) |
-| Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.3 ps | +67.6 / +7.5 ps | no negative slack |
+| Oldest load to a set whose last way an LR window keeps, L2 latency 80 (`make test`, `dv/top/test_top_bounds.py::oldest_load_lr_window`) | 100 cycles | 100 cycles | 104 |
+| Oldest load partly covered by the SQ head while the store buffer waits for MSHRs, line absent / present, L2 latency 40 (`make test`, `oldest_load_partial_cover_full_csb`) | 61 / 49 cycles | 63 / 54 cycles | 64 |
+| The same when the stores commit after the load issues (`make test`, `oldest_load_partial_cover_late_commit`) | 71 / 71 cycles | 70 / 71 cycles | 64 |
+| Store-buffer drain with the second agent writing the head's line every 6 cycles (`make test`, `csb_head_line_contended`) | 63 cycles worst | 63 cycles worst | the test's bound, 102 |
 | ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
 | Held CompAck of an atomic removed before its grant, after the grant's last beat (`make test`, `test_compack_held_to_limit`) | 39 cycles | 39 cycles | 32 after the fill |
-| Protocol models (`make model`) | channels: 5,113,631 states, no error, 160 s; controller: 3,498,297 states, no error, 166 s; eight counterexamples reproduced | | under 5 minutes each |
-| Line and branch coverage of the RTL, all tests merged (`make coverage`) | 98.8% lines, 95.5% branches | 98.5% lines, 94.8% branches | 90% each |
-| Cover points of the test plan (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
-| Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties, bounded to depth 13; drain exactly once: 5 properties, bounded to depth 11; covers reached; 3 min with the proofs side by side | | proofs at small sizes |
-| Mutants (`make mutants`, in `make ci`) | 30 drawn: 27 killed, 2 waived, 1 open (five earlier rows left when their lines were rewritten, five drawn in their place) | | every survivor tested, proved or waived (at most two) |
+| Load pipe laid out alone, large build, 2.5 ns (`make pnr PNR_UNIT=load_pipe PNR_BUILD=large`) | 5,964 cells, 714 um2, 47.6% utilization, every net routed, 0 DRC, setup +347.1 / +708.0 ps, hold +14.9 / +48.4 ps (slow / fast corner) | | no DRC, no negative setup or hold slack at either corner |
+| Cells and area after synthesis, ASAP7 (`make synth`) | 468,084 cells, 78,006 um2 | not rerun | none |
+| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +237.5 / +627.7 ps (input to output); +364.5 ps on a register at the slow corner | not rerun | at least 250 ps (10 % of the period) |
+| Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.1 ps | not rerun | no negative slack |
+| Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 3,000 operations in 4,575 cycles, the same cycle count and counters as the RTL run, on the netlist of the RTL before this release's changes | passes |
+| Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, on the netlist of the RTL before this release's changes | every control output known |
+| Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s; controller: 3,498,297 states, no error, 168 s | | under 5 minutes each |
+| Line and branch coverage of the RTL, all tests merged (`make coverage`) | 98.9% lines, 95.9% branches | 98.6% lines, 95.2% branches | 90% each |
+| Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
+| Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
+| Mutants (`make mutants`, in `make ci`) | 52 rows: 46 killed, 4 proved equivalent (M07, M41, M49, M57, outside CI), 2 waived (M19, M26) | | every survivor tested, proved or waived (at most two) |
 
-The timing figures come from the synthesized netlist without placement or
-wires, so they are optimistic. The ports have a maximum delay of 30 % of the
-period and a minimum of 5 % outside the block, so an input-to-output path has
-1 ns. The only such paths left are the allocation indices, which the
-interface returns in the same cycle (+484.9 ps worst in the small build).
+The layout and synthesis figures apply the port budgets of `syn/constraint.sdc`:
+a maximum delay of 30 % of the period and a minimum of 5 % outside the block
+on every port, so an input-to-output path has 1 ns.
 
 ## Known issues
 
-Failing tests and missed targets. The measurement tests below run in
-`make test` and must still miss their target (a pass is reported as an error,
-so this list stays current); any failed value check in them still fails.
+Missed targets and failing tests. The measurement tests below run in
+`make test` and must still miss their target (a pass is reported as an
+error, so this list stays current); any failed value check in them still
+fails.
 
-- `throughput_aliasing_stream`, large build: 1.48 loads and 0.76 stores a
-  cycle against 1.8 and 0.9, after two attempts (1.53 and 0.79 before the
-  store-set predictor, the best figure so far). The stream draws each
-  aliasing pair at random, so a load and the store it reads do not recur
-  together, and a predictor indexed by PC cannot learn them: 104 ordering
-  flushes remain, and their allocation stalls are the limit. Without aliasing
-  the block reaches 1.84 and 0.92, and on recurring pairs the predictor
-  removes every flush after warm-up (`ordering_flush_rate`).
-- `dv/unit/load_queue::test_random_barriers_and_slot`, large build: its second
-  random run no longer reaches a load asleep behind a barrier, since the
-  barrier check counts an SQ entry a whole lap behind a load's snapshot (a
-  bug found by the atomics tests and fixed). The test reports it as a known
-  issue and fails if the goal is reached again. The directed barrier tests
-  still reach it.
-- Layout (`make pnr`) is not set up, so there is no timing after placement
-  and routing, and the synthesized netlist has not been simulated at gate
-  level. The full design is well past the size that routes whole, so layout
-  must go unit by unit or at reduced sizes.
+- `throughput_loop_static_pairs_1024`, large build: 1.740 to 1.749 loads and
+  0.870 to 0.874 stores a cycle on the three seeds, against 1.8 and 0.9,
+  after two attempts (loads past a lone store on another page and a victim
+  choice that spreads an empty set over the ways took replays from 0.040 to
+  0.004 passes a load, and training on idle SSIT copies removed every
+  training stall). The count starts at the first op, and the predictor learns
+  each pair on its first ordering flush (no load PC is flushed twice), but a
+  1,024-op body has about 140 aliasing loads, of which 37 to 42 are flushed
+  once before their pair is learned. The 64- and 256-op bodies meet the
+  target.
+- `throughput_aliasing_stream`, large build: 1.457 loads and 0.751 stores a
+  cycle with 148 ordering flushes. The stream draws each aliasing pair at
+  random, so a load and the store it reads never recur together and no
+  predictor indexed by PC can learn them. It is kept as a stress figure.
+- `oldest_load_partial_cover_late_commit`, both builds: the oldest load
+  takes 70 to 71 cycles against 64 (L2 latency 40 plus 24) when it issues
+  while a store that partly covers it waits to retire behind eight stores to
+  absent lines. Those stores fill the store buffer and send their ownership
+  reads only after the load has issued, and a partly covered load must wait
+  for that store's drain, which alone takes about L2 latency plus 30 cycles.
+  The requirement that such a load wait on the store's drain conflicts with
+  the bound in this case. An ownership request when a store-buffer entry
+  opens was estimated to save about 7 cycles, still short of the bound, and
+  was not built.
 - Timing margin, large build (`make synth`): the worst setup slack before
-  placement is +215.7 ps at the slow corner against the 250 ps (10 % of the
-  period) that the project asks, after two attempts (+12.3 ps before them,
-  on flush paths now removed). The 40 endpoints under 250 ps (215.7 to
-  245.9 ps) all run from the store port's DTLB answer
-  (`i_tlb_resp_page_fault[2]`, 750 ps into the cycle) through the SQ's
-  same-cycle STA bypass into pipe 0's youngest-older select
-  (`mfl_store_forward`, `select_r` and `o_hit`). The small build has no path
-  under 250 ps (+484.9 ps).
+  placement is +237.5 ps at the slow corner against the project's 250 ps
+  (10 % of the period), on the allocation index outputs
+  (`i_alloc_kind` to `o_alloc_sq_idx[22]` and `[23]`), which the interface
+  returns combinationally in the same cycle and which have 1 ns between the
+  port budgets. Every register endpoint has at least +364.5 ps. The store
+  port's DTLB answer into pipe 0's youngest-older select, the worst path
+  before this release (+215.7 ps), no longer appears among the worst paths.
+  The run used the tree before the victim-choice change, which touches only
+  `rtl/mfl_l1d_state.sv`.
+- Layout (`make pnr`): the block is far past the size that routes whole on
+  this 24 GB machine, so units are laid out alone with the synthesis SDC and
+  the same port budgets on their own ports. Only the load pipe (large build)
+  has been laid out to the end, and it meets every goal. The store queue
+  with its forward select (94,600 cells at the large build's sizes, laid out
+  at the small build's, 23,020 cells) and the L1D controller (large build,
+  17,757 cells) reached detailed routing with no negative slack after global
+  routing (+360.9 and +24.6 ps at the slow corner) but did not finish within
+  the time given to them. The MSHRs (26,170 cells) and the load queue
+  (32,879 cells at the small build's sizes) were not laid out. The L1D
+  controller's worst path before routing (+28 ps) runs from `i_fill_req_line`
+  through the line compare and a wide select to `o_tag_rd_valid`. The unit
+  port budgets are harsher than the neighbouring units in some places and
+  milder in others, so a unit's slack is not the block's.
+- CI time: `make ci` with eight jobs takes about 28 minutes against the aim
+  of 25, after running the suite once (in the coverage build) and stopping
+  each mutant at its first failing test. A run of `.ci/run` pinned to two
+  cores (`JOBS=2`) was not measured to the end: on a machine shared with
+  other work it passed lint, elab and formal and 97% of the coverage suite in
+  35 minutes before it was stopped, so the two-core figure, estimated at
+  about 80 minutes with the mutants, is not a measurement.
 
 Weaknesses found and left open:
 
-- An LR window keeps its way from victims for up to 64 cycles. If younger
-  misses reserved the other ways of the set before the LR, the oldest load to
-  that set waits for a fill or the end of the window, past its latency bound
-  (sequencer review, finding 1; no test yet).
-- An LR that completed and is then removed by an interrupt before it retires
-  leaves the reservation set, so an SC without an LR in the handler can
-  succeed (sequencer review, finding 3).
-- An AMO's line is written Modified before its perform stage, so a write that
-  a flush cancels still leaves the line dirty and a probe gets ProbeAckData
-  with unchanged data.
-- The move of the atomic stages into `mfl_l1d_atom.sv` was proved equivalent
-  with Yosys on the small build. The proof of the large build did not finish.
-- Mutant M07 (the reset value of a free SQ entry's address-valid bit)
-  survives. The bit is never read while the entry is free, but no
-  equivalence proof has been run.
+- An SC whose write is cancelled in its announcement cycle has already
+  cleared the reservation, so it fails when it runs again unless a new LR
+  comes first. An interrupt landing on the announcement of every try would
+  keep such a loop from finishing. A cancelled AMO still updates the PLRU
+  bits, which is replacement state only.
+- A flush that removes an AMO or SC after its announcement is a protocol
+  violation caught only by an assertion, and no negative test drives it.
+- A loop with a load between its LR and SC (not a constrained LR/SC loop)
+  can lose its reservation each time the load is the oldest and misses into
+  a set with every other way reserved.
+- The oldest load asleep on a partly covering store asks for its line, but a
+  line already present when it starts waiting is not kept from victims, and
+  its request can delay a store-buffer write by one arbiter slot. Its
+  request is a ReadShared, so an older store-buffer write to the same line
+  is refused while the held CompAck waits (up to 32 cycles) and then needs
+  an Upgrade, a second L2 round trip (review finding 6.2). A held
+  load behind a FENCE that waits on a full store buffer has the same
+  two-round-trip shape, which the latency bound does not count because the
+  load has not issued.
+- A store on a synonym page whose VA[19:12] differ from the load's is
+  forwarded correctly, but the load's data RAM read is wasted.
 - The store-set predictor clears an LFST entry whose store a flush removes,
   so the set forgets its older surviving stores until its next store, and a
-  violation that arrives during training is not learned. Both cost only
-  flushes.
+  violation that arrives while one pair trains and another waits is not
+  learned. Both cost only flushes.
 - A probe marks loads that took their data from the SQ as well, which is
   safe but can cost an ordering flush that was not needed.
 - A held CompAck is sent 32 cycles after its fill at the latest, and the
@@ -215,13 +276,22 @@ Weaknesses found and left open:
   would be cleaner.
 - A probe's data read can still refuse the oldest load's read of the same
   data RAM for a cycle.
-- If the oldest load is partly covered by the store at the SQ head while the
-  store buffer is full of entries waiting for their MSHRs, it waits a whole
-  L2 round trip for the drain and can miss again, past its latency bound
-  (found in the review of the store-buffer change, no test yet).
+- The formal proofs read copies of the RTL without the units' assertion
+  statements. The copy script keeps the logic after a module's
+  `// ASSERTIONS` label and removes only assertion statements. The proofs
+  leave out DTLB misses, atomic entries, store-set links, the second load
+  pipe and the SQ's `o_fwd_alone` and page-hint outputs, which only the
+  simulation tests check. The M07 and M49 equivalence proofs cover the
+  traffic of their drivers only.
+- The gate-level checks (`make gate`, `make gate_test`) ran on a small-build
+  netlist synthesized from the RTL before this release's changes, and have
+  not been rerun on the release's RTL. The gate-level test runs in
+  Verilator, which has two states, so it cannot show unknown values, and the
+  large build has not been simulated at gate level.
 - The testbench sees only through values whether a committed store reached
   the L1 exactly once, and it cannot tell which loads the predictor holds or
   how long the LR window lasts.
-- The unit testbenches use models written by the same engineers as the RTL.
-  The top-level model and tests were written from the specification alone.
-  The sequencer change was reviewed after its RTL was written.
+- The unit testbenches use models written by the same engineers as the RTL,
+  including the SQ model's handling of the lone-store check. The top-level
+  model and tests were written from the specification alone. The sequencer
+  was reviewed after its RTL was written.
