@@ -152,6 +152,7 @@ Port                     Dir  Width (per pipe)            Meaning
 ``o_ld_cmpl_exc``        out  1                           completion carries an exception
 ``o_ld_cmpl_cause``      out  5                           exception cause
 ``o_ld_cmpl_tval``       out  64                          faulting virtual address
+``o_ld_cmpl_htval``      out  48                          faulting guest physical address shifted right by 2
 =======================  ===  ==========================  ================================================
 
 A load is issued once, in a cycle t with valid and ready high, and the LSU
@@ -179,8 +180,11 @@ ones above the loaded width).
 
 Loads must be naturally aligned. A misaligned load completes with cause 4,
 ahead of translation, and a page or access fault from the DTLB with cause 13
-or 5. ``o_ld_cmpl_tval`` is then the virtual address, no data is delivered,
-and the wakeup of that pass is cancelled.
+or 5, and a guest-page fault with cause 21. ``o_ld_cmpl_tval`` is then the
+virtual address, no data is delivered, and the wakeup of that pass is
+cancelled. ``o_ld_cmpl_htval`` is the guest physical address of a
+guest-page fault shifted right by two (see `Guest-page faults`_), and zero
+with any other completion.
 
 Stores
 ------
@@ -207,6 +211,7 @@ Port                      Dir  Width         Meaning
 ``o_sta_cmpl_exc``        out  1
 ``o_sta_cmpl_cause``      out  5
 ``o_sta_cmpl_tval``       out  64
+``o_sta_cmpl_htval``      out  48
 ``o_std_cmpl_valid``      out  1             STD completion
 ``o_std_cmpl_rob_id``     out  ``ROB_ID_W``
 ``o_seq_cmpl_valid``      out  1             FENCE, AMO, LR, SC completion
@@ -214,6 +219,7 @@ Port                      Dir  Width         Meaning
 ``o_seq_cmpl_exc``        out  1
 ``o_seq_cmpl_cause``      out  5
 ``o_seq_cmpl_tval``       out  64
+``o_seq_cmpl_htval``      out  48
 ``o_seq_perform_valid``   out  1             an AMO or SC writes memory next cycle
 ``o_seq_perform_rob_id``  out  ``ROB_ID_W``
 ========================  ===  ============  =========================================
@@ -224,7 +230,8 @@ t+4. One that misses in the DTLB waits inside the LSU for a refill, runs
 again with ``o_sta_issue_ready`` low in its re-entry cycle, and completes
 four cycles after it re-enters. An STD issued in cycle t completes at t+1. A
 misaligned store completes with cause 6, a page or access fault with cause
-15 or 7, with the virtual address as tval. A store whose STA faulted is never
+15 or 7 and a guest-page fault with cause 23, with the virtual address as
+tval and, for a guest-page fault, the htval value on ``o_sta_cmpl_htval``. A store whose STA faulted is never
 seen by loads and never reaches memory, and the ROB must flush it.
 
 A store is committed once both its STA and its STD have retired. Committed
@@ -249,8 +256,9 @@ issued (LR, SC, AMO) and its STD has issued (SC, AMO). Then:
   sets.
 * A micro-op whose address faulted completes with the exception and has no
   other effect. The causes are those of a load for an LR (misaligned 4,
-  access fault 5, page fault 13) and those of a store for an SC or AMO (6, 7,
-  15), with the virtual address as tval. Every LR, SC and AMO must be
+  access fault 5, page fault 13, guest-page fault 21) and those of a store
+  for an SC or AMO (6, 7, 15, 23), with the virtual address as tval and, for
+  a guest-page fault, the htval value on ``o_seq_cmpl_htval``. Every LR, SC and AMO must be
   naturally aligned.
 * An LR obtains its line in a unique state (Exclusive or Modified), reads it
   and sets the reservation to the line.
@@ -388,16 +396,42 @@ Port                         Dir  Width                     Meaning
 ``i_tlb_resp_ppn``           in   ``TLB_PORTS`` x 44        PA[55:12]
 ``i_tlb_resp_page_fault``    in   ``TLB_PORTS``             page fault
 ``i_tlb_resp_access_fault``  in   ``TLB_PORTS``             access fault
+``i_tlb_resp_guest_fault``   in   ``TLB_PORTS``             guest-page fault
+``i_tlb_resp_gpa``           in   ``TLB_PORTS`` x 50        guest physical address of a guest-page fault
+``i_tlb_resp_gpa_implicit``  in   ``TLB_PORTS``             the guest-page fault is on a page-table read
 ``i_tlb_refill``             in   1                         a DTLB refill has finished
 ===========================  ===  ========================  ===================================
 
 Port p serves load pipe p, and the last port serves the store pipe. Every
 request in cycle t is answered in cycle t+1, and the DTLB has no ready. A
-page fault takes priority over an access fault, and with neither fault and no
-hit the request missed. The DTLB must start a walk for a missed page by itself
+DTLB ranks the faults of one access itself and raises at most one of the
+three fault bits. Should several be high, the LSU takes a page fault first,
+then a guest-page fault, then an access fault. With no fault and no hit the
+request missed. The DTLB must start a walk for a missed page by itself
 and pulse ``i_tlb_refill`` once the translation is installed. A load or STA
 that missed sleeps until a refill pulse in the cycle of its miss answer or
 later, then tries again, as often as it misses.
+
+Guest-page faults
+~~~~~~~~~~~~~~~~~
+
+A guest-page fault comes with the guest physical address that faulted. When
+``i_tlb_resp_gpa_implicit`` is low, the fault is on the accessed page itself,
+``i_tlb_resp_gpa`` holds that page's address with bits 11:0 zero, and the LSU
+takes bits 11:0 from the virtual address. When it is high, the fault is on a
+read of a VS-stage page-table entry, and ``i_tlb_resp_gpa`` is the full
+address of that entry. The LSU reports bits 49:2 of the result on the
+completion's ``htval`` port, and zero on every completion that is not a
+guest-page fault.
+
+A load, or the STA of a plain store, reports its fault in its own completion.
+An LR, SC or AMO whose address takes a guest-page fault reports it when the
+sequencer completes it at the ROB head. The LSU keeps one register for this,
+holding the htval value of the oldest LR, SC or AMO that took a guest-page
+fault, and an entry younger than the one held keeps only its cause. Only the
+oldest faulting atomic can reach the ROB head, because a flush at the head
+removes the younger ones, so the register always holds the value that the
+completion reports.
 
 L2 channels
 -----------

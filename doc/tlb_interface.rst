@@ -1,0 +1,281 @@
+Mudflat-TLB interface
+=====================
+
+Mudflat-TLB translates the addresses of one core. Each data port and the
+fetch port has an L1 TLB of its own, and the ports share one L2 TLB and one
+page-table walker. Every core of a cluster has one instance, and the
+instances are joined in a ring that carries shootdowns. The data ports are
+exactly Mudflat-LSU's DTLB ports, so the LSU's ``o_tlb_req_*`` and
+``i_tlb_resp_*`` connect to them port for port.
+
+We use one clock (``i_clk``, 400 MHz). Every input is sampled and every
+output is driven on its rising edge, and every valid/ready transfer takes
+place in a cycle with both high.
+
+Builds
+------
+
+Both builds come from one source, selected by the define ``MFL_BUILD_SMALL``
+as for the LSU.
+
+=========================================  ========================  ========
+Parameter                                  Large                     Small
+=========================================  ========================  ========
+Data ports (``DATA_PORTS``)                3                         2
+L1 TLB per port, fully associative         32                        16
+L2 TLB, 4 KiB pages, 4-way                 1,024 (256 sets)          512 (128 sets)
+L2 TLB, superpages, fully associative      32                        16
+Walks in flight                            4                         2
+Walk cache entries per stage               16                        8
+G-stage TLB entries                        16                        8
+PMP entries                                16                        16
+=========================================  ========================  ========
+
+``NODES`` (1 to 8) and ``NODE_ID`` are parameters of the top level. A single
+core uses ``NODES`` of 1 with ``o_ring_*`` connected to ``i_ring_*``.
+
+Common widths: virtual address 64 bits, physical address 56, guest physical
+address 50, ASID 16, VMID 14.
+
+Resets
+------
+
+``i_rst_n`` is the core's reset and clears the translation state: every L1
+and L2 entry, walk cache, G-stage TLB entry, fault buffer, miss queue, walk
+and fence in progress. ``i_ring_rst_n`` is the cluster reset and clears the
+ring stop. Both are synchronous and active low.
+
+* While ``i_rst_n`` is low, every data and fetch request is answered as a
+  miss with no fault, ``o_fence_ready`` is low, ``o_pte_req_valid`` and
+  ``o_drain_req`` are low, and PTE responses are dropped. The ring stop keeps
+  passing messages on and answers every INVAL and SYNC that reaches it at
+  once, because the node's TLBs hold nothing. A fence of this node's own that
+  was on the ring when the reset came never reports done (it is the core's
+  own fence, and the core is in reset with it).
+* While ``i_ring_rst_n`` is low, ``o_ring_ready`` and ``o_ring_valid`` are
+  low. A cluster reset resets every node's ring stop in the same cycle, and
+  the core resets with it.
+* The first cycle after either reset ends accepts requests as any other.
+
+Data ports
+----------
+
+==============================  ===  ============================  ==========================================
+Port                            Dir  Width                         Meaning
+==============================  ===  ============================  ==========================================
+``i_data_req_valid``            in   ``DATA_PORTS``                translation request
+``i_data_req_vpn``              in   ``DATA_PORTS`` x 52           VA[63:12]
+``i_data_req_store``            in   ``DATA_PORTS``                the access writes (store, SC, AMO)
+``o_data_resp_hit``             out  ``DATA_PORTS``                translation found, no fault
+``o_data_resp_ppn``             out  ``DATA_PORTS`` x 44           PA[55:12]
+``o_data_resp_page_fault``      out  ``DATA_PORTS``                page fault (13 or 15)
+``o_data_resp_access_fault``    out  ``DATA_PORTS``                access fault (5 or 7)
+``o_data_resp_guest_fault``     out  ``DATA_PORTS``                guest-page fault (21 or 23)
+``o_data_resp_gpa``             out  ``DATA_PORTS`` x 50           guest physical address of the fault
+``o_data_resp_gpa_implicit``    out  ``DATA_PORTS``                the guest-page fault is on a PTE read
+``o_data_refill``               out  1                             a data port's miss has been answered
+==============================  ===  ============================  ==========================================
+
+A request in cycle t is answered in cycle t+1 from flops, whatever the other
+ports do, and there is no ready. The request's VPN must come from a flop of
+the requester. An answer has at most one of hit and the three fault bits
+high, and with none of them high the request missed. ``o_data_resp_ppn`` is
+defined only with hit, and ``o_data_resp_gpa`` and
+``o_data_resp_gpa_implicit`` only with a guest-page fault. For a fault on
+the accessed page, ``o_data_resp_gpa`` holds that page's guest physical
+address with bits 11:0 zero, and the requester adds the page offset. For a
+fault on a VS-stage page-table read, it is the full address of the PTE.
+
+A miss starts the work to answer it by itself. ``o_data_refill`` pulses for
+one cycle when a walk or an L2 lookup that a data port waited for has ended
+(the translation installed, a fault buffered, or the result dropped by a
+fence), and a requester that missed tries again after a pulse in or after
+the cycle of its miss answer. A request that misses again is served again,
+so a requester never waits for a pulse that does not come. The pulse is
+shared by every data port, so a requester may try again and miss again. An
+access whose translation faults is answered with the fault when it tries
+again, once (see `Fault buffer`_), and afterwards walks again.
+
+Fetch port
+----------
+
+The fetch port has the shape of one data port without the store bit, with
+``o_fetch_refill`` of its own. It checks for execute with the fetch
+privilege and V (``i_priv``, ``i_virt``), and its faults are the
+instruction ones (12, 1, 20).
+
+Permission rules
+----------------
+
+A data access uses the data privilege and V (``i_data_priv``,
+``i_data_virt``), which the core computes from MPRV and MPV. The answer
+applies the privileged architecture's rules to the current context, so a
+change of privilege, SUM or MXR takes effect without a fence:
+
+* M-mode and S/U with satp Bare translate to PA equal to VA, checked by PMP
+  only. The VA must fit the physical address (bits 63:56 zero), or the access
+  takes an access fault.
+* Under satp, the leaf's R, W, X and U bits are checked for the access kind
+  and privilege, with SUM and MXR of mstatus. A store to a page with D clear
+  is answered as a miss and walks again, and the walk faults if D is still
+  clear (Svade). A PTE with A clear faults in the walk.
+* With V set, the VS stage is checked with vsstatus's SUM and MXR (and MXR of
+  mstatus as well), and the G stage as user accesses. A fault of the VS stage
+  is a page fault and a fault of the G stage a guest-page fault. A store that
+  hits an entry whose G-stage leaf has W or D clear is answered as a miss,
+  because the entry keeps no guest physical address, and the walk delivers
+  the fault.
+* PMP is checked on every PTE read (as an S-mode read) and on the final
+  page, with 4 KiB granularity. A PMP failure on a PTE read or on the final
+  page is an access fault.
+
+Faults rank as the privileged architecture ranks them: in walk order, the
+first failing step decides. A misaligned superpage, a PTE with V clear, a
+reserved encoding (W without R, reserved bits 60:54, N or PBMT bits set) and
+an address that is not canonical for the mode are page faults of their
+stage.
+
+Fault buffer
+------------
+
+Faults are not installed as translations. Each port keeps the fault of its
+walk, tagged with the VPN, the regime, the privilege, the ASID, the VMID and
+the access kind. It answers only a request that matches every tag, once.
+Every fence applied, every INVAL applied and every change of a context input
+clears it. A fault of a flushed wrong-path access can therefore serve only an
+access that would fault the same way.
+
+Context
+-------
+
+==================  ===  ======================  ================================================
+Port                Dir  Width                   Meaning
+==================  ===  ======================  ================================================
+``i_priv``          in   2                       fetch privilege (0 U, 1 S, 3 M)
+``i_virt``          in   1                       fetch V
+``i_data_priv``     in   2                       data privilege after MPRV
+``i_data_virt``     in   1                       data V after MPRV and MPV
+``i_satp``          in   64                      satp
+``i_vsatp``         in   64                      vsatp
+``i_hgatp``         in   64                      hgatp
+``i_mstatus_sum``   in   1                       mstatus.SUM
+``i_mstatus_mxr``   in   1                       mstatus.MXR
+``i_vsstatus_sum``  in   1                       vsstatus.SUM
+``i_vsstatus_mxr``  in   1                       vsstatus.MXR
+``i_pmpcfg``        in   16 x 8                  pmpcfg, one byte per entry
+``i_pmpaddr``       in   16 x 54                 pmpaddr, PA[55:2]
+==================  ===  ======================  ================================================
+
+The context is registered inside the block, so a change is seen from the
+next cycle on. The core changes it only with no request in flight that
+depends on it, as it does for any CSR write that affects translation.
+Supported modes are Bare, Sv39 and Sv48 in satp and vsatp, and Bare, Sv39x4
+and Sv48x4 in hgatp. Svnapot and Svpbmt are not supported. Every entry
+records its regime (M, S/U Bare, S/U under satp, VS under vsatp and hgatp,
+G-stage only) and hits only in the same regime, so a change of satp or vsatp
+between Bare and a translated mode, or of privilege, takes effect without a
+fence. A change of a translated mode's root, ASID or VMID needs a fence, as
+the privileged architecture requires.
+
+Fences
+------
+
+=========================  ===  ==========  ================================================
+Port                       Dir  Width       Meaning
+=========================  ===  ==========  ================================================
+``i_fence_valid``          in   1           fence request
+``o_fence_ready``          out  1           the fence is accepted
+``i_fence_kind``           in   2           0 SFENCE.VMA, 1 HFENCE.VVMA, 2 HFENCE.GVMA
+``i_fence_addr_valid``     in   1           rs1 is not x0
+``i_fence_addr``           in   64          rs1 (VA, or GPA shifted right by 2 for GVMA)
+``i_fence_asid_valid``     in   1           rs2 is not x0 (SFENCE.VMA, HFENCE.VVMA)
+``i_fence_asid``           in   16          ASID
+``i_fence_vmid_valid``     in   1           a VMID applies
+``i_fence_vmid``           in   14          VMID
+``i_fence_broadcast``      in   1           apply on every node of the ring
+``o_fence_done``           out  1           one-cycle pulse, the fence is complete
+=========================  ===  ==========  ================================================
+
+One fence is accepted at a time, and ``o_fence_ready`` is low from the
+acceptance until the cycle after its done pulse. For HFENCE.VVMA the core
+gives the current hgatp VMID with ``i_fence_vmid_valid`` high, and an
+SFENCE.VMA executed with V set must be sent as an HFENCE.VVMA. For
+HFENCE.GVMA, ``i_fence_vmid_valid`` is high when rs2 is not x0.
+
+The fences remove what the privileged architecture names. In addition, an
+SFENCE.VMA with neither an address nor an ASID removes every entry of every
+regime, because it is also the fence that follows a change of the PMP
+registers. HFENCE.GVMA removes every combined entry of its VMID (or of every
+VMID), whatever its address, because combined entries keep no guest physical
+address.
+
+The fence contract with the core: the core sends a fence at the ROB head once
+its older stores are globally visible. When ``o_fence_done`` arrives, the
+core must flush and refetch everything younger than the fence, because
+younger loads, STAs and fetches may have translated with old entries before
+the fence was applied. The block guarantees that a translation answered
+after the done pulse reflects every page-table write that was visible when
+the fence was accepted, on this node and, for a broadcast, on every node.
+
+A local fence is done within 300 cycles in the large build when no other
+fence is queued ahead of it. A broadcast fence is applied on every node of
+the ring and is done once every node has applied it and every other node's
+core has answered its drain request.
+
+Drain handshake
+---------------
+
+=================  ===  =====  ==================================================
+Port               Dir  Width  Meaning
+=================  ===  =====  ==================================================
+``o_drain_req``    out  1      level, raised after a remote shootdown is applied
+``i_drain_done``   in   1      one-cycle pulse, answers the request
+=================  ===  =====  ==================================================
+
+``o_drain_req`` rises after a remote INVAL has been applied to this node's
+TLBs and stays high until the cycle after ``i_drain_done``. The core answers
+once every access that this block translated before the request rose has
+performed or been removed, and none of them will perform later (committed
+stores drained, speculative accesses flushed). ``i_drain_done`` outside a
+request is ignored. A drain may take any number of cycles.
+
+Ring
+----
+
+================  ===  ========  ================================================
+Port              Dir  Width     Meaning
+================  ===  ========  ================================================
+``i_ring_valid``  in   1         message from the previous node
+``o_ring_ready``  out  1
+``i_ring_msg``    in   message   kind, origin node, fence operands
+``o_ring_valid``  out  1         message to the next node, from a flop
+``i_ring_ready``  in   1
+``o_ring_msg``    out  message
+================  ===  ========  ================================================
+
+The message is the package type ``tlb_ring_msg_t``: an INVAL carries the
+origin and the fence operands, each with its valid bit, so a remote node
+applies an HFENCE.VVMA to the origin's guest and not to its own. A SYNC
+carries the origin only. A broadcast fence sends its INVAL and then its SYNC,
+and every node forwards messages in the order it received them. Each node
+has at most one broadcast of its own on the ring.
+
+Page-table reads
+----------------
+
+======================  ===  =====  ================================================
+Port                    Dir  Width  Meaning
+======================  ===  =====  ================================================
+``o_pte_req_valid``     out  1      read of one PTE
+``i_pte_req_ready``     in   1
+``o_pte_req_addr``      out  56     physical address, 8-byte aligned
+``o_pte_req_tag``       out  2      returned with the response
+``i_pte_resp_valid``    in   1      response, no ready
+``i_pte_resp_tag``      in   2
+``i_pte_resp_data``     in   64     the PTE
+``i_pte_resp_error``    in   1      the read failed (access fault)
+======================  ===  =====  ================================================
+
+Every request gets exactly one response, in any order and after any number
+of cycles (at least one). At most one request per tag is outstanding. The
+block never writes a PTE: A and D are checked, never set (Svade).
