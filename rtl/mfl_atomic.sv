@@ -16,6 +16,11 @@ module mfl_atomic
     input logic                i_flush_valid,
     input logic [ROB_ID_W-1:0] i_flush_rob_id,
 
+    // GUEST-PAGE FAULT OF AN LR, SC OR AMO, FROM THE STORE PIPE
+    input logic                i_guest_valid,
+    input logic [ROB_ID_W-1:0] i_guest_rob_id,
+    input logic [ HTVAL_W-1:0] i_guest_htval,
+
     // SQ HEAD
     input  logic                          i_sq_head_valid,
     input  uop_kind_e                     i_sq_head_kind,
@@ -72,6 +77,7 @@ module mfl_atomic
     output logic                      o_seq_cmpl_exc,
     output exc_cause_e                o_seq_cmpl_cause,
     output logic       [    VA_W-1:0] o_seq_cmpl_tval,
+    output logic       [ HTVAL_W-1:0] o_seq_cmpl_htval,
     output logic                      o_seq_perform_valid,
     output logic       [ROB_ID_W-1:0] o_seq_perform_rob_id
 );
@@ -106,6 +112,7 @@ module mfl_atomic
       EXC_STORE_MISALIGNED: return EXC_LOAD_MISALIGNED;
       EXC_STORE_ACCESS:     return EXC_LOAD_ACCESS;
       EXC_STORE_PAGE:       return EXC_LOAD_PAGE;
+      EXC_STORE_GUEST:      return EXC_LOAD_GUEST;
       default:              return cause;
     endcase
   endfunction
@@ -141,6 +148,8 @@ module mfl_atomic
   logic                          exc_r;
   exc_cause_e                    cause_r;
   logic       [        VA_W-1:0] tval_r;
+  logic       [     HTVAL_W-1:0] htval_r;
+  logic                          htval_found_r;  // the held fault belonged to the captured head
   logic       [        XLEN-1:0] result_r;
   logic       [        XLEN-1:0] result_nxt;
 
@@ -322,9 +331,43 @@ module mfl_atomic
   assign o_seq_cmpl_exc = exc_r;
   assign o_seq_cmpl_cause = cause_r;
   assign o_seq_cmpl_tval = tval_r;
+  assign o_seq_cmpl_htval = htval_r;
   assign o_seq_done = cmpl_valid_r;
   assign o_seq_perform_valid = i_atom_perform && (state_r == SEQ_WAIT) && !removed_r;
   assign o_seq_perform_rob_id = rob_id_r;
+
+  // OLDEST GUEST-PAGE FAULT
+  // One register serves every SQ entry, because only the oldest faulting
+  // atomic can reach the head before a flush removes the younger ones. It is
+  // freed when its micro-op completes or is flushed.
+  logic                guest_valid_r;
+  logic [ROB_ID_W-1:0] guest_rob_id_r;
+  logic [ HTVAL_W-1:0] guest_htval_r;
+  logic                guest_kept;
+  logic                guest_take;
+  logic                head_guest_held;
+
+  assign guest_kept = guest_valid_r && !(i_flush_valid && removes(
+      guest_rob_id_r, i_flush_rob_id
+  )) && !(cmpl_valid_r && rob_id_r == guest_rob_id_r);
+  assign guest_take = i_guest_valid && (!guest_kept || !removes(i_guest_rob_id, guest_rob_id_r));
+  assign head_guest_held = guest_valid_r && (guest_rob_id_r == i_sq_head_rob_id) &&
+      (i_sq_head_cause == EXC_STORE_GUEST);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      guest_valid_r <= 1'b0;
+    end else begin
+      guest_valid_r <= guest_kept || guest_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (guest_take) begin
+      guest_rob_id_r <= i_guest_rob_id;
+      guest_htval_r  <= i_guest_htval;
+    end
+  end
 
   // REGISTERS
   always_ff @(posedge i_clk) begin
@@ -355,18 +398,20 @@ module mfl_atomic
   // when the L1 answers done. Both are qualified by the state.
   always_ff @(posedge i_clk) begin
     if (idle) begin
-      kind_r    <= i_sq_head_kind;
-      rob_id_r  <= i_sq_head_rob_id;
-      dest_r    <= i_sq_head_dest;
-      word_r    <= (i_sq_head_size == SIZE_W);
-      upper_r   <= i_sq_head_va[DWORD_OFFSET_W-1];
-      dword_r   <= i_sq_head_dword;
-      mask_r    <= byte_mask(i_sq_head_va[DWORD_OFFSET_W-1:0], i_sq_head_size);
-      func_r    <= i_sq_head_amo_func;
-      operand_r <= i_sq_head_data;
-      exc_r     <= (i_sq_head_kind != UOP_FENCE) && head_fault;
-      cause_r   <= (i_sq_head_kind == UOP_LR) ? load_cause(i_sq_head_cause) : i_sq_head_cause;
-      tval_r    <= i_sq_head_va;
+      kind_r        <= i_sq_head_kind;
+      rob_id_r      <= i_sq_head_rob_id;
+      dest_r        <= i_sq_head_dest;
+      word_r        <= (i_sq_head_size == SIZE_W);
+      upper_r       <= i_sq_head_va[DWORD_OFFSET_W-1];
+      dword_r       <= i_sq_head_dword;
+      mask_r        <= byte_mask(i_sq_head_va[DWORD_OFFSET_W-1:0], i_sq_head_size);
+      func_r        <= i_sq_head_amo_func;
+      operand_r     <= i_sq_head_data;
+      exc_r         <= (i_sq_head_kind != UOP_FENCE) && head_fault;
+      cause_r       <= (i_sq_head_kind == UOP_LR) ? load_cause(i_sq_head_cause) : i_sq_head_cause;
+      tval_r        <= i_sq_head_va;
+      htval_r       <= (head_fault && head_guest_held) ? guest_htval_r : '0;
+      htval_found_r <= head_guest_held;
     end
     if ((state_r == SEQ_WAIT) && i_atom_resp_valid) begin
       result_r <= result_nxt;
@@ -374,6 +419,11 @@ module mfl_atomic
   end
 
   // ASSERTIONS
+  a_guest_htval_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_seq_cmpl_valid && o_seq_cmpl_exc &&
+      o_seq_cmpl_cause inside {EXC_LOAD_GUEST, EXC_STORE_GUEST} |-> htval_found_r);
+
   logic outstanding_r;  // accepted requests not yet answered
   logic completed_r;  // completion shown since the last start
   logic performed_r;  // write announced since the last start

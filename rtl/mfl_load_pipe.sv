@@ -55,6 +55,9 @@ module mfl_load_pipe
     input  logic [PPN_W-1:0] i_tlb_resp_ppn,
     input  logic             i_tlb_resp_page_fault,
     input  logic             i_tlb_resp_access_fault,
+    input  logic             i_tlb_resp_guest_fault,
+    input  logic [GPA_W-1:0] i_tlb_resp_gpa,
+    input  logic             i_tlb_resp_gpa_implicit,
 
     // STORE QUEUE SEARCH
     output logic                       o_sq_search_valid,
@@ -116,7 +119,8 @@ module mfl_load_pipe
     output logic       [ROB_ID_W-1:0] o_cmpl_rob_id,
     output logic                      o_cmpl_exc,
     output exc_cause_e                o_cmpl_cause,
-    output logic       [    VA_W-1:0] o_cmpl_tval
+    output logic       [    VA_W-1:0] o_cmpl_tval,
+    output logic       [ HTVAL_W-1:0] o_cmpl_htval
 );
 
   localparam int ROB_IDX_W = ROB_ID_W - 1;
@@ -196,6 +200,8 @@ module mfl_load_pipe
   logic                          e2_barrier;
   logic                          tlb_page_fault;
   logic                          tlb_access_fault;
+  logic                          tlb_guest_fault;
+  logic        [    HTVAL_W-1:0] e2_gpa_word;
   logic                          tlb_miss;
   logic                          tlb_translate;
   logic                          e2_translated;
@@ -220,6 +226,7 @@ module mfl_load_pipe
   logic                          e3_fault_r;
   logic                          e3_forward_r;
   exc_cause_e                    e3_cause_r;
+  logic        [    HTVAL_W-1:0] e3_htval_r;
   logic        [   ROB_ID_W-1:0] e3_rob_id_r;
   logic        [     PREG_W-1:0] e3_dest_r;
   logic        [       VA_W-1:0] e3_va_r;
@@ -246,6 +253,7 @@ module mfl_load_pipe
   logic        [     PREG_W-1:0] e4_dest_r;
   logic        [       XLEN-1:0] e4_data_r;
   logic        [       VA_W-1:0] e4_tval_r;
+  logic        [    HTVAL_W-1:0] e4_htval_r;
 
   // E0 ISSUE OR REPLAY
   assign e0_valid      = i_issue_valid || i_replay_valid;
@@ -341,8 +349,14 @@ module mfl_load_pipe
   // the order of the outcome checks below gives them their priority.
   assign tlb_page_fault = e2_tlb_req_r && i_tlb_resp_page_fault;
   assign tlb_access_fault = e2_tlb_req_r && i_tlb_resp_access_fault;
+  assign tlb_guest_fault = e2_tlb_req_r && i_tlb_resp_guest_fault;
   assign tlb_translate = e2_tlb_req_r && i_tlb_resp_hit && !i_tlb_resp_page_fault &&
-      !i_tlb_resp_access_fault;
+      !i_tlb_resp_access_fault && !i_tlb_resp_guest_fault;
+
+  // A fault on the accessed page gives its page address, and the offset comes
+  // from the VA. A fault on a PTE read gives the PTE's full address.
+  assign e2_gpa_word = i_tlb_resp_gpa_implicit ? i_tlb_resp_gpa[GPA_W-1:2] :
+      {i_tlb_resp_gpa[GPA_W-1:PAGE_OFFSET_W], e2_va_r[PAGE_OFFSET_W-1:2]};
   assign tlb_miss = e2_tlb_req_r && !i_tlb_resp_hit;
   assign e2_translated = e2_translated_r || tlb_translate;
   assign e2_ppn = e2_translated_r ? e2_ppn_r : i_tlb_resp_ppn;
@@ -414,6 +428,9 @@ module mfl_load_pipe
     end else if (tlb_page_fault) begin
       e2_outcome = LD_FAULT;
       e2_cause   = EXC_LOAD_PAGE;
+    end else if (tlb_guest_fault) begin
+      e2_outcome = LD_FAULT;
+      e2_cause   = EXC_LOAD_GUEST;
     end else if (tlb_access_fault) begin
       e2_outcome = LD_FAULT;
       e2_cause   = EXC_LOAD_ACCESS;
@@ -483,12 +500,13 @@ module mfl_load_pipe
 
   always_ff @(posedge i_clk) begin
     if (e2_valid_r) begin
-      e3_fault_r   <= e2_outcome == LD_FAULT;
+      e3_fault_r <= e2_outcome == LD_FAULT;
       e3_forward_r <= e2_forward;
-      e3_cause_r   <= e2_cause;
-      e3_va_r      <= e2_va_r;
-      e3_size_r    <= e2_size_r;
-      e3_ext_r     <= e2_ext_r;
+      e3_cause_r <= e2_cause;
+      e3_htval_r <= (e2_outcome == LD_FAULT && e2_cause == EXC_LOAD_GUEST) ? e2_gpa_word : '0;
+      e3_va_r <= e2_va_r;
+      e3_size_r <= e2_size_r;
+      e3_ext_r <= e2_ext_r;
       e3_sq_data_r <= i_sq_fwd_data;
     end
   end
@@ -570,8 +588,9 @@ module mfl_load_pipe
 
   always_ff @(posedge i_clk) begin
     if (e3_valid_r) begin
-      e4_data_r <= e3_result;
-      e4_tval_r <= e3_va_r;
+      e4_data_r  <= e3_result;
+      e4_tval_r  <= e3_va_r;
+      e4_htval_r <= e3_htval_r;
     end
   end
 
@@ -583,6 +602,7 @@ module mfl_load_pipe
   assign o_cmpl_exc    = e4_exc_r;
   assign o_cmpl_cause  = e4_cause_r;
   assign o_cmpl_tval   = e4_tval_r;
+  assign o_cmpl_htval  = e4_htval_r;
 
   // ASSERTIONS
   // The snapshot travels to E4 for the barrier check only.
@@ -707,7 +727,7 @@ module mfl_load_pipe
   a_exc_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cmpl_valid && o_cmpl_exc
-      |-> o_cmpl_cause inside {EXC_LOAD_MISALIGNED, EXC_LOAD_PAGE, EXC_LOAD_ACCESS})
+      |-> o_cmpl_cause inside {EXC_LOAD_MISALIGNED, EXC_LOAD_PAGE, EXC_LOAD_ACCESS, EXC_LOAD_GUEST})
   else $error("load completion with a non-load cause");
 
 endmodule

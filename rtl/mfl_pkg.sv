@@ -46,6 +46,8 @@ package mfl_pkg;
   localparam int PPN_W = PA_W - PAGE_OFFSET_W;
   localparam int VPN_W = VA_W - PAGE_OFFSET_W;
   localparam int PAGE_HINT_W = 8;  // low VPN bits kept with a store address
+  localparam int GPA_W = 50;  // guest physical address, Sv48x4
+  localparam int HTVAL_W = GPA_W - 2;  // GPA[49:2]
   localparam int LINE_BYTES = 64;
   localparam int LINE_OFFSET_W = 6;
   localparam int LINE_ADDR_W = PA_W - LINE_OFFSET_W;
@@ -106,7 +108,9 @@ package mfl_pkg;
     EXC_STORE_MISALIGNED = 5'd6,
     EXC_STORE_ACCESS     = 5'd7,
     EXC_LOAD_PAGE        = 5'd13,
-    EXC_STORE_PAGE       = 5'd15
+    EXC_STORE_PAGE       = 5'd15,
+    EXC_LOAD_GUEST       = 5'd21,
+    EXC_STORE_GUEST      = 5'd23
   } exc_cause_e;
 
   // AMO FUNCTIONS
@@ -198,9 +202,9 @@ package mfl_pkg;
 
   // CONTROLLER RESPONSES TO MISS AND STORE-BUFFER REQUESTS
   typedef enum logic [1:0] {
-    MISS_PRESENT   = 2'd0,  // line is in the L1 now, replay
-    MISS_MSHR      = 2'd1,  // sleep on the MSHR named in the response
-    MISS_FULL      = 2'd2   // no MSHR may be taken, sleep until one frees
+    MISS_PRESENT = 2'd0,  // line is in the L1 now, replay
+    MISS_MSHR    = 2'd1,  // sleep on the MSHR named in the response
+    MISS_FULL    = 2'd2   // no MSHR may be taken, sleep until one frees
   } miss_status_e;
 
   typedef enum logic [1:0] {

@@ -52,6 +52,9 @@ module mfl_store_pipe
     input  logic [PPN_W-1:0] i_tlb_resp_ppn,
     input  logic             i_tlb_resp_page_fault,
     input  logic             i_tlb_resp_access_fault,
+    input  logic             i_tlb_resp_guest_fault,
+    input  logic [GPA_W-1:0] i_tlb_resp_gpa,
+    input  logic             i_tlb_resp_gpa_implicit,
 
     // SQ ADDRESS WRITE
     output logic                           o_sq_sta_valid,
@@ -88,8 +91,14 @@ module mfl_store_pipe
     output logic                      o_sta_cmpl_exc,
     output exc_cause_e                o_sta_cmpl_cause,
     output logic       [    VA_W-1:0] o_sta_cmpl_tval,
+    output logic       [ HTVAL_W-1:0] o_sta_cmpl_htval,
     output logic                      o_std_cmpl_valid,
-    output logic       [ROB_ID_W-1:0] o_std_cmpl_rob_id
+    output logic       [ROB_ID_W-1:0] o_std_cmpl_rob_id,
+
+    // GUEST-PAGE FAULT OF AN LR, SC OR AMO
+    output logic                o_seq_guest_valid,
+    output logic [ROB_ID_W-1:0] o_seq_guest_rob_id,
+    output logic [ HTVAL_W-1:0] o_seq_guest_htval
 );
 
   localparam int ROB_IDX_W = ROB_ID_W - 1;
@@ -197,6 +206,8 @@ module mfl_store_pipe
   logic                       s2_seq;
   sta_status_e                s2_status;
   exc_cause_e                 s2_cause;
+  logic        [ HTVAL_W-1:0] s2_gpa_word;
+  logic        [ HTVAL_W-1:0] s2_htval;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -228,6 +239,9 @@ module mfl_store_pipe
     end else if (i_tlb_resp_page_fault) begin
       s2_status = STA_FAULT;
       s2_cause  = EXC_STORE_PAGE;
+    end else if (i_tlb_resp_guest_fault) begin
+      s2_status = STA_FAULT;
+      s2_cause  = EXC_STORE_GUEST;
     end else if (i_tlb_resp_access_fault) begin
       s2_status = STA_FAULT;
       s2_cause  = EXC_STORE_ACCESS;
@@ -236,22 +250,35 @@ module mfl_store_pipe
     end
   end
 
-  assign s2_kill           = flushed(s2_rob_id_r, i_flush_valid, i_flush_rob_id);
-  assign s2_seq            = is_seq_kind(s2_kind_r);
+  // A fault on the accessed page gives its page address, and the offset comes
+  // from the VA. A fault on a PTE read gives the PTE's full address.
+  assign s2_gpa_word = i_tlb_resp_gpa_implicit ? i_tlb_resp_gpa[GPA_W-1:2] :
+      {i_tlb_resp_gpa[GPA_W-1:PAGE_OFFSET_W], s2_va_r[PAGE_OFFSET_W-1:2]};
+  assign s2_htval = (s2_status == STA_FAULT && s2_cause == EXC_STORE_GUEST) ? s2_gpa_word : '0;
+
+  assign s2_kill = flushed(s2_rob_id_r, i_flush_valid, i_flush_rob_id);
+  assign s2_seq = is_seq_kind(s2_kind_r);
   // The SQ write is not withdrawn for an STA that a flush removes in S2, which
   // keeps the flush input off the SQ's same-cycle bypass into the E1 select.
   // The flush frees the entry at the same edge, and every load that could
   // select the store is younger and removed by the same flush.
-  assign o_sq_sta_valid    = s2_valid_r;
-  assign o_sq_sta_idx      = s2_sq_idx_r;
-  assign o_sq_sta_status   = s2_status;
-  assign o_sq_sta_cause    = s2_cause;
-  assign o_sq_sta_va       = s2_va_r;
-  assign o_sq_sta_size     = s2_size_r;
+  assign o_sq_sta_valid = s2_valid_r;
+  assign o_sq_sta_idx = s2_sq_idx_r;
+  assign o_sq_sta_status = s2_status;
+  assign o_sq_sta_cause = s2_cause;
+  assign o_sq_sta_va = s2_va_r;
+  assign o_sq_sta_size = s2_size_r;
   assign o_sq_sta_amo_func = s2_amo_func_r;
-  assign o_sq_sta_dest     = s2_dest_r;
-  assign o_sq_sta_dword    = {i_tlb_resp_ppn, s2_va_r[PAGE_OFFSET_W-1:DWORD_OFFSET_W]};
-  assign o_sq_sta_mask     = byte_mask(s2_va_r[DWORD_OFFSET_W-1:0], s2_size_r);
+  assign o_sq_sta_dest = s2_dest_r;
+  assign o_sq_sta_dword = {i_tlb_resp_ppn, s2_va_r[PAGE_OFFSET_W-1:DWORD_OFFSET_W]};
+  assign o_sq_sta_mask = byte_mask(s2_va_r[DWORD_OFFSET_W-1:0], s2_size_r);
+
+  // The sequencer reports an atomic's fault at the ROB head, and keeps the
+  // htval value of the oldest one only.
+  assign o_seq_guest_valid  = s2_valid_r && !s2_kill && s2_seq && s2_status == STA_FAULT &&
+      s2_cause == EXC_STORE_GUEST;
+  assign o_seq_guest_rob_id = s2_rob_id_r;
+  assign o_seq_guest_htval = s2_htval;
 
   // S3 LQ VIOLATION SEARCH
   // An LR, SC or AMO leaves the pipe after its SQ write. It searches no loads
@@ -260,6 +287,7 @@ module mfl_store_pipe
   logic                           s3_kill;
   sta_status_e                    s3_status_r;
   exc_cause_e                     s3_cause_r;
+  logic        [     HTVAL_W-1:0] s3_htval_r;
   logic        [    ROB_ID_W-1:0] s3_rob_id_r;
   logic        [        VA_W-1:0] s3_va_r;
   logic        [DWORD_ADDR_W-1:0] s3_dword_r;
@@ -279,6 +307,7 @@ module mfl_store_pipe
     if (s2_valid_r) begin
       s3_status_r          <= s2_status;
       s3_cause_r           <= s2_cause;
+      s3_htval_r           <= s2_htval;
       s3_rob_id_r          <= s2_rob_id_r;
       s3_va_r              <= s2_va_r;
       s3_dword_r           <= o_sq_sta_dword;
@@ -305,6 +334,7 @@ module mfl_store_pipe
   logic                      s4_exc_r;
   exc_cause_e                s4_cause_r;
   logic       [    VA_W-1:0] s4_tval_r;
+  logic       [ HTVAL_W-1:0] s4_htval_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -320,6 +350,7 @@ module mfl_store_pipe
       s4_exc_r    <= s3_status_r == STA_FAULT;
       s4_cause_r  <= s3_cause_r;
       s4_tval_r   <= s3_va_r;
+      s4_htval_r  <= s3_htval_r;
     end
   end
 
@@ -328,6 +359,7 @@ module mfl_store_pipe
   assign o_sta_cmpl_exc    = s4_exc_r;
   assign o_sta_cmpl_cause  = s4_cause_r;
   assign o_sta_cmpl_tval   = s4_tval_r;
+  assign o_sta_cmpl_htval  = s4_htval_r;
 
   // STD PORT
   // Nothing claims the STD port yet, so its ready is set by reset and stays high.
@@ -433,7 +465,7 @@ module mfl_store_pipe
   a_cmpl_cause_store :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sta_cmpl_valid && o_sta_cmpl_exc |->
-      o_sta_cmpl_cause inside {EXC_STORE_MISALIGNED, EXC_STORE_ACCESS, EXC_STORE_PAGE});
+      o_sta_cmpl_cause inside {EXC_STORE_MISALIGNED, EXC_STORE_ACCESS, EXC_STORE_PAGE, EXC_STORE_GUEST});
 
   a_std_ready_high :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_std_issue_ready);

@@ -18,7 +18,8 @@ LOAD, STA, STD, LR, SC, AMO, FENCE = range(7)
 KIND_NAMES = {LR: "LR", SC: "SC", AMO: "AMO", FENCE: "FENCE", STA: "STA"}
 SIZE_W, SIZE_D = 2, 3
 ATOM_DONE, ATOM_MSHR, ATOM_RETRY = 0, 1, 2
-STORE_TO_LOAD_CAUSE = {6: 4, 7: 5, 15: 13}
+STORE_TO_LOAD_CAUSE = {6: 4, 7: 5, 15: 13, 23: 21}
+GUEST_CAUSE = 23
 STORE_CAUSES = tuple(STORE_TO_LOAD_CAUSE)
 AMO_FUNCS = range(9)
 
@@ -69,6 +70,7 @@ class Op:
     data: int = 0
     fault: bool = False
     cause: int = 6
+    htval: int = 0  # of a guest-page fault
     addr_delay: int = 0
     data_delay: int = 0
     rob_delay: int = 0
@@ -191,7 +193,8 @@ class Environment:
                      "i_sq_head_dword", "i_sq_head_size", "i_sq_head_amo_func", "i_sq_head_dest",
                      "i_sq_head_data_valid", "i_sq_head_data", "i_atom_req_ready",
                      "i_atom_resp_valid", "i_atom_resp_status", "i_atom_resp_mshr", "i_atom_resp_data",
-                     "i_atom_resp_sc_fail", "i_atom_perform", "i_mshr_busy", "i_seq_slot_grant"):
+                     "i_atom_resp_sc_fail", "i_atom_perform", "i_mshr_busy", "i_seq_slot_grant",
+                     "i_guest_valid", "i_guest_rob_id", "i_guest_htval"):
             getattr(dut, name).value = 0
         dut.i_sq_head_cause.value = 6
         dut.i_csb_empty.value = 1
@@ -201,6 +204,11 @@ class Environment:
         """Place `op` at the SQ head from the next cycle on."""
         assert self.head is None, "SQ head already holds a micro-op"
         op.head_at = self.cycle
+        if op.fault and op.cause == GUEST_CAUSE:
+            # The store pipe writes the held htval in the cycle of the SQ
+            # write, so the head shows the fault one cycle later at the soonest.
+            op.addr_delay = max(op.addr_delay, 1)
+            op.htval = op.htval or self.rng.getrandbits(48)
         self.head = op
         self.ops.append(op)
 
@@ -258,7 +266,14 @@ class Environment:
                 dut.i_rob_head_valid.value = rng.random() < 0.7
                 dut.i_rob_head_rob_id.value = rob_add(op.rob_id, -rng.randrange(1, 4))
             dut.i_csb_empty.value = int(csb_empty)
+            guest = (op.kind in (LR, SC, AMO) and op.fault and op.cause == GUEST_CAUSE
+                     and age == op.addr_delay - 1
+                     and not (flush is not None and same_or_younger(op.rob_id, flush)))
+            dut.i_guest_valid.value = int(guest)
+            dut.i_guest_rob_id.value = op.rob_id if guest else rng.getrandbits(ROB_ID_W)
+            dut.i_guest_htval.value = op.htval if guest else rng.getrandbits(48)
         else:
+            dut.i_guest_valid.value = 0
             addr = std = at_rob = False
             csb_empty = rng.random() < 0.8
             dut.i_sq_head_valid.value = 0
@@ -331,7 +346,7 @@ class Environment:
             "o_atom_resv_clear", "o_seq_slot_req", "o_seq_wakeup_valid", "o_seq_wakeup_dest",
             "o_seq_data_valid", "o_seq_data_dest", "o_seq_data", "o_seq_cmpl_valid",
             "o_seq_cmpl_rob_id", "o_seq_cmpl_exc", "o_seq_cmpl_cause", "o_seq_cmpl_tval",
-            "o_seq_perform_valid", "o_seq_perform_rob_id")}
+            "o_seq_cmpl_htval", "o_seq_perform_valid", "o_seq_perform_rob_id")}
 
         def fail(message, op=None):
             history = "; ".join(op.log[-8:]) if op is not None else ""
@@ -603,6 +618,9 @@ class Environment:
                    out["o_seq_cmpl_tval"])[:len(want)]
             if got != want:
                 fail(f"completion {got}, expected {want}", op)
+            htval = op.htval if op.fault and op.cause == GUEST_CAUSE else 0
+            if out["o_seq_cmpl_htval"] != htval:
+                fail(f"completion htval {out['o_seq_cmpl_htval']:#x}, expected {htval:#x}", op)
             self.complete(op, c)
             self.cover["fault " + KIND_NAMES[op.kind] if op.fault else "fence"] += 1
         for op in fence_or_fault:

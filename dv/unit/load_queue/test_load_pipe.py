@@ -19,7 +19,9 @@ BUILD = os.environ.get("MFL_BUILD", "large")
 CFG = CONFIGS[BUILD]
 WAYS = 8 if BUILD == "large" else 4
 TAG_W = 44
-CAUSE_MISALIGNED, CAUSE_ACCESS, CAUSE_PAGE = 4, 5, 13
+CAUSE_MISALIGNED, CAUSE_ACCESS, CAUSE_PAGE, CAUSE_GUEST = 4, 5, 13, 21
+GPA = 0x2_1234_5678_9000  # guest page of a fault on the accessed page
+PTE_GPA = 0x1_8765_4321_0FF8  # a VS-stage PTE read that faulted
 EXT_ZERO, EXT_SIGN, EXT_NANBOX = 0, 1, 2
 PAGE = 0x5_0000_1234
 VA = (0x7_7777 << 12) | (0x15 << 6) | (0x3 << 3)
@@ -34,7 +36,7 @@ class Case:
     barrier_ptr: int = 0
     offset: int = 0
     size: int = 3
-    tlb: str = "hit"  # hit, miss, page, access
+    tlb: str = "hit"  # hit, miss, page, access, guest, guest_pte, page_guest, guest_access
     l1_hit: int = 1
     grant: int = 1
     sq_hit: int = 0
@@ -82,8 +84,10 @@ def expected(case):
     misaligned = case.offset % (1 << case.size) != 0
     if misaligned:
         return LD_FAULT, WAIT_NONE, CAUSE_MISALIGNED
-    if case.tlb == "page":
+    if case.tlb in ("page", "page_guest"):
         return LD_FAULT, WAIT_NONE, CAUSE_PAGE
+    if case.tlb in ("guest", "guest_pte", "guest_access"):
+        return LD_FAULT, WAIT_NONE, CAUSE_GUEST
     if case.tlb == "access":
         return LD_FAULT, WAIT_NONE, CAUSE_ACCESS
     if case.barrier_valid and before_snapshot(case.barrier_ptr, case.snapshot, sq_idx_w):
@@ -112,6 +116,7 @@ class PipeBench:
         dut = self.dut
         for name in ("i_issue_valid", "i_replay_valid", "i_flush_valid", "i_sq_barrier_valid",
                      "i_tlb_resp_hit", "i_tlb_resp_page_fault", "i_tlb_resp_access_fault",
+                     "i_tlb_resp_guest_fault", "i_tlb_resp_gpa", "i_tlb_resp_gpa_implicit",
                      "i_sq_fwd_hit", "i_data_rd_grant", "i_tag_rd_way_valid", "i_csb_fwd_mask"):
             getattr(dut, name).value = 0
         for name in ("i_issue_lq_idx", "i_issue_rob_id", "i_issue_base", "i_issue_imm",
@@ -130,8 +135,12 @@ class PipeBench:
         dut.i_sq_barrier_valid.value = case.barrier_valid
         dut.i_sq_barrier_ptr.value = case.barrier_ptr
         dut.i_tlb_resp_hit.value = int(case.tlb == "hit")
-        dut.i_tlb_resp_page_fault.value = int(case.tlb == "page")
-        dut.i_tlb_resp_access_fault.value = int(case.tlb == "access")
+        dut.i_tlb_resp_page_fault.value = int(case.tlb in ("page", "page_guest"))
+        dut.i_tlb_resp_access_fault.value = int(case.tlb in ("access", "guest_access"))
+        dut.i_tlb_resp_guest_fault.value = int(case.tlb.startswith("guest") or
+                                               case.tlb == "page_guest")
+        dut.i_tlb_resp_gpa.value = PTE_GPA if case.tlb == "guest_pte" else GPA
+        dut.i_tlb_resp_gpa_implicit.value = int(case.tlb == "guest_pte")
         dut.i_tlb_resp_ppn.value = PAGE
         dut.i_tag_rd_tags.value = PAGE << (TAG_W * 1)  # way 1 holds the page
         dut.i_tag_rd_way_valid.value = 0b10 if case.l1_hit else 0
@@ -188,6 +197,8 @@ class PipeBench:
                 "cmpl": int(dut.o_cmpl_valid.value),
                 "exc": int(dut.o_cmpl_exc.value),
                 "cause": int(dut.o_cmpl_cause.value),
+                "tval": int(dut.o_cmpl_tval.value),
+                "htval": int(dut.o_cmpl_htval.value),
             }
         await FallingEdge(dut.i_clk)
         self.idle()
@@ -229,6 +240,16 @@ def check_pass(case, seen):
         fail(f"{case}: E4 data {e4['data']} completion {e4['cmpl']}")
     if outcome == LD_FAULT and (not e4["exc"] or e4["cause"] != cause):
         fail(f"{case}: E4 exception {e4['exc']} cause {e4['cause']}, expected {cause}")
+    if e4["cmpl"]:
+        va = VA + case.offset
+        htval = 0
+        if cause == CAUSE_GUEST:
+            gpa = PTE_GPA if case.tlb == "guest_pte" else GPA | (va & 0xFFF)
+            htval = gpa >> 2
+        if e4["htval"] != htval:
+            fail(f"{case}: E4 htval {e4['htval']:#x}, expected {htval:#x}")
+        if outcome == LD_FAULT and e4["tval"] != va:
+            fail(f"{case}: E4 tval {e4['tval']:#x}, expected {va:#x}")
 
 
 def sq_ptr(wrap, idx):
@@ -258,6 +279,13 @@ async def test_barrier_outcome(dut):
         Case(offset=4, **behind),
         Case(tlb="page", **behind),
         Case(tlb="access", **behind),
+        Case(tlb="guest", **behind),
+        Case(tlb="guest_pte", **behind),
+        Case(tlb="page_guest", **behind),
+        Case(tlb="guest_access", **behind),
+        Case(tlb="guest"),
+        Case(tlb="guest_pte"),
+        Case(tlb="guest", offset=4, size=2),
         Case(tlb="miss", **behind),
         Case(l1_hit=0, **behind),
         Case(grant=0, **behind),

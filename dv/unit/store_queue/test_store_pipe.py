@@ -14,7 +14,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 LOAD, STA, STD, LR, SC, AMO, FENCE = range(7)
 ISSUED_KINDS = (STA, LR, SC, AMO)
 STA_OK, STA_FAULT, STA_TLB_MISS = range(3)
-STORE_MISALIGNED, STORE_ACCESS, STORE_PAGE = 6, 7, 15
+STORE_MISALIGNED, STORE_ACCESS, STORE_PAGE, STORE_GUEST = 6, 7, 15, 23
 MASK64 = (1 << 64) - 1
 
 PARAMETERS = json.loads(os.environ["PIPE_PARAMETERS"])
@@ -52,6 +52,7 @@ class Op:
     status: int = None
     cause: int = None
     dword: int = None
+    htval: int = 0
 
 
 INPUTS = {
@@ -63,6 +64,7 @@ INPUTS = {
     "std_issue_valid": 1, "std_issue_sq_idx": SQ_IDX_W, "std_issue_rob_id": ROB_ID_W,
     "std_issue_data": 64, "flush_valid": 1, "flush_rob_id": ROB_ID_W, "tlb_resp_hit": 1,
     "tlb_resp_ppn": 44, "tlb_resp_page_fault": 1, "tlb_resp_access_fault": 1,
+    "tlb_resp_guest_fault": 1, "tlb_resp_gpa": 50, "tlb_resp_gpa_implicit": 1,
     "sq_sta_lq_ptr": LQ_PTR_W, "sq_sta_ptr": SQ_IDX_W + 1, "sq_sta_ssit_idx": 10,
 }
 OUTPUTS = (
@@ -71,8 +73,9 @@ OUTPUTS = (
     "sq_sta_amo_func", "sq_sta_dest", "sq_std_valid", "sq_std_idx", "sq_std_data",
     "lq_search_valid", "lq_search_dword", "lq_search_mask", "lq_search_sq_ptr",
     "lq_search_lq_ptr", "lq_search_rob_id", "lq_search_ssit_idx", "sta_cmpl_valid",
-    "sta_cmpl_rob_id", "sta_cmpl_exc", "sta_cmpl_cause", "sta_cmpl_tval", "std_cmpl_valid",
-    "std_cmpl_rob_id", "std_issue_ready",
+    "sta_cmpl_rob_id", "sta_cmpl_exc", "sta_cmpl_cause", "sta_cmpl_tval", "sta_cmpl_htval",
+    "std_cmpl_valid", "std_cmpl_rob_id", "std_issue_ready", "seq_guest_valid",
+    "seq_guest_rob_id", "seq_guest_htval",
 )
 
 
@@ -90,6 +93,15 @@ class PipeModel:
     def killed(seq, inputs, flush_seq):
         return inputs["flush_valid"] and seq >= flush_seq
 
+    @staticmethod
+    def htval(op, inputs):
+        """GPA of a guest-page fault shifted right by two: the page from the DTLB
+        and the offset from the VA, or the PTE address as it comes."""
+        gpa = inputs["tlb_resp_gpa"]
+        if not inputs["tlb_resp_gpa_implicit"]:
+            gpa = (gpa & ~0xFFF) | (op.va & 0xFFF)
+        return gpa >> 2
+
     def s2_result(self, inputs):
         """Status, cause and dword of the op in S2 from this cycle's DTLB answer."""
         op = self.s2
@@ -97,6 +109,8 @@ class PipeModel:
             return STA_FAULT, STORE_MISALIGNED, None
         if inputs["tlb_resp_page_fault"]:
             return STA_FAULT, STORE_PAGE, None
+        if inputs["tlb_resp_guest_fault"]:
+            return STA_FAULT, STORE_GUEST, None
         if inputs["tlb_resp_access_fault"]:
             return STA_FAULT, STORE_ACCESS, None
         if not inputs["tlb_resp_hit"]:
@@ -115,12 +129,19 @@ class PipeModel:
         op = self.s2
         # The SQ write ignores a flush of the same cycle too.
         out["sq_sta_valid"] = int(op is not None)
+        out["seq_guest_valid"] = 0
         if out["sq_sta_valid"]:
             status, cause, dword = self.s2_result(inputs)
             out.update(sq_sta_idx=op.idx, sq_sta_status=status, sq_sta_va=op.va,
                        sq_sta_size=op.size, sq_sta_amo_func=op.amo_func, sq_sta_dest=op.dest)
             if status == STA_FAULT:
                 out["sq_sta_cause"] = cause
+            guest = int(cause == STORE_GUEST and op.kind != STA
+                        and not self.killed(op.seq, inputs, flush_seq))
+            out["seq_guest_valid"] = guest
+            if guest:
+                out.update(seq_guest_rob_id=op.seq % ROB_IDS,
+                           seq_guest_htval=self.htval(op, inputs))
             if status == STA_OK:
                 out["sq_sta_dword"] = dword
                 out["sq_sta_mask"] = byte_mask(op.va & 7, op.size)
@@ -136,7 +157,9 @@ class PipeModel:
         if op is not None:
             out.update(sta_cmpl_rob_id=op.seq % ROB_IDS, sta_cmpl_exc=int(op.status == STA_FAULT))
             if op.status == STA_FAULT:
-                out.update(sta_cmpl_cause=op.cause, sta_cmpl_tval=op.va)
+                out.update(sta_cmpl_cause=op.cause, sta_cmpl_tval=op.va, sta_cmpl_htval=op.htval)
+            else:
+                out["sta_cmpl_htval"] = 0
         out["sq_std_valid"] = int(inputs["std_issue_valid"] and
                                   not self.killed(std_seq, inputs, flush_seq))
         if out["sq_std_valid"]:
@@ -155,6 +178,7 @@ class PipeModel:
         if live(self.s2):
             status, cause, dword = self.s2_result(inputs)
             self.s2.status, self.s2.cause, self.s2.dword = status, cause, dword
+            self.s2.htval = self.htval(self.s2, inputs) if cause == STORE_GUEST else 0
             # LR, SC and AMO leave the pipe after their SQ write.
             if self.s2.kind == STA:
                 s3 = self.s2
@@ -280,12 +304,16 @@ class Bench:
             if s0.replay:
                 s0.va -= s0.va & ((1 << s0.size) - 1)
         if model.s2 is not None:
-            answer = rng.choices(("hit", "miss", "page", "access", "both"),
-                                 (0.7, 0.15, 0.06, 0.06, 0.03))[0]
+            answer = rng.choices(("hit", "miss", "page", "access", "both", "guest", "all"),
+                                 (0.66, 0.15, 0.05, 0.05, 0.03, 0.05, 0.01))[0]
             inputs["tlb_resp_hit"] = int(answer == "hit")
             inputs["tlb_resp_ppn"] = rng.getrandbits(44)
-            inputs["tlb_resp_page_fault"] = int(answer in ("page", "both"))
-            inputs["tlb_resp_access_fault"] = int(answer in ("access", "both"))
+            inputs["tlb_resp_page_fault"] = int(answer in ("page", "both", "all"))
+            inputs["tlb_resp_access_fault"] = int(answer in ("access", "both") or
+                                                  (answer in ("guest", "all") and rng.random() < 0.5))
+            inputs["tlb_resp_guest_fault"] = int(answer in ("guest", "all"))
+            inputs["tlb_resp_gpa"] = rng.getrandbits(50)
+            inputs["tlb_resp_gpa_implicit"] = rng.getrandbits(1)
         std_seq = None
         if rng.random() < 0.4:
             std_seq = self.seq
@@ -311,7 +339,7 @@ async def each_kind_on_the_sta_port(dut):
     await bench.start()
     for kind in ISSUED_KINDS:
         for replay in (False, True):
-            for answer in ("hit", "miss", "page", "access", "misaligned"):
+            for answer in ("hit", "miss", "page", "access", "guest", "misaligned"):
                 if replay and answer == "misaligned":
                     continue  # a misaligned op makes no DTLB request, so it never replays
                 op = bench.new_op(kind, replay, aligned=answer != "misaligned")
@@ -325,10 +353,13 @@ async def each_kind_on_the_sta_port(dut):
                 inputs["tlb_resp_ppn"] = 0xABCDE
                 inputs["tlb_resp_page_fault"] = int(answer == "page")
                 inputs["tlb_resp_access_fault"] = int(answer == "access")
+                inputs["tlb_resp_guest_fault"] = int(answer == "guest")
+                inputs["tlb_resp_gpa"] = 0x2_3456_7890_0000 | (0xABC if replay else 0)
+                inputs["tlb_resp_gpa_implicit"] = int(replay)
                 got = await bench.cycle(inputs)
                 assert got["sq_sta_valid"], "no SQ write"
-                if answer in ("page", "access", "misaligned"):
-                    cause = {"page": STORE_PAGE, "access": STORE_ACCESS,
+                if answer in ("page", "access", "guest", "misaligned"):
+                    cause = {"page": STORE_PAGE, "access": STORE_ACCESS, "guest": STORE_GUEST,
                              "misaligned": STORE_MISALIGNED}[answer]
                     assert got["sq_sta_status"] == STA_FAULT and got["sq_sta_cause"] == cause
                     assert got["sq_sta_va"] == op.va, "VA of the fault not written"
@@ -368,6 +399,7 @@ async def flush_leaves_the_dtlb_request(dut):
 REQUIRED_COVER = (
     "DTLB request of 1", "DTLB request of 3", "DTLB request of 4", "DTLB request of 5",
     "DTLB request of a flushed op", "fault cause 6", "fault cause 7", "fault cause 15",
+    "fault cause 23",
     "replay of 3", "replay of 4", "replay of 5",
 ) + tuple(f"SQ write of {kind} status {status}" for kind in ISSUED_KINDS for status in range(3))
 
