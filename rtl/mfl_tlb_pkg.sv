@@ -58,6 +58,9 @@ package mfl_tlb_pkg;
   localparam int TLB_PMPADDR_W = TLB_PA_W - 2;  // PA[55:2]
   localparam int TLB_PMP_G = 10;  // 4 KiB granularity
   localparam int TLB_PTE_TAG_W = 2;
+  localparam int TLB_WALK_ID_W = 2;
+  localparam int TLB_MISS_ENTRIES = 4;  // per L1 port
+  localparam int TLB_FAULT_ENTRIES = 4;  // per L1 port
   localparam int TLB_XLEN = 64;
   localparam int TLB_MAX_NODES = 8;
   localparam int TLB_NODE_W = 3;
@@ -105,6 +108,13 @@ package mfl_tlb_pkg;
     FENCE_HFENCE_VVMA = 2'd1,
     FENCE_HFENCE_GVMA = 2'd2
   } tlb_fence_kind_e;
+
+  // FILL BUS KINDS
+  typedef enum logic [1:0] {
+    FILL_INSTALL = 2'd0,  // install the entry, release the miss
+    FILL_FAULT   = 2'd1,  // buffer the fault, release the miss
+    FILL_RETRY   = 2'd2   // result dropped by a fence, release the miss
+  } tlb_fill_kind_e;
 
   // RING MESSAGE KINDS
   typedef enum logic [0:0] {
