@@ -5,24 +5,26 @@ PYTHON  ?= python3
 JOBS    ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-VERILATOR_LINT := verilator --lint-only -Wall --top-module mfl_lsu lint/verilator.vlt
+VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt
+TOPS           := lsu tlb
+ELAB_DIR       ?= build/elab
 
 .PHONY: lint elab test model synth pnr gate mutants ci clean formal coverage
 
 lint:
-	@set -e; for build in $(BUILDS); do \
-	  echo "lint: verilator $$build"; \
-	  $(VERILATOR_LINT) -f rtl/mfl_lsu_$$build.f; \
-	  echo "lint: slang $$build"; \
-	  slang --top mfl_lsu -Werror -f rtl/mfl_lsu_$$build.f; \
-	done
+	@set -e; for top in $(TOPS); do for build in $(BUILDS); do \
+	  echo "lint: verilator mfl_$$top $$build"; \
+	  $(VERILATOR_LINT) --top-module mfl_$$top -f rtl/mfl_$${top}_$$build.f; \
+	  echo "lint: slang mfl_$$top $$build"; \
+	  slang --top mfl_$$top -Werror -f rtl/mfl_$${top}_$$build.f; \
+	done; done
 
 elab:
-	@set -e; mkdir -p build/elab; for build in $(BUILDS); do \
-	  echo "elab: yosys $$build"; \
-	  sed "s/@BUILD@/$$build/" syn/elab.ys.in > build/elab/$$build.ys; \
-	  yosys -q -l build/elab/$$build.log -s build/elab/$$build.ys; \
-	done
+	@set -e; mkdir -p $(ELAB_DIR); for top in $(TOPS); do for build in $(BUILDS); do \
+	  echo "elab: yosys mfl_$$top $$build"; \
+	  sed -e "s/@BUILD@/$$build/" -e "s/@TOP@/$$top/" syn/elab.ys.in > $(ELAB_DIR)/$${top}_$$build.ys; \
+	  yosys -q -l $(ELAB_DIR)/$${top}_$$build.log -s $(ELAB_DIR)/$${top}_$$build.ys; \
+	done; done
 
 test:
 	$(PYTHON) -m pytest -q -n $(JOBS) dv

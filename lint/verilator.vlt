@@ -11,3 +11,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/mfl_lsu.sv" -match "*'sq_committed_empty'*"
 // The store-set hash folds PC[20:1]. PC[0] is always zero and the bits above
 // 20 are left out of the index on purpose.
 lint_off -rule UNUSEDSIGNAL -file "*/mfl_pkg.sv" -match "*'pc'*"
+
+// The translation package carries both build sets and the constants of every
+// unit of the block, so each build and each unit leaves some of them unused.
+lint_off -rule UNUSEDPARAM -file "*/mfl_tlb_pkg.sv"
