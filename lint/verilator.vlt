@@ -15,3 +15,22 @@ lint_off -rule UNUSEDSIGNAL -file "*/mfl_pkg.sv" -match "*'pc'*"
 // The translation package carries both build sets and the constants of every
 // unit of the block, so each build and each unit leaves some of them unused.
 lint_off -rule UNUSEDPARAM -file "*/mfl_tlb_pkg.sv"
+
+// The L1 reads the modes, ASIDs, VMID, privileges, SUM and MXR of the
+// context. The table roots are for the walker.
+lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_l1.sv" -match "*'i_ctx'*"
+
+// A fill releases misses whatever their access and privilege, so those tag
+// fields of the fill's miss are not read.
+lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_l1.sv" -match "*'i_fill_miss'*"
+
+// Functions of the L1 take whole entries and permission sets and read only
+// the fields of their rule (the D bit is checked apart from the others).
+lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_l1.sv" -match "*function variable*"
+
+// The page mask spans the VPN, and only the bits under the PPN are used to
+// insert the page offset of a superpage.
+lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_l1.sv" -match "*'select_mask'*"
+
+// A buffered fault's tag is compared, never answered.
+lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_l1.sv" -match "*'fault_chosen'*"
