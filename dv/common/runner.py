@@ -43,11 +43,11 @@ def source_path(name):
     return ROOT / name
 
 
-def filelist(build):
-    """Sources and defines of one build's .f list."""
+def filelist(build, block="lsu"):
+    """Sources and defines of one build's .f list of a block (lsu or tlb)."""
     sources = []
     defines = {}
-    for line in (RTL_ROOT / f"mfl_lsu_{build}.f").read_text().splitlines():
+    for line in (RTL_ROOT / f"mfl_{block}_{build}.f").read_text().splitlines():
         line = line.strip()
         if not line or line.startswith("//"):
             continue
@@ -94,20 +94,23 @@ def gate_sources(toplevel, sources, parameters):
     return [ports] + paths
 
 
-def build_simulator(toplevel, build="large", sources=None, parameters=None):
-    """Build `toplevel` from the build's file list (or `sources`), unless it is up to date.
+def build_simulator(toplevel, build="large", sources=None, parameters=None, block="lsu",
+                    testbench=None):
+    """Build `toplevel` from the block's file list for the build (or `sources`), unless it is up to date.
 
+    `testbench` names sources compiled after the file list, such as a wrapper.
     Returns the cocotb runner and its build folder.
     """
     if GATE_NETLIST:
         sources = gate_sources(toplevel, sources, parameters)
         defines = {}
     else:
-        all_sources, defines = filelist(build)
+        all_sources, defines = filelist(build, block)
         if sources is not None:
             sources = [source_path(s) for s in sources]
         else:
             sources = all_sources
+        sources = sources + [source_path(s) for s in testbench or []]
         sources = [ROOT / "lint" / "verilator.vlt"] + sources
         if COVERAGE and toplevel == "mfl_lsu":
             sources.append(COVER_POINTS)
@@ -142,12 +145,12 @@ def build_simulator(toplevel, build="large", sources=None, parameters=None):
 
 
 def run(name, toplevel, test_module, test_dir, build="large", sources=None,
-        parameters=None, testcase=None, seed=1, extra_env=None):
-    """Build `toplevel` from the build's file list (or `sources`) and run `test_module`.
+        parameters=None, testcase=None, seed=1, extra_env=None, block="lsu", testbench=None):
+    """Build `toplevel` from the block's file list for the build (or `sources`) and run `test_module`.
 
     Raises AssertionError when a test fails or no test ran.
     """
-    runner, build_dir = build_simulator(toplevel, build, sources, parameters)
+    runner, build_dir = build_simulator(toplevel, build, sources, parameters, block, testbench)
     run_dir = BUILD_ROOT / name / build / (test_module + (f".{testcase}" if testcase else ""))
     run_dir.mkdir(parents=True, exist_ok=True)
     if str(test_dir) not in sys.path:
@@ -159,6 +162,8 @@ def run(name, toplevel, test_module, test_dir, build="large", sources=None,
         coverage_file = run_dir / "coverage.dat"
         coverage_file.unlink(missing_ok=True)
         plusargs.append(f"+verilator+coverage+file+{coverage_file}")
+        # The report merges each block's runs on their own
+        (run_dir / "coverage.block").write_text(block + "\n")
     # A mutant run stops at the first failing test
     modules = ["mfl_fail_fast", test_module] if os.environ.get("MFL_FAIL_FAST") == "1" else test_module
     results = runner.test(
