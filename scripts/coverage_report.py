@@ -6,6 +6,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 BUILDS = ("large", "small")
+BLOCKS = ("lsu", "tlb")
 TARGET = 90.0
 TEST_PLAN = ROOT / "doc" / "verification.rst"
 COVER_MODULE = ROOT / "dv" / "cover" / "mfl_lsu_cover.sv"
@@ -24,9 +25,9 @@ class CoverageError(Exception):
     pass
 
 
-def build_sources(build):
+def build_sources(build, block="lsu"):
     sources = []
-    for line in (ROOT / "rtl" / f"mfl_lsu_{build}.f").read_text().splitlines():
+    for line in (ROOT / "rtl" / f"mfl_{block}_{build}.f").read_text().splitlines():
         line = line.strip()
         if line.endswith(".sv"):
             sources.append(line)
@@ -34,21 +35,26 @@ def build_sources(build):
 
 
 def find_runs(root):
-    runs = {build: [] for build in BUILDS}
+    """Coverage files per block and build. A run names its block in coverage.block, the LSU's runs need not."""
+    runs = {(block, build): [] for block in BLOCKS for build in BUILDS}
     results = sorted(path for path in root.glob("*/*/*/results.xml") if path.parts[-4] != "sim")
     if not results:
         raise CoverageError(f"no test runs under {root}")
     for result in results:
         build = result.parent.parent.name
-        if build not in runs:
+        if build not in BUILDS:
             raise CoverageError(f"{result.parent}: unknown build")
+        marker = result.parent / "coverage.block"
+        block = marker.read_text().strip() if marker.is_file() else "lsu"
+        if block not in BLOCKS:
+            raise CoverageError(f"{result.parent}: unknown block {block}")
         data = result.parent / "coverage.dat"
         if not data.is_file() or data.stat().st_size == 0:
             raise CoverageError(f"{result.parent}: no coverage data")
-        runs[build].append(data)
-    for build, files in runs.items():
+        runs[(block, build)].append(data)
+    for (block, build), files in runs.items():
         if not files:
-            raise CoverageError(f"no test runs of the {build} build")
+            raise CoverageError(f"no test runs of the {block} {build} build")
     return runs
 
 
@@ -218,7 +224,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(build, merged, work):
+def report(build, merged, work, block="lsu"):
     # Lines come from the lcov export, which marks a source line with the
     # highest count of the points that span it. Its branch records repeat a
     # point on every line of its span, so branches are counted from the
@@ -238,7 +244,8 @@ def report(build, merged, work):
 
     rows = []
     totals = [0, 0, 0, 0]
-    for name in build_sources(build):
+    sources = build_sources(build, block)
+    for name in sources:
         line_counts = list(lines.get(name, {"lines": {}})["lines"].values())
         branch_counts = branches.get(name, [])
         counts = [sum(1 for count in line_counts if count > 0), len(line_counts),
@@ -246,8 +253,12 @@ def report(build, merged, work):
         totals = [total + count for total, count in zip(totals, counts)]
         rows.append((name, counts))
     foreign = sorted(name for name in lines if not name.startswith("rtl/"))
+    others = sorted(name for name in lines if name.startswith("rtl/") and name not in sources)
+    if others:
+        foreign += others
 
-    print(f"\ncoverage, {build} build ({len(build_sources(build))} RTL files)")
+    title = f"{build} build" if block == "lsu" else f"{block} {build} build"
+    print(f"\ncoverage, {title} ({len(sources)} RTL files)")
     print(f"  {'file':<28}{'lines':>18}{'branches':>18}")
     for name, (line_hit, line_found, branch_hit, branch_found) in rows + [("total", totals)]:
         cells = []
@@ -267,19 +278,25 @@ def main():
     try:
         names = check_cover_lists()
         runs = find_runs(root)
-        for build in BUILDS:
-            work = root / "report" / build
-            merged = merge(build, runs[build], work)
-            print(f"\n{build}: {len(runs[build])} runs merged into {relative(merged)}")
-            line_percent, branch_percent = report(build, merged, work)
-            for kind, value in (("lines", line_percent), ("branches", branch_percent)):
-                if value < TARGET:
-                    print(f"coverage: {build} {kind} {value:.1f}% is below {TARGET:.0f}%")
+        for block in BLOCKS:
+            for build in BUILDS:
+                files = runs[(block, build)]
+                label = build if block == "lsu" else f"{block} {build}"
+                work = root / "report" / (build if block == "lsu" else f"{block}_{build}")
+                merged = merge(build, files, work)
+                print(f"\n{label}: {len(files)} runs merged into {relative(merged)}")
+                line_percent, branch_percent = report(build, merged, work, block)
+                for kind, value in (("lines", line_percent), ("branches", branch_percent)):
+                    if value < TARGET:
+                        print(f"coverage: {label} {kind} {value:.1f}% is below {TARGET:.0f}%")
+                        failed = True
+                # The test plan's cover points are the LSU's
+                if block != "lsu":
+                    continue
+                not_hit = cover_report(build, merged, names)
+                if not_hit:
+                    print(f"coverage: {build} cover points not hit: {', '.join(not_hit)}")
                     failed = True
-            not_hit = cover_report(build, merged, names)
-            if not_hit:
-                print(f"coverage: {build} cover points not hit: {', '.join(not_hit)}")
-                failed = True
     except (CoverageError, OSError, ValueError, IndexError, UnicodeDecodeError) as error:
         print(f"coverage: {error}")
         return 1
