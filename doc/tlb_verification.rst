@@ -1,0 +1,189 @@
+Mudflat-TLB verification
+========================
+
+The TLB's top-level testbench drives every port of one or four ``mfl_tlb``
+instances from cocotb and checks every answer against a Python reference
+model. Both were written from *Mudflat-TLB interface*, the privileged
+architecture and the hypervisor extension, without reading the RTL. Every
+test runs on both builds under Verilator with ``--assert``, from random
+initial state (``--x-initial unique``, ``+verilator+rand+reset+2``), on a
+fixed seed.
+
+Testbench
+---------
+
+The wrapper ``mfl_tlb_cluster`` (``dv/tlb``) instances ``NODES`` blocks with
+``NODE_ID`` 0 to ``NODES - 1``, joins their ring links in a loop and packs
+every other port by node. With ``NODES`` of 1 the node's ring output feeds
+its own input, as a single core is connected. Outputs from flops are sampled
+after the falling edge, inputs are applied there, and handshakes are decided
+from the settled values.
+
+Around each node the environment places:
+
+* a requester per port that keeps up to two accesses (four in one test) and
+  sends each again after a refill pulse seen in or after the cycle of its
+  miss answer, until it is answered. An access may also be sent once and
+  dropped, as a flushed wrong-path access is
+* a PTE memory that accepts requests under random backpressure, answers
+  each tag after a random delay (1 to 12 cycles, with 5% of 40 to 120), out
+  of order and one response a cycle, reads the PTE when it answers, and
+  answers with an error for the addresses a test marks
+* a core stub for fences (held valid until ready) and for drains, which it
+  answers after a random delay
+* the context inputs. A context change pauses every request for the cycle
+  in which it is driven, so each request sees exactly one context
+
+Page tables are built in the PTE memory by a generator (``page_tables.py``):
+an Sv39 and an Sv48 address space under satp, a guest with a VS-stage space
+over Sv39x4 or Sv48x4, and pages used with vsatp Bare. Each space gets random
+4 KiB pages (user, global, read-only, execute-only), superpages of every size
+of its mode, and every fault of the tables below placed on purpose, each in a
+region of its own so that it disturbs nothing else. PMP holds a locked
+M-mode region, a region denied to S and U, an NA4 entry (off at G = 10), a
+TOR region with every permission and a catch-all NAPOT with R and X.
+
+Reference model
+---------------
+
+``tlb_model.py`` translates one access of one context over the PTE memory:
+Bare and M-mode with the physical-address width check, Sv39 and Sv48,
+VS-stage over G-stage Sv39x4 and Sv48x4 (each VS-stage PTE address through
+the G stage as an implicit read), and G-stage only. It applies the leaf
+rules of R, W, X and U with SUM and MXR of both stages, Svade (A clear, or D
+clear on a store, faults), reserved encodings, the N and PBMT bits as
+reserved, misaligned superpages, canonical addresses and the GPA width. PMP
+is checked with OFF, TOR, NA4 (treated as OFF), NAPOT, L and the M-mode rules
+at 4 KiB granularity on every PTE read, as an S-mode read, and on the final
+page. The first failing step in walk order decides the fault, and a
+guest-page fault carries the page's GPA with bits 11:0 zero, or the full PTE
+address with ``gpa_implicit`` for a fault on a VS-stage table read.
+
+The shootdown rule is kept per node. A page-table write made by a test
+keeps the old value readable by the model, for that node, until a fence that
+orders the write is done there (on every node for a broadcast). A leaf write
+of a 4 KiB page or a superpage is ordered by a fence of its stage whose
+address and ASID cover it (a global leaf only by a fence without an ASID),
+and a G-stage write by an HFENCE.GVMA of its VMID and GPA. A PMP change keeps
+the old setting readable until an SFENCE.VMA of everything. The model
+enumerates every combination of old and current values along a walk, so the
+answer set of an access is exact for the translations that may still be
+cached. A core reset of a node clears its old values, since its TLBs are
+empty afterwards.
+
+``test_model.py`` checks the model without a simulator: every mapping of the
+generator against the answer it was placed for, in four mode sets, and
+hand-written cases of PMP, SUM, MXR, U, A, D, canonical addresses, M-mode,
+guest-fault addresses and fence scopes.
+
+Checks
+------
+
+* Every answer has at most one of hit and the three fault bits, and a hit or
+  fault must be in the model's answer set for the request's context. A miss
+  is always allowed. Answers that arrive after the done pulse of a fence are
+  checked against the tables as the fence orders them.
+* An access unanswered for 3,000 cycles, or a fence not done 3,000 cycles
+  after its request, fails the test.
+* ``o_fence_ready`` stays low from the acceptance to the done pulse, and a
+  done pulse needs a fence in progress.
+* A broadcast is done only after every other node in service answered a
+  drain request after its acceptance. ``o_drain_req`` stays high until it is
+  answered.
+* A PTE tag is never reused before its response, and PTE addresses are
+  8-byte aligned.
+* From the first edge of a core reset, ``o_fence_ready``, ``o_pte_req_valid``
+  and ``o_drain_req`` are low and every request is answered as a miss with no
+  fault. From the first edge of a cluster reset, ``o_ring_valid`` and
+  ``o_ring_ready`` of every node are low. A fence accepted before a core
+  reset is cleared by it.
+
+Test plan
+---------
+
+``make test`` runs ``dv/tlb/test_top_tlb.py``: the tests of ``test_tlb.py``
+on one node and those of ``test_tlb_ring.py`` on four, on both builds.
+
+=============================================  ====  ==================================================
+Test                                           Seed  Stimulus
+=============================================  ====  ==================================================
+``every_mode_stage_and_fault_kind``            11    every mapping of four mode sets from its own
+                                                     context, with its intended answer
+``fault_rank``                                 21    six walks with two faults each
+``random_traffic``                             31    6,000 cycles of random contexts, accesses, PTE
+                                                     writes with their fences, PMP changes, fences
+``fences_race_lookups_fills_and_walks``        41    fences of every kind and scope at 3% a cycle
+                                                     against slow, reordered memory
+``core_reset_mid_traffic``                     51    eight core resets in random traffic, each followed
+                                                     by an access on every port and a fence
+``ring_reset_alone``                           52    cluster reset alone under traffic, then a
+                                                     broadcast in its first cycle after
+``ring_random_broadcasts``                     91    four nodes, broadcasts from every node, PTE
+                                                     writes, drains of 0 to 60 cycles, node resets
+=============================================  ====  ==================================================
+
+The faults found in the plan's review each have a test named after what it
+checks.
+
+========  ==============================================  ================================================
+Finding   Test                                            Checks
+========  ==============================================  ================================================
+T1        ``mret_to_s_misses_m_mode_entry``               an M-mode entry of a page PMP denies to S gives
+                                                          S an access fault after mret
+T1        ``satp_bare_to_sv39_without_fence``             identity entries do not hit under Sv39
+T1        ``vsatp_bare_to_sv39_without_fence``            G-only entries do not hit under vsatp Sv39
+T2        ``split_superpage_address_fence``               2 MiB VS pages over 4 KiB G pages, and a
+                                                          superpage crossed by PMP, fenced by base
+T3        ``fence_against_lookup_and_last_pte``           fence arrival swept over an L2 lookup (8
+                                                          offsets) and a walk's leaf read (14 offsets)
+T4        ``stale_translation_until_fence_done``          at the TLB's ports only: the old mapping may
+                                                          answer until done, the new one after it
+T5        ``flushed_guest_fault_not_served_to_host``      a buffered guest fault of a dropped access
+T5        ``fault_then_new_mapping_and_fence``            a buffered page fault, then a new mapping
+T5        ``store_fault_not_served_to_load``              a buffered store fault, then a load
+T6        ``broadcast_fence_latency``                     sweeping broadcasts on four nodes
+T7        ``walk_overhead_native``,                       cycles per PTE read beyond the memory latency
+          ``walk_overhead_nested``
+T8        ``broadcast_vvma_reaches_origin_guest``         two guests of different VMIDs on alternate nodes
+T9        ``guest_store_to_g_read_only_page_after_load``  store after a load installed the page
+T10       ``node_reset_mid_broadcast``                    six broadcasts, each with a node reset in flight
+========  ==============================================  ================================================
+
+T4's fix is the fence contract of the core. The combined test with the LSU
+that it names is not part of this testbench.
+
+Measured targets
+----------------
+
+Each figure comes from ``make test`` and names its test. The PTE memory of
+these tests answers every request after exactly 10 cycles (40 for the walks
+in flight) with no backpressure.
+
+======================================  ===========================================  ==============
+Test                                    Method                                       Target
+======================================  ===========================================  ==============
+``l1_hit_next_cycle``                   a request to an installed page, every port   next cycle
+``l2_hit_refill_by_fifth_cycle``        port 1 misses a page port 0 installed; the   5 cycles
+                                        refill pulse after the miss answer
+``walk_overhead_native``                cold Sv48 walk: response to next request,    3 cycles
+                                        and last response to the pulse
+``walk_overhead_nested``                cold Sv48 over Sv48x4, the same figures      3 cycles
+``four_walks_hits_under_misses``        eight cold misses on two ports, hits on      4 walks (large)
+                                        port 0; PTE reads in flight at once
+``local_fence_latency``                 ten kinds and scopes after filling the L2,   300 cycles
+                                        request to done                              (large)
+``broadcast_fence_latency``             six kinds on four nodes, drains answered     350 cycles
+                                        at once, request to done
+======================================  ===========================================  ==============
+
+Every measurement test writes its figure to ``figures.json`` in its run
+folder under ``build/tlb``.
+
+Coverage
+--------
+
+``make coverage`` merges the TLB's runs per build on their own and reports
+the lines and branches of every file of ``rtl/mfl_tlb_large.f`` and
+``rtl/mfl_tlb_small.f`` against the same 90% thresholds as the LSU. The
+testbench wrapper is not counted. The TLB has no cover points of the test
+plan yet.
