@@ -210,7 +210,6 @@ async def core_reset_mid_traffic(dut):
         env.reset_node(node, env.rng.randint(2, 10))
         await env.run(node.reset_until - env.cycle)
         # the first cycle after reset: an access on every port and a fence
-        await env.run(1, until=None)
         mapping = env.rng.choice(system.mappings)
         for port in node.ports:
             env.request(node, port.index, mapping.va >> PAGE_SHIFT, EXEC if port.fetch else READ, "after reset")
@@ -232,7 +231,7 @@ async def ring_reset_alone(dut):
         await env.run(200)
         await settle(env)
         env.reset_ring(env.rng.randint(2, 8))
-        await env.run(env.ring_reset_until - env.cycle + 1)
+        await env.run(env.ring_reset_until - env.cycle)
         env.fence(node, fence_request(SFENCE_VMA), broadcast=True)
         await settle(env)
     env.hooks.remove(traffic)

@@ -152,7 +152,7 @@ class TlbEnv:
         self.bus = Bus(dut, nodes)
         self.nodes = [Node(self, index) for index in range(nodes)]
         self.cycle = 0
-        self.ring_reset = True
+        self.driving = False
         self.hooks = []
         self.test_name = ""
         self.checked = 0
@@ -184,12 +184,14 @@ class TlbEnv:
     async def step(self):
         await FallingEdge(self.dut.i_clk)
         self.cycle += 1
+        self.driving = True
         for hook in list(self.hooks):
             hook(self)
         for node in self.nodes:
             self.drive_node(node)
         self.bus.put("i_ring_rst_n", 0, 1, 0 if self.ring_reset_active() else 1)
         self.bus.flush()
+        self.driving = False
         await ReadOnly()
         for node in self.nodes:
             self.observe_node(node)
@@ -197,6 +199,10 @@ class TlbEnv:
 
     def ring_reset_active(self):
         return self.ring_reset_until is not None and self.cycle <= self.ring_reset_until
+
+    def next_drive(self):
+        """The cycle whose inputs a call made now will drive."""
+        return self.cycle if self.driving else self.cycle + 1
 
     def fail(self, node, message):
         raise TestbenchError(f"{self.test_name} seed {self.seed} cycle {self.cycle} node {node.index}: {message}")
@@ -214,7 +220,7 @@ class TlbEnv:
         if (old.pmpcfg, old.pmpaddr) != (ctx.pmpcfg, ctx.pmpaddr):
             self.memory.change_pmp(node.index, old.pmpcfg, old.pmpaddr)
         node.ctx = ctx
-        node.ctx_cycle = self.cycle
+        node.ctx_cycle = self.next_drive()
         self.drive_context(node, ctx)
 
     def drive_context(self, node, ctx, hold=True):
@@ -253,12 +259,12 @@ class TlbEnv:
     def reset_node(self, node, cycles):
         """Hold the node's core reset low from this cycle for `cycles` cycles."""
         node.in_reset = True
-        node.reset_start = self.cycle
-        node.reset_until = self.cycle + cycles - 1
+        node.reset_start = self.next_drive()
+        node.reset_until = node.reset_start + cycles - 1
 
     def reset_ring(self, cycles):
-        self.ring_reset_start = self.cycle
-        self.ring_reset_until = self.cycle + cycles - 1
+        self.ring_reset_start = self.next_drive()
+        self.ring_reset_until = self.ring_reset_start + cycles - 1
 
     def idle(self, node):
         return not node.fences and node.fence is None and \
