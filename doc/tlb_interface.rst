@@ -121,10 +121,11 @@ change of privilege, SUM or MXR takes effect without a fence:
   clear (Svade). A PTE with A clear faults in the walk.
 * With V set, the VS stage is checked with vsstatus's SUM and MXR (and MXR of
   mstatus as well), and the G stage as user accesses. A fault of the VS stage
-  is a page fault and a fault of the G stage a guest-page fault. A store that
-  hits an entry whose G-stage leaf has W or D clear is answered as a miss,
-  because the entry keeps no guest physical address, and the walk delivers
-  the fault.
+  is a page fault and a fault of the G stage a guest-page fault. An access
+  that hits an entry whose G-stage leaf fails the check, and a store that hits
+  one whose G-stage leaf has D clear, is answered as a miss, because the entry
+  keeps no guest physical address, and the walk delivers the fault. An L2 hit
+  on such an entry walks too.
 * PMP is checked on every PTE read (as an S-mode read) and on the final
   page, with 4 KiB granularity. A PMP failure on a PTE read or on the final
   page is an access fault.
@@ -279,3 +280,31 @@ Port                    Dir  Width  Meaning
 Every request gets exactly one response, in any order and after any number
 of cycles (at least one). At most one request per tag is outstanding. The
 block never writes a PTE: A and D are checked, never set (Svade).
+
+Requests meeting at an L1
+-------------------------
+
+An L1 compares, installs and clears in one cycle, and every change takes
+effect at the end of that cycle. A lookup in the same cycle therefore sees
+the state from before it.
+
+* A fence apply in the cycle of a lookup. The lookup is answered from the
+  entries and the fault buffer as they were before the fence, so it may hit
+  a translation that the fence removes. The core flushes every access younger
+  than the fence when ``o_fence_done`` arrives, so no such answer is used.
+* A fill in the cycle of a fence apply. An installed translation that the
+  fence names is dropped, and a fault is dropped with the rest of the fault
+  buffer. The miss is released and the refill pulse is sent either way, so
+  the requester walks again.
+* A lookup in the cycle of a fill to its page. The lookup misses, because
+  the entry or fault is written at the end of the cycle, and merges with the
+  queued miss that the fill releases if their tags are equal. The refill
+  pulse comes in the cycle of the miss answer, and the request that tries
+  again hits or takes the buffered fault. A miss with no equal tag in the
+  queue is queued and sent to the L2 again.
+* A context change. Lookups use the new context from the first cycle in
+  which it is registered. Entries are kept, since each carries its regime
+  and is checked against the current privilege, SUM and MXR. The fault
+  buffer answers nothing in that cycle and is cleared at its end, and a
+  fault filled in that cycle is dropped. Queued misses are kept and their
+  fills install entries of their own regime.
