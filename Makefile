@@ -51,18 +51,20 @@ clean:
 	rm -rf build
 
 # Synthesis and pre-placement timing of one build with the stock OpenROAD flow.
+# SYNTH_TOP picks the block (lsu or tlb), with the same config and SDC.
+SYNTH_TOP   ?= lsu
 SYNTH_BUILD ?= large
-SYNTH_WORK  := $(CURDIR)/build/synth/$(SYNTH_BUILD)
-SYNTH_SOURCES = $(addprefix $(CURDIR)/,$(filter-out +define+%,$(shell cat rtl/mfl_lsu_$(SYNTH_BUILD).f)))
-SYNTH_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(shell cat rtl/mfl_lsu_$(SYNTH_BUILD).f)))
+SYNTH_WORK  := $(CURDIR)/build/synth/$(if $(filter lsu,$(SYNTH_TOP)),,$(SYNTH_TOP)_)$(SYNTH_BUILD)
+SYNTH_SOURCES = $(addprefix $(CURDIR)/,$(filter-out +define+%,$(shell cat rtl/mfl_$(SYNTH_TOP)_$(SYNTH_BUILD).f)))
+SYNTH_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(shell cat rtl/mfl_$(SYNTH_TOP)_$(SYNTH_BUILD).f)))
 
 synth:
 	mkdir -p $(SYNTH_WORK)
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) MFL_BUILD=$(SYNTH_BUILD) \
+	  WORK_HOME=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) MFL_BUILD=$(SYNTH_BUILD) MFL_TOP=mfl_$(SYNTH_TOP) \
 	  MFL_SOURCES="$(SYNTH_SOURCES)" MFL_DEFINES="$(SYNTH_DEFINES)" \
 	  NUM_CORES=$(JOBS) synth
-	SYNTH_WORK=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) sta -exit syn/timing.tcl > $(SYNTH_WORK)/timing.rpt; \
+	SYNTH_WORK=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) MFL_TOP=mfl_$(SYNTH_TOP) sta -exit syn/timing.tcl > $(SYNTH_WORK)/timing.rpt; \
 	  status=$$?; cat $(SYNTH_WORK)/timing.rpt; exit $$status
 	@for corner in WC BC; do for check in max min; do \
 	  grep -A3 -x "Worst $$check slack, corner $$corner" $(SYNTH_WORK)/timing.rpt | \

@@ -1,6 +1,7 @@
 export PLATFORM            = asap7
-export DESIGN_NAME         = mfl_lsu
-export DESIGN_NICKNAME     = mfl_lsu_$(MFL_BUILD)
+MFL_TOP                   ?= mfl_lsu
+export DESIGN_NAME         = $(MFL_TOP)
+export DESIGN_NICKNAME     = $(MFL_TOP)_$(MFL_BUILD)
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc

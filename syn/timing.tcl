@@ -12,7 +12,11 @@ foreach corner {WC BC} suffix {SS FF} {
 }
 
 read_verilog [lindex [glob $work/results/asap7/*/*/1_2_yosys.v] 0]
-link_design mfl_lsu
+if {[info exists ::env(MFL_TOP)]} {
+  link_design $::env(MFL_TOP)
+} else {
+  link_design mfl_lsu
+}
 read_sdc $::env(MFL_ROOT)/syn/constraint.sdc
 
 report_checks -path_delay max -group_path_count 5 -format end
