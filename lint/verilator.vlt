@@ -34,3 +34,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_l1.sv" -match "*'select_mask'*"
 
 // A buffered fault's tag is compared, never answered.
 lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_l1.sv" -match "*'fault_chosen'*"
+
+// hgatp bits 59:58 are reserved above the 14-bit VMID.
+lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb.sv" -match "*'i_hgatp'*"
+
+// The walker takes the privilege and V of a walk from its miss, so the
+// privilege and V fields of the context are not read there.
+lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_walk.sv" -match "*'i_ctx'*"
