@@ -290,7 +290,7 @@ module mfl_tlb_walk
   logic                           s_cache_global;
   logic         [    TLB_PPN_W:0] s_cache_data;
 
-  assign o_walk_ready = |free_vec;
+  assign o_walk_ready = i_rst_n && |free_vec;
   assign accept = i_walk_valid && o_walk_ready;
   assign accept_index = pick(free_vec, '0);
 
