@@ -561,6 +561,8 @@ def walk_figures(node, start_log, miss_cycle, refill):
         previous = [cycle for cycle, _, _ in responses if cycle < requests[index][0]]
         if previous:
             gaps.append(requests[index][0] - previous[-1])
+    if not requests or not responses:
+        raise TestbenchError("the walk read no PTE")
     memory = sum(response[0] - request[0] for request, response in zip(requests, responses))
     total = refill - miss_cycle
     return len(requests), gaps, refill - responses[-1][0], (total - memory) / max(1, len(requests))
