@@ -92,7 +92,7 @@ async def broadcast_vvma_reaches_origin_guest(dut):
 
 @test
 async def node_reset_mid_broadcast(dut):
-    """T10: a node's core reset while broadcasts are on the ring; every broadcast still completes."""
+    """T10: a node's core reset while broadcasts are on the ring; every broadcast still completes. Then a cluster reset."""
     env, system = await make(dut, 93, "node_reset_mid_broadcast")
     traffic = RandomTraffic(env, system, new_rate=0.4, write_rate=0.0, fence_rate=0.0)
     env.hooks.append(traffic)
@@ -108,6 +108,21 @@ async def node_reset_mid_broadcast(dut):
         if not await env.run(3000, until=lambda: item["done"] is not None):
             raise TestbenchError(f"broadcast from node {origin.index} not done with node {victim.index} reset")
         await env.run(env.rng.randint(0, 20))
+
+    # a cluster reset in mid-broadcast, then a broadcast and an access on every node in its first cycle after
+    env.fence(env.nodes[1], fence_request(SFENCE_VMA), broadcast=True)
+    await env.run(6)
+    cycles = env.rng.randint(3, 10)
+    env.reset_ring(cycles)
+    for node in env.nodes:
+        env.reset_node(node, cycles)
+    await env.run(env.ring_reset_until - env.cycle)
+    after = env.fence(env.nodes[2], fence_request(SFENCE_VMA), broadcast=True)
+    vpn = system.mappings[0].va >> PAGE_SHIFT
+    for node in env.nodes:
+        env.request(node, 0, vpn, READ, "after cluster reset")
+    if not await env.run(3000, until=lambda: after["done"] is not None):
+        raise TestbenchError("broadcast after the cluster reset not done")
     env.hooks.remove(traffic)
     await settle(env)
 
