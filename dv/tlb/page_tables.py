@@ -301,7 +301,7 @@ def build_scenario(memory, rng, s_mode=MODE_SV39, vs_mode=MODE_SV39, g_mode=MODE
     system = System(memory, rng)
     host = AddressSpace(system, s_mode, asid=rng.randrange(1, 1 << 16))
     other = AddressSpace(system, MODE_SV48 if s_mode == MODE_SV39 else MODE_SV39,
-                         asid=rng.randrange(1, 1 << 16))
+                         asid=(host.asid + rng.randrange(1, 1 << 15)) % (1 << 16) or 1)
     guest = Guest(system, g_mode, vmid=rng.randrange(1, 1 << 14))
     vspace = AddressSpace(system, vs_mode, asid=rng.randrange(1, 1 << 16), guest=guest)
     system.host, system.other, system.guest, system.vspace = host, other, guest, vspace
@@ -328,9 +328,15 @@ def fill_space(system, space, rng, pages, faults):
         user = rng.random() < 0.5
         if user:
             flags |= PTE_U
-        if not space.guest and not user and rng.random() < 0.3:
+        # A global page must read the same in every address space, so it is
+        # mirrored into the other S space, below that space's own regions.
+        shared = space is system.host and space.mode == MODE_SV39 and not user and rng.random() < 0.3
+        if shared:
             flags |= PTE_G
-        tables.map(va, space.backing(), flags)
+        ppn = space.backing()
+        tables.map(va, ppn, flags)
+        if shared:
+            system.other.tables.map(va, ppn, flags)
         add(system, f"page{number}", regime, space, va, priv=PRIV_U if user else PRIV_S,
             expect="hit" if flags & PTE_R else "page")
 

@@ -223,6 +223,8 @@ class RandomTraffic:
         pages = [m for m in system.mappings if m.name.startswith(("page", "g_page"))]
         mapping = rng.choice(pages)
         store, load, scope, stage = leaf_entry(system, mapping)
+        if scope.global_map:
+            return
         store(new_leaf(rng, system, load(), stage))
         self.writes += 1
         if rng.random() < 0.9:
