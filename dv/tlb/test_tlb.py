@@ -1,7 +1,7 @@
 import cocotb
 
 from page_tables import (
-    DENIED_BASE, LEAF_RWX, PMP_NAPOT, context_for, napot, space_load, space_store,
+    G_FAULTS, S_FAULTS, DENIED_BASE, LEAF_RWX, PMP_NAPOT, context_for, napot, space_load, space_store,
 )
 from tlb_env import Knobs, TestbenchError, TlbEnv
 from tlb_model import (
@@ -101,6 +101,10 @@ async def every_mode_stage_and_fault_kind(dut):
                 answer = item.answers[-1][1]
                 expect(env, answer, mapping.expect, f"{mapping.name} ({mapping.regime})")
                 seen.add((mapping.name, answer.kind))
+    names = {name for name, _ in seen}
+    missing = (set(S_FAULTS) | set(G_FAULTS)) - names
+    if missing:
+        raise TestbenchError(f"fault cases never accessed: {sorted(missing)}")
     dut._log.info("mappings answered: %d distinct names and kinds, %d answers checked", len(seen),
                   env.checked)
 
