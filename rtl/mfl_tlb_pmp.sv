@@ -23,6 +23,26 @@ module mfl_tlb_pmp
   localparam logic [1:0] MATCH_TOR = 2'd1;
   localparam logic [1:0] MATCH_NAPOT = 2'd3;
 
+  localparam int COMPARE_W = 64;  // page number padded to a power of two
+
+  // Unsigned less-than as a tree of logarithmic depth, so that the sixteen
+  // bound compares do not synthesize as carry chains.
+  function automatic logic page_below(logic [TLB_PPN_W-1:0] page, logic [TLB_PPN_W-1:0] bound);
+    logic [TLB_PPN_W-1:0] less_bits;
+    logic [COMPARE_W-1:0] less;
+    logic [COMPARE_W-1:0] equal;
+    less_bits = ~page & bound;
+    less = COMPARE_W'(less_bits);
+    equal = {{(COMPARE_W - TLB_PPN_W) {1'b1}}, ~(page ^ bound)};
+    for (int width = COMPARE_W / 2; width >= 1; width = width / 2) begin
+      for (int group = 0; group < width; group++) begin
+        less[group]  = less[2*group+1] || (equal[2*group+1] && less[2*group]);
+        equal[group] = equal[2*group+1] && equal[2*group];
+      end
+    end
+    return less[0];
+  endfunction
+
   // ENTRY MATCH
   // Bounds and regions are taken at page granularity. With G = 10 a TOR bound
   // reads as page aligned and a NAPOT region is at least one page, so a page
@@ -37,7 +57,7 @@ module mfl_tlb_pmp
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       bound[i] = i_pmp.addr[i][PAGE_SHIFT+:TLB_PPN_W];
-      below_bound[i] = i_ppn < bound[i];
+      below_bound[i] = page_below(i_ppn, bound[i]);
     end
     above_lower[0] = 1'b1;
     for (int i = 1; i < ENTRIES; i++) begin
