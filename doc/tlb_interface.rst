@@ -281,6 +281,23 @@ Every request gets exactly one response, in any order and after any number
 of cycles (at least one). At most one request per tag is outstanding. The
 block never writes a PTE: A and D are checked, never set (Svade).
 
+Page-table walks
+----------------
+
+The walker keeps up to four walks in flight in the large build and two in
+the small, and each walk has at most one PTE read outstanding. The tag of a
+read names the walk, so the tags in use are 0 to 3 (0 and 1 in the small
+build). A walk's next read leaves at most three cycles after the response
+to its previous one, whatever the other walks do, as long as
+``i_pte_req_ready`` is high. Reads of different walks leave in the order in
+which their walks reach the check stage, not in the order of their
+responses.
+
+A core reset drops every walk and forgets every tag. The memory must
+therefore answer every read accepted before ``i_rst_n`` falls while
+``i_rst_n`` is still low, or drop it. A response after the reset to a read
+from before it would be taken by a new walk that uses the same tag.
+
 Requests meeting at an L1
 -------------------------
 
@@ -308,3 +325,28 @@ the state from before it.
   buffer answers nothing in that cycle and is cleared at its end, and a
   fault filled in that cycle is dropped. Queued misses are kept and their
   fills install entries of their own regime.
+
+Requests meeting in the walker
+------------------------------
+
+* A fence accepted while walks are in flight. Every walk in flight and
+  every result waiting for the L2 is dropped, and its requesters walk again
+  after the refill pulse. A walk that waits for a PTE read keeps its tag
+  until the response arrives, so the read port sees every read answered
+  once, as always.
+* A PTE response in the cycle in which a fence is accepted. The walk is
+  dropped, and the PTE it read is not kept in any walk cache or in the
+  G-stage TLB.
+* A walk that starts after a fence is accepted and before it is applied.
+  It is dropped, because it may use walk-cache entries that the fence
+  removes.
+* A context change with a miss still waiting for its walk. A walk whose
+  miss is of a regime that the new context no longer translates, or whose
+  ASID or VMID is no longer the current one, is dropped and reads no PTE.
+  The requester, if it still exists, misses again under the new context.
+* A page-table write with no fence. A walk may still use a pointer to a
+  table that it read before the write, as the privileged architecture
+  allows. A leaf is always read again, except a G-stage leaf that allows
+  the access, which may be taken from the G-stage TLB.
+* A failed PTE read (``i_pte_resp_error``). The walk ends with an access
+  fault, ranked where the read falls in the walk.

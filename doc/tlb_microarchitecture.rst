@@ -250,3 +250,207 @@ tests cover a fence on another address of a split 2 MiB leaf, a regime
 change without a fence (M-mode to S-mode Bare, Bare to Sv39), the tags of
 the fault buffer and its clearing by a context change, and the cases of
 *Mudflat-TLB interface* where requests meet at an L1.
+
+Walker
+------
+
+The walker holds ``WALKS`` walk contexts (four in the large build, two in the
+small). Each context keeps the miss it serves and the part of the context
+that the walk needs, taken in the cycle the walk starts: the mode and root of
+the S or VS stage, the mode, root and VMID of the G stage, SUM and MXR. The
+contexts share one step pipeline, one response decoder, a walk cache per
+stage and the G-stage TLB. The PMP registers are read when they are used,
+because the core changes them only with no walk in flight that depends on
+them and follows the change with an SFENCE.VMA.
+
+==========  ===========================================================
+State       Meaning
+==========  ===========================================================
+FREE        Takes a new walk.
+READY       Waits for the lookup stage.
+STEP        In the lookup or check stage.
+WAIT        One PTE read queued or outstanding, tagged with the context.
+DONE        The result is shown at ``o_done`` until the L2 takes it.
+==========  ===========================================================
+
+Walk start
+~~~~~~~~~~
+
+A walk is accepted into the lowest free context. In the same cycle the S or
+VS walk cache is looked up with the miss's VPN, and the walk starts at the
+deepest table that it finds, or at the root. The start also decides the
+cases that read no PTE:
+
+* M-mode and S/U Bare take the VA's page as the physical page, and the walk
+  goes straight to the final check. A VA with bits 63:56 set is an access
+  fault.
+* The G-only regime takes the VA as the guest physical address. An address
+  wider than the G stage's (41 bits for Sv39x4, 50 for Sv48x4) is a
+  guest-page fault.
+* Under satp or vsatp a VA that is not canonical for the mode is a page
+  fault.
+
+A miss that no longer fits the registered context is returned marked. This
+is a miss of a regime that is no longer translated (satp or vsatp now Bare,
+or vsatp no longer Bare for the G-only regime), or whose ASID or VMID is not
+the current one. Such a miss comes from an access that the core flushed
+before it changed the context, and walking it with the new roots would
+install a translation under the old tags.
+
+Step pipeline
+~~~~~~~~~~~~~
+
+A walk step takes two stages.
+
+#. Lookup. A round-robin pick among the READY contexts forms the next
+   address. In a nested walk a VS-stage PTE address and the final address
+   are guest physical. Both are first checked against the G stage's width
+   and then looked up in the G-stage TLB. A hit whose leaf allows the access
+   gives the physical address (a VS-stage PTE read is checked as a load).
+   On a miss, or on a hit that would deny the access, a G-stage walk starts
+   in the same cycle. The G walk cache is looked up in parallel with the
+   G-stage TLB, so the first G-stage PTE read leaves this stage at once.
+#. Check. The PMP check of a PTE address is an S-mode read. A PTE read goes
+   to the request queue, which has one entry per context and therefore never
+   fills, so this stage never stalls. A final step checks the final page's
+   PMP result for the access (with M-mode rules in the M regime) and builds
+   the entry.
+
+A response is decoded in the cycle it arrives, and the context is READY in
+the next cycle. A G-stage hit that would deny the access is walked again
+instead of faulting, so every fault comes from a PTE read made by this walk
+and a D bit that software set is seen without a fence.
+
+=============================================  =========
+Step                                           Cycles
+=============================================  =========
+Walk accepted to its first PTE request         3
+PTE response to the walk's next PTE request    3
+Last PTE response to ``o_done_valid``          3
+=============================================  =========
+
+``make test`` runs the walker testbench, which measures these figures with a
+memory of fixed latency 20 and no backpressure. A cold native Sv48 walk
+reads 4 PTEs in 95 cycles, and a cold Sv48 walk over Sv48x4 with 4 KiB
+G-stage pages reads 24 PTEs in 555 cycles. The largest gap from a response
+to the next request is 3 cycles in both, which meets the three cycles per
+PTE read of the targets. Counting the start and the result as well, the
+walks take 3.75 and 3.12 cycles per read beyond the latency.
+
+PTE checks
+~~~~~~~~~~
+
+Every response is checked in walk order, and the first failure decides the
+result. A failure is a page fault in the S or VS stage and a guest-page
+fault in the G stage.
+
+* A read error is an access fault.
+* V clear, W without R, any of bits 60:54, PBMT or N set makes the PTE
+  reserved, because Svnapot and Svpbmt are not supported.
+* A pointer (R and X clear) at level 0 fails.
+* A leaf fails when its PPN is not aligned to its level, when A is clear,
+  when the access is a store and D is clear, and when R, W, X and U deny the
+  access. The S and VS stages apply the privilege with SUM and MXR (vsstatus
+  SUM and vsstatus or mstatus MXR in the VS stage). The G stage requires U,
+  checks a VS-stage PTE read as a load and the final address as the access,
+  with mstatus MXR.
+
+The GPA of a guest-page fault is the accessed page's guest physical address
+with bits 11:0 zero and ``gpa_implicit`` low, or the full address of the
+VS-stage PTE and ``gpa_implicit`` high. A guest physical address that fails
+the width check is reported in its low 50 bits, because the result carries
+no more.
+
+Result
+~~~~~~
+
+=================  ==========================================================
+Entry field        Value
+=================  ==========================================================
+``level``          The smaller of the two stages' leaf levels, or 0 when a PMP
+                   region begins or ends inside that page.
+``leaf_level``     The S or VS leaf's level, the G leaf's level in the G-only
+                   regime, 0 in M-mode and Bare.
+``vpn``            The miss's VPN with the bits below ``level`` cleared.
+``ppn``            The physical page of the 4 KiB page asked.
+``global_map``     G of any S or VS PTE on the walk's path.
+``s_perm``         The S or VS leaf's R, W, X, U and D, all ones without one.
+``g_perm``         The G leaf's bits, all ones without a G stage.
+``pmp``            The PMP result of the final 4 KiB page.
+=================  ==========================================================
+
+The split check (``mfl_tlb_walk_split``) is conservative. It splits a page
+when any TOR bound lies strictly inside it, or any NAPOT region smaller than
+the page lies in it, even where an entry of higher priority hides the
+difference.
+
+Walk caches and G-stage TLB
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each stage has a walk cache of ``WALK_CACHE_ENTRIES`` pointers, in flops.
+An entry maps the page-number bits above a table's level to that table's
+page. Its tag is the regime (S or VS), the mode, the ASID and the VMID in
+the S and VS cache, and the mode and the VMID in the G cache. A lookup takes
+the deepest table found. The S and VS cache also keeps the G bits seen above
+the table. The VS stage's tables are guest physical pages.
+
+The G-stage TLB holds ``GTLB_ENTRIES`` leaves, each with its VMID, guest
+physical page, level, physical page and R, W, X, U and D bits. A leaf is
+installed when it is valid, aligned and has U and A set, whatever the
+access it was read for.
+
+All three install from the response decoder and replace round-robin. A walk
+that is marked, or whose response arrives in the cycle of a mark, installs
+nothing.
+
+Fences
+~~~~~~
+
+A mark sets the marked bit of every context in use. A marked walk takes no
+further step. A context waiting for a PTE read keeps its tag until the
+response arrives, and then returns. Every marked result leaves with
+``o_done_marked`` high, and the L2 sends it as ``FILL_RETRY``. A walk
+accepted between a mark and its application is marked too, because it may
+use walk-cache entries that the fence removes.
+
+=======================================  ================================================
+Fence at apply                           Removes
+=======================================  ================================================
+SFENCE.VMA, no address, no ASID          Every walk cache and G-stage TLB entry.
+SFENCE.VMA, ASID only                    S-stage walk cache entries of the ASID.
+SFENCE.VMA or HFENCE.VVMA with address   Nothing (the walker keeps no leaves of those
+                                         stages).
+HFENCE.VVMA without address              VS walk cache entries of the VMID, of the ASID
+                                         too when one is given.
+HFENCE.GVMA                              VS walk cache entries of the VMID, G-stage TLB
+                                         entries of the VMID and guest page, and without
+                                         an address the G walk cache entries of the
+                                         VMID. Without a VMID every VMID is meant.
+=======================================  ================================================
+
+Entries of a global mapping are removed with their ASID, which is more than
+the architecture requires.
+
+Assertions
+~~~~~~~~~~
+
+The walker asserts that a response names a context that waits for one, that
+the request queue never overflows, that a result is held until it is taken,
+that the check stage holds a context in STEP, that a marked walk installs
+nothing, and that an entry is never larger than its S or VS leaf.
+
+The walker testbench
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/tlb_walk`` runs the walker of each build against a translation
+function written from the privileged architecture, over a memory of page
+tables that the testbench builds. The memory answers after a random latency
+of 1 to 12 cycles, out of order, with random backpressure, and with read
+errors on chosen PTEs. Every result that is not marked is compared in full
+(fault kind, GPA and its flag, or every entry field). The tests cover Sv39
+and Sv48 with faults of every kind, VS over Sv39x4 and Sv48x4, G-only and VS
+over a Bare G stage, Bare and M-mode fills with PMP (a locked entry for
+M-mode, superpages split by PMP regions), marks against walks in flight with
+page-table changes under each fence kind, misses of a stale context, the
+overhead figures above, four walks in flight, and a reset in mid-walk with a
+walk in the first cycle after it.
