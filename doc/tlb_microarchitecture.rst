@@ -143,11 +143,9 @@ answers. The check of an entry gives, in this order of rank:
    from the request's VPN below.
 
 The S/VS check is skipped in the M, S/U Bare and G regimes, and the G-stage
-check outside the VS and G regimes. When more than one entry matches, the
-lowest index is used. Two matches agree unless the page tables changed
-without a fence, because a superpage and a 4 KiB piece of it carry the same
-translation, and the same page may be installed twice (for a load miss and
-a store miss).
+check outside the VS and G regimes. At most one entry matches (see `Install
+and replacement`_), so the answer and the PPN are an OR over the matching
+entry without a priority select.
 
 When the entries give no hit and no fault, the fault buffer is searched for
 an entry whose tag (VPN, access kind, regime, privilege, ASID and VMID)
@@ -181,9 +179,17 @@ that will not come. A miss released this way is only tried again.
 Install and replacement
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A ``FILL_INSTALL`` writes its entry into the lowest invalid entry, or, when
-every entry is valid, into the entry of a round-robin victim pointer, which
+A ``FILL_INSTALL`` first removes every entry that overlaps the new one: same
+regime and VMID, equal ASIDs or either of them global, and equal page
+numbers above the larger of the two sizes. Such entries could match one
+request together. The new entry takes the lowest overlapping entry, else the
+lowest invalid entry, else the entry of a round-robin victim pointer, which
 then moves on by one. There is no LRU state, so a hit costs no update.
+
+The overlap rule also carries the D-bit rule through. A store that hits an
+entry with D clear walks, and when software has set D since, the walk's
+entry replaces the old one, so the store hits on its next try. Without the
+rule the old entry could keep answering as a miss forever.
 
 Fence compare
 ~~~~~~~~~~~~~
@@ -214,7 +220,7 @@ Assertions
 ~~~~~~~~~~
 
 The L1 asserts that an answer has at most one of hit and the three faults,
-that the lookup selects at most one entry, that an offered miss is held
+that at most one entry matches a lookup, that an offered miss is held
 until taken, that no two queued misses or buffered faults have equal tags,
 that the oldest fault is unique when the buffer is full, and that the fetch
 port never sees a store.
@@ -248,8 +254,14 @@ fixed page tables (superpages, split pieces, global pages, random leaf and
 PMP permissions), faults, retries, fences and context changes. Directed
 tests cover a fence on another address of a split 2 MiB leaf, a regime
 change without a fence (M-mode to S-mode Bare, Bare to Sv39), the tags of
-the fault buffer and its clearing by a context change, and the cases of
-*Mudflat-TLB interface* where requests meet at an L1.
+the fault buffer and its clearing by a context change, a store that finds D
+set on its second walk, and the cases of *Mudflat-TLB interface* where
+requests meet at an L1.
+
+``dv/unit/tlb_pmp`` checks 8,000 pages under 400 random PMP settings (OFF,
+TOR, NA4, NAPOT of several sizes, locked and unlocked, M and S/U) against a
+model that computes each entry's byte range by the privileged architecture's
+rules and asserts that no page matches in part.
 
 Walker
 ------

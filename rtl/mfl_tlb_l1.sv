@@ -158,7 +158,6 @@ module mfl_tlb_l1
   // Every entry is checked against the context in parallel with the tag
   // compare, so the compare only selects among finished answers.
   logic       [ENTRIES-1:0] entry_match;
-  logic       [ENTRIES-1:0] entry_select;
   logic       [ENTRIES-1:0] entry_page_fault;
   logic       [ENTRIES-1:0] entry_retry;
   logic       [ENTRIES-1:0] entry_access_fault;
@@ -173,7 +172,7 @@ module mfl_tlb_l1
     end
   end
 
-  assign entry_select = first_of_entries(entry_match);
+  // Installs keep entries from overlapping, so at most one entry matches.
 
   // Stores to a page with D clear, and every G-stage failure, walk again. The
   // walk sees a D bit that software has set since, and a guest-page fault
@@ -212,14 +211,14 @@ module mfl_tlb_l1
     select_ppn   = '0;
     select_level = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      select_ppn   = select_ppn | ({TLB_PPN_W{entry_select[i]}} & entry_r[i].ppn);
-      select_level = select_level | ({TLB_LEVEL_W{entry_select[i]}} & entry_r[i].level);
+      select_ppn   = select_ppn | ({TLB_PPN_W{entry_match[i]}} & entry_r[i].ppn);
+      select_level = select_level | ({TLB_LEVEL_W{entry_match[i]}} & entry_r[i].level);
     end
   end
 
-  assign lookup_hit = |(entry_select & entry_hit);
-  assign lookup_page_fault = |(entry_select & entry_page_fault);
-  assign lookup_access_fault = |(entry_select & entry_access_fault);
+  assign lookup_hit = |(entry_match & entry_hit);
+  assign lookup_page_fault = |(entry_match & entry_page_fault);
+  assign lookup_access_fault = |(entry_match & entry_access_fault);
   assign select_mask = level_mask(select_level);
   assign offset_mask = ~select_mask[TLB_PPN_W-1:0];
   assign lookup_ppn = (select_ppn & ~offset_mask) | (i_req_vpn[TLB_PPN_W-1:0] & offset_mask);
@@ -296,19 +295,46 @@ module mfl_tlb_l1
   assign o_resp_gpa_implicit = resp_gpa_implicit_r;
 
   // INSTALL
-  // A fill in the cycle of a fence apply is checked against the fence like
-  // the entries, so a translation the fence names is never installed.
+  // A new translation replaces every entry that overlaps it in its regime,
+  // VMID and ASID (a global entry overlaps every ASID), so that a lookup never
+  // matches two entries and a walk that saw a D or W bit set since displaces
+  // the entry that lacked it. A fill in the cycle of a fence apply is checked
+  // against the fence like the entries, and a translation the fence names is
+  // not installed.
   logic                   install;
+  logic [    ENTRIES-1:0] entry_overlap;
   logic [    ENTRIES-1:0] entry_free_first;
   logic [    ENTRIES-1:0] install_target;
+  logic                   install_replaces;
   logic [ENTRY_IDX_W-1:0] victim_r;
   logic [    ENTRIES-1:0] entry_valid_nxt;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      logic [TLB_LEVEL_W-1:0] larger_level;
+      larger_level = entry_r[i].level > i_fill_entry.level ? entry_r[i].level : i_fill_entry.level;
+      entry_overlap[i] = entry_valid_r[i] &&
+          ((entry_r[i].vpn ^ i_fill_entry.vpn) & level_mask(larger_level)) == '0 &&
+          entry_r[i].regime == i_fill_entry.regime && entry_r[i].vmid == i_fill_entry.vmid && (
+          entry_r[i].asid == i_fill_entry.asid || entry_r[i].global_map || i_fill_entry.global_map);
+    end
+  end
 
   assign install = i_fill_valid && i_fill_kind == FILL_INSTALL && !(i_fence_apply && fence_removes(
       i_fill_entry, i_fence
   ));
   assign entry_free_first = first_of_entries(~entry_valid_r);
-  assign install_target = |entry_free_first ? entry_free_first : ENTRIES'(1) << victim_r;
+  assign install_replaces = !(|entry_overlap) && !(|entry_free_first);
+
+  always_comb begin
+    if (|entry_overlap) begin
+      install_target = first_of_entries(entry_overlap);
+    end else if (|entry_free_first) begin
+      install_target = entry_free_first;
+    end else begin
+      install_target = ENTRIES'(1) << victim_r;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -316,19 +342,19 @@ module mfl_tlb_l1
           !(i_fence_apply && fence_removes(entry_r[i], i_fence));
     end
     if (install) begin
-      entry_valid_nxt = entry_valid_nxt | install_target;
+      entry_valid_nxt = (entry_valid_nxt & ~entry_overlap) | install_target;
     end
   end
 
   // The victim pointer moves round the entries on every install that finds
-  // no free entry.
+  // neither an overlapping nor a free entry.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       entry_valid_r <= '0;
       victim_r      <= '0;
     end else begin
       entry_valid_r <= entry_valid_nxt;
-      if (install && !(|entry_free_first)) begin
+      if (install && install_replaces) begin
         victim_r <= victim_r + 1'b1;
       end
     end
@@ -494,10 +520,8 @@ module mfl_tlb_l1
       {o_resp_hit, o_resp_page_fault, o_resp_access_fault, o_resp_guest_fault}
   ));
 
-  a_one_entry_selected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      entry_select
-  ) && (|entry_select == |entry_match));
+  a_one_entry_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(entry_match));
 
   a_miss_offer_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

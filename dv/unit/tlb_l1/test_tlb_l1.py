@@ -4,6 +4,7 @@ import hashlib
 import json
 import os
 import random
+from dataclasses import replace
 
 import cocotb
 from cocotb.clock import Clock
@@ -409,4 +410,30 @@ async def test_meeting_cases(dut):
     inp = Inputs(ctx=ctx)
     harness.request(inp, vpn, 0)
     await harness.cycle(inp)
+    await harness.cycle(Inputs(ctx=ctx))
+
+
+@cocotb.test()
+async def test_dirty_bit_seen(dut):
+    """A store to an entry with D clear walks, and the walk's new entry with D
+    set replaces the old one, so the store then hits."""
+    if FETCH:
+        return
+    harness = await start(dut, 6)
+    ctx = Context(priv=PRIV_S, data_priv=PRIV_S, satp_mode=MODE_SV39, satp_asid=ASIDS[0])
+    vpn = harness.pages[7]
+    _, priv, asid, vmid, _ = access_of(ctx, FETCH, 0)
+    clean = Entry(vpn=vpn, regime=REGIME_SATP, asid=asid, vmid=0, global_map=0, level=0,
+                  leaf_level=0, ppn=0x5_5000, s_perm=Perm(u=0, d=0), g_perm=Perm(), pmp=Pmp())
+    # More entries after it, so that a duplicate would land at a higher index
+    await install_and_check(harness, ctx, vpn, store=0, entry=clean)
+    for step in range(1, 5):
+        await install_and_check(harness, ctx, vpn + step, store=0,
+                                entry=replace(clean, vpn=vpn + step, ppn=0x6_6000 + step))
+    await install_and_check(harness, ctx, vpn, store=1, entry=replace(clean, s_perm=Perm(u=0, d=1)))
+    assert harness.model.events.get("install_overlap", 0) == 1
+    inp = Inputs(ctx=ctx)
+    harness.request(inp, vpn, 1)
+    await harness.cycle(inp)
+    assert harness.model.resp.hit == 1
     await harness.cycle(Inputs(ctx=ctx))

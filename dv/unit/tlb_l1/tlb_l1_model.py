@@ -262,8 +262,16 @@ def fence_removes(entry, fence):
     return entry.regime in (REGIME_VS, REGIME_G) and vmid_ok
 
 
+def overlaps(old, new):
+    """Whether two entries could both match one request."""
+    cut = ~low_mask(max(old.level, new.level))
+    return ((old.vpn ^ new.vpn) & cut) == 0 and old.regime == new.regime and old.vmid == new.vmid \
+        and (old.asid == new.asid or old.global_map or new.global_map)
+
+
 class L1Model:
-    """Entries with first-free then round-robin replacement, a fault buffer of
+    """Entries that never overlap, with first-free then round-robin
+    replacement, a fault buffer of
     FAULT_ENTRIES that answers an exact tag once, and a miss queue of
     MISS_ENTRIES that merges equal tags and offers its oldest unsent miss."""
 
@@ -393,7 +401,14 @@ class L1Model:
                 self.count("install_fenced")
             else:
                 free = [slot for slot, entry in enumerate(self.entries) if entry is None]
-                if free:
+                overlap = [slot for slot, entry in enumerate(self.entries)
+                           if entry is not None and overlaps(entry, inp.fill_entry)]
+                for slot in overlap:
+                    new_entries[slot] = None
+                if overlap:
+                    target = overlap[0]
+                    self.count("install_overlap")
+                elif free:
                     target = free[0]
                 else:
                     target = self.victim
