@@ -67,6 +67,8 @@ variant() {
 
 check channels "$root/model/channels.m"
 check controller "$root/model/controller.m"
+check tlb_fill "$root/model/tlb_fill.m"
+variant tlb_fill '' WALKS=1
 
 if [ "${1:-}" = "--counterexamples" ]; then
   variant channels 'deadlock' CSB_IN_ORDER=true HOLD_ACK_FOR_ALL=true
@@ -77,6 +79,11 @@ if [ "${1:-}" = "--counterexamples" ]; then
   variant channels 'dataless Grant after the copy was lost' UPGRADE_RESERVES_WAY=false
   variant controller 'load returned a stale value' STATE_AFTER_TAG=1
   variant controller 'no progress once new work stops' BUSY_UNTIL_FILL=false
+  variant tlb_fill 'is used after its L1 compare' STOP_NEW_MISSES=false
+  variant tlb_fill 'is used after its L1 compare' WALKER_MARKS=false TABLE_MARKS=false
+  variant tlb_fill 'is used after its L1 compare' WAIT_FOR_IDLE=false MARK_PIPELINE=false
+  variant tlb_fill 'every accepted miss gets its fill' WAITERS_AT_FILL=false
+  variant tlb_fill 'every accepted miss gets its fill' RETRY_WHEN_FULL=false WALKS=1
 fi
 
 exit $status
