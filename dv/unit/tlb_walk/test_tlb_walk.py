@@ -744,3 +744,113 @@ async def test_reset_mid_walk(dut):
     dut._log.info(f"reset: {h.checks} results checked")
     assert h.checks >= len(vpns)
 
+
+
+def repoint(h, root, levels, vpn, top_bits, physical, new_table):
+    """Copies the table that holds the 4 KiB leaf of `vpn` to a new table with the
+    leaf's PPN changed, and points the parent PTE at the copy. A walk that still
+    uses a cached pointer to the old table finds the old leaf."""
+    memory = h.tables.memory
+    table = root
+    parent = None
+    for level in range(levels - 1, 0, -1):
+        bits = top_bits if level == levels - 1 else 9
+        parent = physical(table) * 4096 + ((vpn >> (9 * level)) & ((1 << bits) - 1)) * 8
+        table = (memory[parent] >> 10) & ((1 << 44) - 1)
+    copy = new_table()
+    for index in range(512):
+        value = memory.get(physical(table) * 4096 + index * 8)
+        if value is not None:
+            memory[physical(copy) * 4096 + index * 8] = value
+    leaf = physical(copy) * 4096 + (vpn & 0x1FF) * 8
+    memory[leaf] ^= 1 << 13
+    memory[parent] = (copy << 10) | (memory[parent] & 0x3FF)
+
+
+@cocotb.test()
+async def test_fence_directed(dut):
+    """Each fence kind against the walk cache or G-stage TLB entry that it must remove."""
+    rng = random.Random(19)
+    h = Harness(dut, rng)
+    await h.start()
+    open_pmp(h.pmp, rng, boundaries=False)
+    h.done_ready_rate = 1.0
+    native_root = h.tables.alloc()
+    native_vpn = 0x1234567
+    h.tables.map(native_root, 3, native_vpn, 0,
+                 (0x100010 << 10) | PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
+    h.tables.next_page += -h.tables.next_page % 4
+    g_root = h.tables.alloc(4)
+    guest = GuestSpace(h.tables, g_root, 3)
+    vs_root = guest.new_table()
+    guest_vpn = 0x2345678
+    final_gppn = 0x1ABCDE
+    h.tables.map(vs_root, 3, guest_vpn, 0, (final_gppn << 10) | PTE_V | PTE_R | PTE_A | PTE_D,
+                 translate=guest)
+    h.tables.map(g_root, 3, final_gppn, 0, (0x100020 << 10) | PTE_V | PTE_R | PTE_U | PTE_A,
+                 root_index_bits=11)
+    h.ctx = Context(satp_mode=MODE_SV39, satp_asid=7, satp_ppn=native_root,
+                    vsatp_mode=MODE_SV39, vsatp_asid=4, vsatp_ppn=vs_root,
+                    hgatp_mode=MODE_SV39, hgatp_vmid=6, hgatp_ppn=g_root)
+    h.apply_context()
+    native = Miss(vpn=native_vpn, access=READ, regime=REGIME_SATP, priv=PRIV_S, asid=7)
+    nested = Miss(vpn=guest_vpn, access=READ, regime=REGIME_VS, priv=PRIV_S, asid=4, vmid=6)
+
+    def change_g_leaf():
+        address = None
+        table = g_root
+        for level in (2, 1, 0):
+            bits = 11 if level == 2 else 9
+            address = table * 4096 + ((final_gppn >> (9 * level)) & ((1 << bits) - 1)) * 8
+            table = (h.tables.memory[address] >> 10) & ((1 << 44) - 1)
+        h.tables.memory[address] ^= 1 << 14
+
+    def change_g_pointer():
+        repoint(h, g_root, 3, final_gppn, 11, lambda page: page, h.tables.alloc)
+
+    def change_vs_pointer():
+        repoint(h, vs_root, 3, guest_vpn, 9, guest.physical, guest.new_table)
+
+    def change_native_pointer():
+        repoint(h, native_root, 3, native_vpn, 9, lambda page: page, h.tables.alloc)
+
+    cases = [
+        ("HFENCE.GVMA of the page", {"kind": HFENCE_GVMA, "page_valid": 1, "page": final_gppn,
+                                     "vmid_valid": 1, "vmid": 6}, [change_g_leaf]),
+        ("HFENCE.GVMA of the VMID", {"kind": HFENCE_GVMA, "vmid_valid": 1, "vmid": 6},
+         [change_g_pointer]),
+        ("HFENCE.GVMA of every VMID", {"kind": HFENCE_GVMA}, [change_g_leaf, change_g_pointer]),
+        ("HFENCE.VVMA of the VMID", {"kind": HFENCE_VVMA, "vmid_valid": 1, "vmid": 6},
+         [change_vs_pointer]),
+        ("HFENCE.VVMA of the ASID", {"kind": HFENCE_VVMA, "vmid_valid": 1, "vmid": 6,
+                                     "asid_valid": 1, "asid": 4}, [change_vs_pointer]),
+        ("SFENCE.VMA of the ASID", {"kind": SFENCE, "asid_valid": 1, "asid": 7},
+         [change_native_pointer]),
+        ("SFENCE.VMA of everything", {"kind": SFENCE},
+         [change_native_pointer, change_g_pointer, change_vs_pointer]),
+    ]
+    await run_walks(h, [native, nested, native, nested])
+    for name, fence, changes in cases:
+        before = {miss.regime: h.expect(miss) for miss in (native, nested)}
+        h.mark_pulse = True
+        await h.step()
+        for change in changes:
+            change()
+        # Walks that start before the fence is applied return marked
+        first = len(h.results)
+        h.send(native, may_be_marked=True)
+        h.send(nested, may_be_marked=True)
+        while h.pending:
+            await h.step()
+        h.fence = fence
+        h.apply_pulse = True
+        await h.step()
+        await h.drain()
+        assert len(h.results) == first + 2 and all(r[1] for r in h.results[first:]), \
+            f"{name}: a walk started between the mark and the application was not marked"
+        after = {miss.regime: h.expect(miss) for miss in (native, nested)}
+        assert before != after, f"{name}: the page-table change does not show in the model"
+        checks = h.checks
+        await run_walks(h, [native, nested, native, nested])
+        assert h.checks == checks + 4
+        dut._log.info(f"{name}: walks after the fence see the new tables")
