@@ -465,4 +465,7 @@ over a Bare G stage, Bare and M-mode fills with PMP (a locked entry for
 M-mode, superpages split by PMP regions), marks against walks in flight with
 page-table changes under each fence kind, misses of a stale context, the
 overhead figures above, four walks in flight, and a reset in mid-walk with a
-walk in the first cycle after it.
+walk in the first cycle after it. A directed test changes, for each fence
+kind, a pointer or G-stage leaf that the walker has cached and that the
+fence must remove, and checks that walks started before the application
+return marked and walks after it see the new tables.
