@@ -413,6 +413,37 @@ async def fence_against_lookup_and_last_pte(dut):
 
 
 @test
+async def fence_sweep_over_shared_walks_and_full_miss_table(dut):
+    """Fill pipeline cases: more missed pages than walks, two ports waiting for one walk, and a fence
+    swept over them after their leaves change; every answer after the done pulse is the new one."""
+    knobs = Knobs(pte_ready_rate=1.0, pte_latency=(6, 6), pte_long_rate=0.0, request_rate=1.0, live_per_port=4)
+    env, system = await make(dut, 71, knobs=knobs, name="fence_sweep_over_shared_walks_and_full_miss_table",
+                             pages=16, faults=False)
+    node = env.nodes[0]
+    host = system.host
+    await switch(env, context(system, ("satp", PRIV_S), ("satp", PRIV_S), space=host))
+    pages = [m for m in hit_pages(system, "satp", host) if m.name.startswith("page")]
+    data_ports = env.cfg["data_ports"]
+    for offset in range(0, 40, 3):
+        env.fence(node, fence_request(SFENCE_VMA))
+        await settle(env)
+        chosen = env.rng.sample(pages, min(len(pages), env.cfg["walks"] + 3))
+        for index, mapping in enumerate(chosen):
+            vpn = mapping.va >> PAGE_SHIFT
+            env.request(node, index % data_ports, vpn, READ, "busy")
+            if index == 0:
+                env.request(node, (index + 1) % data_ports, vpn, READ, "shared")
+        await env.run(offset)
+        victim = chosen[offset % len(chosen)]
+        store, load, scope, stage = leaf_entry(system, victim)
+        store(make_pte(system.frames.take(), LEAF_RWX | (load() & PTE_G)))
+        env.fence(node, covering_fences(env.rng, system, victim, scope, stage))
+        await settle(env)
+        for port in range(data_ports):
+            await access(env, victim.va >> PAGE_SHIFT, READ, port=port)
+
+
+@test
 async def stale_translation_until_fence_done(dut):
     """T4 at the TLB's ports: before the done pulse either mapping may answer, after it only the new one."""
     env, system = await make(dut, 66, name="stale_translation_until_fence_done", faults=False)

@@ -128,6 +128,30 @@ async def node_reset_mid_broadcast(dut):
 
 
 @test
+async def origin_reset_mid_own_broadcast(dut):
+    """A node reset while its own broadcast is on the ring: that fence never reports done, and the
+    node's next broadcast, sent in the first cycle after the reset, and everyone else's complete."""
+    env, system = await make(dut, 95, "origin_reset_mid_own_broadcast")
+    traffic = RandomTraffic(env, system, new_rate=0.4, write_rate=0.0, fence_rate=0.0)
+    env.hooks.append(traffic)
+    await env.run(200)
+    for round_number in range(4):
+        origin = env.nodes[round_number % NODES]
+        env.fence(origin, fence_request(SFENCE_VMA), broadcast=True)
+        await env.run(env.rng.randint(1, 8))
+        env.reset_node(origin, env.rng.randint(2, 10))
+        await env.run(origin.reset_until - env.cycle)
+        again = env.fence(origin, fence_request(HFENCE_GVMA), broadcast=True)
+        others = [env.fence(node, fence_request(SFENCE_VMA, asid=system.host.asid), broadcast=True)
+                  for node in env.nodes if node is not origin]
+        items = [again] + others
+        if not await env.run(4000, until=lambda: all(item["done"] is not None for item in items)):
+            raise TestbenchError(f"broadcasts after the reset of node {origin.index} not all done")
+    env.hooks.remove(traffic)
+    await settle(env)
+
+
+@test
 async def broadcast_fence_latency(dut):
     """Broadcast fences of every kind on four nodes with full L2s and drains answered at once (target 350 cycles)."""
     knobs = Knobs(drain_delay=(0, 0), pte_latency=(4, 4), pte_long_rate=0.0, pte_ready_rate=1.0)
