@@ -41,3 +41,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb.sv" -match "*'i_hgatp'*"
 // The walker takes the privilege and V of a walk from its miss, so the
 // privilege and V fields of the context are not read there.
 lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_walk.sv" -match "*'i_ctx'*"
+
+// Functions of the L2 take whole entries, misses and page numbers and read
+// only the fields of their rule.
+lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_l2*.sv" -match "*function variable*"

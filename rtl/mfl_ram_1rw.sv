@@ -15,25 +15,57 @@ module mfl_ram_1rw #(
 );
 
 `ifdef MFL_ASAP7_MACROS
-  localparam int MACRO_DEPTH = 256;
-  localparam int MACRO_WIDTH = 32;
+  // Shapes: 256 x 32 (the LSU's arrays), 256 x 256, and 128 deep in 64-bit
+  // tiles.
+  localparam int TILE_WIDTH = 64;
+  localparam int TILES = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
 
-  if (DEPTH != MACRO_DEPTH || WIDTH > MACRO_WIDTH) begin : g_bad_shape
+  if (DEPTH == 256 && WIDTH <= 32) begin : g_256x32
+    logic [31:0] rd_data_full;
+
+    assign o_rd_data = rd_data_full[WIDTH-1:0];
+
+    fakeram7_256x32 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_en),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (32'(i_wr_data)),
+        .rd_out (rd_data_full)
+    );
+  end else if (DEPTH == 256 && WIDTH <= 256) begin : g_256x256
+    logic [255:0] rd_data_full;
+
+    assign o_rd_data = rd_data_full[WIDTH-1:0];
+
+    fakeram7_256x256 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_en),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (256'(i_wr_data)),
+        .rd_out (rd_data_full)
+    );
+  end else if (DEPTH == 128) begin : g_128x64
+    logic [TILES*TILE_WIDTH-1:0] wr_data_full;
+    logic [TILES*TILE_WIDTH-1:0] rd_data_full;
+
+    assign wr_data_full = (TILES * TILE_WIDTH)'(i_wr_data);
+    assign o_rd_data = rd_data_full[WIDTH-1:0];
+
+    for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
+      fakeram7_128x64 u_macro (
+          .clk    (i_clk),
+          .ce_in  (i_en),
+          .we_in  (i_we),
+          .addr_in(i_addr),
+          .wd_in  (wr_data_full[tile*TILE_WIDTH+:TILE_WIDTH]),
+          .rd_out (rd_data_full[tile*TILE_WIDTH+:TILE_WIDTH])
+      );
+    end
+  end else begin : g_bad_shape
     $error("mfl_ram_1rw: no ASAP7 macro for this shape");
   end
-
-  logic [MACRO_WIDTH-1:0] rd_data_full;
-
-  assign o_rd_data = rd_data_full[WIDTH-1:0];
-
-  fakeram7_256x32 u_macro (
-      .clk    (i_clk),
-      .ce_in  (i_en),
-      .we_in  (i_we),
-      .addr_in(i_addr),
-      .wd_in  (MACRO_WIDTH'(i_wr_data)),
-      .rd_out (rd_data_full)
-  );
 `else
   logic [WIDTH-1:0] mem[DEPTH];
 

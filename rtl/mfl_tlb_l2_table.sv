@@ -1,0 +1,178 @@
+// Miss table of the shared L2 TLB: one walk per page, with the ports that wait for it.
+module mfl_tlb_l2_table
+  import mfl_tlb_pkg::*;
+#(
+    parameter  int PORTS   = TLB_BUILD_CFG.data_ports + 1,
+    parameter  int WALKS   = TLB_BUILD_CFG.walks,
+    localparam int WALK_W  = TLB_WALK_ID_W,
+    localparam int INDEX_W = WALKS > 1 ? $clog2(WALKS) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // LOOKUP MISS, from the fill stage
+    input  logic                  i_miss_valid,
+    input  logic      [PORTS-1:0] i_miss_port,
+    input  tlb_miss_t             i_miss,
+    output logic                  o_miss_taken,  // merged or allocated, else the table is full
+
+    // RELEASE, from the fill stage
+    input  logic                   i_release_valid,
+    input  logic      [WALK_W-1:0] i_release_id,
+    output logic      [ PORTS-1:0] o_release_ports,
+    output tlb_miss_t              o_release_miss,
+    output logic                   o_release_marked,
+
+    // STATE OF ONE ENTRY, at the arbiter
+    input  logic [WALK_W-1:0] i_probe_id,
+    output logic              o_probe_marked,
+
+    // WALK REQUESTS
+    output logic                   o_walk_valid,
+    input  logic                   i_walk_ready,
+    output logic      [WALK_W-1:0] o_walk_id,
+    output tlb_miss_t              o_walk_miss,
+    output logic      [ WALKS-1:0] o_outstanding, // walk sent, result not yet released
+
+    // FENCE
+    input logic i_fence_mark
+);
+
+  // ENTRIES
+  logic      [WALKS-1:0]            valid_r;
+  logic      [WALKS-1:0]            issued_r;
+  logic      [WALKS-1:0]            marked_r;
+  tlb_miss_t [WALKS-1:0]            miss_r;
+  logic      [WALKS-1:0][PORTS-1:0] ports_r;
+
+  // Misses of one page, regime, ASID and VMID share a walk, whatever the
+  // access, because the L1 releases its misses on the same key.
+  function automatic logic same_walk(tlb_miss_t a, tlb_miss_t b);
+    return a.vpn == b.vpn && a.regime == b.regime && a.asid == b.asid && a.vmid == b.vmid;
+  endfunction
+
+  // MERGE OR ALLOCATE
+  logic [WALKS-1:0] merge_hit;
+  logic [WALKS-1:0] alloc_onehot;
+  logic             merge;
+  logic             alloc;
+
+  always_comb begin
+    merge_hit = '0;
+    for (int w = 0; w < WALKS; w++) begin
+      merge_hit[w] = valid_r[w] && same_walk(miss_r[w], i_miss);
+    end
+  end
+
+  always_comb begin
+    alloc_onehot = '0;
+    for (int w = WALKS - 1; w >= 0; w--) begin
+      if (!valid_r[w]) begin
+        alloc_onehot = '0;
+        alloc_onehot[w] = 1'b1;
+      end
+    end
+  end
+
+  assign merge = i_miss_valid && |merge_hit;
+  assign alloc = i_miss_valid && !(|merge_hit) && |alloc_onehot;
+  assign o_miss_taken = merge || alloc;
+
+  // WALK ISSUE
+  logic [ WALKS-1:0] issue_onehot;
+  logic [WALK_W-1:0] issue_id;
+
+  always_comb begin
+    issue_onehot = '0;
+    issue_id = '0;
+    for (int w = WALKS - 1; w >= 0; w--) begin
+      if (valid_r[w] && !issued_r[w]) begin
+        issue_onehot = '0;
+        issue_onehot[w] = 1'b1;
+        issue_id = WALK_W'(w);
+      end
+    end
+  end
+
+  assign o_walk_valid = |issue_onehot;
+  assign o_walk_id = issue_id;
+  assign o_walk_miss = miss_r[issue_id];
+  assign o_outstanding = valid_r & issued_r;
+
+  // RELEASE AND PROBE
+  logic [INDEX_W-1:0] release_index;
+  logic [INDEX_W-1:0] probe_index;
+
+  assign release_index = i_release_id[INDEX_W-1:0];
+  assign probe_index = i_probe_id[INDEX_W-1:0];
+  assign o_release_ports = ports_r[release_index];
+  assign o_release_miss = miss_r[release_index];
+  assign o_release_marked = marked_r[release_index];
+  assign o_probe_marked = marked_r[probe_index];
+
+  // UPDATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r  <= '0;
+      issued_r <= '0;
+      marked_r <= '0;
+    end else begin
+      for (int w = 0; w < WALKS; w++) begin
+        if (alloc && alloc_onehot[w]) begin
+          valid_r[w]  <= 1'b1;
+          issued_r[w] <= 1'b0;
+          marked_r[w] <= i_fence_mark;
+        end else begin
+          if (i_release_valid && i_release_id == WALK_W'(w)) begin
+            valid_r[w] <= 1'b0;
+          end
+          if (o_walk_valid && i_walk_ready && issue_onehot[w]) begin
+            issued_r[w] <= 1'b1;
+          end
+          if (i_fence_mark && valid_r[w]) begin
+            marked_r[w] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < WALKS; w++) begin
+      if (alloc && alloc_onehot[w]) begin
+        miss_r[w]  <= i_miss;
+        ports_r[w] <= i_miss_port;
+      end else if (merge && merge_hit[w]) begin
+        ports_r[w] <= ports_r[w] | i_miss_port;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  a_one_entry_per_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(merge_hit));
+
+  a_release_of_a_sent_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid |-> valid_r[release_index] && issued_r[release_index]);
+
+  if (WALKS < (1 << WALK_W)) begin : g_id_range
+    a_release_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_release_valid |-> i_release_id < WALK_W'(WALKS));
+
+    a_probe_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_probe_id < WALK_W'(WALKS));
+  end
+
+  a_no_merge_into_a_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_miss_valid && i_release_valid));
+
+  a_one_waiting_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_miss_valid |-> $onehot(i_miss_port));
+
+  a_walk_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_walk_valid && !i_walk_ready |=> o_walk_valid);
+
+endmodule
