@@ -18,6 +18,8 @@ tasks=(
   "drain prove_buffer"
   "sq_forward prove"
   "sq_forward cover"
+  "tlb_mark bmc"
+  "tlb_mark cover"
 )
 seeds=(1 2 3)
 cycles=200000
@@ -34,7 +36,9 @@ report() {
 # read_slang cannot parse the units' own assertions, so the proofs read copies
 # without them. The assertions still run in Verilator below.
 if ! bash "$root/formal/strip_assertions.sh" "$work/rtl" "$root/rtl/mfl_pkg.sv" \
-  "$root/rtl/mfl_store_forward.sv" "$root/rtl/mfl_store_queue.sv" "$root/rtl/mfl_store_buffer.sv"; then
+  "$root/rtl/mfl_store_forward.sv" "$root/rtl/mfl_store_queue.sv" "$root/rtl/mfl_store_buffer.sv" ||
+  ! bash "$root/formal/strip_assertions.sh" "$work/rtl" "$root/rtl/mfl_tlb_pkg.sv" "$root/rtl/mfl_ram_1rw.sv" \
+    "$root/rtl/mfl_tlb_l2_table.sv" "$root/rtl/mfl_tlb_l2.sv"; then
   echo "formal: cannot strip the RTL assertions" >&2
   exit 1
 fi
