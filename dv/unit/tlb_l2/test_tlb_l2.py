@@ -1,0 +1,354 @@
+"""L2 TLB unit tests. Fills are checked against page tables, the fence rule and the ports' misses."""
+
+import json
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from tlb_l2_model import (ACCESS_READ, ACCESS_WRITE, ENTRY, FAULT, FAULT_NONE, FENCE,
+                          FENCE_SFENCE_VMA, FILL_FAULT, FILL_INSTALL, FILL_RETRY, MISS, PRIV_S,
+                          REGIME_SATP, PageTables, pack, unpack, width)
+
+PARAMETERS = json.loads(os.environ["TLB_L2_PARAMETERS"])
+PORTS = PARAMETERS["PORTS"]
+SETS = PARAMETERS["SETS"]
+WALKS = PARAMETERS["WALKS"]
+SET_W = SETS.bit_length() - 1
+MISS_W = width(MISS)
+ENTRY_W = width(ENTRY)
+CLOCK_NS = 10
+ASIDS = [1, 2]
+SUPER_REGIONS = [0x4000, 0x4001]  # 2 MiB regions; the second is split into 4 KiB pieces
+L2_HIT_FILL_LIMIT = 4  # fill cycles after the miss; the refill pulse follows one cycle later
+
+
+def page_pool():
+    """4 KiB pages that crowd two sets, and pages inside the two regions."""
+    pages = [(k << SET_W) | s for s in (3, 5) for k in range(1, 7)]
+    for region in SUPER_REGIONS:
+        pages += [(region << 9) | offset for offset in (0, 1, 7, 200)]
+    return pages
+
+
+def miss_key(miss):
+    return (miss["vpn"], miss["regime"], miss["asid"], miss["vmid"])
+
+
+class Bench:
+    """Drives the L1 miss ports, a walker and the shootdown sequence, and checks every fill."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.tables = PageTables(SUPER_REGIONS, SUPER_REGIONS[1:])
+        self.cycle = 0
+        self.sending = [None] * PORTS  # miss offered on each port
+        self.outstanding = [dict() for _ in range(PORTS)]  # key -> accepted miss
+        self.walks = {}  # id -> [miss, ready cycle, marked, result]
+        self.done_offer = None
+        self.required = {}  # translation key -> oldest version a fill may carry
+        self.fence_state = "idle"
+        self.fence = None
+        self.fence_pending = {}
+        self.fence_cycles = []
+        self.fence_start = 0
+        self.stats = {"install": 0, "fault": 0, "retry": 0, "fences": 0}
+        self.traffic = True
+        self.fences_on = True
+        self.walk_log = []
+
+    # DRIVE
+    def idle_inputs(self):
+        dut = self.dut
+        dut.i_miss_valid.value = 0
+        dut.i_miss.value = 0
+        dut.i_walk_ready.value = 0
+        dut.i_done_valid.value = 0
+        dut.i_done_id.value = 0
+        dut.i_done_marked.value = 0
+        dut.i_done_fault.value = 0
+        dut.i_done_gpa.value = 0
+        dut.i_done_gpa_implicit.value = 0
+        dut.i_done_entry.value = 0
+        dut.i_fence_stop.value = 0
+        dut.i_fence_mark.value = 0
+        dut.i_fence_apply.value = 0
+        dut.i_fence.value = 0
+
+    async def reset(self):
+        self.dut.i_rst_n.value = 0
+        self.idle_inputs()
+        for _ in range(3):
+            await RisingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+
+    def new_miss(self, port):
+        vpn = self.rng.choice(self.pool)
+        asid = self.rng.choice(ASIDS)
+        access = ACCESS_WRITE if self.rng.random() < 0.25 else ACCESS_READ
+        miss = {"vpn": vpn, "access": access, "regime": REGIME_SATP, "priv": PRIV_S,
+                "asid": asid, "vmid": 0}
+        if miss_key(miss) in self.outstanding[port]:
+            return None
+        return miss
+
+    def drive(self):
+        dut = self.dut
+        valid = 0
+        word = 0
+        for port in range(PORTS):
+            if self.sending[port] is None and self.traffic and self.rng.random() < 0.3:
+                self.sending[port] = self.new_miss(port)
+            if self.sending[port] is not None:
+                valid |= 1 << port
+                word |= pack(MISS, self.sending[port]) << (port * MISS_W)
+        dut.i_miss_valid.value = valid
+        dut.i_miss.value = word
+
+        dut.i_walk_ready.value = int(self.rng.random() < 0.7)
+
+        if self.done_offer is None:
+            ready = [w for w, walk in self.walks.items() if walk[1] <= self.cycle]
+            if ready:
+                walk_id = self.rng.choice(ready)
+                miss = self.walks[walk_id][0]
+                fault, entry = self.tables.walk(miss)
+                self.walks[walk_id][3] = (fault, entry)
+                self.done_offer = walk_id
+        if self.done_offer is not None:
+            fault, entry = self.walks[self.done_offer][3]
+            dut.i_done_valid.value = 1
+            dut.i_done_id.value = self.done_offer
+            dut.i_done_marked.value = int(self.walks[self.done_offer][2])
+            dut.i_done_fault.value = fault
+            dut.i_done_entry.value = pack(ENTRY, entry) if entry else 0
+        else:
+            dut.i_done_valid.value = 0
+
+        self.drive_fence()
+
+    def drive_fence(self):
+        dut = self.dut
+        mark = 0
+        apply = 0
+        if self.fence_state == "idle" and self.fences_on and self.rng.random() < 0.01:
+            self.fence = self.random_fence()
+            self.fence_state = "accept"
+            self.fence_start = self.cycle
+        if self.fence_state == "accept":
+            mark = 1
+        elif self.fence_state == "apply":
+            apply = 1
+        dut.i_fence_mark.value = mark
+        dut.i_fence_apply.value = apply
+        dut.i_fence_stop.value = int(self.fence_state != "idle")
+        dut.i_fence.value = pack(FENCE, self.fence) if self.fence else 0
+
+    def random_fence(self):
+        choice = self.rng.randrange(4)
+        vpn = self.rng.choice(self.pool)
+        if choice == 3 and self.rng.random() < 0.5:
+            vpn = (SUPER_REGIONS[1] << 9) | 300  # a page of the split region that no test asks
+        fence = {"kind": FENCE_SFENCE_VMA, "page_valid": int(choice in (1, 3)), "page": 0,
+                 "asid_valid": int(choice in (2, 3)), "asid": 0, "vmid_valid": 0, "vmid": 0}
+        if fence["page_valid"]:
+            fence["page"] = vpn
+        if fence["asid_valid"]:
+            fence["asid"] = self.rng.choice(ASIDS)
+        return fence
+
+    # SAMPLE
+    def sample(self):
+        dut = self.dut
+        ready = int(dut.o_miss_ready.value)
+        for port in range(PORTS):
+            if ready >> port & 1:
+                assert self.sending[port] is not None, f"port {port} taken without a miss"
+                assert not (self.fence_state != "idle"), "miss taken while stopped"
+                self.outstanding[port][miss_key(self.sending[port])] = self.sending[port]
+                self.sending[port] = None
+
+        if int(dut.o_walk_valid.value) and int(dut.i_walk_ready.value):
+            walk_id = int(dut.o_walk_id.value)
+            assert walk_id not in self.walks, f"walk {walk_id} started twice"
+            miss = unpack(MISS, int(dut.o_walk_miss.value))
+            self.walks[walk_id] = [miss, self.cycle + self.rng.randrange(1, 25), False, None]
+            self.walk_log.append(miss["vpn"])
+
+        if self.done_offer is not None and int(dut.o_done_ready.value):
+            del self.walks[self.done_offer]
+            self.done_offer = None
+
+        if int(dut.o_fill_valid.value):
+            self.check_fill()
+
+        self.sample_fence()
+
+    def check_fill(self):
+        dut = self.dut
+        kind = int(dut.o_fill_kind.value)
+        ports = int(dut.o_fill_ports.value)
+        miss = unpack(MISS, int(dut.o_fill_miss.value))
+        key = miss_key(miss)
+        assert ports != 0, "fill to no port"
+        for port in range(PORTS):
+            if ports >> port & 1:
+                assert key in self.outstanding[port], f"fill to port {port} without its miss {key}"
+                del self.outstanding[port][key]
+        if kind == FILL_INSTALL:
+            self.stats["install"] += 1
+            entry = unpack(ENTRY, int(dut.o_fill_entry.value))
+            cut = ~0x1FF if entry["level"] else ~0
+            assert entry["vpn"] == miss["vpn"] & cut, "entry of another page"
+            assert entry["asid"] == miss["asid"] or entry["global_map"], "entry of another ASID"
+            version = self.tables.version_of(miss["vpn"], miss["asid"], entry["ppn"])
+            assert version is not None, f"physical page {entry['ppn']:#x} is no version of {key}"
+            tkey = self.tables.key(miss["vpn"], miss["asid"])
+            assert version >= self.required.get(tkey, 0), (
+                f"{key}: version {version} installed after a fence that required "
+                f"{self.required[tkey]}")
+        elif kind == FILL_FAULT:
+            self.stats["fault"] += 1
+            fault = unpack(FAULT, int(dut.o_fill_fault.value))
+            assert fault["tag"] == pack(MISS, miss), "fault tag is not the fill's miss"
+            assert fault["kind"] != FAULT_NONE, "fault fill without a fault"
+        else:
+            assert kind == FILL_RETRY, f"unknown fill kind {kind}"
+            self.stats["retry"] += 1
+
+    def sample_fence(self):
+        dut = self.dut
+        if self.fence_state == "accept":
+            # Writes visible at acceptance must be seen after the L1 compare.
+            for walk in self.walks.values():
+                walk[2] = True
+            keys = list(self.tables.version.keys())
+            self.fence_pending = {k: self.tables.version[k]
+                                  for k in self.tables.fence_keys(self.fence, keys)}
+            self.fence_state = "wait"
+        elif self.fence_state == "wait":
+            if int(dut.o_idle.value):
+                self.fence_state = "apply"
+        elif self.fence_state == "apply":
+            for k, version in self.fence_pending.items():
+                self.required[k] = max(self.required.get(k, 0), version)
+            self.fence_state = "inval"
+        elif self.fence_state == "inval":
+            if int(dut.o_fence_done.value):
+                self.fence_cycles.append(self.cycle - self.fence_start)
+                self.stats["fences"] += 1
+                self.fence_state = "idle"
+                self.fence = None
+                # Software changes the tables only between fences.
+                for _ in range(self.rng.randrange(3)):
+                    self.tables.write(self.rng.choice(self.pool), self.rng.choice(ASIDS),
+                                      self.rng)
+
+    async def step(self):
+        self.drive()
+        await ReadOnly()
+        self.sample()
+        await RisingEdge(self.dut.i_clk)
+        self.cycle += 1
+
+
+async def start(dut, seed):
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+    bench = Bench(dut, seed)
+    bench.pool = page_pool()
+    for vpn in bench.pool:
+        for asid in ASIDS:
+            bench.tables.write(vpn, asid, bench.rng)
+    await bench.reset()
+    return bench
+
+
+async def drain(bench, limit):
+    bench.traffic = False
+    bench.fences_on = False
+    for _ in range(limit):
+        if bench.fence_state == "idle" and not any(bench.outstanding) and not bench.walks and \
+                all(s is None for s in bench.sending):
+            return
+        await bench.step()
+    left = [len(o) for o in bench.outstanding]
+    raise AssertionError(f"misses still waiting after {limit} cycles: {left}")
+
+
+@cocotb.test()
+async def random_traffic_with_fences(dut):
+    """Misses of every port, walks with random latency, page-table writes and fences of every
+    scope. Every accepted miss gets exactly one fill, and no fill carries a translation older than
+    a fence whose L1 compare has run."""
+    bench = await start(dut, 11)
+    for _ in range(12000):
+        await bench.step()
+    await drain(bench, 3000)
+    dut._log.info("fills and fences: %s, fence cycles max %d", bench.stats,
+                  max(bench.fence_cycles))
+    assert bench.stats["install"] > 200 and bench.stats["fences"] > 20
+    assert bench.stats["retry"] > 0 and bench.stats["fault"] > 0
+
+
+async def fill_for(bench, port, vpn, asid, limit=200):
+    """Send one miss on `port` and step until its fill; returns the cycles from the offer."""
+    miss = {"vpn": vpn, "access": ACCESS_READ, "regime": REGIME_SATP, "priv": PRIV_S,
+            "asid": asid, "vmid": 0}
+    bench.sending[port] = miss
+    offered = bench.cycle
+    for _ in range(limit):
+        filled = miss_key(miss) in bench.outstanding[port]
+        await bench.step()
+        if filled and miss_key(miss) not in bench.outstanding[port]:
+            return bench.cycle - 1 - offered
+    raise AssertionError(f"no fill for {miss}")
+
+
+@cocotb.test()
+async def l2_hit_latency(dut):
+    """A miss that hits the L2 is filled three cycles after it is offered, so the refill pulse
+    comes four cycles after the L1's miss answer. The limit is the fifth cycle."""
+    bench = await start(dut, 3)
+    bench.traffic = False
+    bench.fences_on = False
+    for vpn in (bench.pool[0], (SUPER_REGIONS[0] << 9) | 7, (SUPER_REGIONS[1] << 9) | 1):
+        bench.tables.invalid[bench.tables.key(vpn, 1)] = False
+        installs = bench.stats["install"]
+        await fill_for(bench, 0, vpn, 1)
+        assert bench.stats["install"] == installs + 1, "the walk did not install"
+        for port in range(1, PORTS):
+            cycles = await fill_for(bench, port, vpn, 1)
+            dut._log.info("L2 hit on port %d, page %#x: fill %d cycles after the miss, refill "
+                          "pulse %d", port, vpn, cycles, cycles + 1)
+            assert cycles + 1 <= L2_HIT_FILL_LIMIT + 1, f"refill pulse {cycles + 1} cycles late"
+
+
+@cocotb.test()
+async def split_superpage_address_fence(dut):
+    """4 KiB pieces of a 2 MiB leaf are removed by an address fence on another page of the leaf,
+    which sweeps because split entries are counted."""
+    bench = await start(dut, 5)
+    bench.traffic = False
+    bench.fences_on = False
+    region = SUPER_REGIONS[1] << 9
+    pieces = [region | 1, region | 7, region | 200]
+    for vpn in pieces:
+        bench.tables.invalid[bench.tables.key(vpn, 2)] = False
+    for vpn in pieces:
+        await fill_for(bench, 0, vpn, 2)
+    bench.fence = {"kind": FENCE_SFENCE_VMA, "page_valid": 1, "page": region | 300,
+                   "asid_valid": 0, "asid": 0, "vmid_valid": 0, "vmid": 0}
+    bench.fence_state = "accept"
+    bench.fence_start = bench.cycle
+    bench.fences_on = False
+    while bench.fence_state != "idle":
+        await bench.step()
+    assert bench.fence_cycles[-1] >= SETS, "an address fence with split entries did not sweep"
+    bench.walk_log.clear()
+    for vpn in pieces:
+        await fill_for(bench, 1, vpn, 2)
+    assert sorted(bench.walk_log) == sorted(pieces), (
+        f"pieces that survived the fence hit the L2: {set(pieces) - set(bench.walk_log)}")
