@@ -22,7 +22,7 @@ lint:
 elab:
 	@set -e; mkdir -p $(ELAB_DIR); for top in $(TOPS); do for build in $(BUILDS); do \
 	  echo "elab: yosys mfl_$$top $$build"; \
-	  sed -e "s/@BUILD@/$$build/" -e "s/@TOP@/$$top/" syn/elab.ys.in > $(ELAB_DIR)/$${top}_$$build.ys; \
+	  sed -e "s/@BUILD@/$$build/g" -e "s/@TOP@/$$top/g" syn/elab.ys.in > $(ELAB_DIR)/$${top}_$$build.ys; \
 	  yosys -q -l $(ELAB_DIR)/$${top}_$$build.log -s $(ELAB_DIR)/$${top}_$$build.ys; \
 	done; done
 

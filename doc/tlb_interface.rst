@@ -350,3 +350,37 @@ Requests meeting in the walker
   the access, which may be taken from the G-stage TLB.
 * A failed PTE read (``i_pte_resp_error``). The walk ends with an access
   fault, ranked where the read falls in the walk.
+
+Requests meeting in the L2
+--------------------------
+
+The L2 takes one lookup or walk result a cycle and answers each in its
+fourth cycle. Its fills reach the L1s in that cycle and the refill pulses in
+the next.
+
+* A fence accepted while lookups or walk results are in the L2. Each is
+  marked, installs nothing in the L2, and is answered ``FILL_RETRY``, so its
+  requesters are released, the refill pulse is sent, and they miss and walk
+  again. A lookup that reads a translation before the fence is never
+  answered with it after the fence's L1 compare.
+* A walk result taken by the L2 in the cycle of a fence's acceptance. It is
+  marked like one already in the L2.
+* A walk result that the L2 installed just before a fence was accepted. The
+  L2 entry is removed by the fence's invalidation if the fence names it, and
+  the fill that follows is ``FILL_RETRY``.
+* Misses during a fence. No miss enters the L2 from the acceptance until the
+  L2's invalidation is done. Misses wait in the L1 queues, and lookups after
+  the fence see the invalidated L2.
+* A miss on a page whose walk is still marked after the fence is done. The
+  miss waits on that walk and is answered ``FILL_RETRY`` with it, so it walks
+  again.
+* Misses of several ports on one page, regime, ASID and VMID. One walk is
+  made, and its fill goes to every waiting port, with the miss of the port
+  that started it. A miss that arrives while the walk's result is already in
+  the L2 is still answered by that fill.
+* A miss that finds every walk in use. It is answered ``FILL_RETRY`` and
+  tries again after the pulse, so L2 hits are still served.
+* A store that hits an L2 entry with D clear, or with G-stage W or D clear.
+  It walks like a miss, and the walk's entry replaces the old one.
+* An address fence while the L2 holds 4 KiB pieces of a larger S or VS leaf.
+  The fence sweeps every set and removes every piece of the leaf it names.

@@ -469,3 +469,237 @@ walk in the first cycle after it. A directed test changes, for each fence
 kind, a pointer or G-stage leaf that the walker has cached and that the
 fence must remove, and checks that walks started before the application
 return marked and walks after it see the new tables.
+
+L2 TLB
+------
+
+The L2 is shared by every port. It holds 4 KiB translations in ``SETS`` sets
+of four ways, one RAM per way behind ``mfl_ram_1rw``, and superpages in a
+fully associative CAM of ``SUPER_ENTRIES`` flop entries. Valid bits and a
+tree PLRU per set are flops. A miss table (``mfl_tlb_l2_table``) of
+``WALKS`` entries holds one walk per page with the ports that wait for it.
+Each RAM row holds a whole ``tlb_entry_t`` (147 bits).
+
+=========  ==================================================
+Build      RAM of one way
+=========  ==================================================
+Large      ``fakeram7_256x256``, 256 sets
+Small      three ``fakeram7_128x64`` side by side, 128 sets
+=========  ==================================================
+
+Lookup pipeline
+~~~~~~~~~~~~~~~
+
+The pipeline takes one op a cycle, a lookup or a walk result, and never
+stalls.
+
+=====  ===========  ==========================================================
+Stage  Name         Work
+=====  ===========  ==========================================================
+A      Arbitrate    Pick a walk result, else a miss by round robin over the
+                    ports. Drive the RAM address of the op's set and take
+                    that set's valid bits.
+1      Read         RAM rows arrive. Compare every way and every CAM entry.
+                    A walk result of a 4 KiB page writes its way here.
+2      Select       Take the RAM hit over a CAM hit, put the request's page
+                    bits into a superpage's PPN, apply the store rule.
+3      Fill         Drive the fill bus, or merge the miss into the table.
+=====  ===========  ==========================================================
+
+A miss offered in cycle t is filled in t+3 when it hits, and the top pulses
+the refill in t+4. The L1 offers its miss in the cycle of its miss answer,
+so the pulse comes by the fifth cycle (measured as four by ``make test``,
+``dv/unit/tlb_l2``, on every port of both builds).
+
+The arbiter takes nothing in these cycles:
+
+* The cycle after it took a walk result of a 4 KiB page that is not marked,
+  because that result writes the RAM in stage 1.
+* While ``i_fence_stop`` is high, misses only. Walk results still enter.
+* From ``i_fence_apply`` until the last compare of an invalidation.
+
+A store that finds D clear in the S or VS leaf, or W or D clear in the G
+leaf, is treated as a miss and walks, as in the L1. Superpage entries keep
+the PPN of the page that was walked, and a hit puts in the low bits of the
+requested page.
+
+Install and replacement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A walk result that is not marked and has no fault is installed in stage 1:
+a 4 KiB entry in its set, a larger one in the CAM. The install replaces the
+entry of the same page and context if the set or the CAM holds one, so a walk
+that sees D set replaces the entry with D clear instead of adding a second
+one. Otherwise the first invalid way is taken, else the PLRU way. The CAM
+takes its first invalid entry, else a rotating pointer. A RAM hit in stage 2
+and an install update the set's PLRU.
+
+Because the arbiter reads nothing in the install cycle, a lookup either reads
+the set before the install and then finds the walk still in the table (the
+table entry is released only in stage 3 of the walk result), or reads it
+after the install and hits.
+
+Miss table
+~~~~~~~~~~
+
+A lookup that misses in stage 3 merges into the entry of the same page,
+regime, ASID and VMID, whatever its access, or takes a free entry, which
+starts a walk with its own miss. Misses are merged on that key because the
+L1 releases its misses on it. A walk result reads the waiting ports in its
+stage 3 and frees the entry, and the fill goes to every waiting port with
+the walk's miss. A lookup that finds the table full is answered
+``FILL_RETRY``, so hits are still served while every walk is in use. Walk
+requests go out lowest entry first, and the walk id is the entry number.
+
+============  ===================================================
+Fill kind     When
+============  ===================================================
+INSTALL       An L2 hit, or a walk result without a fault.
+FAULT         A walk result with a fault, with the walk's miss as
+              its tag and the GPA of the walk.
+RETRY         A marked lookup or walk result, or a miss that found
+              the table full.
+============  ===================================================
+
+A load and a store of one page share a walk. If the walk was a load's, a
+store waiting on it gets the entry and misses again in its L1 when D is
+clear. If it was a store's and faulted on D, a waiting load receives the
+fault tagged with the store's access, which its fault buffer never answers,
+so the load walks again.
+
+Marking
+~~~~~~~
+
+``i_fence_mark`` marks the op arbitrated in its cycle, every op in stages 1
+to 3, and every table entry, including one allocated in that cycle. A walk
+result enters marked when ``i_done_marked`` is set or its table entry is
+marked. A marked lookup is answered ``FILL_RETRY``. A marked walk result
+installs nothing in the L2, is sent as ``FILL_RETRY`` to every waiting port,
+and frees its entry. An install is also dropped in the cycle of the mark.
+A lookup after the fence that merges into a marked entry is answered
+``FILL_RETRY`` with it and tries again.
+
+``o_idle`` is high when stages 1 to 3 are empty. A walk result taken in
+that cycle is in stage 1 when the fence is applied. It is marked, so it
+neither writes the RAM nor disturbs the invalidation.
+
+Invalidation
+~~~~~~~~~~~~
+
+============================================  ====================================
+Fence                                         L2 work
+============================================  ====================================
+SFENCE.VMA without address and ASID           Every valid bit and the CAM cleared
+                                              at the apply, done in the next cycle.
+SFENCE.VMA or HFENCE.VVMA with an address,    One set read, compared and cleared,
+no split entry counted                        done three cycles after the apply.
+Any other                                     Every set read, one a cycle, done
+                                              ``SETS`` + 2 cycles after the apply.
+============================================  ====================================
+
+The CAM is compared with every fence at the apply, matching the address at
+the size of each entry's S or VS leaf. The match rule is the L1's. A set is
+read in one cycle and its matching ways are cleared at the end of the next,
+so the sweep keeps the RAM port busy every cycle. A read that would meet a
+stage-1 install waits one cycle.
+
+A split entry is a 4 KiB entry whose S or VS leaf is larger. A flop counter
+counts them. It is incremented by every split install (saturating above the
+number of RAM entries), set at the end of every sweep to the split
+entries that the sweep left, and cleared by a fence of everything and by
+reset. Evictions do not lower it, so it can only overstate, and an
+overstated count costs a sweep. While it is non-zero, an address fence
+sweeps, matching on the leaf size, so it finds every piece of a split
+superpage.
+
+Fill pipeline model
+~~~~~~~~~~~~~~~~~~~
+
+``model/tlb_fill.m`` checks this pipeline against fence application, one
+clock cycle per rule, with two ports, two pages in one set of two ways, a
+walk table of two and a walker with walks of any length. A fence names one
+page or everything and follows the shootdown order (accept with stop and
+mark, wait for ``o_idle``, apply, invalidate, done). Every translation
+carries a ghost state: stale once a fence for its page is accepted after it
+was read, dead once that fence's L1 compare has run. The model checks:
+
+* that no dead translation is installed in the L2 or in an L1 (as an entry
+  or a fault) and that none survives in the L2 past its fence's done
+* that every fill answers an accepted miss of its port, and that every
+  accepted miss can still get its fill from any state (a liveness property,
+  with fences stopped at any point, because a hang that only a fence would
+  end is still a hang)
+* one valid way per page, one walk per page, and no deadlock
+
+``make model`` runs it (704,486 states, about 20 s) and the same model with
+a walk table of one entry, where a miss finds the table full (334,882
+states). It leaves out the superpage CAM, stores and the D rule, faults of
+different accesses, a sweep over more than one set, split entries, several
+outstanding misses per port and the fill-bus ports beyond two.
+
+``model/run.sh --counterexamples`` flips the rules one at a time in a copy
+and requires the error that each rule prevents:
+
+===============================================  ==============================================
+Rule dropped                                     Counterexample
+===============================================  ==============================================
+No miss enters while the stop is high            A lookup reads an entry that the fence has
+                                                 not yet cleared and fills an L1 after the
+                                                 compare.
+Both the walker's and the table's marks          A walk that read its PTE before the fence
+                                                 installs after the compare.
+Both the wait for idle and the pipeline marks    A lookup that read the L2 before the fence
+                                                 fills an L1 after an early compare.
+Waiting ports read in stage 3                    A lookup merges after the walk result was
+                                                 arbitrated and its port is never filled.
+A full table answers RETRY (stalling instead)    Stage 3 waits for a free entry, the walk
+                                                 results behind it wait for the arbiter, and
+                                                 the misses never get their fills.
+===============================================  ==============================================
+
+Two rules each cover the other: with the wait for idle, the pipeline marks
+alone are not needed, and the table's marks cover a walker that does not
+mark (and the reverse). We keep both pairs, so that each unit is safe on its
+own terms. The model also decided that the mark reaches the op arbitrated in
+its own cycle, because the walker's mark reaches its contexts only at the end
+of that cycle, and that an invalidation read waits for a stage-1 install
+instead of sharing the port.
+
+Formal proof
+~~~~~~~~~~~~
+
+``formal/tlb_mark.sby`` (run by ``make formal``) takes the L2 with two
+ports, two sets, four ways, two CAM entries and two walks, under free
+misses, walk results of any content and any delay, and fences in the
+shootdown order. A shadow in the L2, built from the handshakes alone,
+records which results were in flight at a mark: a walk taken before a mark
+and answered after it, a result with ``i_done_marked``, and any op in the
+pipeline or arbitrated in a mark cycle. The property is that no install into
+the RAM or the CAM is made for such a result or in a mark cycle, and that no
+fill other than ``FILL_RETRY`` leaves for such an op. It is proved by bounded
+model checking to a depth of 20 cycles from reset, about 20 s. The same two
+properties are concurrent assertions in the L2 (``a_marked_never_installs``,
+``a_marked_never_fills``) and run in every simulation.
+
+Assertions
+~~~~~~~~~~
+
+Beside the two above, the L2 asserts one granted miss at a time, no miss
+while stopped, walk results only for walks sent, no install during an
+invalidation, an apply only while stopped and idle, fills to at least one
+port, walk results held until taken, and at most one hitting way. The table
+asserts one entry per key, releases of sent walks only, no merge in the cycle
+of a release, and walk requests held until taken.
+
+The L2 unit testbench
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/tlb_l2`` runs the L2 of each build with every port missing on
+pages that crowd two sets, on a superpage and on a split superpage, in two
+ASIDs, with a walker of random latency that reads page tables which change
+between fences, and fences of every SFENCE.VMA scope in the shootdown order.
+Every fill is checked against the ports' outstanding misses (exactly one
+fill each) and against the page tables: no installed translation is older
+than a fence whose apply has passed. Directed tests measure the L2 hit
+latency on every port and check that an address fence on a split superpage
+removes its pieces by a sweep.

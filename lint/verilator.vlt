@@ -45,3 +45,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_walk.sv" -match "*'i_ctx'*"
 // Functions of the L2 take whole entries, misses and page numbers and read
 // only the fields of their rule.
 lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_l2*.sv" -match "*function variable*"
+
+// Fences name whole pages. Bits 9:0 of the fence address are inside the page
+// both for a VA and for a GPA shifted right by two.
+lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_shoot.sv" -match "*'i_fence_addr'*"

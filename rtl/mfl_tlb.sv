@@ -390,7 +390,11 @@ module mfl_tlb
   a_fill_has_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_valid |-> |fill_ports);
 
-  a_apply_needs_idle_l2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_apply |-> l2_idle);
+  a_context_change_seen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_r != $past(
+      ctx_r
+  ) || pmp_r != $past(
+      pmp_r
+  ) |-> ctx_change_r);
 
 endmodule

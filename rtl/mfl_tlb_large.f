@@ -2,6 +2,7 @@ rtl/mfl_tlb_pkg.sv
 rtl/mfl_ram_1rw.sv
 rtl/mfl_tlb_pmp.sv
 rtl/mfl_tlb_l1.sv
+rtl/mfl_tlb_l2_table.sv
 rtl/mfl_tlb_l2.sv
 rtl/mfl_tlb_walk_cache.sv
 rtl/mfl_tlb_walk_gtlb.sv
