@@ -75,26 +75,26 @@ arrive together. Any change of a context or PMP input raises it, because
 the fault buffers must not answer a fault that was found under another
 context.
 
-=========================  ======================================================
-Signal                     Connection
-=========================  ======================================================
-``miss_valid/ready/miss``  Each L1's miss queue to its port of the L2 arbiter.
-``fill_*``                 The L2's fill bus to every L1. An L1 takes a fill when
-                           ``fill_valid`` and its bit of ``fill_ports`` are high.
-``o_data_refill``          Registered from a fill whose ports include a data port,
-                           so it pulses in the first cycle in which the installed
-                           entry can hit.
-``o_fetch_refill``         The same for the fetch port.
-``walk_*``, ``done_*``     L2 miss table to the walker and back.
-``fence_stop``             Shoot to the L2 (no new miss admitted).
-``fence_mark``             Shoot to the L2 and the walker.
-``fence_apply``, ``fence`` Shoot to every L1, the L2 and the walker. The shoot
-                           unit converts the core's fence address to a page
-                           number.
-``l2_idle``, ``l2_done``   L2 to the shoot unit.
-``bcast_*``, ``inval_*``   Shoot unit to the ring stop and back.
-``o_pte_req_*``            The walker's PTE read port, straight to the top's ports.
-=========================  ======================================================
+==============================  ======================================================
+Signal                          Connection
+==============================  ======================================================
+``miss_valid/ready/miss``       Each L1's miss queue to its port of the L2 arbiter.
+``fill_*``                      The L2's fill bus to every L1. An L1 takes a fill when
+                                ``fill_valid`` and its bit of ``fill_ports`` are high.
+``o_data_refill``               Registered from a fill whose ports include a data port,
+                                so it pulses in the first cycle in which the installed
+                                entry can hit.
+``o_fetch_refill``              The same for the fetch port.
+``walk_*``, ``done_*``          L2 miss table to the walker and back.
+``fence_stop``                  Shoot to the L2 (no new miss admitted).
+``fence_mark``                  Shoot to the L2 and the walker.
+``fence_apply``, ``fence``      Shoot to every L1, the L2 and the walker. The shoot
+                                unit converts the core's fence address to a page
+                                number.
+``l2_idle``, ``l2_fence_done``  L2 to the shoot unit.
+``bcast_*``, ``inval_*``        Shoot unit to the ring stop and back.
+``o_pte_req_*``                 The walker's PTE read port, straight to the top's ports.
+==============================  ======================================================
 
 The ring stop is reset by ``i_ring_rst_n`` and takes the core reset as its
 node reset. Every other unit is reset by ``i_rst_n``.
@@ -143,9 +143,9 @@ answers. The check of an entry gives, in this order of rank:
    from the request's VPN below.
 
 The S/VS check is skipped in the M, S/U Bare and G regimes, and the G-stage
-check outside the VS and G regimes. At most one entry matches (see `Install
-and replacement`_), so the answer and the PPN are an OR over the matching
-entry without a priority select.
+check outside the VS and G regimes. At most one entry matches, because an
+install removes every entry that overlaps it (below), so the answer and the
+PPN are an OR over the matching entry without a priority select.
 
 When the entries give no hit and no fault, the fault buffer is searched for
 an entry whose tag (VPN, access kind, regime, privilege, ASID and VMID)
