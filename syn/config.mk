@@ -9,10 +9,16 @@ export VERILOG_FILES       = $(MFL_SOURCES)
 export VERILOG_DEFINES     = -DMFL_ASAP7_MACROS $(MFL_DEFINES)
 export SDC_FILE            = $(MFL_ROOT)/syn/constraint.sdc
 
-export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
-                             $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
-export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
-                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+MFL_MACROS                 = fakeregfile_64x64 fakeram7_256x32
+
+# The translation block's L2 ways sit in 256x256 (large) and 128x64 (small)
+# macros.
+ifeq ($(MFL_TOP),mfl_tlb)
+MFL_MACROS                += fakeram7_256x256 fakeram7_128x64
+endif
+
+export ADDITIONAL_LEFS     = $(foreach macro,$(MFL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(MFL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 export CORNER              = WC
 export CORNERS             = WC BC

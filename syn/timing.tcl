@@ -9,6 +9,10 @@ foreach corner {WC BC} suffix {SS FF} {
   }
   read_liberty -corner $corner $platform/lib/NLDM/fakeregfile_64x64.lib
   read_liberty -corner $corner $platform/lib/NLDM/fakeram7_256x32.lib
+  if {[info exists ::env(MFL_TOP)] && $::env(MFL_TOP) eq "mfl_tlb"} {
+    read_liberty -corner $corner $platform/lib/NLDM/fakeram7_256x256.lib
+    read_liberty -corner $corner $platform/lib/NLDM/fakeram7_128x64.lib
+  }
 }
 
 read_verilog [lindex [glob $work/results/asap7/*/*/1_2_yosys.v] 0]
