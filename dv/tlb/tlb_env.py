@@ -164,7 +164,10 @@ class TlbEnv:
     # RUNNING
 
     async def start(self, reset_cycles=4):
-        start_soon(Clock(self.dut.i_clk, CLOCK_PS, unit="ps").start())
+        # Both resets are low before the first rising edge
+        self.dut.i_rst_n.value = 0
+        self.dut.i_ring_rst_n.value = 0
+        start_soon(Clock(self.dut.i_clk, CLOCK_PS, unit="ps").start(start_high=False))
         for node in self.nodes:
             self.drive_context(node, node.ctx, hold=False)
             node.in_reset = True
