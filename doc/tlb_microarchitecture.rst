@@ -518,8 +518,11 @@ The arbiter takes nothing in these cycles:
 * While ``i_fence_stop`` is high, misses only. Walk results still enter.
 * From ``i_fence_apply`` until the last compare of an invalidation.
 
-A store that finds D clear in the S or VS leaf, or W or D clear in the G
-leaf, is treated as a miss and walks, as in the L1. Superpage entries keep
+A store that finds D clear in the S or VS leaf or in the G leaf, or an
+access that the G leaf refuses (as a user access, for the access kind), is
+treated as a miss and walks, as in the L1. The L2 does not know MXR, so a
+load of a G-stage page that is execute-only walks even when MXR would allow
+it, and the walk answers it. Superpage entries keep
 the PPN of the page that was walked, and a hit puts in the low bits of the
 requested page.
 
@@ -677,9 +680,10 @@ and answered after it, a result with ``i_done_marked``, and any op in the
 pipeline or arbitrated in a mark cycle. The property is that no install into
 the RAM or the CAM is made for such a result or in a mark cycle, and that no
 fill other than ``FILL_RETRY`` leaves for such an op. It is proved by bounded
-model checking to a depth of 20 cycles from reset, about 20 s. The same two
-properties are concurrent assertions in the L2 (``a_marked_never_installs``,
-``a_marked_never_fills``) and run in every simulation.
+model checking to a depth of 40 cycles from reset (about four minutes), not
+by induction. The same two properties are concurrent assertions in the L2
+(``a_marked_never_installs``, ``a_marked_never_fills``) and run in every
+simulation.
 
 Assertions
 ~~~~~~~~~~

@@ -4,7 +4,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 40
 cover: mode cover
 cover: depth 16
 multiclock off

@@ -400,16 +400,27 @@ module mfl_tlb_l2
   end
 
   // SELECT STAGE
-  // A store that finds D clear in either stage, or W clear in the G stage, is
-  // a miss and walks, as in the L1.
+  // A store that finds D clear in either stage, or an access that the G stage
+  // refuses, is a miss and walks, as in the L1. MXR is not known here, so a
+  // load of an execute-only G-stage page walks too.
   tlb_entry_t selected;
   logic found;
-  logic store_walks;
+  logic g_allows;
+  logic walks_again;
 
   assign selected = s2_ram_hit_r ? s2_ram_entry_r : for_page(s2_super_entry_r, s2_r.miss.vpn);
   assign found = s2_ram_hit_r || s2_super_hit_r;
-  assign store_walks = s2_r.miss.access == ACCESS_WRITE &&
-      (!selected.s_perm.d || !selected.g_perm.w || !selected.g_perm.d);
+
+  always_comb begin
+    unique case (s2_r.miss.access)
+      ACCESS_WRITE: g_allows = selected.g_perm.u && selected.g_perm.w;
+      ACCESS_EXEC:  g_allows = selected.g_perm.u && selected.g_perm.x;
+      default:      g_allows = selected.g_perm.u && selected.g_perm.r;
+    endcase
+  end
+
+  assign walks_again = !g_allows || (s2_r.miss.access == ACCESS_WRITE &&
+      (!selected.s_perm.d || !selected.g_perm.d));
 
   // FILL STAGE
   logic s3_lookup;
@@ -495,7 +506,7 @@ module mfl_tlb_l2
     s3_r.gpa <= s2_r.gpa;
     s3_r.gpa_implicit <= s2_r.gpa_implicit;
     s3_r.entry <= s2_r.done ? s2_r.entry : selected;
-    s3_hit_r <= !s2_r.done && found && !store_walks;
+    s3_hit_r <= !s2_r.done && found && !walks_again;
   end
 
   assign o_idle = !s1_r.valid && !s2_r.valid && !s3_r.valid;

@@ -108,7 +108,7 @@ class PageTables:
         entry = {"vpn": entry_vpn, "regime": REGIME_SATP, "asid": asid, "vmid": 0,
                  "global_map": 0, "level": level, "leaf_level": leaf_level,
                  "ppn": self.ppn(vpn, asid, version), "s_perm": pack_perm(d=int(dirty)),
-                 "g_perm": pack_perm(), "pmp": 7}
+                 "g_perm": pack_perm(u=1), "pmp": 7}
         return FAULT_NONE, entry
 
     def version_of(self, vpn, asid, ppn):
