@@ -380,7 +380,8 @@ the next.
   the L2 is still answered by that fill.
 * A miss that finds every walk in use. It is answered ``FILL_RETRY`` and
   tries again after the pulse, so L2 hits are still served.
-* A store that hits an L2 entry with D clear, or with G-stage W or D clear.
-  It walks like a miss, and the walk's entry replaces the old one.
+* A store that hits an L2 entry with D clear in either stage, or an access
+  that the entry's G-stage leaf refuses (MXR is not applied here). It walks
+  like a miss, and the walk's entry replaces the old one.
 * An address fence while the L2 holds 4 KiB pieces of a larger S or VS leaf.
   The fence sweeps every set and removes every piece of the leaf it names.
