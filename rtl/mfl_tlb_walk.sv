@@ -211,10 +211,12 @@ module mfl_tlb_walk
   function automatic logic [WALK_IDX_W-1:0] pick(input logic [WALKS-1:0] candidates,
                                                  input logic [WALK_IDX_W-1:0] start);
     logic [WALK_IDX_W-1:0] chosen;
+    int                    index;
     chosen = start;
     for (int offset = WALKS - 1; offset >= 0; offset--) begin
-      if (candidates[(int'(start)+offset)%WALKS])
-        chosen = WALK_IDX_W'((int'(start) + offset) % WALKS);
+      index = int'(start) + offset;
+      if (index >= WALKS) index = index - WALKS;
+      if (candidates[index]) chosen = WALK_IDX_W'(index);
     end
     return chosen;
   endfunction

@@ -483,6 +483,14 @@ async def test_nested(dut):
     h.apply_context()
     await run_walks(h, [Miss(vpn=vpn, access=random_access(rng), regime=REGIME_VS, priv=PRIV_S,
                              asid=3, vmid=2) for vpn in vpns])
+    # A VS root beyond the guest physical width of Sv39x4 faults on its first read
+    h.ctx = Context(vsatp_mode=MODE_SV39, vsatp_asid=3, vsatp_ppn=(1 << 29) | 0x55,
+                    hgatp_mode=MODE_SV39, hgatp_vmid=2, hgatp_ppn=g_root)
+    h.apply_context()
+    wide = [Miss(vpn=rng.getrandbits(26), access=READ, regime=REGIME_VS, priv=PRIV_S, asid=3,
+                 vmid=2) for _ in range(4)]
+    assert all(h.expect(miss)[1].kind == FAULT_GUEST for miss in wide)
+    await run_walks(h, wide)
     faults = {kind: sum(1 for r in h.results if r[2] == kind) for kind in range(4)}
     dut._log.info(f"nested: {h.checks} results checked, by fault kind {faults}")
     assert faults[FAULT_NONE] > 50 and faults[FAULT_GUEST] > 20 and faults[FAULT_PAGE] > 20
