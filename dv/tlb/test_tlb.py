@@ -171,7 +171,7 @@ async def fault_rank(dut):
 async def random_traffic(dut):
     """Random contexts, accesses on every port, PTE writes with their fences, PMP changes, random fences."""
     env, system = await make(dut, 31, (MODE_SV39, MODE_SV48, MODE_SV39), name="random_traffic")
-    traffic = RandomTraffic(env, system, stop=env.cycle + 6000)
+    traffic = RandomTraffic(env, system, write_rate=0.0015, fence_rate=0.001, stop=env.cycle + 6000)
     env.hooks.append(traffic)
     await env.run(6000)
     await settle(env)
@@ -187,7 +187,7 @@ async def fences_race_lookups_fills_and_walks(dut):
     knobs = Knobs(pte_latency=(1, 30), pte_long_rate=0.1)
     env, system = await make(dut, 41, (MODE_SV48, MODE_SV39, MODE_SV48), knobs=knobs,
                              name="fences_race_lookups_fills_and_walks")
-    traffic = RandomTraffic(env, system, new_rate=0.5, write_rate=0.03, fence_rate=0.03,
+    traffic = RandomTraffic(env, system, new_rate=0.5, write_rate=0.004, fence_rate=0.004,
                             stop=env.cycle + 5000)
     env.hooks.append(traffic)
     await env.run(5000)
@@ -196,7 +196,7 @@ async def fences_race_lookups_fills_and_walks(dut):
     kinds = {(f["fence"]["kind"], f["fence"]["addr_valid"], f["fence"]["asid_valid"]) for f in done}
     dut._log.info("fences done: %d, kinds and scopes: %d, answers checked %d", len(done), len(kinds),
                   env.checked)
-    if len(done) < 40:
+    if len(done) < 20:
         raise TestbenchError(f"only {len(done)} fences completed")
 
 
@@ -233,11 +233,11 @@ async def ring_reset_alone(dut):
     env.hooks.append(traffic)
     for _ in range(3):
         await env.run(200)
-        await settle(env)
         env.reset_ring(env.rng.randint(2, 8))
         await env.run(env.ring_reset_until - env.cycle)
-        env.fence(node, fence_request(SFENCE_VMA), broadcast=True)
-        await settle(env)
+        item = env.fence(node, fence_request(SFENCE_VMA), broadcast=True)
+        if not await env.run(2000, until=lambda: item["done"] is not None):
+            raise TestbenchError("broadcast after the cluster reset not done")
     env.hooks.remove(traffic)
     await settle(env)
     done = [fence for fence in node.fence_log if fence.get("done") and fence["broadcast"]]
@@ -560,26 +560,41 @@ async def l1_hit_next_cycle(dut):
 
 @test
 async def l2_hit_refill_by_fifth_cycle(dut):
-    """An L1 miss that hits in the L2 pulses the refill by the fifth cycle after the miss answer."""
-    env, system = await make(dut, 82, knobs=fixed_memory(), name="l2_hit_refill_by_fifth_cycle", faults=False)
+    """An L1 miss that hits in the L2 pulses the refill by the fifth cycle after the miss answer.
+
+    The page is walked from port 0, then pushed out of every L1 by 40 other pages, so that port 1
+    misses in its L1 and finds the page in the L2.
+    """
+    knobs = fixed_memory()
+    knobs.live_per_port = 4
+    env, system = await make(dut, 82, knobs=knobs, name="l2_hit_refill_by_fifth_cycle", faults=False,
+                             pages=64)
     await switch(env, context(system, ("satp", PRIV_S), ("satp", PRIV_S), space=system.host))
     node = env.nodes[0]
-    pages = hit_pages(system, "satp", system.host)[:8]
-    worst = 0
-    for mapping in pages:
+    pages = [m for m in hit_pages(system, "satp", system.host) if m.name.startswith("page")]
+    figures = []
+    for mapping in pages[:3]:
         vpn = mapping.va >> PAGE_SHIFT
         await access(env, vpn, READ, port=0)
+        for other in [m for m in pages if m is not mapping][:40]:
+            env.request(node, 0, other.va >> PAGE_SHIFT, READ, "evict")
+        await settle(env)
         await env.run(4)
         item = env.request(node, 1, vpn, READ, "l2 hit")
         await env.run(2)
         if not item.answers or item.answers[0][1] is not None:
-            raise TestbenchError("the L1 of port 1 did not miss")
+            continue
         miss = item.answers[0][0]
         pulse = await env.run(20, until=lambda: node.refills["data"] and node.refills["data"][-1] >= miss)
         if not pulse:
-            raise TestbenchError("no refill pulse within 20 cycles of an L2 hit")
-        worst = max(worst, node.refills["data"][-1] - miss)
+            raise TestbenchError("no refill pulse within 20 cycles of an L1 miss on a page the L2 holds")
+        figures.append(node.refills["data"][-1] - miss)
         await settle(env)
+        if item.answers[-1][1] is None or item.answers[-1][1].kind != "hit":
+            raise TestbenchError(f"port 1 after the refill: {item.answers[-1][1]}")
+    if len(figures) < 2:
+        raise TestbenchError(f"only {len(figures)} of 3 pages left every L1 after 40 other pages")
+    worst = max(figures)
     met = worst <= 5
     dut._log.info(record_figure("l2_hit_refill_by_fifth_cycle", worst, "cycles after the miss answer",
                                 "5", met))

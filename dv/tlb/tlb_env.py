@@ -454,8 +454,15 @@ class TlbEnv:
         for port in node.ports:
             for item in port.live:
                 if cycle - item.first_cycle > WATCHDOG:
-                    self.fail(node, f"port {port.index}: va {item.vpn << 12:#x} ({item.name}) "
-                              f"unanswered for {WATCHDOG} cycles")
+                    kind = "fetch" if port.fetch else "data"
+                    pulses = [c for c in node.refills[kind] if c >= item.first_cycle]
+                    self.fail(node, f"port {port.index}: {('read', 'write', 'exec')[item.access]} va "
+                              f"{item.vpn << 12:#x} ({item.name}) unanswered for {WATCHDOG} cycles: "
+                              f"{len(item.answers)} misses, last in cycle {item.miss_cycle}, "
+                              f"{'waiting for a pulse' if item.waiting else 'not waiting'}, {len(pulses)} "
+                              f"{kind} refill pulses since cycle {item.first_cycle} (last {pulses[-1:]}), "
+                              f"{len(node.pte_outstanding)} PTE reads outstanding, regime "
+                              f"{node.ctx.regime(item.access)}; {describe(node.ctx)}")
                 if node.in_reset:
                     item.waiting = False
 
