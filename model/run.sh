@@ -69,6 +69,7 @@ check channels "$root/model/channels.m"
 check controller "$root/model/controller.m"
 check tlb_fill "$root/model/tlb_fill.m"
 variant tlb_fill '' WALKS=1
+check tlb_ring "$root/model/tlb_ring.m"
 
 if [ "${1:-}" = "--counterexamples" ]; then
   variant channels 'deadlock' CSB_IN_ORDER=true HOLD_ACK_FOR_ALL=true
@@ -84,6 +85,15 @@ if [ "${1:-}" = "--counterexamples" ]; then
   variant tlb_fill 'is used after its L1 compare' WAIT_FOR_IDLE=false MARK_PIPELINE=false
   variant tlb_fill 'every accepted miss gets its fill' WAITERS_AT_FILL=false
   variant tlb_fill 'every accepted miss gets its fill' RETRY_WHEN_FULL=false WALKS=1
+  variant tlb_ring 'deadlock' RESET_PASSES=false
+  variant tlb_ring 'INVAL seen twice' RESET_REMOVES_OWN=false
+  variant tlb_ring 'a parked SYNC waits for no more INVALs than are outstanding' RESET_RELEASES=false
+  variant tlb_ring 'broadcast started while an earlier one is on the ring' BUSY_KEPT_IN_RESET=false
+  variant tlb_ring 'fence done before every other core drained' DRAIN_AFTER_APPLY=false
+  variant tlb_ring 'fence done before every node applied it' DONE_AFTER_LOCAL=false
+  variant tlb_ring 'injection starved behind through traffic' THROUGH_FIRST=true
+  variant tlb_ring 'deadlock' DRAIN_WAITS_FOR_FENCE=true
+  variant tlb_ring 'deadlock' CAP=1
 fi
 
 exit $status
