@@ -92,6 +92,8 @@ module mfl_tlb_l1
       FENCE_HFENCE_VVMA: return entry.regime == REGIME_VS && vmid_ok && page_ok && asid_ok;
       FENCE_HFENCE_GVMA: return (entry.regime == REGIME_VS || entry.regime == REGIME_G) && vmid_ok;
       default: begin
+        // With no operands it is also the fence after a PMP change, so it
+        // removes the M, Bare and guest entries too.
         if (!fence.page_valid && !fence.asid_valid) begin
           return 1'b1;
         end
