@@ -49,9 +49,12 @@ ring stop. Both are synchronous and active low.
   miss with no fault, ``o_fence_ready`` is low, ``o_pte_req_valid`` and
   ``o_drain_req`` are low, and PTE responses are dropped. The ring stop keeps
   passing messages on and answers every INVAL and SYNC that reaches it at
-  once, because the node's TLBs hold nothing. A fence of this node's own that
-  was on the ring when the reset came never reports done (it is the core's
-  own fence, and the core is in reset with it).
+  once, because the node's TLBs hold nothing. Every SYNC parked in it leaves,
+  and INVALs waiting for application are dropped. A fence of this node's own
+  that was on the ring when the reset came never reports done (it is the
+  core's own fence, and the core is in reset with it). Its INVAL and SYNC
+  still leave the ring when they come back, and the node's next broadcast
+  goes on the ring only after that SYNC has come back.
 * While ``i_ring_rst_n`` is low, ``o_ring_ready`` and ``o_ring_valid`` are
   low. A cluster reset resets every node's ring stop in the same cycle, and
   the core resets with it.
@@ -218,10 +221,15 @@ the fence was applied. The block guarantees that a translation answered
 after the done pulse reflects every page-table write that was visible when
 the fence was accepted, on this node and, for a broadcast, on every node.
 
-A local fence is done within 300 cycles in the large build when no other
-fence is queued ahead of it. A broadcast fence is applied on every node of
-the ring and is done once every node has applied it and every other node's
-core has answered its drain request.
+The block stops new misses and marks the work in flight in the cycle after
+acceptance, and translations read before that are never answered after the
+done pulse. A local fence is done within 300 cycles in the large build when
+no other fence is queued ahead of it. A remote INVAL waiting at the node
+counts as a fence ahead, and the node takes the core's fences and remote
+INVALs in turn. A broadcast fence is applied on every node of the ring and is
+done once every node has applied it and every other node's core has
+answered its drain request. A broadcast fence on four nodes whose cores
+answer the drain at once is done within 350 cycles.
 
 Drain handshake
 ---------------
@@ -238,7 +246,11 @@ TLBs and stays high until the cycle after ``i_drain_done``. The core answers
 once every access that this block translated before the request rose has
 performed or been removed, and none of them will perform later (committed
 stores drained, speculative accesses flushed). ``i_drain_done`` outside a
-request is ignored. A drain may take any number of cycles.
+request is ignored. A drain may take any number of cycles, but the core must
+answer it while a fence of its own is waiting for ``o_fence_done``, and must
+not wait for a fence of its own to answer it: two nodes that broadcast at
+the same time each wait for the other's drain. One drain request covers one
+remote INVAL, and the next INVAL is applied after the answer.
 
 Ring
 ----
@@ -258,8 +270,50 @@ The message is the package type ``tlb_ring_msg_t``: an INVAL carries the
 origin and the fence operands, each with its valid bit, so a remote node
 applies an HFENCE.VVMA to the origin's guest and not to its own. A SYNC
 carries the origin only. A broadcast fence sends its INVAL and then its SYNC,
-and every node forwards messages in the order it received them. Each node
-has at most one broadcast of its own on the ring.
+and the local application runs at the same time. Each node has at most one
+broadcast of its own on the ring, so a node holds at most NODES - 1 remote
+INVALs. A message that comes back to its origin leaves the ring. A node
+forwards every other INVAL at once, in the order received, and queues it for
+application. It holds every other SYNC off the ring until every INVAL that
+reached the node before the SYNC has been applied and its drain request
+answered, and then sends it on. A SYNC is therefore overtaken by later
+messages, and never overtakes the INVAL of its own broadcast. The origin's
+fence is done when its SYNC has come back and its own application is
+finished. Local messages (the node's own INVAL and SYNC, and SYNCs that may
+leave) take turns with through traffic, so a node sends a local message
+after at most one forwarded one. ``o_ring_ready`` may depend on
+``i_ring_valid`` and ``i_ring_msg``, never on ``i_ring_ready``, and a ring
+stop holds up to three messages, so the ring never fills.
+
+Requests meeting at the ring and the sequencer
+----------------------------------------------
+
+* A fence against a lookup, a fill or a walk. The fence stops new misses and
+  marks what is in flight (see the L2 and walker cases), and the L1 compare
+  runs once the L2 is idle. A remote INVAL is applied in exactly the same
+  way.
+* A fence against a drain. The core's fence waits while the node applies a
+  remote INVAL and waits for its drain, and the node answers the core's
+  fence and remote INVALs in turn. A drain request is raised only after the INVAL
+  is applied, so the drain covers every access translated with the old
+  entries.
+* Two broadcasts on the ring. Both INVALs reach every node. A SYNC parked
+  at a node waits only for the INVALs that arrived before it, so each
+  broadcast is done after its own INVAL and those ahead of it have been
+  applied and drained everywhere, whichever order the nodes apply them in.
+* A broadcast from every node at once. Every node holds up to NODES - 1
+  INVALs and parked SYNCs, applies the INVALs one at a time and sends each
+  SYNC on as soon as the INVALs ahead of it are drained. The 350-cycle
+  figure is for one broadcast alone.
+* A node reset in mid-broadcast, at a node that is not the origin. The
+  parked SYNCs leave at once and the node's queued INVALs are dropped,
+  because its TLBs are empty. Broadcasts that reach it during the reset pass
+  through.
+* A reset of the origin in mid-broadcast. See `Resets`_: the fence never
+  reports done, its messages still leave the ring at the origin, and the
+  next broadcast waits for them.
+* A node held in reset. Its ring stop passes every message on, so the other
+  nodes' broadcasts complete.
 
 Page-table reads
 ----------------

@@ -707,3 +707,181 @@ fill each) and against the page tables: no installed translation is older
 than a fence whose apply has passed. Directed tests measure the L2 hit
 latency on every port and check that an address fence on a split superpage
 removes its pieces by a sweep.
+
+Shootdown
+---------
+
+Sequencer
+~~~~~~~~~
+
+``mfl_tlb_shoot`` runs one invalidation at a time, either a fence of its own
+core or a remote INVAL from the ring stop. When both wait, they take turns,
+so neither waits for more than one of the other. Every invalidation goes
+through the same steps:
+
+================  ==========================================================
+State             Action
+================  ==========================================================
+``SEQ_MARK``      ``o_stop`` rises and ``o_mark`` pulses, one cycle after
+                  acceptance. ``o_fence`` holds the operands from here to the
+                  end.
+``SEQ_EMPTY``     Waits for ``i_l2_idle``.
+``SEQ_APPLY``     ``o_apply`` pulses: the L1 compare (which also clears the
+                  fault buffers), the walk caches and the G-stage TLB, and the
+                  start of the L2 invalidation.
+``SEQ_L2``        Waits for ``i_l2_done``. ``o_stop`` falls after it.
+``SEQ_DRAIN``     Remote INVAL only: ``o_drain_req`` is high until
+                  ``i_drain_done``, which also pulses ``o_inval_done`` to the
+                  ring stop.
+================  ==========================================================
+
+The core's fence operands are converted to ``tlb_fence_t`` at acceptance.
+The page is VA[63:12] for SFENCE.VMA and HFENCE.VVMA. HFENCE.GVMA takes the
+guest physical address shifted right by two, so its page is bits 61:10 of
+the operand. An ASID is kept only for SFENCE.VMA and HFENCE.VVMA, a VMID only
+for the two HFENCE kinds, and a field without its valid bit is zero.
+
+A local fence is done in the cycle its L2 invalidation ends. A broadcast
+fence is also offered to the ring stop at acceptance, and the sequencer runs
+the local steps at the same time. The fence is done once both the local
+steps are finished and the ring stop has reported the return of the
+broadcast's SYNC. Until then the sequencer is free for remote INVALs, which
+it must take, because the other nodes' SYNCs wait for them.
+
+A local fence takes two cycles to reach the apply when the L2 is idle, plus
+the L2's invalidation (the sweep of 256 sets in the large build). The
+top-level test ``broadcast_fence_latency`` and the local fence tests measure
+the targets. We have not measured them at the unit level.
+
+Ring stop
+~~~~~~~~~
+
+``mfl_tlb_ring`` is reset by ``i_ring_rst_n`` only. It holds:
+
+===========================  ================================================
+State                        Use
+===========================  ================================================
+Output buffer, 3 messages    ``o_ring_valid`` and ``o_ring_msg`` come from its
+                             head flop.
+Injection state, operands    The own broadcast's INVAL, then its SYNC.
+Busy flag                    An own broadcast is on the ring. Set when the
+                             broadcast is taken, cleared when its SYNC comes
+                             back.
+INVAL queue, NODES entries   Remote INVALs for the sequencer, in order.
+In-service flag              The sequencer holds a remote INVAL.
+Parked slot per origin       A valid bit and a count of the INVALs still to
+                             end before the SYNC may leave.
+Turn flag                    Through traffic or local messages next.
+===========================  ================================================
+
+A message that reaches its origin leaves the ring. An own INVAL is dropped
+and an own SYNC clears the busy flag and pulses ``o_sync_home``. Any other
+INVAL is forwarded and also queued. Any other SYNC is parked in the slot of
+its origin, with a count of the INVALs queued or in service at that moment.
+Every ``i_inval_done`` lowers every non-zero count, and a SYNC whose count is
+zero leaves again as a local message. Because INVALs leave the queue in
+order, the count is enough to tell when every INVAL received before the SYNC
+has been applied and drained. The lowest origin goes first when several are
+due.
+
+Through traffic and local messages share the output buffer's single write.
+After a forwarded message while a local message waited, the local one goes
+next, so an injection waits behind at most one message. ``o_ring_ready``
+depends on the incoming message, because a message that is parked or
+removed needs no room. It never depends on ``i_ring_ready``, which would
+close a loop around the ring.
+
+A node in reset keeps its stop running: INVALs are forwarded and not queued,
+SYNCs are forwarded and not parked, the queue, the in-service flag and every
+count are cleared (which releases every parked SYNC), and ``o_sync_home``
+stays low. The stop still removes its own INVAL and SYNC, and the busy flag
+survives, so a broadcast sent after the reset waits until the SYNC of the
+abandoned one has come back.
+
+Each node has at most one broadcast on the ring, so at most 2 x NODES
+messages are on the links and in the buffers. With three messages a stop the
+buffers cannot all be full, so a message always finds room ahead of it
+within the ring. An origin's second INVAL cannot reach a stop before its
+first has ended there, so the queue holds at most NODES - 1 INVALs and never
+overflows.
+
+Ring model
+~~~~~~~~~~
+
+``model/tlb_ring.m`` holds three ring stops at message level: output buffers
+of three messages, INVAL queues, parked slots with their counts, the
+injection state, the busy flag and the turn flag, and for each node a
+sequencer that applies its own broadcast or one remote INVAL at a time, a
+drain of any length, and a core that sends broadcasts without end. Nodes 0
+and 1 send broadcasts and node 2 only takes part. One node reset may come at
+any time, either ending later or held for ever. Each step moves one message
+or takes one action. The model checks:
+
+* that a broadcast is done only when every node has applied its INVAL (or was
+  reset since it started) and every other node's core has answered a drain
+  request that rose after the application
+* that no INVAL reaches a stop twice, no SYNC overtakes its INVAL, no
+  broadcast starts while a message of the previous one is still on the ring,
+  and no origin has two SYNCs parked
+* that a parked SYNC never waits for more INVALs than are outstanding
+* that an injection never waits behind two forwarded messages
+* no deadlock, and a way back to no broadcast in progress from every state
+
+It runs in about 90 seconds (360,592 states, two threads). It leaves out a
+third sending node (the state space passes five minutes), fence operands,
+local fences that do not broadcast, the cycle timing of the sequencer and
+the ring reset. ``model/run.sh --counterexamples`` flips each rule in a copy:
+
+===============================================  ==============================================
+Rule dropped                                     Counterexample
+===============================================  ==============================================
+A stop in reset passes messages on               A held reset stops the ring (deadlock).
+A stop in reset removes its own messages         The origin's INVAL goes round again and
+                                                 reaches a stop twice.
+A node reset releases parked SYNCs               A parked SYNC waits for INVALs that the reset
+                                                 removed.
+The busy flag lives in the ring reset            The origin's next broadcast starts while the
+                                                 abandoned one is on the ring.
+The drain request rises after the application    The fence is done before a drain that covers
+                                                 the application.
+The origin waits for its own application         The fence is done before the origin's own
+                                                 invalidation.
+Local messages take turns with through traffic   An injection waits behind two forwarded
+                                                 messages.
+The core answers a drain with its fence pending  Two nodes with broadcasts out wait on each
+                                                 other's drain (deadlock).
+Output buffers hold more than two messages       Buffers of one message fill the ring
+                                                 (deadlock), since two origins put four
+                                                 messages on a ring of three stops.
+===============================================  ==============================================
+
+Each counterexample needs a top-level test: a held node reset during
+broadcasts, the origin reset in mid-broadcast followed by its next broadcast,
+a node reset with a SYNC parked, a drain answered late against an access
+translated before the INVAL, a broadcast sweep on the origin that ends after
+its SYNC returns, an injection under steady through traffic, two nodes that
+broadcast at once with drains, and broadcasts from every node at once.
+
+Formal proof
+~~~~~~~~~~~~
+
+``formal/tlb_ring.sby`` (run by ``make formal``) takes three ring stops
+joined in a ring under free broadcasts, node resets of any length and INVAL
+work (application and drain) that ends one to two cycles after it is taken.
+The property is that a broadcast's SYNC comes back to its origin within
+NODES x (2 x NODES + 2) + (NODES - 1)\ :sup:`2` x 3 = 36 cycles of the ring
+stop taking it. The same property is a concurrent assertion of the harness
+and runs in Verilator on three seeds of 200,000 cycles with node resets of
+up to 200 cycles.
+
+Assertions
+~~~~~~~~~~
+
+The ring stop asserts that its output is held until taken, that the queue has
+room for every INVAL, one parked SYNC per origin and none of its own, own
+messages only while busy, ``i_inval_done`` only with an INVAL in service, and
+counts no larger than the INVALs outstanding (zero without a parked SYNC).
+The sequencer asserts one fence of the core at a time, one acceptance a
+cycle, stable broadcast operands until taken, stable fence operands between
+the mark and the end, ``i_l2_done`` only while it waits for it, and an apply
+only after the L2 was idle.

@@ -20,6 +20,8 @@ tasks=(
   "sq_forward cover"
   "tlb_mark bmc"
   "tlb_mark cover"
+  "tlb_ring prove"
+  "tlb_ring cover"
 )
 seeds=(1 2 3)
 cycles=200000
@@ -38,7 +40,7 @@ report() {
 if ! bash "$root/formal/strip_assertions.sh" "$work/rtl" "$root/rtl/mfl_pkg.sv" \
   "$root/rtl/mfl_store_forward.sv" "$root/rtl/mfl_store_queue.sv" "$root/rtl/mfl_store_buffer.sv" ||
   ! bash "$root/formal/strip_assertions.sh" "$work/rtl" "$root/rtl/mfl_tlb_pkg.sv" "$root/rtl/mfl_ram_1rw.sv" \
-    "$root/rtl/mfl_tlb_l2_table.sv" "$root/rtl/mfl_tlb_l2.sv"; then
+    "$root/rtl/mfl_tlb_l2_table.sv" "$root/rtl/mfl_tlb_l2.sv" "$root/rtl/mfl_tlb_ring.sv"; then
   echo "formal: cannot strip the RTL assertions" >&2
   exit 1
 fi
@@ -74,17 +76,29 @@ for entry in "${tasks[@]}"; do
 done
 
 # SIMULATION
+# A harness with a stimulus file of its own lists it among its sources, and
+# the others share sim_main.cpp.
 build_sim() {
   local top=$1 define=$2
   shift 2
+  local driver=$root/formal/sim_main.cpp
+  local sources=()
+  for source in "$@"; do
+    if [[ $source == *.cpp ]]; then
+      driver=$source
+    else
+      sources+=("$source")
+    fi
+  done
   verilator --cc --exe --build -j 2 --assert -O2 --x-assign unique --x-initial unique \
     --top-module "$top" -Mdir "$work/vl_$top" -CFLAGS "-D$define" \
-    "$@" "$root/formal/sim_main.cpp" >"$work/vl_$top.log" 2>&1
+    "${sources[@]}" "$driver" >"$work/vl_$top.log" 2>&1
 }
 
 sims=(
   "mfl_sq_forward_check TOP_FORWARD rtl/mfl_pkg.sv rtl/mfl_store_forward.sv rtl/mfl_store_queue.sv formal/mfl_sq_driver.sv formal/mfl_sq_state_check.sv formal/mfl_sq_forward_check.sv"
   "mfl_drain_check TOP_DRAIN rtl/mfl_pkg.sv rtl/mfl_store_forward.sv rtl/mfl_store_queue.sv rtl/mfl_store_buffer.sv formal/mfl_sq_driver.sv formal/mfl_sq_state_check.sv formal/mfl_drain_check.sv"
+  "mfl_tlb_ring_check TOP_RING rtl/mfl_tlb_pkg.sv rtl/mfl_tlb_ring.sv formal/mfl_tlb_ring_check.sv formal/tlb_ring_sim.cpp"
 )
 
 for entry in "${sims[@]}"; do
