@@ -59,6 +59,8 @@ class Bench:
         self.traffic = True
         self.fences_on = True
         self.walk_log = []
+        self.done_taken = None
+        self.last_fill = None
 
     # DRIVE
     def idle_inputs(self):
@@ -181,9 +183,11 @@ class Bench:
         if self.done_offer is not None and int(dut.o_done_ready.value):
             del self.walks[self.done_offer]
             self.done_offer = None
+            self.done_taken = self.cycle
 
         if int(dut.o_fill_valid.value):
             self.check_fill()
+            self.last_fill = self.cycle
 
         self.sample_fence()
 
@@ -310,7 +314,8 @@ async def fill_for(bench, port, vpn, asid, limit=200):
 @cocotb.test()
 async def l2_hit_latency(dut):
     """A miss that hits the L2 is filled three cycles after it is offered, so the refill pulse
-    comes four cycles after the L1's miss answer. The limit is the fifth cycle."""
+    comes four cycles after the L1's miss answer. The limit is the fifth cycle. A walk result is
+    filled in the cycle after the L2 takes it."""
     bench = await start(dut, 3)
     bench.traffic = False
     bench.fences_on = False
@@ -319,6 +324,8 @@ async def l2_hit_latency(dut):
         installs = bench.stats["install"]
         await fill_for(bench, 0, vpn, 1)
         assert bench.stats["install"] == installs + 1, "the walk did not install"
+        assert bench.last_fill == bench.done_taken + 1, (
+            f"walk result taken in cycle {bench.done_taken}, filled in {bench.last_fill}")
         for port in range(1, PORTS):
             cycles = await fill_for(bench, port, vpn, 1)
             dut._log.info("L2 hit on port %d, page %#x: fill %d cycles after the miss, refill "
