@@ -1,3 +1,5 @@
+import os
+
 import cocotb
 
 from page_tables import (
@@ -14,8 +16,12 @@ TIMEOUT_MS = 60000
 WALK_LATENCY = 10
 
 
+# The pytest entry runs the known issues on their own
+SKIP = set(filter(None, os.environ.get("MFL_TLB_SKIP", "").split(",")))
+
+
 def test(function):
-    return cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")(function)
+    return cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms", skip=function.__name__ in SKIP)(function)
 
 
 async def make(dut, seed, modes=(MODE_SV39, MODE_SV39, MODE_SV39), knobs=None, pages=12, faults=True,

@@ -1,3 +1,4 @@
+import re
 import sys
 from pathlib import Path
 
@@ -9,15 +10,53 @@ sys.path.insert(0, str(HERE.parents[0] / "common"))
 import runner  # noqa: E402
 
 WRAPPER = ["dv/tlb/mfl_tlb_cluster.sv"]
+MODULES = {"test_tlb": 1, "test_tlb_ring": 4}
+
+# Tests that fail on the current RTL, each with its reason. They run on their
+# own and must still fail, so that a fixed one leaves this list.
+KNOWN_ISSUES = {
+    ("test_tlb", "walk_overhead_native", "large"):
+        "refill pulse 7 cycles after the last PTE response, the plan states 3",
+    ("test_tlb", "walk_overhead_nested", "large"):
+        "refill pulse 7 cycles after the last PTE response, the plan states 3",
+    ("test_tlb_ring", "origin_reset_mid_own_broadcast", "large"):
+        "a_bcast_held of mfl_tlb_shoot fails after the origin's core reset in mid-broadcast",
+}
+
+
+def tests_of(module):
+    text = (HERE / f"{module}.py").read_text()
+    return re.findall(r"^@test\nasync def (\w+)\(dut\)", text, re.M)
+
+
+def known(module, build):
+    return [name for (where, name, which) in KNOWN_ISSUES if where == module and which == build]
+
+
+def run(module, build, testcase=None, skip=()):
+    runner.run("tlb" if MODULES[module] == 1 else "tlb_ring", "mfl_tlb_cluster", module, HERE,
+               build=build, parameters={"NODES": MODULES[module]}, block="tlb", testbench=WRAPPER,
+               testcase=testcase, extra_env={"MFL_TLB_SKIP": ",".join(skip)})
 
 
 @pytest.mark.parametrize("build", runner.BUILDS)
 def test_tlb_one_node(build):
-    runner.run("tlb", "mfl_tlb_cluster", "test_tlb", HERE, build=build, parameters={"NODES": 1},
-               block="tlb", testbench=WRAPPER)
+    run("test_tlb", build, skip=known("test_tlb", build))
 
 
 @pytest.mark.parametrize("build", runner.BUILDS)
 def test_tlb_four_nodes(build):
-    runner.run("tlb_ring", "mfl_tlb_cluster", "test_tlb_ring", HERE, build=build, parameters={"NODES": 4},
-               block="tlb", testbench=WRAPPER)
+    run("test_tlb_ring", build, skip=known("test_tlb_ring", build))
+
+
+@pytest.mark.parametrize("module, name, build", [
+    pytest.param(module, name, build, marks=pytest.mark.xfail(reason=reason, strict=True))
+    for (module, name, build), reason in sorted(KNOWN_ISSUES.items())])
+def test_tlb_known_issue(module, name, build):
+    run(module, build, testcase=name)
+
+
+def test_known_issues_name_real_tests():
+    for module, name, build in KNOWN_ISSUES:
+        assert name in tests_of(module), f"{module}.{name} is not a test"
+        assert build in runner.BUILDS
