@@ -5,24 +5,26 @@ PYTHON  ?= python3
 JOBS    ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-VERILATOR_LINT := verilator --lint-only -Wall --top-module mfl_lsu lint/verilator.vlt
+VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt
+TOPS           := lsu tlb
+ELAB_DIR       ?= build/elab
 
 .PHONY: lint elab test model synth pnr gate mutants ci clean formal coverage
 
 lint:
-	@set -e; for build in $(BUILDS); do \
-	  echo "lint: verilator $$build"; \
-	  $(VERILATOR_LINT) -f rtl/mfl_lsu_$$build.f; \
-	  echo "lint: slang $$build"; \
-	  slang --top mfl_lsu -Werror -f rtl/mfl_lsu_$$build.f; \
-	done
+	@set -e; for top in $(TOPS); do for build in $(BUILDS); do \
+	  echo "lint: verilator mfl_$$top $$build"; \
+	  $(VERILATOR_LINT) --top-module mfl_$$top -f rtl/mfl_$${top}_$$build.f; \
+	  echo "lint: slang mfl_$$top $$build"; \
+	  slang --top mfl_$$top -Werror -f rtl/mfl_$${top}_$$build.f; \
+	done; done
 
 elab:
-	@set -e; mkdir -p build/elab; for build in $(BUILDS); do \
-	  echo "elab: yosys $$build"; \
-	  sed "s/@BUILD@/$$build/" syn/elab.ys.in > build/elab/$$build.ys; \
-	  yosys -q -l build/elab/$$build.log -s build/elab/$$build.ys; \
-	done
+	@set -e; mkdir -p $(ELAB_DIR); for top in $(TOPS); do for build in $(BUILDS); do \
+	  echo "elab: yosys mfl_$$top $$build"; \
+	  sed -e "s/@BUILD@/$$build/g" -e "s/@TOP@/$$top/g" syn/elab.ys.in > $(ELAB_DIR)/$${top}_$$build.ys; \
+	  yosys -q -l $(ELAB_DIR)/$${top}_$$build.log -s $(ELAB_DIR)/$${top}_$$build.ys; \
+	done; done
 
 test:
 	$(PYTHON) -m pytest -q -n $(JOBS) dv
@@ -49,18 +51,20 @@ clean:
 	rm -rf build
 
 # Synthesis and pre-placement timing of one build with the stock OpenROAD flow.
+# SYNTH_TOP picks the block (lsu or tlb), with the same config and SDC.
+SYNTH_TOP   ?= lsu
 SYNTH_BUILD ?= large
-SYNTH_WORK  := $(CURDIR)/build/synth/$(SYNTH_BUILD)
-SYNTH_SOURCES = $(addprefix $(CURDIR)/,$(filter-out +define+%,$(shell cat rtl/mfl_lsu_$(SYNTH_BUILD).f)))
-SYNTH_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(shell cat rtl/mfl_lsu_$(SYNTH_BUILD).f)))
+SYNTH_WORK  := $(CURDIR)/build/synth/$(if $(filter lsu,$(SYNTH_TOP)),,$(SYNTH_TOP)_)$(SYNTH_BUILD)
+SYNTH_SOURCES = $(addprefix $(CURDIR)/,$(filter-out +define+%,$(shell cat rtl/mfl_$(SYNTH_TOP)_$(SYNTH_BUILD).f)))
+SYNTH_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(shell cat rtl/mfl_$(SYNTH_TOP)_$(SYNTH_BUILD).f)))
 
 synth:
 	mkdir -p $(SYNTH_WORK)
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) MFL_BUILD=$(SYNTH_BUILD) \
+	  WORK_HOME=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) MFL_BUILD=$(SYNTH_BUILD) MFL_TOP=mfl_$(SYNTH_TOP) \
 	  MFL_SOURCES="$(SYNTH_SOURCES)" MFL_DEFINES="$(SYNTH_DEFINES)" \
 	  NUM_CORES=$(JOBS) synth
-	SYNTH_WORK=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) sta -exit syn/timing.tcl > $(SYNTH_WORK)/timing.rpt; \
+	SYNTH_WORK=$(SYNTH_WORK) MFL_ROOT=$(CURDIR) MFL_TOP=mfl_$(SYNTH_TOP) sta -exit syn/timing.tcl > $(SYNTH_WORK)/timing.rpt; \
 	  status=$$?; cat $(SYNTH_WORK)/timing.rpt; exit $$status
 	@for corner in WC BC; do for check in max min; do \
 	  grep -A3 -x "Worst $$check slack, corner $$corner" $(SYNTH_WORK)/timing.rpt | \

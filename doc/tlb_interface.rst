@@ -49,9 +49,12 @@ ring stop. Both are synchronous and active low.
   miss with no fault, ``o_fence_ready`` is low, ``o_pte_req_valid`` and
   ``o_drain_req`` are low, and PTE responses are dropped. The ring stop keeps
   passing messages on and answers every INVAL and SYNC that reaches it at
-  once, because the node's TLBs hold nothing. A fence of this node's own that
-  was on the ring when the reset came never reports done (it is the core's
-  own fence, and the core is in reset with it).
+  once, because the node's TLBs hold nothing. Every SYNC parked in it leaves,
+  and INVALs waiting for application are dropped. A fence of this node's own
+  that was on the ring when the reset came never reports done (it is the
+  core's own fence, and the core is in reset with it). Its INVAL and SYNC
+  still leave the ring when they come back, and the node's next broadcast
+  goes on the ring only after that SYNC has come back.
 * While ``i_ring_rst_n`` is low, ``o_ring_ready`` and ``o_ring_valid`` are
   low. A cluster reset resets every node's ring stop in the same cycle, and
   the core resets with it.
@@ -121,10 +124,11 @@ change of privilege, SUM or MXR takes effect without a fence:
   clear (Svade). A PTE with A clear faults in the walk.
 * With V set, the VS stage is checked with vsstatus's SUM and MXR (and MXR of
   mstatus as well), and the G stage as user accesses. A fault of the VS stage
-  is a page fault and a fault of the G stage a guest-page fault. A store that
-  hits an entry whose G-stage leaf has W or D clear is answered as a miss,
-  because the entry keeps no guest physical address, and the walk delivers
-  the fault.
+  is a page fault and a fault of the G stage a guest-page fault. An access
+  that hits an entry whose G-stage leaf fails the check, and a store that hits
+  one whose G-stage leaf has D clear, is answered as a miss, because the entry
+  keeps no guest physical address, and the walk delivers the fault. An L2 hit
+  on such an entry walks too.
 * PMP is checked on every PTE read (as an S-mode read) and on the final
   page, with 4 KiB granularity. A PMP failure on a PTE read or on the final
   page is an access fault.
@@ -217,10 +221,15 @@ the fence was applied. The block guarantees that a translation answered
 after the done pulse reflects every page-table write that was visible when
 the fence was accepted, on this node and, for a broadcast, on every node.
 
-A local fence is done within 300 cycles in the large build when no other
-fence is queued ahead of it. A broadcast fence is applied on every node of
-the ring and is done once every node has applied it and every other node's
-core has answered its drain request.
+The block stops new misses and marks the work in flight in the cycle after
+acceptance, and translations read before that are never answered after the
+done pulse. A local fence is done within 300 cycles in the large build when
+no other fence is queued ahead of it. A remote INVAL waiting at the node
+counts as a fence ahead, and the node takes the core's fences and remote
+INVALs in turn. A broadcast fence is applied on every node of the ring and is
+done once every node has applied it and every other node's core has
+answered its drain request. A broadcast fence on four nodes whose cores
+answer the drain at once is done within 350 cycles.
 
 Drain handshake
 ---------------
@@ -237,7 +246,11 @@ TLBs and stays high until the cycle after ``i_drain_done``. The core answers
 once every access that this block translated before the request rose has
 performed or been removed, and none of them will perform later (committed
 stores drained, speculative accesses flushed). ``i_drain_done`` outside a
-request is ignored. A drain may take any number of cycles.
+request is ignored. A drain may take any number of cycles, but the core must
+answer it while a fence of its own is waiting for ``o_fence_done``, and must
+not wait for a fence of its own to answer it: two nodes that broadcast at
+the same time each wait for the other's drain. One drain request covers one
+remote INVAL, and the next INVAL is applied after the answer.
 
 Ring
 ----
@@ -257,8 +270,50 @@ The message is the package type ``tlb_ring_msg_t``: an INVAL carries the
 origin and the fence operands, each with its valid bit, so a remote node
 applies an HFENCE.VVMA to the origin's guest and not to its own. A SYNC
 carries the origin only. A broadcast fence sends its INVAL and then its SYNC,
-and every node forwards messages in the order it received them. Each node
-has at most one broadcast of its own on the ring.
+and the local application runs at the same time. Each node has at most one
+broadcast of its own on the ring, so a node holds at most NODES - 1 remote
+INVALs. A message that comes back to its origin leaves the ring. A node
+forwards every other INVAL at once, in the order received, and queues it for
+application. It holds every other SYNC off the ring until every INVAL that
+reached the node before the SYNC has been applied and its drain request
+answered, and then sends it on. A SYNC is therefore overtaken by later
+messages, and never overtakes the INVAL of its own broadcast. The origin's
+fence is done when its SYNC has come back and its own application is
+finished. Local messages (the node's own INVAL and SYNC, and SYNCs that may
+leave) take turns with through traffic, so a node sends a local message
+after at most one forwarded one. ``o_ring_ready`` may depend on
+``i_ring_valid`` and ``i_ring_msg``, never on ``i_ring_ready``, and a ring
+stop holds up to three messages, so the ring never fills.
+
+Requests meeting at the ring and the sequencer
+----------------------------------------------
+
+* A fence against a lookup, a fill or a walk. The fence stops new misses and
+  marks what is in flight (see the L2 and walker cases), and the L1 compare
+  runs once the L2 is idle. A remote INVAL is applied in exactly the same
+  way.
+* A fence against a drain. The core's fence waits while the node applies a
+  remote INVAL and waits for its drain, and the node answers the core's
+  fence and remote INVALs in turn. A drain request is raised only after the INVAL
+  is applied, so the drain covers every access translated with the old
+  entries.
+* Two broadcasts on the ring. Both INVALs reach every node. A SYNC parked
+  at a node waits only for the INVALs that arrived before it, so each
+  broadcast is done after its own INVAL and those ahead of it have been
+  applied and drained everywhere, whichever order the nodes apply them in.
+* A broadcast from every node at once. Every node holds up to NODES - 1
+  INVALs and parked SYNCs, applies the INVALs one at a time and sends each
+  SYNC on as soon as the INVALs ahead of it are drained. The 350-cycle
+  figure is for one broadcast alone.
+* A node reset in mid-broadcast, at a node that is not the origin. The
+  parked SYNCs leave at once and the node's queued INVALs are dropped,
+  because its TLBs are empty. Broadcasts that reach it during the reset pass
+  through.
+* A reset of the origin in mid-broadcast. See `Resets`_: the fence never
+  reports done, its messages still leave the ring at the origin, and the
+  next broadcast waits for them.
+* A node held in reset. Its ring stop passes every message on, so the other
+  nodes' broadcasts complete.
 
 Page-table reads
 ----------------
@@ -279,3 +334,108 @@ Port                    Dir  Width  Meaning
 Every request gets exactly one response, in any order and after any number
 of cycles (at least one). At most one request per tag is outstanding. The
 block never writes a PTE: A and D are checked, never set (Svade).
+
+Page-table walks
+----------------
+
+The walker keeps up to four walks in flight in the large build and two in
+the small, and each walk has at most one PTE read outstanding. The tag of a
+read names the walk, so the tags in use are 0 to 3 (0 and 1 in the small
+build). A walk's next read leaves at most three cycles after the response
+to its previous one, whatever the other walks do, as long as
+``i_pte_req_ready`` is high. Reads of different walks leave in the order in
+which their walks reach the check stage, not in the order of their
+responses.
+
+A core reset drops every walk and forgets every tag. The memory must
+therefore answer every read accepted before ``i_rst_n`` falls while
+``i_rst_n`` is still low, or drop it. A response after the reset to a read
+from before it would be taken by a new walk that uses the same tag.
+
+Requests meeting at an L1
+-------------------------
+
+An L1 compares, installs and clears in one cycle, and every change takes
+effect at the end of that cycle. A lookup in the same cycle therefore sees
+the state from before it.
+
+* A fence apply in the cycle of a lookup. The lookup is answered from the
+  entries and the fault buffer as they were before the fence, so it may hit
+  a translation that the fence removes. The core flushes every access younger
+  than the fence when ``o_fence_done`` arrives, so no such answer is used.
+* A fill in the cycle of a fence apply. An installed translation that the
+  fence names is dropped, and a fault is dropped with the rest of the fault
+  buffer. The miss is released and the refill pulse is sent either way, so
+  the requester walks again.
+* A lookup in the cycle of a fill to its page. The lookup misses, because
+  the entry or fault is written at the end of the cycle, and merges with the
+  queued miss that the fill releases if their tags are equal. The refill
+  pulse comes in the cycle of the miss answer, and the request that tries
+  again hits or takes the buffered fault. A miss with no equal tag in the
+  queue is queued and sent to the L2 again.
+* A context change. Lookups use the new context from the first cycle in
+  which it is registered. Entries are kept, since each carries its regime
+  and is checked against the current privilege, SUM and MXR. The fault
+  buffer answers nothing in that cycle and is cleared at its end, and a
+  fault filled in that cycle is dropped. Queued misses are kept and their
+  fills install entries of their own regime.
+
+Requests meeting in the walker
+------------------------------
+
+* A fence accepted while walks are in flight. Every walk in flight and
+  every result waiting for the L2 is dropped, and its requesters walk again
+  after the refill pulse. A walk that waits for a PTE read keeps its tag
+  until the response arrives, so the read port sees every read answered
+  once, as always.
+* A PTE response in the cycle in which a fence is accepted. The walk is
+  dropped, and the PTE it read is not kept in any walk cache or in the
+  G-stage TLB.
+* A walk that starts after a fence is accepted and before it is applied.
+  It is dropped, because it may use walk-cache entries that the fence
+  removes.
+* A context change with a miss still waiting for its walk. A walk whose
+  miss is of a regime that the new context no longer translates, or whose
+  ASID or VMID is no longer the current one, is dropped and reads no PTE.
+  The requester, if it still exists, misses again under the new context.
+* A page-table write with no fence. A walk may still use a pointer to a
+  table that it read before the write, as the privileged architecture
+  allows. A leaf is always read again, except a G-stage leaf that allows
+  the access, which may be taken from the G-stage TLB.
+* A failed PTE read (``i_pte_resp_error``). The walk ends with an access
+  fault, ranked where the read falls in the walk.
+
+Requests meeting in the L2
+--------------------------
+
+The L2 takes one lookup or walk result a cycle and answers each in its
+fourth cycle. Its fills reach the L1s in that cycle and the refill pulses in
+the next.
+
+* A fence accepted while lookups or walk results are in the L2. Each is
+  marked, installs nothing in the L2, and is answered ``FILL_RETRY``, so its
+  requesters are released, the refill pulse is sent, and they miss and walk
+  again. A lookup that reads a translation before the fence is never
+  answered with it after the fence's L1 compare.
+* A walk result taken by the L2 in the cycle of a fence's acceptance. It is
+  marked like one already in the L2.
+* A walk result that the L2 installed just before a fence was accepted. The
+  L2 entry is removed by the fence's invalidation if the fence names it, and
+  the fill that follows is ``FILL_RETRY``.
+* Misses during a fence. No miss enters the L2 from the acceptance until the
+  L2's invalidation is done. Misses wait in the L1 queues, and lookups after
+  the fence see the invalidated L2.
+* A miss on a page whose walk is still marked after the fence is done. The
+  miss waits on that walk and is answered ``FILL_RETRY`` with it, so it walks
+  again.
+* Misses of several ports on one page, regime, ASID and VMID. One walk is
+  made, and its fill goes to every waiting port, with the miss of the port
+  that started it. A miss that looks up the L2 before the walk's result is
+  installed is answered by that fill, and one after it hits.
+* A miss that finds every walk in use. It is answered ``FILL_RETRY`` and
+  tries again after the pulse, so L2 hits are still served.
+* A store that hits an L2 entry with D clear in either stage, or an access
+  that the entry's G-stage leaf refuses (MXR is not applied here). It walks
+  like a miss, and the walk's entry replaces the old one.
+* An address fence while the L2 holds 4 KiB pieces of a larger S or VS leaf.
+  The fence sweeps every set and removes every piece of the leaf it names.

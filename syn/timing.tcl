@@ -9,10 +9,18 @@ foreach corner {WC BC} suffix {SS FF} {
   }
   read_liberty -corner $corner $platform/lib/NLDM/fakeregfile_64x64.lib
   read_liberty -corner $corner $platform/lib/NLDM/fakeram7_256x32.lib
+  if {[info exists ::env(MFL_TOP)] && $::env(MFL_TOP) eq "mfl_tlb"} {
+    read_liberty -corner $corner $platform/lib/NLDM/fakeram7_256x256.lib
+    read_liberty -corner $corner $platform/lib/NLDM/fakeram7_128x64.lib
+  }
 }
 
 read_verilog [lindex [glob $work/results/asap7/*/*/1_2_yosys.v] 0]
-link_design mfl_lsu
+if {[info exists ::env(MFL_TOP)]} {
+  link_design $::env(MFL_TOP)
+} else {
+  link_design mfl_lsu
+}
 read_sdc $::env(MFL_ROOT)/syn/constraint.sdc
 
 report_checks -path_delay max -group_path_count 5 -format end
