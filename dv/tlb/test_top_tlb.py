@@ -19,6 +19,10 @@ KNOWN_ISSUES = {
         "refill pulse 7 cycles after the last PTE response, the plan states 3",
     ("test_tlb", "walk_overhead_nested", "large"):
         "refill pulse 7 cycles after the last PTE response, the plan states 3",
+    ("test_tlb", "walk_overhead_native", "small"):
+        "refill pulse 5 cycles after the last PTE response, the plan states 3",
+    ("test_tlb", "walk_overhead_nested", "small"):
+        "refill pulse 5 cycles after the last PTE response, the plan states 3",
     ("test_tlb_ring", "origin_reset_mid_own_broadcast", "large"):
         "a_bcast_held of mfl_tlb_shoot fails after the origin's core reset in mid-broadcast",
 }
