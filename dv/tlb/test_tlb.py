@@ -660,8 +660,9 @@ async def walk_overhead_native(dut):
     reads, gaps, last, per_read = await measure_walk(env, "walk_overhead_native", "satp", mapping)
     worst = max(gaps + [last])
     met = worst <= 3
-    dut._log.info(record_figure("walk_overhead_native", worst, f"cycles per PTE read ({reads} reads, "
-                                f"{per_read:.2f} per read from miss answer to pulse)", "3", met))
+    dut._log.info(record_figure("walk_overhead_native", worst, f"cycles, worst of {max(gaps)} from a response to "
+                                f"the next request and {last} from the last response to the pulse ({reads} reads, "
+                                f"{per_read:.2f} cycles per read from the miss answer to the pulse)", "3", met))
     if not met:
         raise TestbenchError(f"native walk: {reads} reads, gaps {gaps}, last response to pulse {last}")
 
@@ -675,8 +676,9 @@ async def walk_overhead_nested(dut):
     reads, gaps, last, per_read = await measure_walk(env, "walk_overhead_nested", "vs", mapping)
     worst = max(gaps + [last])
     met = worst <= 3
-    dut._log.info(record_figure("walk_overhead_nested", worst, f"cycles per PTE read ({reads} reads, "
-                                f"{per_read:.2f} per read from miss answer to pulse)", "3", met))
+    dut._log.info(record_figure("walk_overhead_nested", worst, f"cycles, worst of {max(gaps)} from a response to "
+                                f"the next request and {last} from the last response to the pulse ({reads} reads, "
+                                f"{per_read:.2f} cycles per read from the miss answer to the pulse)", "3", met))
     if not met:
         raise TestbenchError(f"nested walk: {reads} reads, gaps {gaps}, last response to pulse {last}")
 

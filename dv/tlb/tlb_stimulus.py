@@ -18,7 +18,8 @@ def record_figure(name, value, unit, target=None, met=None):
             "target": target, "met": met}
     with open("figures.json", "a") as handle:
         handle.write(json.dumps(line) + "\n")
-    return f"{name}: {value} {unit}" + (f" (target {target}, {'met' if met else 'missed'})" if target else "")
+    verdict = "no target in this build" if met is None else "met" if met else "missed"
+    return f"{name}: {value} {unit}" + (f" (target {target}, {verdict})" if target else "")
 
 
 def scenario(env, modes=(MODE_SV39, MODE_SV39, MODE_SV39), pages=12, faults=True):
