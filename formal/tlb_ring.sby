@@ -1,8 +1,11 @@
 [tasks]
+bmc
 prove
 cover
 
 [options]
+bmc: mode bmc
+bmc: depth 60
 prove: mode prove
 cover: mode cover
 cover: depth 40
@@ -10,6 +13,7 @@ multiclock off
 timeout 900
 
 [engines]
+bmc: smtbmc bitwuzla
 prove: abc pdr
 cover: smtbmc bitwuzla
 

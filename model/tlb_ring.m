@@ -25,8 +25,8 @@ type
     kind: Kind;
     origin: Node;
   end;
-  Phase: enum { F_IDLE, F_REQ, F_RUN };       -- core's broadcast fence
-  Local: enum { L_WAIT, L_DONE };     -- its local application
+  Phase: enum { F_IDLE, F_REQ, F_RUN };  -- core's broadcast fence
+  Local: enum { L_WAIT, L_DONE };        -- its local application
   Seq: enum { S_IDLE, S_DRAIN };
   Inject: enum { I_NONE, I_INVAL, I_SYNC };
   Flags: array[Node] of boolean;
@@ -69,14 +69,6 @@ begin
     return 0;
   endif;
   return n + 1;
-end;
-
-function prev(n: Node): Node;
-begin
-  if n = 0 then
-    return NODES - 1;
-  endif;
-  return n - 1;
 end;
 
 procedure push_out(var s: Stop; k: Kind; o: Node);

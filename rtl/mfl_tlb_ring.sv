@@ -133,7 +133,7 @@ module mfl_tlb_ring
   // OUTPUT BUFFER
   logic out_pop;
 
-  assign o_ring_valid = buffer_count_r != '0;
+  assign o_ring_valid = i_ring_rst_n && buffer_count_r != '0;
   assign o_ring_msg = buffer_r[0];
   assign out_pop = o_ring_valid && i_ring_ready;
 

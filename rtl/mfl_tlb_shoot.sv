@@ -96,6 +96,8 @@ module mfl_tlb_shoot
   logic own_local_nxt;
   logic bcast_wait_r;  // its broadcast waits for the ring stop
   logic bcast_wait_nxt;
+  tlb_fence_t bcast_r;  // its operands, kept while the sequencer runs remote INVALs
+  tlb_fence_t bcast_nxt;
   logic own_ring_r;  // its broadcast is on the ring
   logic own_ring_nxt;
   logic home_r;  // its SYNC has returned
@@ -179,7 +181,7 @@ module mfl_tlb_shoot
 
   assign local_finished = seq_r == SEQ_L2 && i_l2_done && !remote_r;
   assign o_bcast_valid = bcast_wait_r;
-  assign o_bcast = fence_r;
+  assign o_bcast = bcast_r;
   assign own_complete = own_r && (own_local_r || local_finished) &&
       (!own_ring_r && !bcast_wait_r || home_r || i_sync_home && own_ring_r);
   assign o_fence_done = own_complete;
@@ -188,6 +190,7 @@ module mfl_tlb_shoot
     own_nxt = own_r;
     own_local_nxt = own_local_r;
     bcast_wait_nxt = bcast_wait_r;
+    bcast_nxt = bcast_r;
     own_ring_nxt = own_ring_r;
     home_nxt = home_r;
     if (local_finished) begin
@@ -210,6 +213,7 @@ module mfl_tlb_shoot
       own_nxt = 1'b1;
       own_local_nxt = 1'b0;
       bcast_wait_nxt = i_fence_broadcast;
+      bcast_nxt = local_fence;
       own_ring_nxt = 1'b0;
       home_nxt = 1'b0;
     end
@@ -240,6 +244,7 @@ module mfl_tlb_shoot
 
   always_ff @(posedge i_clk) begin
     fence_r <= fence_nxt;
+    bcast_r <= bcast_nxt;
   end
 
   // ASSERTIONS
