@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 40
 cover: mode cover
-cover: depth 16
+cover: depth 24
 multiclock off
 timeout 1200
 
