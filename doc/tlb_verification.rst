@@ -104,23 +104,34 @@ Test plan
 ``make test`` runs ``dv/tlb/test_top_tlb.py``: the tests of ``test_tlb.py``
 on one node and those of ``test_tlb_ring.py`` on four, on both builds.
 
-=============================================  ====  ==================================================
-Test                                           Seed  Stimulus
-=============================================  ====  ==================================================
-``every_mode_stage_and_fault_kind``            11    every mapping of four mode sets from its own
-                                                     context, with its intended answer
-``fault_rank``                                 21    six walks with two faults each
-``random_traffic``                             31    6,000 cycles of random contexts, accesses, PTE
-                                                     writes with their fences, PMP changes, fences
-``fences_race_lookups_fills_and_walks``        41    fences of every kind and scope at 3% a cycle
-                                                     against slow, reordered memory
-``core_reset_mid_traffic``                     51    eight core resets in random traffic, each followed
-                                                     by an access on every port and a fence
-``ring_reset_alone``                           52    cluster reset alone under traffic, then a
-                                                     broadcast in its first cycle after
-``ring_random_broadcasts``                     91    four nodes, broadcasts from every node, PTE
-                                                     writes, drains of 0 to 60 cycles, node resets
-=============================================  ====  ==================================================
+======================================================  ====  ==================================================
+Test                                                    Seed  Stimulus
+======================================================  ====  ==================================================
+``every_mode_stage_and_fault_kind``                     11    every mapping of four mode sets from its own
+                                                              context, with its intended answer
+``fault_rank``                                          21    six walks with two faults each
+``random_traffic``                                      31    6,000 cycles of random contexts, accesses, PTE
+                                                              writes with their fences, PMP changes and fences
+                                                              (at least 500 answers checked)
+``fences_race_lookups_fills_and_walks``                 41    fences of every kind and scope at 0.8% a cycle
+                                                              against slow, reordered memory
+``fence_sweep_over_shared_walks_and_full_miss_table``   71    more missed pages than walks, two ports on one
+                                                              walk, a fence swept over 14 offsets
+``core_reset_mid_traffic``                              51    eight core resets in random traffic, each followed
+                                                              by an access on every port and a fence
+``ring_reset_alone``                                    52    cluster reset alone under traffic, then a
+                                                              broadcast in its first cycle after
+``ring_random_broadcasts``                              91    four nodes, broadcasts from every node, PTE
+                                                              writes, drains of 0 to 60 cycles, node resets
+``origin_reset_mid_own_broadcast``                      95    four nodes, the origin's core reset while its
+                                                              broadcast is on the ring, then broadcasts from
+                                                              every node in its first cycle after
+======================================================  ====  ==================================================
+
+``fence_sweep_over_shared_walks_and_full_miss_table`` and
+``origin_reset_mid_own_broadcast`` check the rules of the fill pipeline and ring protocol models at the ports: a
+fence over fills of a walk that two ports wait for, a full miss table, and a
+node reset while its own broadcast is on the ring.
 
 The faults found in the plan's review each have a test named after what it
 checks.
@@ -146,7 +157,8 @@ T7        ``walk_overhead_native``,                       cycles per PTE read be
           ``walk_overhead_nested``
 T8        ``broadcast_vvma_reaches_origin_guest``         two guests of different VMIDs on alternate nodes
 T9        ``guest_store_to_g_read_only_page_after_load``  store after a load installed the page
-T10       ``node_reset_mid_broadcast``                    six broadcasts, each with a node reset in flight
+T10       ``node_reset_mid_broadcast``                    six broadcasts, each with a node reset in flight,
+                                                          then a cluster reset in mid-broadcast
 ========  ==============================================  ================================================
 
 T4's fix is the fence contract of the core. The combined test with the LSU
