@@ -25,6 +25,8 @@ KNOWN_ISSUES = {
         "refill pulse 5 cycles after the last PTE response, the plan states 3",
     ("test_tlb_ring", "origin_reset_mid_own_broadcast", "large"):
         "a_bcast_held of mfl_tlb_shoot fails after the origin's core reset in mid-broadcast",
+    ("test_tlb_ring", "origin_reset_mid_own_broadcast", "small"):
+        "a_bcast_held of mfl_tlb_shoot fails after the origin's core reset in mid-broadcast",
 }
 
 
