@@ -110,8 +110,6 @@ module mfl_tlb_walk
     logic [TLB_PPN_W-1:0]     g_table;
     logic                     g_pa_valid;    // g_target translated
     logic [TLB_PPN_W-1:0]     g_pa_ppn;
-    logic [TLB_LEVEL_W-1:0]   g_leaf_level;
-    tlb_perm_t                g_perm;
   } walk_ctx_t;
 
   typedef struct packed {
@@ -206,6 +204,40 @@ module mfl_tlb_walk
       ACCESS_EXEC:  return perm.u && perm.x;
       default:      return perm.u && (perm.r || (perm.x && mxr));
     endcase
+  endfunction
+
+  function automatic logic pmp_allows(input tlb_pmp_perm_t perm, input tlb_access_e access);
+    case (access)
+      ACCESS_WRITE: return perm.w;
+      ACCESS_EXEC:  return perm.x;
+      default:      return perm.r;
+    endcase
+  endfunction
+
+  function automatic tlb_entry_t make_entry(
+      input logic [TLB_VPN_W-1:0] vpn, input tlb_regime_e regime, input logic [TLB_ASID_W-1:0] asid,
+      input logic [TLB_VMID_W-1:0] vmid, input logic global_map,
+      input logic [TLB_LEVEL_W-1:0] s_level, input tlb_perm_t s_perm,
+      input logic [TLB_LEVEL_W-1:0] g_level, input tlb_perm_t g_perm,
+      input logic [TLB_LEVEL_W-1:0] level, input logic [TLB_PPN_W-1:0] ppn,
+      input tlb_pmp_perm_t pmp);
+    tlb_entry_t entry;
+    entry.vpn = vpn & ~{{(TLB_VPN_W - TLB_PPN_W) {1'b0}}, low_mask(level)};
+    entry.regime = regime;
+    entry.asid = asid;
+    entry.vmid = vmid;
+    entry.global_map = global_map;
+    entry.level = level;
+    case (regime)
+      REGIME_SATP, REGIME_VS: entry.leaf_level = s_level;
+      REGIME_G: entry.leaf_level = g_level;
+      default: entry.leaf_level = '0;
+    endcase
+    entry.ppn = ppn;
+    entry.s_perm = s_perm;
+    entry.g_perm = g_perm;
+    entry.pmp = pmp;
+    return entry;
   endfunction
 
   function automatic logic [WALK_IDX_W-1:0] pick(input logic [WALKS-1:0] candidates,
@@ -320,8 +352,6 @@ module mfl_tlb_walk
     start_ctx.g_root = i_ctx.hgatp_ppn;
     start_ctx.mxr_g = i_ctx.mxr;
     start_ctx.s_perm = PERM_ALL;
-    start_ctx.g_perm = PERM_ALL;
-    start_ctx.g_leaf_level = TOP_LEVEL;
     case (i_walk_miss.regime)
       REGIME_SATP, REGIME_VS: begin
         start_ctx.s_sv48 = start_tag[S_TAG_W-2];
@@ -530,11 +560,6 @@ module mfl_tlb_walk
     end else if (!nested) begin
       step.kind = STEP_FINAL;
       step.addr = final_gpa;
-    end else if (step_ctx.g_pa_valid) begin
-      step.kind = STEP_FINAL;
-      step.addr = {step_ctx.g_pa_ppn, TLB_OFFSET_W'(0)};
-      step.g_level = step_ctx.g_leaf_level;
-      step.g_perm = step_ctx.g_perm;
     end else if (!gpa_fits(step_ctx.s_leaf_ppn, step_ctx.g_sv48)) begin
       step.kind  = STEP_FAULT;
       step.fault = FAULT_GUEST;
@@ -614,14 +639,9 @@ module mfl_tlb_walk
   );
 
   always_comb begin
-    tlb_access_e access;
     logic [TLB_LEVEL_W-1:0] level;
-    access = (check_r.kind == STEP_FINAL) ? check_ctx.miss.access : ACCESS_READ;
-    case (access)
-      ACCESS_WRITE: pmp_allowed = pmp_perm.w;
-      ACCESS_EXEC:  pmp_allowed = pmp_perm.x;
-      default:      pmp_allowed = pmp_perm.r;
-    endcase
+    pmp_allowed =
+        pmp_allows(pmp_perm, (check_r.kind == STEP_FINAL) ? check_ctx.miss.access : ACCESS_READ);
     level = split ? '0 : final_level;
 
     check_ctx_nxt = check_ctx;
@@ -640,28 +660,20 @@ module mfl_tlb_walk
       check_ctx_nxt.state = WALK_WAIT;
       req_push = check_valid_r;
     end
-    check_result.entry = '{
-        vpn: check_ctx.miss.vpn & ~{8'h00, low_mask(level)},
-        regime: check_ctx.miss.regime,
-        asid: check_ctx.miss.asid,
-        vmid: check_ctx.miss.vmid,
-        global_map: check_ctx.s_global,
-        level: level,
-        leaf_level:
-        (
-        check_ctx.miss.regime == REGIME_G
-        ) ?
-        check_r.g_level
-        : (
-        check_ctx.miss.regime == REGIME_SATP || check_ctx.miss.regime == REGIME_VS
-        ) ?
-        check_ctx.s_leaf_level
-        : '0,
-        ppn: check_r.addr[TLB_PA_W-1:TLB_OFFSET_W],
-        s_perm: check_ctx.s_perm,
-        g_perm: check_r.g_perm,
-        pmp: pmp_perm
-    };
+    check_result.entry = make_entry(
+      check_ctx.miss.vpn,
+      check_ctx.miss.regime,
+      check_ctx.miss.asid,
+      check_ctx.miss.vmid,
+      check_ctx.s_global,
+      check_ctx.s_leaf_level,
+      check_ctx.s_perm,
+      check_r.g_level,
+      check_r.g_perm,
+      level,
+      check_r.addr[TLB_PA_W-1:TLB_OFFSET_W],
+      pmp_perm
+    );
   end
 
   // PTE REQUEST QUEUE
@@ -722,6 +734,61 @@ module mfl_tlb_walk
   assign pte_leaf = pte_perm.r || pte_perm.x;
   assign pte_misaligned = (pte_ppn & low_mask(resp_level)) != '0;
 
+  // FINAL CHECK ON THE RESPONSE
+  // A leaf that ends the walk (the S or VS leaf without a G stage, or the
+  // G-stage leaf of the final address) is checked against PMP and built into
+  // the entry in the response cycle, so the result follows one cycle later.
+  logic                            resp_nested;
+  logic                            resp_final;
+  logic          [  TLB_PPN_W-1:0] resp_final_ppn;
+  logic          [TLB_LEVEL_W-1:0] resp_s_level;
+  logic          [TLB_LEVEL_W-1:0] resp_g_level;
+  logic          [TLB_LEVEL_W-1:0] resp_comb_level;
+  tlb_perm_t                       resp_s_perm;
+  tlb_perm_t                       resp_g_perm;
+  logic                            resp_global;
+  tlb_pmp_perm_t                   resp_pmp_perm;
+  logic                            resp_split;
+
+  assign resp_nested = (resp_ctx.miss.regime == REGIME_VS || resp_ctx.miss.regime == REGIME_G) &&
+      !resp_ctx.g_bare;
+  assign resp_final = pte_leaf && (resp_ctx.g_active ? resp_ctx.g_final : !resp_nested);
+
+  always_comb begin
+    if (resp_ctx.g_active) begin
+      resp_final_ppn =
+          merge_page(pte_ppn, TLB_PPN_W'(resp_ctx.g_target[TLB_GPA_W-1:TLB_OFFSET_W]), resp_level);
+      resp_s_level = resp_ctx.s_leaf_level;
+      resp_s_perm = resp_ctx.s_perm;
+      resp_g_level = resp_level;
+      resp_g_perm = pte_perm;
+      resp_global = resp_ctx.s_global;
+    end else begin
+      resp_final_ppn = merge_page(pte_ppn, resp_ctx.miss.vpn[TLB_PPN_W-1:0], resp_level);
+      resp_s_level = resp_level;
+      resp_s_perm = pte_perm;
+      resp_g_level = TOP_LEVEL;
+      resp_g_perm = PERM_ALL;
+      resp_global = resp_ctx.s_global || pte_global;
+    end
+    resp_comb_level = (resp_s_level < resp_g_level) ? resp_s_level : resp_g_level;
+  end
+
+  // Walks never read a PTE in the M regime, so S-mode rules apply
+  mfl_tlb_pmp u_resp_pmp (
+      .i_pmp   (i_pmp),
+      .i_ppn   (resp_final_ppn),
+      .i_m_mode(1'b0),
+      .o_perm  (resp_pmp_perm)
+  );
+
+  mfl_tlb_walk_split u_resp_split (
+      .i_pmp  (i_pmp),
+      .i_ppn  (resp_final_ppn),
+      .i_level(resp_comb_level),
+      .o_split(resp_split)
+  );
+
   // Svade: A clear faults, and D clear faults a store
   always_comb begin
     if (resp_ctx.g_active) begin
@@ -753,6 +820,25 @@ module mfl_tlb_walk
             {resp_ctx.g_target[TLB_GPA_W-1:TLB_OFFSET_W], TLB_OFFSET_W'(0)} : resp_ctx.g_target;
         resp_result.gpa_implicit = !resp_ctx.g_final;
       end
+    end else if (resp_final) begin
+      if (!pmp_allows(resp_pmp_perm, resp_ctx.miss.access)) begin
+        resp_result.fault = FAULT_ACCESS;
+      end else begin
+        resp_result.entry = make_entry(
+          resp_ctx.miss.vpn,
+          resp_ctx.miss.regime,
+          resp_ctx.miss.asid,
+          resp_ctx.miss.vmid,
+          resp_global,
+          resp_s_level,
+          resp_s_perm,
+          resp_g_level,
+          resp_g_perm,
+          resp_split ? '0 : resp_comb_level,
+          resp_final_ppn,
+          resp_pmp_perm
+        );
+      end
     end else begin
       resp_ctx_nxt.state = WALK_READY;
       if (!pte_leaf && resp_ctx.g_active) begin
@@ -768,8 +854,6 @@ module mfl_tlb_walk
         resp_ctx_nxt.g_pa_valid = 1'b1;
         resp_ctx_nxt.g_pa_ppn = merge_page(
             pte_ppn, TLB_PPN_W'(resp_ctx.g_target[TLB_GPA_W-1:TLB_OFFSET_W]), resp_level);
-        resp_ctx_nxt.g_leaf_level = resp_level;
-        resp_ctx_nxt.g_perm = pte_perm;
       end else begin
         resp_ctx_nxt.s_done = 1'b1;
         resp_ctx_nxt.s_leaf_level = resp_level;
