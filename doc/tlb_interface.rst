@@ -342,8 +342,8 @@ The walker keeps up to four walks in flight in the large build and two in
 the small, and each walk has at most one PTE read outstanding. The tag of a
 read names the walk, so the tags in use are 0 to 3 (0 and 1 in the small
 build). A walk's next read leaves at most three cycles after the response
-to its previous one, whatever the other walks do, as long as
-``i_pte_req_ready`` is high. Reads of different walks leave in the order in
+to its previous one, as long as ``i_pte_req_ready`` is high and no other
+walk is ready for the step pipeline in the same cycles. Reads of different walks leave in the order in
 which their walks reach the check stage, not in the order of their
 responses.
 

@@ -324,30 +324,35 @@ A walk step takes two stages.
    G-stage TLB, so the first G-stage PTE read leaves this stage at once.
 #. Check. The PMP check of a PTE address is an S-mode read. A PTE read goes
    to the request queue, which has one entry per context and therefore never
-   fills, so this stage never stalls. A final step checks the final page's
-   PMP result for the access (with M-mode rules in the M regime) and builds
+   fills, so this stage never stalls. A final step (M-mode and Bare, and a
+   final address translated by a G-stage TLB hit) checks the final page's
+   PMP result for the access, with M-mode rules in the M regime, and builds
    the entry.
 
 A response is decoded in the cycle it arrives, and the context is READY in
-the next cycle. A G-stage hit that would deny the access is walked again
-instead of faulting, so every fault comes from a PTE read made by this walk
-and a D bit that software set is seen without a fence.
+the next cycle. A leaf that ends the walk (an S or VS leaf without a G
+stage, or the G-stage leaf of the final address) is instead checked against
+PMP and built into the entry in the response cycle by a second PMP check and
+split check, and the result is shown in the next cycle. A G-stage hit that
+would deny the access is walked again instead of faulting, so every fault
+comes from a PTE read made by this walk and a D bit that software set is
+seen without a fence.
 
 =============================================  =========
 Step                                           Cycles
 =============================================  =========
 Walk accepted to its first PTE request         3
 PTE response to the walk's next PTE request    3
-Last PTE response to ``o_done_valid``          3
+Last PTE response to ``o_done_valid``          1
 =============================================  =========
 
 ``make test`` runs the walker testbench, which measures these figures with a
 memory of fixed latency 20 and no backpressure. A cold native Sv48 walk
-reads 4 PTEs in 95 cycles, and a cold Sv48 walk over Sv48x4 with 4 KiB
-G-stage pages reads 24 PTEs in 555 cycles. The largest gap from a response
+reads 4 PTEs in 93 cycles, and a cold Sv48 walk over Sv48x4 with 4 KiB
+G-stage pages reads 24 PTEs in 553 cycles. The largest gap from a response
 to the next request is 3 cycles in both, which meets the three cycles per
 PTE read of the targets. Counting the start and the result as well, the
-walks take 3.75 and 3.12 cycles per read beyond the latency.
+walks take 3.25 and 3.04 cycles per read beyond the latency.
 
 PTE checks
 ~~~~~~~~~~
