@@ -191,6 +191,52 @@ Test                                    Method                                  
 Every measurement test writes its figure to ``figures.json`` in its run
 folder under ``build/tlb``.
 
+Results
+-------
+
+Measured by ``make test`` (``dv/tlb/test_top_tlb.py``) on the RTL of this
+revision.
+
+======================================  ================  ================  ==========
+Test                                    Large             Small             Target
+======================================  ================  ================  ==========
+``l1_hit_next_cycle``                   next cycle        next cycle        next cycle
+``l2_hit_refill_by_fifth_cycle``        4 cycles          4 cycles          5 cycles
+``walk_overhead_native``, response to   3 cycles          3 cycles          3 cycles
+next request
+``walk_overhead_native``, last          7 cycles          5 cycles          3 cycles
+response to pulse
+``walk_overhead_nested``, response to   3 cycles          3 cycles          3 cycles
+next request (12 reads)
+``walk_overhead_nested``, last          7 cycles          5 cycles          3 cycles
+response to pulse
+``four_walks_hits_under_misses``        4 reads in        2 reads in        4 (large)
+                                        flight, 85 hits   flight, 163 hits
+``local_fence_latency``                 266 cycles        136 cycles        300 (large)
+``broadcast_fence_latency``             276 cycles        149 cycles        350
+======================================  ================  ================  ==========
+
+From the miss answer to the refill pulse, a cold native walk of four reads
+costs 5.75 cycles per read beyond the memory latency in the large build
+(5.25 in the small), and the nested walk of 12 reads 3.92 (3.75). The nested
+walk reads 12 PTEs, not 24, because the walk caches and the G-stage TLB serve
+the G-stage reads of the VS tables after the first.
+
+Known issues
+------------
+
+These tests fail on the current RTL. The pytest entry runs each on its own
+and requires it to fail (``KNOWN_ISSUES`` in ``dv/tlb/test_top_tlb.py``), so
+a fixed one must leave the list.
+
+* ``walk_overhead_native`` and ``walk_overhead_nested``, both builds. The
+  refill pulse comes 7 cycles (large) or 5 cycles (small) after the last PTE
+  response, where the plan states at most three. Each step between reads
+  meets its three cycles.
+* ``origin_reset_mid_own_broadcast``, both builds. After the origin's core
+  reset in mid-broadcast, the concurrent assertion ``a_bcast_held`` of
+  ``mfl_tlb_shoot`` fails and stops the simulation.
+
 Coverage
 --------
 
