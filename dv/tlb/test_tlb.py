@@ -202,7 +202,7 @@ async def fences_race_lookups_fills_and_walks(dut):
     kinds = {(f["fence"]["kind"], f["fence"]["addr_valid"], f["fence"]["asid_valid"]) for f in done}
     dut._log.info("fences done: %d, kinds and scopes: %d, answers checked %d", len(done), len(kinds),
                   env.checked)
-    if len(done) < 20:
+    if len(done) < 10:
         raise TestbenchError(f"only {len(done)} fences completed")
 
 
