@@ -430,8 +430,8 @@ the next.
   again.
 * Misses of several ports on one page, regime, ASID and VMID. One walk is
   made, and its fill goes to every waiting port, with the miss of the port
-  that started it. A miss that looks up the L2 before the walk's result is
-  installed is answered by that fill, and one after it hits.
+  that started it. A miss that arrives while the walk's result is already in
+  the L2 is still answered by that fill.
 * A miss that finds every walk in use. It is answered ``FILL_RETRY`` and
   tries again after the pulse, so L2 hits are still served.
 * A store that hits an L2 entry with D clear in either stage, or an access

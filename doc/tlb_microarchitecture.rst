@@ -505,8 +505,7 @@ A      Arbitrate    Pick a walk result, else a miss by round robin over the
                     ports. Drive the RAM address of the op's set and take
                     that set's valid bits.
 1      Read         RAM rows arrive. Compare every way and every CAM entry.
-                    A walk result is installed here and fills the L1s,
-                    and leaves the pipeline.
+                    A walk result of a 4 KiB page writes its way here.
 2      Select       Take the RAM hit over a CAM hit, put the request's page
                     bits into a superpage's PPN, apply the store rule.
 3      Fill         Drive the fill bus, or merge the miss into the table.
@@ -515,18 +514,21 @@ A      Arbitrate    Pick a walk result, else a miss by round robin over the
 A miss offered in cycle t is filled in t+3 when it hits, and the top pulses
 the refill in t+4. The L1 offers its miss in the cycle of its miss answer,
 so the pulse comes by the fifth cycle (measured as four by ``make test``,
-``dv/unit/tlb_l2``, on every port of both builds). A walk result taken in
-cycle t is filled in t+1 and pulses in t+2, so that a walk can pulse within
-three cycles of its last PTE response if the walker offers its result in the
-cycle after that response.
+``dv/unit/tlb_l2``, on every port of both builds).
+
+A walk result taken in cycle t fills in t+3 and pulses in t+4, so the L2
+alone takes four of the three cycles that the plan allows from a walk's last
+PTE response to its pulse. We tried a fill from stage 1 for walk results,
+which must hold the result while a lookup is in stage 1 or 2. It cost lookup
+throughput in one run of each (2,147 fills against 2,591 in 4,000 cycles of
+the unit bench without fences, and 14 against 24 fences done in the top-level
+``fences_race_lookups_fills_and_walks`` test), so it was not kept. This is a
+known issue.
 
 The arbiter takes nothing in these cycles:
 
 * The cycle after it took a walk result of a 4 KiB page that is not marked,
   because that result writes the RAM in stage 1.
-* While a walk result waits and a lookup is in stage 1 or 2 (at most two
-  cycles). The walk result would otherwise fill in the same cycle as that
-  lookup, or read its waiting ports before the lookup merges.
 * While ``i_fence_stop`` is high, misses only. Walk results still enter.
 * From ``i_fence_apply`` until the last compare of an invalidation.
 
@@ -549,10 +551,10 @@ one. Otherwise the first invalid way is taken, else the PLRU way. The CAM
 takes its first invalid entry, else a rotating pointer. A RAM hit in stage 2
 and an install update the set's PLRU.
 
-Because the arbiter reads nothing in the install cycle and takes a walk
-result only with no lookup in stages 1 and 2, a lookup either reads the set
-before the install and has merged into the walk's entry before the result
-reads its waiting ports, or reads it after the install and hits.
+Because the arbiter reads nothing in the install cycle, a lookup either reads
+the set before the install and then finds the walk still in the table (the
+table entry is released only in stage 3 of the walk result), or reads it
+after the install and hits.
 
 Miss table
 ~~~~~~~~~~
@@ -561,7 +563,7 @@ A lookup that misses in stage 3 merges into the entry of the same page,
 regime, ASID and VMID, whatever its access, or takes a free entry, which
 starts a walk with its own miss. Misses are merged on that key because the
 L1 releases its misses on it. A walk result reads the waiting ports in its
-stage 1 and frees the entry, and the fill goes to every waiting port with
+stage 3 and frees the entry, and the fill goes to every waiting port with
 the walk's miss. A lookup that finds the table full is answered
 ``FILL_RETRY``, so hits are still served while every walk is in use. Walk
 requests go out lowest entry first, and the walk id is the entry number.
@@ -646,9 +648,9 @@ was read, dead once that fence's L1 compare has run. The model checks:
   end is still a hang)
 * one valid way per page, one walk per page, and no deadlock
 
-``make model`` runs it (405,222 states, under a minute) and the same model
-with a walk table of one entry, where a miss finds the table full (208,042
-states). It leaves out the superpage CAM, stores and the D rule, faults of
+``make model`` runs it (704,486 states, 20 to 60 s on two threads) and the
+same model with a walk table of one entry, where a miss finds the table full
+(334,882 states). It leaves out the superpage CAM, stores and the D rule, faults of
 different accesses, a sweep over more than one set, split entries, several
 outstanding misses per port and the fill-bus ports beyond two.
 
@@ -665,10 +667,8 @@ Both the walker's and the table's marks          A walk that read its PTE before
                                                  installs after the compare.
 Both the wait for idle and the pipeline marks    A lookup that read the L2 before the fence
                                                  fills an L1 after an early compare.
-Waiting ports read in the fill stage             A lookup merges in the cycle the walk result
-                                                 is arbitrated and its port is never filled.
-A walk result waits for lookups in stages 1, 2   A walk result and a lookup fill in the same
-                                                 cycle.
+Waiting ports read in stage 3                    A lookup merges after the walk result was
+                                                 arbitrated and its port is never filled.
 A full table answers RETRY (stalling instead)    Stage 3 waits for a free entry, the walk
                                                  results behind it wait for the arbiter, and
                                                  the misses never get their fills.

@@ -161,7 +161,7 @@ module mfl_tlb_mark_check
   // REACHED CASES
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      cover (fill_valid && fill_kind == FILL_RETRY && seq_r == SEQ_APPLY);
+      cover (fill_valid && fill_kind == FILL_RETRY && seq_r == SEQ_INVAL);
       cover (fill_valid && fill_kind == FILL_RETRY && u_l2.shadow_s1_r && seq_r == SEQ_IDLE);
       cover (fill_valid && fill_kind == FILL_INSTALL && fill_ports == 2'b11);
       cover (u_l2.install_ram && seq_r == SEQ_IDLE);

@@ -84,7 +84,6 @@ if [ "${1:-}" = "--counterexamples" ]; then
   variant tlb_fill 'is used after its L1 compare' WALKER_MARKS=false TABLE_MARKS=false
   variant tlb_fill 'is used after its L1 compare' WAIT_FOR_IDLE=false MARK_PIPELINE=false
   variant tlb_fill 'every accepted miss gets its fill' WAITERS_AT_FILL=false
-  variant tlb_fill 'two fills in one cycle' DONE_WAITS=false
   variant tlb_fill 'every accepted miss gets its fill' RETRY_WHEN_FULL=false WALKS=1
   variant tlb_ring 'deadlock' RESET_PASSES=false
   variant tlb_ring 'INVAL seen twice' RESET_REMOVES_OWN=false

@@ -12,8 +12,7 @@ const
   TABLE_MARKS: true;       -- the mark sets a flag on every miss-table entry
   MARK_PIPELINE: true;     -- the mark reaches the op being arbitrated and every stage
   WAIT_FOR_IDLE: true;     -- the fence is applied only once the pipeline is empty
-  WAITERS_AT_FILL: true;   -- a walk result reads its waiting ports in its fill stage
-  DONE_WAITS: true;        -- a walk result is taken only with no lookup in stages 1 and 2
+  WAITERS_AT_FILL: true;   -- a walk result reads its waiting ports in the fill stage
   RETRY_WHEN_FULL: true;   -- a miss that finds the table full is answered RETRY
 
 type
@@ -261,7 +260,6 @@ var
   blocked: boolean;
   stall: boolean;
   next: Op;
-  s1: Op;
   s3: Op;
   e: Walk;
   free: boolean;
@@ -271,54 +269,17 @@ var
   p: Port;
   idle: boolean;
   reading: boolean;
-  ahead: boolean;
-  old_wait: array[Walk] of Ports;
 begin
   idle := pipe_empty();
-  for x: Walk do
-    if table[x].valid then
-      old_wait[x] := table[x].wait;
-    else
-      undefine old_wait[x];
-    endif;
-  endfor;
 
   -- FENCE INPUTS OF THIS CYCLE
   accept := fence_req & phase = FP_IDLE;
   mark := accept;
   stop := accept | phase != FP_IDLE;
 
-  -- FILL STAGES
-  -- A walk result fills from stage 1 and reads the waiting ports as they were
-  -- before this cycle. A lookup fills or merges from stage 3.
+  -- FILL STAGE
   stall := false;
-  s1 := pipe[1];
   s3 := pipe[3];
-  assert !(s1.valid & s1.kind = OP_DONE & s3.valid) "two fills in one cycle";
-  if s1.valid & s1.kind = OP_DONE then
-    e := s1.walk;
-    if s1.marked | (TABLE_MARKS & table[e].marked) then
-      kind := FILL_RETRY;
-    elsif s1.found then
-      kind := FILL_INSTALL;
-    else
-      kind := FILL_FAULT;
-    endif;
-    for x: Port do
-      if WAITERS_AT_FILL then
-        waiting := table[e].wait[x];
-      else
-        waiting := s1.ports[x];
-      endif;
-      if waiting & kind = FILL_RETRY then
-        retry(x, s1.page);
-      elsif waiting then
-        deliver(x, s1.page, s1.ghost);
-      endif;
-    endfor;
-    clear_entry(e);
-  endif;
-
   if s3.valid & s3.kind = OP_LOOKUP then
     if s3.marked then
       retry(s3.port, s3.page);
@@ -348,6 +309,28 @@ begin
     else
       stall := true;
     endif;
+  elsif s3.valid then
+    e := s3.walk;
+    if s3.marked | (TABLE_MARKS & table[e].marked) then
+      kind := FILL_RETRY;
+    elsif s3.found then
+      kind := FILL_INSTALL;
+    else
+      kind := FILL_FAULT;
+    endif;
+    for x: Port do
+      if WAITERS_AT_FILL then
+        waiting := table[e].wait[x];
+      else
+        waiting := s3.ports[x];
+      endif;
+      if waiting & kind = FILL_RETRY then
+        retry(x, s3.page);
+      elsif waiting then
+        deliver(x, s3.page, s3.ghost);
+      endif;
+    endfor;
+    clear_entry(e);
   endif;
 
   -- INSTALL OF A WALK RESULT
@@ -384,10 +367,7 @@ begin
 
   -- ARBITER
   clear_op(next);
-  ahead := (pipe[1].valid & pipe[1].kind = OP_LOOKUP) | pipe[2].valid;
-  if out_valid & (blocked | (DONE_WAITS & ahead)) then
-    -- the walk result waits and no miss is taken
-  elsif out_valid then
+  if !blocked & out_valid then
     next.valid := true;
     next.kind := OP_DONE;
     next.walk := out_id;
@@ -397,7 +377,7 @@ begin
     next.marked := (WALKER_MARKS & walk[out_id].marked) | (TABLE_MARKS & table[out_id].marked) |
                    (MARK_PIPELINE & mark);
     if !WAITERS_AT_FILL then
-      next.ports := old_wait[out_id];
+      next.ports := table[out_id].wait;
     endif;
     clear_walk(out_id);
     out_valid := false;
@@ -431,11 +411,7 @@ begin
     assert !next.valid "arbitration during a stall";
   else
     pipe[3] := pipe[2];
-    if pipe[1].valid & pipe[1].kind = OP_DONE then
-      clear_op(pipe[2]);
-    else
-      pipe[2] := pipe[1];
-    endif;
+    pipe[2] := pipe[1];
     pipe[1] := next;
   endif;
 
@@ -617,7 +593,7 @@ cover "a lookup that read a stale entry is in the pipeline at the mark"
   endexists;
 
 cover "a marked walk result reaches the fill stage after the L1 compare"
-  pipe[1].valid & pipe[1].kind = OP_DONE & pipe[1].ghost = DEAD;
+  pipe[3].valid & pipe[3].kind = OP_DONE & pipe[3].ghost = DEAD;
 
 cover "a lookup merges into a marked walk after the fence is done"
   phase = FP_IDLE & pipe[3].valid & pipe[3].kind = OP_LOOKUP & !pipe[3].found & !pipe[3].marked &
@@ -626,9 +602,6 @@ cover "a lookup merges into a marked walk after the fence is done"
 cover "two ports wait on one walk"
   exists x: Walk do forall p: Port do table[x].valid & table[x].wait[p] endforall endexists;
 
-cover "a walk result waits for the lookups ahead of it"
-  out_valid & pipe[2].valid & pipe[2].kind = OP_LOOKUP;
-
-cover "a lookup merges in the cycle its walk result is taken"
-  out_valid & pipe[3].valid & pipe[3].kind = OP_LOOKUP & !pipe[3].found & !pipe[3].marked &
-  !pipe[1].valid & !pipe[2].valid & table[out_id].valid & table[out_id].page = pipe[3].page;
+cover "a lookup merges while the walk result is in the pipeline"
+  pipe[3].valid & pipe[3].kind = OP_LOOKUP & !pipe[3].found &
+  exists s: Stage do pipe[s].valid & pipe[s].kind = OP_DONE & pipe[s].page = pipe[3].page endexists;

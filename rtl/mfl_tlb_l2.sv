@@ -77,13 +77,6 @@ module mfl_tlb_l2
     tlb_entry_t           entry;
   } op_t;
 
-  typedef struct packed {
-    logic              valid;
-    logic              marked;
-    logic [PORT_W-1:0] port;
-    tlb_miss_t         miss;
-  } lookup_t;
-
   // Compared bits of a page number at a page size.
   function automatic logic [TLB_VPN_W-1:0] level_mask(logic [TLB_LEVEL_W-1:0] level);
     level_mask = '1;
@@ -163,9 +156,8 @@ module mfl_tlb_l2
   logic       [      SPLIT_W-1:0]           split_count_r;
   logic       [       PORT_W-1:0]           rr_r;
   op_t                                      s1_r;
-  lookup_t                                  s2_r;
-  lookup_t                                  s3_r;
-  tlb_entry_t                               s3_entry_r;
+  op_t                                      s2_r;
+  op_t                                      s3_r;
   logic       [         WAYS-1:0]           s1_ways_r;  // valid bits read with the set
   logic                                     s2_ram_hit_r;
   tlb_entry_t                               s2_ram_entry_r;
@@ -232,7 +224,7 @@ module mfl_tlb_l2
       .i_miss          (s3_r.miss),
       .o_miss_taken    (table_miss_taken),
       .i_release_valid (table_release),
-      .i_release_id    (s1_r.walk_id),
+      .i_release_id    (s3_r.walk_id),
       .o_release_ports (table_ports),
       .o_release_miss  (table_miss),
       .o_release_marked(table_marked),
@@ -249,15 +241,11 @@ module mfl_tlb_l2
   // ARBITER
   // A walk result of a 4 KiB page writes its way in the cycle after its
   // arbitration, so that cycle reads nothing. An invalidation holds the RAM
-  // from the apply until its last compare. A walk result fills in stage 1 and
-  // waits while a lookup is in stage 1 or 2, so that no lookup fills or
-  // merges into the table in the same cycle, and every lookup that read the
-  // set before the install has merged before the waiting ports are read.
+  // from the apply until its last compare.
   logic              s1_may_write;
   logic              inval_read;
   logic              arbiter_free;
   logic              grant_done;
-  logic              lookups_ahead;
   logic [ PORTS-1:0] grant_miss;
   logic [PORT_W-1:0] grant_port;
   logic              grant_any;
@@ -266,8 +254,7 @@ module mfl_tlb_l2
       s1_r.entry.level == '0;
   assign inval_read = inval_reading_r && !s1_may_write;
   assign arbiter_free = !s1_may_write && !inval_reading_r && !inval_compare_r && !i_fence_apply;
-  assign lookups_ahead = (s1_r.valid && !s1_r.done) || s2_r.valid;
-  assign grant_done = arbiter_free && i_done_valid && !lookups_ahead;
+  assign grant_done = arbiter_free && i_done_valid;
 
   always_comb begin
     grant_miss = '0;
@@ -436,34 +423,29 @@ module mfl_tlb_l2
       (!selected.s_perm.d || !selected.g_perm.d));
 
   // FILL STAGE
-  // A walk result fills from stage 1, a lookup from stage 3.
-  logic s1_done;
   logic s3_lookup;
+  logic s3_done;
 
-  assign s1_done = s1_r.valid && s1_r.done;
-  assign s3_lookup = s3_r.valid;
+  assign s3_lookup = s3_r.valid && !s3_r.done;
+  assign s3_done = s3_r.valid && s3_r.done;
   assign table_miss_valid = s3_lookup && !s3_r.marked && !s3_hit_r;
-  assign table_release = s1_done;
+  assign table_release = s3_done;
 
   always_comb begin
-    o_fill_valid = s1_done || (s3_lookup && (s3_r.marked || s3_hit_r || !table_miss_taken));
-    o_fill_ports = s1_done ? table_ports : s3_port_onehot;
-    o_fill_miss = s1_done ? table_miss : s3_r.miss;
-    o_fill_entry = s1_done ? s1_r.entry : s3_entry_r;
+    o_fill_valid = s3_done || (s3_lookup && (s3_r.marked || s3_hit_r || !table_miss_taken));
+    o_fill_ports = s3_done ? table_ports : s3_port_onehot;
+    o_fill_miss = s3_done ? table_miss : s3_r.miss;
+    o_fill_entry = s3_r.entry;
     o_fill_fault = '0;
     o_fill_fault.tag = o_fill_miss;
-    o_fill_fault.kind = s1_r.fault;
-    o_fill_fault.gpa = s1_r.gpa;
-    o_fill_fault.gpa_implicit = s1_r.gpa_implicit;
-    if (s1_done) begin
-      if (s1_r.marked || table_marked) begin
-        o_fill_kind = FILL_RETRY;
-      end else if (s1_r.fault != FAULT_NONE) begin
-        o_fill_kind = FILL_FAULT;
-      end else begin
-        o_fill_kind = FILL_INSTALL;
-      end
-    end else if (!s3_r.marked && s3_hit_r) begin
+    o_fill_fault.kind = s3_r.fault;
+    o_fill_fault.gpa = s3_r.gpa;
+    o_fill_fault.gpa_implicit = s3_r.gpa_implicit;
+    if (s3_r.marked || (s3_done && table_marked)) begin
+      o_fill_kind = FILL_RETRY;
+    end else if (s3_done && s3_r.fault != FAULT_NONE) begin
+      o_fill_kind = FILL_FAULT;
+    end else if (s3_done || s3_hit_r) begin
       o_fill_kind = FILL_INSTALL;
     end else begin
       o_fill_kind = FILL_RETRY;
@@ -480,7 +462,7 @@ module mfl_tlb_l2
       rr_r <= '0;
     end else begin
       s1_r.valid <= arbitrated.valid;
-      s2_r.valid <= s1_r.valid && !s1_r.done;
+      s2_r.valid <= s1_r.valid;
       s3_r.valid <= s2_r.valid;
       if (|grant_miss) begin
         rr_r <= grant_port == PORT_W'(PORTS - 1) ? '0 : grant_port + 1'b1;
@@ -500,20 +482,31 @@ module mfl_tlb_l2
     s1_r.entry <= arbitrated.entry;
     s1_ways_r <= valid_r[arbitrated_set];
 
+    s2_r.done <= s1_r.done;
     s2_r.marked <= s1_r.marked || i_fence_mark;
     s2_r.port <= s1_r.port;
+    s2_r.walk_id <= s1_r.walk_id;
     s2_r.miss <= s1_r.miss;
+    s2_r.fault <= s1_r.fault;
+    s2_r.gpa <= s1_r.gpa;
+    s2_r.gpa_implicit <= s1_r.gpa_implicit;
+    s2_r.entry <= s1_r.entry;
     s2_ram_hit_r <= !s1_r.done && ram_hit;
     s2_ram_entry_r <= ram_entry;
     s2_ram_way_r <= ram_way;
     s2_super_hit_r <= !s1_r.done && any_super_hit;
     s2_super_entry_r <= super_entry;
 
+    s3_r.done <= s2_r.done;
     s3_r.marked <= s2_r.marked || i_fence_mark;
     s3_r.port <= s2_r.port;
+    s3_r.walk_id <= s2_r.walk_id;
     s3_r.miss <= s2_r.miss;
-    s3_entry_r <= selected;
-    s3_hit_r <= found && !walks_again;
+    s3_r.fault <= s2_r.fault;
+    s3_r.gpa <= s2_r.gpa;
+    s3_r.gpa_implicit <= s2_r.gpa_implicit;
+    s3_r.entry <= s2_r.done ? s2_r.entry : selected;
+    s3_hit_r <= !s2_r.done && found && !walks_again;
   end
 
   assign o_idle = !s1_r.valid && !s2_r.valid && !s3_r.valid;
@@ -656,12 +649,10 @@ module mfl_tlb_l2
   logic             shadow_done_old;
   logic             installs;
   logic             fills_translation;
-  logic             shadow_fill;
 
   assign shadow_done_old = i_done_marked || shadow_old_r[i_done_id[INDEX_W-1:0]];
   assign installs = install_ram || install_super;
   assign fills_translation = o_fill_valid && o_fill_kind != FILL_RETRY;
-  assign shadow_fill = s1_done ? shadow_s1_r : shadow_s3_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -683,7 +674,7 @@ module mfl_tlb_l2
         end
       end
       shadow_s1_r <= grant_any && (i_fence_mark || (grant_done && shadow_done_old));
-      shadow_s2_r <= s1_r.valid && !s1_r.done && (shadow_s1_r || i_fence_mark);
+      shadow_s2_r <= s1_r.valid && (shadow_s1_r || i_fence_mark);
       shadow_s3_r <= s2_r.valid && (shadow_s2_r || i_fence_mark);
     end
   end
@@ -692,7 +683,7 @@ module mfl_tlb_l2
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       assert (!(installs && (shadow_s1_r || i_fence_mark)));
-      assert (!(fills_translation && shadow_fill));
+      assert (!(fills_translation && shadow_s3_r));
     end
   end
 `endif
@@ -703,7 +694,7 @@ module mfl_tlb_l2
       installs |-> !shadow_s1_r && !i_fence_mark);
 
   a_marked_never_fills :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fills_translation |-> !shadow_fill);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fills_translation |-> !shadow_s3_r);
 
   a_one_miss_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant_miss));
@@ -722,9 +713,6 @@ module mfl_tlb_l2
   a_apply_when_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fence_apply |-> !inval_reading_r && !inval_compare_r && i_fence_stop);
-
-  a_one_fill_a_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s1_done && s3_lookup));
 
   a_fill_has_ports :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_valid |-> o_fill_ports != '0);

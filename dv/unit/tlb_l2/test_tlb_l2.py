@@ -23,6 +23,7 @@ CLOCK_NS = 10
 ASIDS = [1, 2]
 SUPER_REGIONS = [0x4000, 0x4001]  # 2 MiB regions; the second is split into 4 KiB pieces
 L2_HIT_FILL_LIMIT = 4  # fill cycles after the miss; the refill pulse follows one cycle later
+WALK_FILL_CYCLES = 3  # from the L2 taking a walk result to its fill
 
 
 def page_pool():
@@ -315,7 +316,7 @@ async def fill_for(bench, port, vpn, asid, limit=200):
 async def l2_hit_latency(dut):
     """A miss that hits the L2 is filled three cycles after it is offered, so the refill pulse
     comes four cycles after the L1's miss answer. The limit is the fifth cycle. A walk result is
-    filled in the cycle after the L2 takes it."""
+    filled three cycles after the L2 takes it."""
     bench = await start(dut, 3)
     bench.traffic = False
     bench.fences_on = False
@@ -324,7 +325,7 @@ async def l2_hit_latency(dut):
         installs = bench.stats["install"]
         await fill_for(bench, 0, vpn, 1)
         assert bench.stats["install"] == installs + 1, "the walk did not install"
-        assert bench.last_fill == bench.done_taken + 1, (
+        assert bench.last_fill == bench.done_taken + WALK_FILL_CYCLES, (
             f"walk result taken in cycle {bench.done_taken}, filled in {bench.last_fill}")
         for port in range(1, PORTS):
             cycles = await fill_for(bench, port, vpn, 1)
