@@ -694,7 +694,7 @@ and answered after it, a result with ``i_done_marked``, and any op in the
 pipeline or arbitrated in a mark cycle. The property is that no install into
 the RAM or the CAM is made for such a result or in a mark cycle, and that no
 fill other than ``FILL_RETRY`` leaves for such an op. It is proved by bounded
-model checking to a depth of 40 cycles from reset (about four minutes), not
+model checking to a depth of 40 cycles from reset (two to five minutes), not
 by induction. The same two properties are concurrent assertions in the L2
 (``a_marked_never_installs``, ``a_marked_never_fills``) and run in every
 simulation.
