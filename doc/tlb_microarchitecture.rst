@@ -762,10 +762,11 @@ steps are finished and the ring stop has reported the return of the
 broadcast's SYNC. Until then the sequencer is free for remote INVALs, which
 it must take, because the other nodes' SYNCs wait for them.
 
-A local fence takes two cycles to reach the apply when the L2 is idle, plus
-the L2's invalidation (the sweep of 256 sets in the large build). The
-top-level test ``broadcast_fence_latency`` and the local fence tests measure
-the targets. We have not measured them at the unit level.
+A local fence takes three cycles to reach the apply when the L2 is idle,
+plus the L2's invalidation (the sweep of 256 sets in the large build). The
+top-level tests ``local_fence_latency`` and ``broadcast_fence_latency``
+(``make test``) measure the two targets. There is no unit testbench of the
+shootdown.
 
 Ring stop
 ~~~~~~~~~
@@ -884,9 +885,18 @@ joined in a ring under free broadcasts, node resets of any length and INVAL
 work (application and drain) that ends one to two cycles after it is taken.
 The property is that a broadcast's SYNC comes back to its origin within
 NODES x (2 x NODES + 2) + (NODES - 1)\ :sup:`2` x 3 = 36 cycles of the ring
-stop taking it. The same property is a concurrent assertion of the harness
-and runs in Verilator on three seeds of 200,000 cycles with node resets of
-up to 200 cycles.
+stop taking it, and that no SYNC comes back to a node without a broadcast
+out.
+
+The property is not proved yet. The ``prove`` task (``abc pdr``) reaches
+its 900-second limit undecided, so ``make formal`` reports it as failed. A
+run with node resets left out was also undecided after 900 seconds, and
+bounded runs (``abc bmc3`` and ``smtbmc``) reached about 20 steps in two
+minutes, short of the 40 that the bound needs. The ``cover`` task reaches a SYNC that comes back after more than
+six cycles for every node. The same property is a concurrent assertion of
+the harness (``a_sync_bound``), which ``make formal`` also runs in Verilator
+on three seeds of 200,000 cycles with node resets of up to 200 cycles, about
+41,800 returns a run, with no failure.
 
 Assertions
 ~~~~~~~~~~

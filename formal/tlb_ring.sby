@@ -1,11 +1,8 @@
 [tasks]
-bmc
 prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 60
 prove: mode prove
 cover: mode cover
 cover: depth 40
@@ -13,7 +10,6 @@ multiclock off
 timeout 900
 
 [engines]
-bmc: smtbmc bitwuzla
 prove: abc pdr
 cover: smtbmc bitwuzla
 
