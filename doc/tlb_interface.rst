@@ -342,8 +342,8 @@ The walker keeps up to four walks in flight in the large build and two in
 the small, and each walk has at most one PTE read outstanding. The tag of a
 read names the walk, so the tags in use are 0 to 3 (0 and 1 in the small
 build). A walk's next read leaves at most three cycles after the response
-to its previous one, whatever the other walks do, as long as
-``i_pte_req_ready`` is high. Reads of different walks leave in the order in
+to its previous one, as long as ``i_pte_req_ready`` is high and no other
+walk is ready for the step pipeline in the same cycles. Reads of different walks leave in the order in
 which their walks reach the check stage, not in the order of their
 responses.
 
@@ -430,8 +430,8 @@ the next.
   again.
 * Misses of several ports on one page, regime, ASID and VMID. One walk is
   made, and its fill goes to every waiting port, with the miss of the port
-  that started it. A miss that looks up the L2 before the walk's result is
-  installed is answered by that fill, and one after it hits.
+  that started it. A miss that arrives while the walk's result is already in
+  the L2 is still answered by that fill.
 * A miss that finds every walk in use. It is answered ``FILL_RETRY`` and
   tries again after the pulse, so L2 hits are still served.
 * A store that hits an L2 entry with D clear in either stage, or an access

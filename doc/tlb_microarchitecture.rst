@@ -324,30 +324,35 @@ A walk step takes two stages.
    G-stage TLB, so the first G-stage PTE read leaves this stage at once.
 #. Check. The PMP check of a PTE address is an S-mode read. A PTE read goes
    to the request queue, which has one entry per context and therefore never
-   fills, so this stage never stalls. A final step checks the final page's
-   PMP result for the access (with M-mode rules in the M regime) and builds
+   fills, so this stage never stalls. A final step (M-mode and Bare, and a
+   final address translated by a G-stage TLB hit) checks the final page's
+   PMP result for the access, with M-mode rules in the M regime, and builds
    the entry.
 
 A response is decoded in the cycle it arrives, and the context is READY in
-the next cycle. A G-stage hit that would deny the access is walked again
-instead of faulting, so every fault comes from a PTE read made by this walk
-and a D bit that software set is seen without a fence.
+the next cycle. A leaf that ends the walk (an S or VS leaf without a G
+stage, or the G-stage leaf of the final address) is instead checked against
+PMP and built into the entry in the response cycle by a second PMP check and
+split check, and the result is shown in the next cycle. A G-stage hit that
+would deny the access is walked again instead of faulting, so every fault
+comes from a PTE read made by this walk and a D bit that software set is
+seen without a fence.
 
 =============================================  =========
 Step                                           Cycles
 =============================================  =========
 Walk accepted to its first PTE request         3
 PTE response to the walk's next PTE request    3
-Last PTE response to ``o_done_valid``          3
+Last PTE response to ``o_done_valid``          1
 =============================================  =========
 
 ``make test`` runs the walker testbench, which measures these figures with a
 memory of fixed latency 20 and no backpressure. A cold native Sv48 walk
-reads 4 PTEs in 95 cycles, and a cold Sv48 walk over Sv48x4 with 4 KiB
-G-stage pages reads 24 PTEs in 555 cycles. The largest gap from a response
+reads 4 PTEs in 93 cycles, and a cold Sv48 walk over Sv48x4 with 4 KiB
+G-stage pages reads 24 PTEs in 553 cycles. The largest gap from a response
 to the next request is 3 cycles in both, which meets the three cycles per
 PTE read of the targets. Counting the start and the result as well, the
-walks take 3.75 and 3.12 cycles per read beyond the latency.
+walks take 3.25 and 3.04 cycles per read beyond the latency.
 
 PTE checks
 ~~~~~~~~~~
@@ -500,8 +505,7 @@ A      Arbitrate    Pick a walk result, else a miss by round robin over the
                     ports. Drive the RAM address of the op's set and take
                     that set's valid bits.
 1      Read         RAM rows arrive. Compare every way and every CAM entry.
-                    A walk result is installed here and fills the L1s,
-                    and leaves the pipeline.
+                    A walk result of a 4 KiB page writes its way here.
 2      Select       Take the RAM hit over a CAM hit, put the request's page
                     bits into a superpage's PPN, apply the store rule.
 3      Fill         Drive the fill bus, or merge the miss into the table.
@@ -510,18 +514,21 @@ A      Arbitrate    Pick a walk result, else a miss by round robin over the
 A miss offered in cycle t is filled in t+3 when it hits, and the top pulses
 the refill in t+4. The L1 offers its miss in the cycle of its miss answer,
 so the pulse comes by the fifth cycle (measured as four by ``make test``,
-``dv/unit/tlb_l2``, on every port of both builds). A walk result taken in
-cycle t is filled in t+1 and pulses in t+2, so that a walk can pulse within
-three cycles of its last PTE response if the walker offers its result in the
-cycle after that response.
+``dv/unit/tlb_l2``, on every port of both builds).
+
+A walk result taken in cycle t fills in t+3 and pulses in t+4, so the L2
+alone takes four of the three cycles that the plan allows from a walk's last
+PTE response to its pulse. We tried a fill from stage 1 for walk results,
+which must hold the result while a lookup is in stage 1 or 2. It cost lookup
+throughput in one run of each (2,147 fills against 2,591 in 4,000 cycles of
+the unit bench without fences, and 14 against 24 fences done in the top-level
+``fences_race_lookups_fills_and_walks`` test), so it was not kept. This is a
+known issue.
 
 The arbiter takes nothing in these cycles:
 
 * The cycle after it took a walk result of a 4 KiB page that is not marked,
   because that result writes the RAM in stage 1.
-* While a walk result waits and a lookup is in stage 1 or 2 (at most two
-  cycles). The walk result would otherwise fill in the same cycle as that
-  lookup, or read its waiting ports before the lookup merges.
 * While ``i_fence_stop`` is high, misses only. Walk results still enter.
 * From ``i_fence_apply`` until the last compare of an invalidation.
 
@@ -544,10 +551,10 @@ one. Otherwise the first invalid way is taken, else the PLRU way. The CAM
 takes its first invalid entry, else a rotating pointer. A RAM hit in stage 2
 and an install update the set's PLRU.
 
-Because the arbiter reads nothing in the install cycle and takes a walk
-result only with no lookup in stages 1 and 2, a lookup either reads the set
-before the install and has merged into the walk's entry before the result
-reads its waiting ports, or reads it after the install and hits.
+Because the arbiter reads nothing in the install cycle, a lookup either reads
+the set before the install and then finds the walk still in the table (the
+table entry is released only in stage 3 of the walk result), or reads it
+after the install and hits.
 
 Miss table
 ~~~~~~~~~~
@@ -556,7 +563,7 @@ A lookup that misses in stage 3 merges into the entry of the same page,
 regime, ASID and VMID, whatever its access, or takes a free entry, which
 starts a walk with its own miss. Misses are merged on that key because the
 L1 releases its misses on it. A walk result reads the waiting ports in its
-stage 1 and frees the entry, and the fill goes to every waiting port with
+stage 3 and frees the entry, and the fill goes to every waiting port with
 the walk's miss. A lookup that finds the table full is answered
 ``FILL_RETRY``, so hits are still served while every walk is in use. Walk
 requests go out lowest entry first, and the walk id is the entry number.
@@ -641,9 +648,9 @@ was read, dead once that fence's L1 compare has run. The model checks:
   end is still a hang)
 * one valid way per page, one walk per page, and no deadlock
 
-``make model`` runs it (405,222 states, under a minute) and the same model
-with a walk table of one entry, where a miss finds the table full (208,042
-states). It leaves out the superpage CAM, stores and the D rule, faults of
+``make model`` runs it (704,486 states, 20 to 60 s on two threads) and the
+same model with a walk table of one entry, where a miss finds the table full
+(334,882 states). It leaves out the superpage CAM, stores and the D rule, faults of
 different accesses, a sweep over more than one set, split entries, several
 outstanding misses per port and the fill-bus ports beyond two.
 
@@ -660,10 +667,8 @@ Both the walker's and the table's marks          A walk that read its PTE before
                                                  installs after the compare.
 Both the wait for idle and the pipeline marks    A lookup that read the L2 before the fence
                                                  fills an L1 after an early compare.
-Waiting ports read in the fill stage             A lookup merges in the cycle the walk result
-                                                 is arbitrated and its port is never filled.
-A walk result waits for lookups in stages 1, 2   A walk result and a lookup fill in the same
-                                                 cycle.
+Waiting ports read in stage 3                    A lookup merges after the walk result was
+                                                 arbitrated and its port is never filled.
 A full table answers RETRY (stalling instead)    Stage 3 waits for a free entry, the walk
                                                  results behind it wait for the arbiter, and
                                                  the misses never get their fills.
@@ -689,7 +694,7 @@ and answered after it, a result with ``i_done_marked``, and any op in the
 pipeline or arbitrated in a mark cycle. The property is that no install into
 the RAM or the CAM is made for such a result or in a mark cycle, and that no
 fill other than ``FILL_RETRY`` leaves for such an op. It is proved by bounded
-model checking to a depth of 40 cycles from reset (about four minutes), not
+model checking to a depth of 40 cycles from reset (two to five minutes), not
 by induction. The same two properties are concurrent assertions in the L2
 (``a_marked_never_installs``, ``a_marked_never_fills``) and run in every
 simulation.
@@ -757,10 +762,11 @@ steps are finished and the ring stop has reported the return of the
 broadcast's SYNC. Until then the sequencer is free for remote INVALs, which
 it must take, because the other nodes' SYNCs wait for them.
 
-A local fence takes two cycles to reach the apply when the L2 is idle, plus
-the L2's invalidation (the sweep of 256 sets in the large build). The
-top-level test ``broadcast_fence_latency`` and the local fence tests measure
-the targets. We have not measured them at the unit level.
+A local fence takes three cycles to reach the apply when the L2 is idle,
+plus the L2's invalidation (the sweep of 256 sets in the large build). The
+top-level tests ``local_fence_latency`` and ``broadcast_fence_latency``
+(``make test``) measure the two targets. There is no unit testbench of the
+shootdown.
 
 Ring stop
 ~~~~~~~~~
@@ -879,9 +885,18 @@ joined in a ring under free broadcasts, node resets of any length and INVAL
 work (application and drain) that ends one to two cycles after it is taken.
 The property is that a broadcast's SYNC comes back to its origin within
 NODES x (2 x NODES + 2) + (NODES - 1)\ :sup:`2` x 3 = 36 cycles of the ring
-stop taking it. The same property is a concurrent assertion of the harness
-and runs in Verilator on three seeds of 200,000 cycles with node resets of
-up to 200 cycles.
+stop taking it, and that no SYNC comes back to a node without a broadcast
+out.
+
+The property is not proved yet. The ``prove`` task (``abc pdr``) reaches
+its 900-second limit undecided, so ``make formal`` reports it as failed. A
+run with node resets left out was also undecided after 900 seconds, and
+bounded runs (``abc bmc3`` and ``smtbmc``) reached about 20 steps in two
+minutes, short of the 40 that the bound needs. The ``cover`` task reaches a SYNC that comes back after more than
+six cycles for every node. The same property is a concurrent assertion of
+the harness (``a_sync_bound``), which ``make formal`` also runs in Verilator
+on three seeds of 200,000 cycles with node resets of up to 200 cycles, about
+41,800 returns a run, with no failure.
 
 Assertions
 ~~~~~~~~~~
