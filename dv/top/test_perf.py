@@ -2,6 +2,7 @@ import os
 import random
 import sys
 import time
+from dataclasses import replace
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -11,6 +12,7 @@ import cocotb  # noqa: E402
 from env import MemOp  # noqa: E402
 from env.config import LINE_BYTES, LOAD, PAGE_BYTES, STA, STD  # noqa: E402
 from env.core import SQ_KINDS  # noqa: E402
+from env.model import overlap  # noqa: E402
 from env.streams import static_pair_loop  # noqa: E402
 from scripted import EAGER, scripted_env  # noqa: E402
 
@@ -67,7 +69,11 @@ class FullWidth:
 
 
 def make(dut, seed, knobs=None, full_width=False):
+    """With `full_width` the stub sends and retires four micro-ops a cycle and splits every store
+    whose STA falls in lane 3, as rename may."""
     knobs = (knobs or EAGER).but()
+    if full_width:
+        knobs.store_split_rate = 1.0
     env, core, recorder = scripted_env(dut, BUILD, seed, knobs, log=dut._log)
     if full_width:
         core.rng = FullWidth(core.rng, (knobs.alloc_width, knobs.retire_width))
@@ -221,7 +227,9 @@ async def throughput_aliasing_stream(dut):
     """Loads and stores a cycle on a 10,000-op L1-hit stream with 20% aliasing pairs, and replays per load.
 
     The core stub allocates and retires four micro-ops a cycle and issues
-    each micro-op in the cycle after its allocation.
+    each micro-op in the cycle after its allocation. The measured run splits
+    a store whose STA falls in lane 3 across two groups, and the same
+    stream is run again with every store in one group, reported only.
     """
     rng = random.Random(33)
     env, core, recorder = make(dut, 33, full_width=True)
@@ -247,6 +255,19 @@ async def throughput_aliasing_stream(dut):
            f"{cycles} cycles), {replays:.3f} replay passes per load, {flushes} ordering flushes "
            f"(targets {LOADS_PER_CYCLE[BUILD]} loads" +
            (f", {STORES_PER_CYCLE[BUILD]} stores)" if BUILD in STORES_PER_CYCLE else ")"))
+
+    # The same stream with every store in one group. Its loads have PCs of
+    # their own, so that the predictor starts from the same state.
+    unsplit = [replace(op, pc=op.pc + 0x10_0000) for op in ops]
+    env.knobs.store_split_rate = 0.0
+    flushes_before = env.counters.order_flushes
+    start = env.cycle
+    await env.run(unsplit)
+    cycles = env.cycle - start
+    env.knobs.store_split_rate = 1.0
+    figure(dut, "throughput_aliasing_stream",
+           f"without split stores {loads / cycles:.3f} loads and {stores / cycles:.3f} stores a cycle, "
+           f"{env.counters.order_flushes - flushes_before} ordering flushes")
 
     # The same run without aliasing shows what the core stub and the pipes can carry
     ops = aliasing_stream(rng, 10_000, load_lines, store_lines, alias_rate=0.0)
@@ -356,6 +377,50 @@ async def oldest_load_latency(dut):
     check_target(worst[0] <= bound, f"oldest load took {worst[0]} cycles")
 
 
+# STORES TO LINES NOT IN THE L1
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms")
+async def store_miss_stream(dut):
+    """Stores a cycle on streams of doubleword stores to lines that are not in the L1.
+
+    One stream writes one doubleword of each of 400 lines, the other eight
+    doublewords of each of 64 lines in address order, as a memset would.
+    The core stub allocates four micro-ops a cycle, splits stores across
+    groups as rename may and issues each micro-op in the cycle after its
+    allocation, with L2 latency 30. The count runs from the first
+    allocation to the last retire, and the figure also gives the cycles
+    until every store has left the SQ. The requirements give no target for
+    stores that miss, so the figure is only reported. Every store must
+    reach memory with the model's value.
+    """
+    latency = 30
+    env, core, recorder = make(dut, 39, EAGER.but(l2_latency=(latency, latency)), full_width=True)
+    await env.start()
+    rng = random.Random(39)
+    shapes = (
+        ("one doubleword a line", [line + 8 * rng.randrange(8) for tag in range(8, 15)
+                                   for line in region(0, 64, tag)][:400]),
+        ("eight doublewords a line", [line + 8 * k for line in region(0, 64, 20) for k in range(8)]),
+    )
+    for name, addresses in shapes:
+        await env.reset()
+        ops = [MemOp("store", address, 3, data=rng.getrandbits(64)) for address in addresses]
+        core.clear_script()
+        recorder.forget(env.cycle)
+        start = env.cycle
+        results = await env.run(ops)
+        cycles = env.cycle - start
+        while recorder.obs[env.cycle - 1].sq_free != env.cfg.sq_entries:
+            await env.idle(1)
+        drained = env.cycle - 1
+        assert all(result.done and result.cause is None for result in results)
+        reads = sum(1 for c, opcode, _ in recorder.requests(start))
+        figure(dut, "store_miss_stream", f"{name}: {len(ops) / cycles:.3f} stores a cycle ({len(ops)} stores, "
+                                         f"{cycles} cycles to the last retire, {drained - start} until the SQ is "
+                                         f"empty), {reads} requests on A, L2 latency {latency} (no target)")
+        await env.check_memory()
+
+
 # LOOP WITH STATIC ALIASING PAIRS
 
 class StreamProfile:
@@ -365,6 +430,11 @@ class StreamProfile:
     put down to what stopped the group. Both free counts at zero while the
     LQ has unused entries is taken as predictor training, the same rule as
     the environment's own counter.
+
+    Each ordering flush is timed from the issue of the store that it names
+    (the older overlapping store whose STA completed last before the
+    request) to the request, to the flush and to the cycle in which rename
+    has sent again every micro-op that the flush removed.
     """
 
     REASONS = ("training", "LQ full", "SQ full", "store split", "ROB window")
@@ -372,13 +442,19 @@ class StreamProfile:
     def __init__(self, env):
         self.env = env
         self.core = env.core
+        self.sb = env.sb
         self.counts = dict.fromkeys(self.REASONS, 0)
         self.longest_training = 0
         self.flushed = []         # op index of each ordering flush's load
+        self.costs = []           # (STA issue, request, flush, refilled, micro-ops removed) per ordering flush
         self._run = 0
+        self._request = None      # (load, cycle) of the pending ordering-flush request
+        self._refill = None       # [slot to reach, STA issue, request, flush, removed]
 
     def __enter__(self):
-        build_group, flush = self.core._build_group, self.core._flush
+        core = self.core
+        build_group, flush, commit = core._build_group, core._flush, core.commit
+        order_request = self.sb._order_request
 
         def counted_group(c, obs, flushing):
             group = build_group(c, obs, flushing)
@@ -388,15 +464,47 @@ class StreamProfile:
         def counted_flush(c, seq, reason, subject):
             if reason == "order":
                 self.flushed.append(subject.index)
+                self._flush_started(c, seq, subject)
             flush(c, seq, reason, subject)
 
-        self.core._build_group = counted_group
-        self.core._flush = counted_flush
+        def timed_commit(c, post):
+            commit(c, post)
+            pending = self._refill
+            if pending is not None and core.ptr >= pending[0]:
+                self.costs.append((pending[1], pending[2], pending[3], c, pending[4]))
+                self._refill = None
+
+        def timed_request(c, obs, core_):
+            order_request(c, obs, core_)
+            if core_.order is not None and (self._request is None or self._request[0] is not core_.order):
+                self._request = (core_.order, c)
+
+        core._build_group = counted_group
+        core._flush = counted_flush
+        core.commit = timed_commit
+        self.sb._order_request = timed_request
         return self
 
     def __exit__(self, *exc):
         del self.core._build_group
         del self.core._flush
+        del self.core.commit
+        del self.sb._order_request
+
+    def _flush_started(self, c, seq, load):
+        core = self.core
+        request = self._request[1] if self._request is not None and self._request[0] is load else c
+        stores = [s for s in core.stores
+                  if load.expect.pa is not None and s.seq < load.seq and s.removed is None and s.cmpl is not None and s.expect.cause is None
+                  and load.data <= s.cmpl <= request
+                  and overlap(s.expect.pa, s.op.size, load.expect.pa, load.op.size)]
+        sta_issue = max(stores, key=lambda s: s.cmpl).issue if stores else None
+        removed = sum(1 for uop in core.rob if uop.seq >= seq)
+        # A flush before the window has refilled ends the count of the one before
+        if self._refill is not None:
+            pending = self._refill
+            self.costs.append((pending[1], pending[2], pending[3], c, pending[4]))
+        self._refill = [core.ptr, sta_issue, request, c, removed]
 
     def _count(self, obs, group):
         core = self.core
@@ -427,6 +535,23 @@ class StreamProfile:
         return (f"{blocked} allocation-stall cycles ({parts}; longest training run {self.longest_training}), "
                 f"{self.counts['store split']} cycles with a store held for the next group, "
                 f"{self.counts['ROB window']} at the ROB window")
+
+    def flush_text(self):
+        """Ordering-flush cost in cycles, summed over the flushes of the program."""
+        timed = [cost for cost in self.costs if cost[0] is not None]
+        if not self.costs:
+            return "no ordering flush"
+        lsu = sum(request - issue for issue, request, _, _, _ in timed)
+        rob = sum(flush - request for _, request, flush, _, _ in self.costs)
+        refill = sum(refilled - flush for _, _, flush, refilled, _ in self.costs)
+        whole = sum(refilled - issue for issue, _, _, refilled, _ in timed)
+        removed = sum(cost[4] for cost in self.costs)
+        worst_lsu = max((request - issue for issue, request, _, _, _ in timed), default=0)
+        return (f"{len(self.costs)} ordering flushes ({len(timed)} named a store) cost {whole} cycles from the "
+                f"store's STA issue to the refilled window: STA issue to flush request {lsu} (the LSU's share, "
+                f"at most {worst_lsu} a flush), request to flush {rob}, flush to the last removed micro-op sent "
+                f"again {refill}; {removed} micro-ops removed and sent again, {removed / 4:.0f} allocation cycles "
+                f"at four a cycle")
 
 
 def replay_split(ops, results, window):
@@ -459,6 +584,52 @@ LOOP_BODIES = (64, 256, 1024)
 LOOP_SEEDS = (36, 37, 38)
 
 
+async def loop_run(dut, env, recorder, name, seed, ops, body, label):
+    """One run of the loop from a reset, with the figures it prints. Returns loads and stores a cycle."""
+    core = env.core
+    clock = time.monotonic()
+    load_lines = region(0, 64, 3)
+    store_lines = region(0, 64, 4)
+    await env.reset()
+    await warm(env, load_lines + store_lines)
+    loads = sum(op.is_load for op in ops)
+    stores = len(ops) - loads
+
+    core.clear_script()
+    recorder.forget(env.cycle)
+    before = env.counters.as_dict()
+    start = env.cycle
+    with StreamProfile(env) as profile:
+        results = await env.run(ops)
+    cycles = env.cycle - start
+    wrong = [k for k, result in enumerate(results) if result.op.is_load and result.value != result.expect.value]
+    assert not wrong, f"seed {seed} {label}: loads {wrong[:8]} returned other values than the model's"
+
+    load_rate, store_rate = loads / cycles, stores / cycles
+    counters = env.counters
+    flushes = counters.order_flushes - before["order_flushes"]
+    replays = (counters.replays - before["replays"]) / loads
+    held = (counters.held_load_cycles - before["held_load_cycles"]) / loads
+    first_pass = sum(index < body for index in profile.flushed)
+    repeats = len(profile.flushed) - len({ops[index].pc for index in profile.flushed})
+    first_flush = min(profile.flushed, default=len(ops))
+    carried = sum(result.held > 0 for result in results[:first_flush] if result.op.is_load)
+
+    where = f"seed {seed} {label}"
+    figure(dut, name, f"{where}: {load_rate:.3f} loads and {store_rate:.3f} stores a cycle ({loads} "
+                      f"loads, {stores} stores, {cycles} cycles), {flushes} ordering flushes "
+                      f"({first_pass} in the first iteration, {repeats} of a load PC flushed before), "
+                      f"{replays:.3f} replay passes per load, "
+                      f"{held:.3f} held cycles per load")
+    figure(dut, name, f"{where}: {profile.stall_text()}")
+    figure(dut, name, f"{where}: {profile.flush_text()}")
+    figure(dut, name, f"{where}: replay passes per load, {replay_split(ops, results, env.cfg.sq_entries)}")
+    figure(dut, name, f"{where}: {stall_shares(env, recorder, start)}")
+    figure(dut, name, f"{where}: {carried} loads held before the first ordering flush, "
+                      f"{time.monotonic() - clock:.1f} s wall time")
+    return load_rate, store_rate
+
+
 async def loop_static_pairs(dut, body):
     """Loads and stores a cycle on 10,000 ops of a loop whose aliasing pairs are fixed by PC, three seeds.
 
@@ -466,6 +637,12 @@ async def loop_static_pairs(dut, body):
     The core stub allocates and retires four micro-ops a cycle and issues
     each in the cycle after its allocation. The count starts at the first
     op, so the predictor's training is part of every run.
+
+    Rename packs groups as the interface allows, so a store whose STA falls
+    in lane 3 sends its STD at the start of the next group. That run is
+    measured against the target. A second run of each seed keeps every
+    store in one group, which leaves lane 3 empty in front of such a store,
+    and is reported only.
     """
     name = f"throughput_loop_static_pairs_{body}"
     env, core, recorder = make(dut, body, full_width=True)
@@ -475,48 +652,18 @@ async def loop_static_pairs(dut, body):
     missed = []
     started = time.monotonic()
     for run, seed in enumerate(LOOP_SEEDS):
-        clock = time.monotonic()
-        if run:
-            await env.reset()
-        await warm(env, load_lines + store_lines)
-
         # Each run has PCs of its own, with another SSIT index order, so
         # training that a reset may leave behind cannot match its pairs.
-        pc_base = 0x100_0000 + 0x2_5000 * (len(LOOP_SEEDS) * LOOP_BODIES.index(body) + run)
-        ops = static_pair_loop(random.Random(seed), 10_000, body, load_lines, store_lines, pc_base=pc_base)
-        loads = sum(op.is_load for op in ops)
-        stores = len(ops) - loads
-
-        core.clear_script()
-        recorder.forget(env.cycle)
-        before = env.counters.as_dict()
-        start = env.cycle
-        with StreamProfile(env) as profile:
-            results = await env.run(ops)
-        cycles = env.cycle - start
-        wrong = [k for k, result in enumerate(results) if result.op.is_load and result.value != result.expect.value]
-        assert not wrong, f"seed {seed}: loads {wrong[:8]} returned other values than the model's"
-
-        load_rate, store_rate = loads / cycles, stores / cycles
-        counters = env.counters
-        flushes = counters.order_flushes - before["order_flushes"]
-        replays = (counters.replays - before["replays"]) / loads
-        held = (counters.held_load_cycles - before["held_load_cycles"]) / loads
-        first_pass = sum(index < body for index in profile.flushed)
-        repeats = len(profile.flushed) - len({ops[index].pc for index in profile.flushed})
-        first_flush = min(profile.flushed, default=len(ops))
-        carried = sum(result.held > 0 for result in results[:first_flush] if result.op.is_load)
-
-        figure(dut, name, f"seed {seed}: {load_rate:.3f} loads and {store_rate:.3f} stores a cycle ({loads} "
-                          f"loads, {stores} stores, {cycles} cycles), {flushes} ordering flushes "
-                          f"({first_pass} in the first iteration, {repeats} of a load PC flushed before), "
-                          f"{replays:.3f} replay passes per load, "
-                          f"{held:.3f} held cycles per load")
-        figure(dut, name, f"seed {seed}: {profile.stall_text()}")
-        figure(dut, name, f"seed {seed}: replay passes per load, {replay_split(ops, results, env.cfg.sq_entries)}")
-        figure(dut, name, f"seed {seed}: {stall_shares(env, recorder, start)}")
-        figure(dut, name, f"seed {seed}: {carried} loads held before the first ordering flush, "
-                          f"{time.monotonic() - clock:.1f} s wall time")
+        measured = {}
+        for split, base in ((True, 0x100_0000), (False, 0x200_0000)):
+            pc_base = base + 0x2_5000 * (len(LOOP_SEEDS) * LOOP_BODIES.index(body) + run)
+            ops = static_pair_loop(random.Random(seed), 10_000, body, load_lines, store_lines, pc_base=pc_base)
+            env.knobs.store_split_rate = 1.0 if split else 0.0
+            label = "with stores split across groups" if split else "without split stores"
+            measured[split] = await loop_run(dut, env, recorder, name, seed, ops, body, label)
+        load_rate, store_rate = measured[True]
+        figure(dut, name, f"seed {seed}: {load_rate:.3f} loads and {store_rate:.3f} stores a cycle with split "
+                          f"stores, {measured[False][0]:.3f} and {measured[False][1]:.3f} without")
 
         short = []
         if load_rate < LOADS_PER_CYCLE[BUILD]:
@@ -528,7 +675,7 @@ async def loop_static_pairs(dut, body):
 
     targets = f"{LOADS_PER_CYCLE[BUILD]} loads" + (
         f" and {STORES_PER_CYCLE[BUILD]} stores" if BUILD in STORES_PER_CYCLE else "")
-    figure(dut, name, f"{len(missed)} of {len(LOOP_SEEDS)} runs below {targets} a cycle, "
+    figure(dut, name, f"{len(missed)} of {len(LOOP_SEEDS)} runs with split stores below {targets} a cycle, "
                       f"{time.monotonic() - started:.1f} s wall time")
     check_target(not missed, "; ".join(missed))
 

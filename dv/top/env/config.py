@@ -61,10 +61,14 @@ CAUSE_STORE_MISALIGNED = 6
 CAUSE_STORE_ACCESS = 7
 CAUSE_LOAD_PAGE = 13
 CAUSE_STORE_PAGE = 15
+CAUSE_LOAD_GUEST_PAGE = 21
+CAUSE_STORE_GUEST_PAGE = 23
 
 LINE_BYTES = 64
 PAGE_BYTES = 4096
 PA_W = 56
+GPA_W = 50
+HTVAL_W = 48
 MASK64 = (1 << 64) - 1
 
 
@@ -82,6 +86,7 @@ class Knobs:
     rob_window: int = 240             # live ROB ids, at most (the ROB holds 256)
     rob_gap: tuple = (0, 1)           # unused ROB ids before each op (other micro-ops)
     alloc_in_flush_rate: float = 0.5  # a group is also sent in a flush cycle, and dropped
+    store_split_rate: float = 0.5     # a full group ends with an STA whose STD starts the next group
 
     # Issue
     issue_rate: float = 0.9           # a port with a candidate issues, per port and cycle
@@ -105,6 +110,7 @@ class Knobs:
     tlb_walk: tuple = (3, 20)         # miss answer to refill pulse
     tlb_protect: int = 24             # cycles a refilled page stays installed
     tlb_spurious_refill_rate: float = 0.0
+    tlb_fault_bits: str = "ranked"    # "ranked": one fault bit; "all": every fault of the page, which the LSU ranks
 
     # L2
     l2_latency: tuple = (8, 30)       # request taken to first D beat

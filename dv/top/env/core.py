@@ -140,6 +140,7 @@ class Counters:
         self.atomics_completed = 0
         self.sc_failures = 0
         self.interrupts = 0
+        self.htval_checks = 0
 
     def as_dict(self):
         return dict(vars(self))
@@ -349,7 +350,12 @@ class CoreStub:
         seq = self.next_seq
         oldest = self.oldest_seq
         group = []
-        while len(group) < width or (group and group[-1][2] in DATA_KINDS and len(group) < 4):
+        split = None
+        while True:
+            if len(group) >= width and group[-1][2] in DATA_KINDS and split is None:
+                split = self._split_store()
+            if len(group) >= width and (group[-1][2] not in DATA_KINDS or split or len(group) >= 4):
+                break
             slot = self._next_slot(len(group))
             if slot is None:
                 break
@@ -369,11 +375,17 @@ class CoreStub:
                 sq_budget -= 1
             group.append((wrong, index, kind, seq + gap))
             seq += gap + 1
-        # A micro-op and its STD go in one group, so that no flush point can
-        # fall between them.
-        if group and group[-1][2] in DATA_KINDS:
+        # The interface lets a store's STD start the next group. Without a
+        # split the store waits for the next group whole.
+        if group and group[-1][2] in DATA_KINDS and not split:
             group.pop()
         return group
+
+    def _split_store(self):
+        rate = self.knobs.store_split_rate
+        if rate <= 0.0 or rate >= 1.0:
+            return rate >= 1.0
+        return self.rng.random() < rate
 
     def _eligible(self, uop, c):
         if c < uop.ready_at:

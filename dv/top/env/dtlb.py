@@ -6,7 +6,9 @@ class DtlbModel:
     rate, and a miss starts a walk that installs the page and pulses
     i_tlb_refill some cycles later (possibly in the cycle of the miss answer).
     A refilled page stays installed for `tlb_protect` cycles so that a
-    replay can use it. Fault pages answer their fault at once.
+    replay can use it. Fault pages answer their fault at once, with the GPA
+    of a guest-page fault. With `tlb_fault_bits` "all" a page in several
+    fault sets raises every one of its fault bits, which the LSU must rank.
     """
 
     def __init__(self, cfg, knobs, rng, pages, sb, counters):
@@ -27,12 +29,15 @@ class DtlbModel:
         for port, answer in enumerate(self.answers):
             if answer is None:
                 continue
-            hit, ppn, page_fault, access_fault = answer
+            hit, ppn, page_fault, access_fault, guest_fault, gpa, implicit = answer
             drive.tlb_hit[port] = hit
             drive.tlb_ppn[port] = ppn
             drive.tlb_page_fault[port] = page_fault
             drive.tlb_access_fault[port] = access_fault
-            if port == self.cfg.tlb_ports - 1 and not (hit or page_fault or access_fault):
+            drive.tlb_guest_fault[port] = guest_fault
+            drive.tlb_gpa[port] = gpa
+            drive.tlb_gpa_implicit[port] = implicit
+            if port == self.cfg.tlb_ports - 1 and not (hit or page_fault or access_fault or guest_fault):
                 self.sb.store_miss_answered(c)
         self.answers = [None] * self.cfg.tlb_ports
 
@@ -50,12 +55,13 @@ class DtlbModel:
             if not post.tlb_valid[port]:
                 continue
             vpn = post.tlb_vpn[port]
-            fault = self.pages.fault(vpn)
-            if fault == "page":
-                self.answers[port] = (0, 0, 1, 0)
-                continue
-            if fault == "access":
-                self.answers[port] = (0, 0, 0, 1)
+            faults = self.pages.faults(vpn)
+            if faults:
+                if knobs.tlb_fault_bits != "all":
+                    faults = faults[:1]
+                gpa, implicit = self.pages.guest_faults[vpn] if "guest" in faults else (0, False)
+                self.answers[port] = (0, 0, int("page" in faults), int("access" in faults),
+                                      int("guest" in faults), gpa, int(implicit))
                 continue
             if knobs.tlb_miss_rate:
                 protect = self.installed.get(vpn)
@@ -63,9 +69,9 @@ class DtlbModel:
                     del self.installed[vpn]
                     protect = None
                 if protect is None:
-                    self.answers[port] = (0, 0, 0, 0)
+                    self.answers[port] = (0, 0, 0, 0, 0, 0, 0)
                     self.counters.tlb_misses += 1
                     if vpn not in self.walks:
                         self.walks[vpn] = c + 1 + self.rng.randint(*knobs.tlb_walk)
                     continue
-            self.answers[port] = (1, self.pages.ppn(vpn), 0, 0)
+            self.answers[port] = (1, self.pages.ppn(vpn), 0, 0, 0, 0, 0)

@@ -2,8 +2,13 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from .ports import Obs, Post
+from .scoreboard import MissingPorts
 
 CLOCK_PS = 2500
+GPA_W = 50
+HTVAL_W = 48
+GUEST_PORTS = ("i_tlb_resp_guest_fault", "i_tlb_resp_gpa", "i_tlb_resp_gpa_implicit",
+               "o_ld_cmpl_htval", "o_sta_cmpl_htval", "o_seq_cmpl_htval")
 
 
 def pack(values, width):
@@ -45,6 +50,15 @@ class DutPort:
             actual = len(getattr(dut, name))
             if actual != width:
                 raise ValueError(f"{name} is {actual} bits wide, the {cfg.name} build has {width}")
+        # Guest-page fault ports. A block without them cannot take a guest-page
+        # fault, and its htval values are not checked.
+        self.guest = all(hasattr(dut, name) for name in GUEST_PORTS)
+        if self.guest:
+            for name, width in (("i_tlb_resp_gpa", cfg.tlb_ports * GPA_W), ("o_ld_cmpl_htval", pipes * HTVAL_W),
+                                ("o_sta_cmpl_htval", HTVAL_W), ("o_seq_cmpl_htval", HTVAL_W)):
+                actual = len(getattr(dut, name))
+                if actual != width:
+                    raise ValueError(f"{name} is {actual} bits wide, the {cfg.name} build has {width}")
         self.outputs_in_reset = [
             "o_lq_free", "o_sq_free", "o_ld_issue_ready", "o_sta_issue_ready", "o_std_issue_ready",
             "o_ld_wakeup_valid", "o_ld_data_valid", "o_ld_cmpl_valid", "o_sta_cmpl_valid",
@@ -101,6 +115,7 @@ class DutPort:
             obs.cmpl_exc = unpack(get("o_ld_cmpl_exc"), pipes, 1)
             obs.cmpl_cause = unpack(get("o_ld_cmpl_cause"), pipes, 5)
             obs.cmpl_tval = unpack(get("o_ld_cmpl_tval"), pipes, 64)
+            obs.cmpl_htval = unpack(get("o_ld_cmpl_htval"), pipes, HTVAL_W) if self.guest else [None] * pipes
         obs.sta_ready = get("o_sta_issue_ready")
         obs.std_ready = get("o_std_issue_ready")
         obs.sta_cmpl_valid = get("o_sta_cmpl_valid")
@@ -109,6 +124,7 @@ class DutPort:
             obs.sta_cmpl_exc = get("o_sta_cmpl_exc")
             obs.sta_cmpl_cause = get("o_sta_cmpl_cause")
             obs.sta_cmpl_tval = get("o_sta_cmpl_tval")
+            obs.sta_cmpl_htval = get("o_sta_cmpl_htval") if self.guest else None
         obs.std_cmpl_valid = get("o_std_cmpl_valid")
         if obs.std_cmpl_valid:
             obs.std_cmpl_rob = get("o_std_cmpl_rob_id")
@@ -118,6 +134,7 @@ class DutPort:
             obs.seq_cmpl_exc = get("o_seq_cmpl_exc")
             obs.seq_cmpl_cause = get("o_seq_cmpl_cause")
             obs.seq_cmpl_tval = get("o_seq_cmpl_tval")
+            obs.seq_cmpl_htval = get("o_seq_cmpl_htval") if self.guest else None
         obs.order_valid = get("o_order_flush_valid")
         if obs.order_valid:
             obs.order_rob = get("o_order_flush_rob_id")
@@ -182,6 +199,13 @@ class DutPort:
         put("i_tlb_resp_ppn", pack(drive.tlb_ppn, 44))
         put("i_tlb_resp_page_fault", pack(drive.tlb_page_fault, 1))
         put("i_tlb_resp_access_fault", pack(drive.tlb_access_fault, 1))
+        if self.guest:
+            put("i_tlb_resp_guest_fault", pack(drive.tlb_guest_fault, 1))
+            put("i_tlb_resp_gpa", pack(drive.tlb_gpa, GPA_W))
+            put("i_tlb_resp_gpa_implicit", pack(drive.tlb_gpa_implicit, 1))
+        elif any(drive.tlb_guest_fault):
+            raise MissingPorts("the DTLB answers a guest-page fault, but the block has no "
+                               f"{', '.join(name for name in GUEST_PORTS if not hasattr(self.dut, name))}")
         put("i_tlb_refill", drive.tlb_refill)
         put("i_l2a_ready", drive.a_ready)
         put("i_l2b_valid", drive.b_valid)

@@ -2,9 +2,9 @@ from dataclasses import dataclass
 
 from .config import (
     AMO, AMO_ADD, AMO_AND, AMO_MAX, AMO_MAXU, AMO_MIN, AMO_MINU, AMO_OR, AMO_SWAP, AMO_XOR,
-    CAUSE_LOAD_ACCESS, CAUSE_LOAD_MISALIGNED, CAUSE_LOAD_PAGE, CAUSE_STORE_ACCESS,
-    CAUSE_STORE_MISALIGNED, CAUSE_STORE_PAGE, EXT_NANBOX, EXT_SIGN, FENCE, LINE_BYTES, LOAD, LR,
-    MASK64, PAGE_BYTES, SC, STA, STD,
+    CAUSE_LOAD_ACCESS, CAUSE_LOAD_GUEST_PAGE, CAUSE_LOAD_MISALIGNED, CAUSE_LOAD_PAGE, CAUSE_STORE_ACCESS,
+    CAUSE_STORE_GUEST_PAGE, CAUSE_STORE_MISALIGNED, CAUSE_STORE_PAGE, EXT_NANBOX, EXT_SIGN, FENCE, GPA_W,
+    HTVAL_W, LINE_BYTES, LOAD, LR, MASK64, PAGE_BYTES, SC, STA, STD,
 )
 
 # Micro-ops of each kind of operation, in allocation order
@@ -102,6 +102,7 @@ class Expect:
 
     cause: int = None         # exception cause, None when the operation completes normally
     tval: int = 0
+    htval: int = 0            # guest physical address >> 2 of a guest-page fault, else 0
     pa: int = None
     value: int = None         # load result, extended
     data: int = None          # store data register, of which the store writes the low bytes
@@ -113,20 +114,48 @@ class Expect:
 class PageMap:
     """Translation of the DTLB model: mapped pages, identity elsewhere, and fault pages.
 
-    A page in both fault sets reports a page fault, which has priority.
+    A guest-page fault page maps its VPN to the GPA that the DTLB reports,
+    with `implicit` set when the fault is on a VS-stage page-table read: the
+    GPA is then that entry's full address, and otherwise the faulting page's
+    address with bits 11:0 zero. A page in several fault sets reports a page
+    fault first, then a guest-page fault, then an access fault.
     """
 
-    def __init__(self, mapping=None, page_faults=(), access_faults=()):
+    def __init__(self, mapping=None, page_faults=(), access_faults=(), guest_faults=None):
         self.mapping = dict(mapping or {})
         self.page_faults = set(page_faults)
         self.access_faults = set(access_faults)
+        self.guest_faults = dict(guest_faults or {})    # vpn -> (gpa, implicit)
+
+    def faults(self, vpn):
+        """Every fault of the page, highest priority first."""
+        found = []
+        if vpn in self.page_faults:
+            found.append("page")
+        if vpn in self.guest_faults:
+            found.append("guest")
+        if vpn in self.access_faults:
+            found.append("access")
+        return found
 
     def fault(self, vpn):
-        if vpn in self.page_faults:
-            return "page"
-        if vpn in self.access_faults:
-            return "access"
-        return None
+        found = self.faults(vpn)
+        return found[0] if found else None
+
+    def guest_fault(self, vpn, gpa, implicit=False):
+        """Make `vpn` take a guest-page fault at `gpa` (a page address, or a PTE address if `implicit`)."""
+        mask = (1 << GPA_W) - 1
+        if not implicit and gpa % PAGE_BYTES:
+            raise ValueError(f"the GPA {gpa:#x} of an accessed page has bits 11:0 set")
+        if implicit and gpa % 8:
+            raise ValueError(f"the page-table entry address {gpa:#x} is not doubleword aligned")
+        self.guest_faults[vpn] = (gpa & mask, implicit)
+
+    def htval(self, va):
+        """The htval value of a guest-page fault at `va`: bits 49:2 of the faulting guest physical address."""
+        gpa, implicit = self.guest_faults[va // PAGE_BYTES]
+        address = gpa if implicit else gpa | (va % PAGE_BYTES)
+        return (address >> 2) & ((1 << HTVAL_W) - 1)
 
     def ppn(self, vpn):
         return self.mapping.get(vpn, vpn)
@@ -223,6 +252,8 @@ class RefModel:
         fault = self.pages.fault(op.addr // PAGE_BYTES)
         if fault == "page":
             return CAUSE_LOAD_PAGE if load_like else CAUSE_STORE_PAGE
+        if fault == "guest":
+            return CAUSE_LOAD_GUEST_PAGE if load_like else CAUSE_STORE_GUEST_PAGE
         if fault == "access":
             return CAUSE_LOAD_ACCESS if load_like else CAUSE_STORE_ACCESS
         return None
@@ -242,7 +273,8 @@ class RefModel:
         cause = self.cause(op)
         value = (op.data if data is None else data) & MASK64
         if cause is not None:
-            return Expect(cause=cause, tval=op.addr, data=None if op.kind in ("load", "lr") else value)
+            htval = self.pages.htval(op.addr) if cause in (CAUSE_LOAD_GUEST_PAGE, CAUSE_STORE_GUEST_PAGE) else 0
+            return Expect(cause=cause, tval=op.addr, htval=htval, data=None if op.kind in ("load", "lr") else value)
         pa = self.pages.translate(op.addr)
         nbytes = op.nbytes
         older = tuple(self.stores_to.get(pa + i, 0) for i in range(nbytes))

@@ -3,17 +3,18 @@ class Obs:
 
     __slots__ = (
         "ld_ready", "wake_valid", "wake_dest", "cancel", "data_valid", "data_dest", "data",
-        "cmpl_valid", "cmpl_rob", "cmpl_exc", "cmpl_cause", "cmpl_tval",
+        "cmpl_valid", "cmpl_rob", "cmpl_exc", "cmpl_cause", "cmpl_tval", "cmpl_htval",
         "sta_ready", "std_ready", "sta_cmpl_valid", "sta_cmpl_rob", "sta_cmpl_exc",
-        "sta_cmpl_cause", "sta_cmpl_tval", "std_cmpl_valid", "std_cmpl_rob", "seq_cmpl_valid",
-        "seq_cmpl_rob", "seq_cmpl_exc", "seq_cmpl_cause", "seq_cmpl_tval", "order_valid", "order_rob", "lq_free", "sq_free", "lq_hold",
+        "sta_cmpl_cause", "sta_cmpl_tval", "sta_cmpl_htval", "std_cmpl_valid", "std_cmpl_rob",
+        "seq_cmpl_valid", "seq_cmpl_rob", "seq_cmpl_exc", "seq_cmpl_cause", "seq_cmpl_tval",
+        "seq_cmpl_htval", "order_valid", "order_rob", "lq_free", "sq_free", "lq_hold",
     )
 
     def __init__(self, pipes):
         for name in self.__slots__:
             setattr(self, name, 0)
         for name in ("ld_ready", "wake_valid", "wake_dest", "cancel", "data_valid", "data_dest",
-                     "data", "cmpl_valid", "cmpl_rob", "cmpl_exc", "cmpl_cause", "cmpl_tval"):
+                     "data", "cmpl_valid", "cmpl_rob", "cmpl_exc", "cmpl_cause", "cmpl_tval", "cmpl_htval"):
             setattr(self, name, [0] * pipes)
 
 
@@ -77,6 +78,9 @@ class Drive:
         self.tlb_ppn = [0] * ports
         self.tlb_page_fault = [0] * ports
         self.tlb_access_fault = [0] * ports
+        self.tlb_guest_fault = [0] * ports
+        self.tlb_gpa = [0] * ports
+        self.tlb_gpa_implicit = [0] * ports
         self.tlb_refill = 0
         self.a_ready = 0
         self.b_valid = 0

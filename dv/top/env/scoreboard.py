@@ -13,6 +13,10 @@ class CheckError(AssertionError):
     """A rule of the interface or a value of the model was broken."""
 
 
+class MissingPorts(CheckError):
+    """The stimulus needs ports that the block does not have."""
+
+
 class Scoreboard:
     """Checks every output of the block against the model and the interface rules.
 
@@ -147,6 +151,7 @@ class Scoreboard:
                     self.fail(c, f"pipe {pipe} data for {uop} without a completion")
                 if obs.cmpl_rob[pipe] != uop.rob:
                     self.fail(c, f"pipe {pipe} data for {uop} completes rob {obs.cmpl_rob[pipe]:#x}")
+                self._htval(c, uop, f"o_ld_cmpl_htval[{pipe}]", obs.cmpl_htval[pipe], 0)
                 if uop.cmpl is not None:
                     self.fail(c, f"{uop} completes again (first at cycle {uop.cmpl})")
                 expect = uop.expect
@@ -184,6 +189,7 @@ class Scoreboard:
             if cause != expect.cause or tval != expect.tval:
                 self.fail(c, f"{uop} completed with cause {cause}, tval {tval:#x}; "
                              f"expected cause {expect.cause}, tval {expect.tval:#x}")
+            self._htval(c, uop, f"o_ld_cmpl_htval[{pipe}]", obs.cmpl_htval[pipe], expect.htval)
             if not uop.cancels:
                 self.fail(c, f"{uop} completed with an exception without a cancelled wakeup")
             uop.cmpl = c
@@ -230,6 +236,17 @@ class Scoreboard:
         if not obs.ld_ready[pipe]:
             self.claims[(c + 3, pipe)] = c
 
+    def _htval(self, c, uop, port, seen, expected):
+        """htval of a completion: the guest-page fault's value, and zero with every other completion.
+
+        `seen` is None when the block has no htval ports.
+        """
+        if seen is not None and seen != expected:
+            self.fail(c, f"{uop} completed with {port} {seen:#x}, expected {expected:#x}"
+                         f" (cause {uop.expect.cause}, tval {uop.expect.tval:#x})")
+        if seen is not None:
+            self.counters.htval_checks += 1
+
     # SEQUENCER
     def _seq_result(self, c, obs, core, pipe, uop):
         """Data of an LR, SC or AMO on pipe 0, with its completion on o_seq_cmpl."""
@@ -241,6 +258,7 @@ class Scoreboard:
                          f"{obs.seq_cmpl_rob:#x}, exception {obs.seq_cmpl_exc})")
         self.seq_result = uop
         self._seq_started(c, uop, core)
+        self._htval(c, uop, "o_seq_cmpl_htval", obs.seq_cmpl_htval, 0)
         expect = uop.expect
         value = obs.data[pipe]
         if expect.cause is not None:
@@ -367,9 +385,12 @@ class Scoreboard:
                              f"expected cause {expect.cause}, tval {expect.tval:#x}")
             if uop.performed is not None:
                 self.fail(c, f"{uop} completed with an exception after announcing a write at {uop.performed}")
+            self._htval(c, uop, "o_seq_cmpl_htval", obs.seq_cmpl_htval, expect.htval)
             uop.cause = cause
             uop.tval = tval
-        elif uop.kind != FENCE:
+        elif uop.kind == FENCE:
+            self._htval(c, uop, "o_seq_cmpl_htval", obs.seq_cmpl_htval, 0)
+        else:
             expected = f"cause {expect.cause}" if expect.cause is not None else f"value {expect.value:#x}"
             self.fail(c, f"{uop} completed without data on pipe 0 and without an exception; expected {expected}")
         uop.cmpl = c
@@ -439,6 +460,7 @@ class Scoreboard:
         if expect.cause is not None and (not exc or cause != expect.cause or tval != expect.tval):
             self.fail(c, f"{uop} completed with exception {exc}, cause {cause}, tval {tval:#x}; "
                          f"expected cause {expect.cause}, tval {expect.tval:#x}")
+        self._htval(c, uop, "o_sta_cmpl_htval", obs.sta_cmpl_htval, expect.htval if exc else 0)
         uop.cmpl = c
         if exc:
             uop.cause = cause
