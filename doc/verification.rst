@@ -23,6 +23,9 @@ The core stub:
 * allocates up to four micro-ops a cycle within the free counts and a window
   of 256 ROB ids (with wrap bit, possibly skipping values), and sends a group
   again when a flush dropped it
+* ends a full group with a store's STA and sends its STD at the start of the
+  next group, as the interface allows, in half of such groups by default
+  (``store_split_rate``) and in every one in the throughput measurements
 * issues loads, STAs and STDs out of order after random delays, within the
   readies and hold bits. A micro-op whose operand comes from a load waits for
   that load's uncancelled wakeup
@@ -37,7 +40,12 @@ The core stub:
   SC after its ``o_seq_perform_valid`` cycle
 
 The DTLB answers from a page map (identity, or a seeded remapping with a
-synonym page) with faults and random misses and refills. The L2 keeps memory
+synonym page) with faults and random misses and refills. A guest-page fault
+page answers with its GPA, either the page's address (the LSU adds the VA's
+offset) or the full address of a page-table entry (``i_tlb_resp_gpa_implicit``
+high). By default the DTLB raises only the highest-ranked fault of a page,
+and with ``tlb_fault_bits`` set to ``all`` it raises every fault bit of the
+page, which the LSU must rank itself. The L2 keeps memory
 and a directory of the L1's copy, answers after a random latency, grants
 ReadShared as Shared or Exclusive at random, spaces GrantData beats and
 drives random ready on A and C. A second agent reads and writes lines as
@@ -83,7 +91,11 @@ Checks
 * Loads of one byte that retire with the same youngest older own store see
   versions that never go back.
 * Every completion matches the model's cause and tval, and each micro-op
-  completes exactly once, after its issue.
+  completes exactly once, after its issue. The htval port of every
+  completion holds bits 49:2 of the guest physical address for a guest-page
+  fault and zero otherwise. A block without the guest-page fault ports has
+  its htval values left unchecked, and a test that makes the DTLB answer a
+  guest-page fault fails on it (``MissingPorts``).
 * Wakeup at issue plus 3, data and completion the cycle after an uncancelled
   wakeup and only then, STA completion at issue plus 4 (or later after a
   DTLB miss, with ready low at re-entry), STD completion at issue plus 1, and
@@ -339,7 +351,84 @@ Test                                Method                                      
                                     the first 1,008 ops                         loads
 ``oldest_load_latency``             96 misses into sixteen sets of dirty        L2 latency plus 24
                                     lines, L2 latency 30                        cycles
+``throughput_loop_static_pairs_N``  10,000 ops of a loop of N = 64, 256 or      as
+                                    1,024 ops whose aliasing pairs are fixed    ``throughput_aliasing_stream``
+                                    by PC, three seeds, counted from the
+                                    first op
+``store_miss_stream``               400 stores to one doubleword of each of     none in the
+                                    400 absent lines, and 512 stores filling    requirements, reported
+                                    64 absent lines, L2 latency 30              only
 ==================================  ==========================================  ======================
+
+The throughput measurements let the stub split a store across two groups,
+as the interface allows, and are checked against the target with it. Each
+also runs its stream again with every store kept in one group, which leaves
+lane 3 empty in front of a store whose STA would fall there, and reports
+that figure without a target. The loop tests profile every ordering flush
+from the issue of the store that it names (the older overlapping store whose
+STA completed last before the request) to the request, which is the LSU's
+share, then to the flush and to the cycle in which rename has sent again
+every removed micro-op.
+
+Ownership prefetch tests (``dv/top/test_top_prefetch.py``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and pass criterion
+   * - ``prefetch_on_store_address``
+     - Stores with their retire held 80 cycles to absent, Shared, Exclusive
+       and Modified lines, and to a line with a load miss in flight.
+       ReadUnique or Upgrade before the commit, no request for a unique
+       line, one request while the load's read is out.
+   * - ``prefetch_races_probe_and_victim``
+     - Agent write with a ProbeInvalidate 0 to 15 cycles after the STA, and
+       misses to every way of the set 0 to 30 cycles after it. At least
+       three probes between the request and its grant and three lines
+       evicted before the commit.
+   * - ``store_flushed_during_prefetch``
+     - Flush 1 to 16 cycles after the STA, the store sent again or left on
+       an abandoned path. At least three flushes of each kind while the
+       request is out, and a later load of the abandoned store's doubleword
+       returns memory.
+   * - ``store_burst_with_oldest_load_miss``
+     - Stores to 2 x ``MSHRS`` absent lines one a cycle, the oldest load
+       missing 0, ``MSHRS`` or 2 x ``MSHRS`` cycles after the first STA.
+       The store lines hold at most ``MSHRS`` - 2 MSHRs, and the load
+       completes within L2 latency plus 24 cycles.
+
+Guest-page fault tests (``dv/top/test_top_guest_faults.py``) fail with
+``MissingPorts`` while the block lacks the ports, which the README lists as a
+known issue:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and pass criterion
+   * - ``guest_fault_each_kind``
+     - Loads on every pipe, stores, LR, SC and AMO to a page with a fault on
+       the page itself and one with a fault on a page-table read, at three
+       offsets. Cause 21 or 23, tval and htval.
+   * - ``guest_fault_priority``
+     - Pages with several faults, every fault bit raised. Page fault first,
+       then guest-page fault, then access fault, misaligned before all.
+   * - ``atomics_both_faulting``
+     - An older and a younger atomic both fault behind a missing load,
+       translated in either order, also with one page fault. Each completes
+       with its own htval.
+   * - ``faulting_atomic_removed_by_flush``
+     - An atomic on an abandoned path faults and is flushed 1 to 8 cycles
+       after its address issued, and the atomic sent in its place faults on
+       another GPA. Also an atomic that completes with its fault at the ROB
+       head, followed by another.
+   * - ``random_guest_faults``
+     - 2,000 operations with FENCE, LR, SC and AMO, one in twelve to a fault
+       page of any kind, with misaligned accesses, DTLB misses, flushes,
+       interrupts, mispredicted paths, the agent and a reset.
 
 Unit testbenches
 ----------------

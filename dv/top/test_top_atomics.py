@@ -804,7 +804,8 @@ class SequencerPort:
                         self.order.remove(entry)
                         del self.entries[entry["rob"]]
                         self.free.append(entry["sq"])
-        last = None
+        # An STD in lane 0 belongs to the last entry of the group before
+        last = self.order[-1] if self.order else None
         for lane in range(4):
             if not drive.alloc_valid[lane] or drive.flush_valid:
                 continue

@@ -345,11 +345,12 @@ async def oldest_load_partial_cover_late_commit(dut):
     absent lines of eight sets, a word store, and the oldest load of the
     doubleword that holds the word. The load issues once every STA and STD
     has completed, and no store retires before the cycle after its issue.
-    The eight stores then fill the store buffer, whose ownership reads leave
-    on A after the load's issue, and the word store drains only once one of
-    those lines has been filled and written. The load's line is absent in a
-    first run and in the L1 in a second. It must complete within L2 latency
-    plus 24 cycles of its issue.
+    The eight stores then fill the store buffer, and the word store drains
+    only once one of their lines is owned and written. Their ownership
+    requests may leave at their STAs or only from the store buffer, and the
+    test reports which. The load's line is absent in a first run and in the
+    L1 in a second. It must complete within L2 latency plus 24 cycles of its
+    issue.
     """
     env, core, recorder = make(dut, 93, l2_latency=(LATENCY, LATENCY))
     await env.start()
@@ -409,8 +410,9 @@ async def oldest_load_partial_cover_late_commit(dut):
                       load_.data, requests(env, {line}, start))
         assert retired > load_.issue, (
             f"{where}: a store retired at {retired}, before the load issued at {load_.issue}")
-        assert store_requests and store_requests[0][0] > load_.issue, (
-            f"{where}: store line requests at {store_requests}, the load issued at {load_.issue}")
+        early = sum(c < load_.issue for c, _ in store_requests)
+        dut._log.info("%s: %d of %d store line requests left before the load issued", where, early,
+                      len(store_requests))
         assert sq_free == env.cfg.sq_entries - oldest, (
             f"{where}: SQ free count {sq_free} when the load issued, expected every store in the SQ")
         assert load_.wakeups and load_.wakeups[0] == load_.issue + 3 and len(load_.wakeups) > 1, (
