@@ -289,6 +289,7 @@ async def store_flushed_during_prefetch(dut):
             if case == "sent again":
                 core.issue(0, STA, 0)
                 core.issue(0, STD, 0)
+                core.hold(0, 40)
                 core.flush(delay, 0, STA)
                 results = await env.run([store(address, rng.getrandbits(64))])
                 flushed = [c for c, _ in core.flush_log]
