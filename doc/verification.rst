@@ -93,9 +93,9 @@ Checks
 * Every completion matches the model's cause and tval, and each micro-op
   completes exactly once, after its issue. The htval port of every
   completion holds bits 49:2 of the guest physical address for a guest-page
-  fault and zero otherwise. A block without the guest-page fault ports has
-  its htval values left unchecked, and a test that makes the DTLB answer a
-  guest-page fault fails on it (``MissingPorts``).
+  fault and zero otherwise. On a block without the guest-page fault ports
+  the htval values are not checked, and a test that makes the DTLB answer a
+  guest-page fault fails (``MissingPorts``).
 * Wakeup at issue plus 3, data and completion the cycle after an uncancelled
   wakeup and only then, STA completion at issue plus 4 (or later after a
   DTLB miss, with ready low at re-entry), STD completion at issue plus 1, and
@@ -360,6 +360,11 @@ Test                                Method                                      
                                     64 absent lines, L2 latency 30              only
 ==================================  ==========================================  ======================
 
+Before the ownership prefetch, ``store_miss_stream`` measured 0.170 stores a
+cycle with one doubleword a line and 0.742 with eight in the large build, and
+0.078 and 0.574 in the small build (``make test``, RTL of release 1.0 with the
+guest-page fault ports not yet merged).
+
 The throughput measurements let the stub split a store across two groups,
 as the interface allows, and are checked against the target with it. Each
 also runs its stream again with every store kept in one group, which leaves
@@ -399,9 +404,8 @@ Ownership prefetch tests (``dv/top/test_top_prefetch.py``):
        The store lines hold at most ``MSHRS`` - 2 MSHRs, and the load
        completes within L2 latency plus 24 cycles.
 
-Guest-page fault tests (``dv/top/test_top_guest_faults.py``) fail with
-``MissingPorts`` while the block lacks the ports, which the README lists as a
-known issue:
+Guest-page fault tests (``dv/top/test_top_guest_faults.py``), which fail
+with ``MissingPorts`` on a block without the guest-page fault ports:
 
 .. list-table::
    :header-rows: 1

@@ -13,7 +13,7 @@ import cocotb  # noqa: E402
 
 from env import AddressPool, Knobs, LsuEnv, MemOp, random_mix  # noqa: E402
 from env.config import (  # noqa: E402
-    AMO, AMO_ADD, AMO_SWAP, CAUSE_LOAD_ACCESS, CAUSE_LOAD_GUEST_PAGE, CAUSE_LOAD_MISALIGNED, CAUSE_LOAD_PAGE,
+    AMO, AMO_ADD, AMO_SWAP, B_PROBE_INVALIDATE, CAUSE_LOAD_ACCESS, CAUSE_LOAD_GUEST_PAGE, CAUSE_LOAD_MISALIGNED, CAUSE_LOAD_PAGE,
     CAUSE_STORE_ACCESS, CAUSE_STORE_GUEST_PAGE, CAUSE_STORE_MISALIGNED, CAUSE_STORE_PAGE, EXT_SIGN, EXT_ZERO,
     LINE_BYTES, LOAD, LR, PAGE_BYTES, SC, STA, STD,
 )
@@ -49,16 +49,9 @@ GPA = {
 }
 
 # KNOWN ISSUES
-# These tests fail until the block has the guest-page fault ports of the
-# interface, listed in the README. A block without them raises MissingPorts;
-# any other failure still fails, and a pass is reported as an error, so the
-# list is kept current.
-KNOWN_ISSUES = {
-    (name, build): "the block has no guest-page fault ports"
-    for name in ("guest_fault_each_kind", "guest_fault_priority", "atomics_both_faulting",
-                 "faulting_atomic_removed_by_flush", "random_guest_faults")
-    for build in ("large", "small")
-}
+# Tests that fail on this release, listed in the README. A pass is reported
+# as an error, so the list is kept current.
+KNOWN_ISSUES = {}
 
 
 def known_issue(name):
@@ -111,6 +104,19 @@ def make(dut, seed, **changes):
     env, core, recorder = scripted_env(dut, BUILD, seed, EAGER.but(**changes), pages=guest_pages(),
                                        log=dut._log)
     return env, core, recorder
+
+
+def keep_agent_writes_off(env, lines):
+    """Turn the agent's writes to `lines` (PA >> 6) into ProbeInvalidate reads, because the model
+    cannot order an AMO's read against an agent write that lands at a time the program does not fix."""
+    start = env.l2.access
+
+    def access(c, line, write=None, force=None):
+        if line in lines and write is not None:
+            return start(c, line, None, B_PROBE_INVALIDATE)
+        return start(c, line, write, force)
+
+    env.l2.access = access
 
 
 def require_guest_ports(env):
@@ -213,10 +219,10 @@ async def guest_fault_priority(dut):
 
 # TWO ATOMICS BOTH FAULTING
 
-async def two_atomics(env, core, first, second, order):
+async def two_atomics(env, core, first, second, order, case):
     """A missing load, then atomics `first` and `second` behind it, whose addresses are issued in
     `order` ("older first" or "younger first") while the load keeps them from the ROB head."""
-    blocker = load(BASE + 0x20_0000 + 0x40 * random.Random(len(core.ops)).randrange(64))
+    blocker = load(BASE + 0x20_0000 + case * PAGE_BYTES + 0x40 * (case % 64))
     first_at, second_at = (1, 3) if order == "older first" else (3, 1)
     core.clear_script()
     core.issue(0, LOAD, 0)
@@ -249,9 +255,9 @@ async def atomics_both_faulting(dut):
         (lr(at(GUEST_PAGE, 0x60)), amo(at(PLAIN_PAGE_FAULT, 0xA0), 7), CAUSE_LOAD_GUEST_PAGE, CAUSE_STORE_PAGE),
     ]
     landed = 0
-    for first, second, first_cause, second_cause in pairs:
+    for case, (first, second, first_cause, second_cause) in enumerate(pairs):
         for order in ("older first", "younger first"):
-            results = await two_atomics(env, core, first, second, order)
+            results = await two_atomics(env, core, first, second, order, 2 * case + (order == "younger first"))
             expect_fault(results[1], first_cause, pages)
             expect_fault(results[2], second_cause, pages)
             issued = {index: core.scripted_issue.get((index, results[index].op.uop_kinds[0]))
@@ -373,6 +379,7 @@ async def random_guest_faults(dut):
     knobs = Knobs(probe_rate=0.02, probe_after_reset_rate=1.0, flush_rate=0.004, interrupt_rate=0.01,
                   wrong_path_rate=0.01, tlb_miss_rate=0.05, tlb_fault_bits="all")
     env = LsuEnv(dut, BUILD, seed, knobs, pages=pages, log=dut._log)
+    keep_agent_writes_off(env, {pages.translate(line) >> 6 for line in atomic_lines})
     await env.start()
     require_guest_ports(env)
 
