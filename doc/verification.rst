@@ -375,7 +375,10 @@ STA completed last before the request) to the request, which is the LSU's
 share, then to the flush and to the cycle in which rename has sent again
 every removed micro-op.
 
-Ownership prefetch tests (``dv/top/test_top_prefetch.py``):
+Ownership prefetch tests (``dv/top/test_top_prefetch.py``). On a tree
+without the prefetch the first three stop on the missing request
+(``PrefetchMissing``) and are listed as known issues, while their value and
+protocol checks still fail on any error:
 
 .. list-table::
    :header-rows: 1

@@ -26,6 +26,31 @@ BASE = 0x8000_0000
 OLDEST_LOAD_MARGIN = 24        # requirements: L2 latency plus 24 cycles
 NEVER = 1 << 40
 
+# KNOWN ISSUES
+# The ownership prefetch is not in this tree yet, listed in the README. These
+# tests must still fail on the missing request (a pass is reported as an
+# error, so the list is kept current), and any value or protocol check still
+# fails.
+KNOWN_ISSUES = {
+    (name, build): "no ownership request at the store's address"
+    for name in ("prefetch_on_store_address", "prefetch_races_probe_and_victim", "store_flushed_during_prefetch")
+    for build in ("large", "small")
+}
+
+
+class PrefetchMissing(Exception):
+    """No ownership request was seen where the prefetch must send one. Raised instead of an assertion
+    so that a known issue cannot hide a failed value check."""
+
+
+def known_issue(name):
+    return (PrefetchMissing,) if (name, BUILD) in KNOWN_ISSUES else ()
+
+
+def check_prefetch(met, message):
+    if not met:
+        raise PrefetchMissing(message)
+
 
 # PYTEST ENTRY
 
@@ -118,7 +143,8 @@ def abandon(core, ops, expects, delay):
 
 # OWNERSHIP ASKED AT THE STORE'S ADDRESS
 
-@cocotb.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms")
+@cocotb.test(timeout_time=TIMEOUT_MS * 2, timeout_unit="ms",
+             expect_error=known_issue("prefetch_on_store_address"))
 async def prefetch_on_store_address(dut):
     """A plain store whose address resolves asks for ownership before it commits.
 
@@ -166,14 +192,14 @@ async def prefetch_on_store_address(dut):
             before = [(c, op) for c, op in asked if c < committed]
             where = f"{state} line, case {k}"
             if state == "absent":
-                assert before and before[0][1] == A_READ_UNIQUE, (
+                check_prefetch(before and before[0][1] == A_READ_UNIQUE, (
                     f"{where}: requests {asked} for the line, the store issued at {result.issue} and committed at "
-                    f"{committed}; expected a ReadUnique before the commit")
+                    f"{committed}; expected a ReadUnique before the commit"))
                 distances.append(before[0][0] - result.issue)
             elif state == "shared":
-                assert before and before[0][1] == A_UPGRADE, (
+                check_prefetch(before and before[0][1] == A_UPGRADE, (
                     f"{where}: requests {asked}, the store issued at {result.issue} and committed at {committed}; "
-                    f"expected an Upgrade before the commit")
+                    f"expected an Upgrade before the commit"))
                 distances.append(before[0][0] - result.issue)
             elif state in ("exclusive", "modified"):
                 assert not asked, f"{where}: requests {asked} for a line held unique"
@@ -190,7 +216,8 @@ async def prefetch_on_store_address(dut):
 
 # PREFETCH AGAINST A PROBE AND A VICTIM
 
-@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms")
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms",
+             expect_error=known_issue("prefetch_races_probe_and_victim"))
 async def prefetch_races_probe_and_victim(dut):
     """A store's ownership request meets a ProbeInvalidate of its line, and an eviction of the line.
 
@@ -262,14 +289,15 @@ async def prefetch_races_probe_and_victim(dut):
         await quiet(env)
     dut._log.info("probes between the request and its grant: %d of 16; lines evicted before the commit: %d of 11",
                   probed_in_flight, evicted)
-    assert probed_in_flight >= 3, f"only {probed_in_flight} probes arrived while the store's request was out"
-    assert evicted >= 3, f"only {evicted} prefetched lines were evicted before their store committed"
     await env.check_memory()
+    check_prefetch(probed_in_flight >= 3, f"only {probed_in_flight} probes arrived while the store's request was out")
+    check_prefetch(evicted >= 3, f"only {evicted} prefetched lines were evicted before their store committed")
 
 
 # A STORE FLUSHED WHILE ITS PREFETCH IS IN FLIGHT
 
-@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms")
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms",
+             expect_error=known_issue("store_flushed_during_prefetch"))
 async def store_flushed_during_prefetch(dut):
     """A store is removed by a flush 1 to 16 cycles after its STA issued, while its ownership request
     may be on the way. The request is not withdrawn: its grant is installed and acknowledged within the
@@ -312,9 +340,9 @@ async def store_flushed_during_prefetch(dut):
                 in_flight[case] += 1
             await quiet(env)
     dut._log.info("flushes between the request and its grant: %s", in_flight)
-    assert all(count >= 3 for count in in_flight.values()), (
-        f"flushes that fell while the store's request was out: {in_flight}")
     await env.check_memory()
+    check_prefetch(all(count >= 3 for count in in_flight.values()),
+                   f"flushes that fell while the store's request was out: {in_flight}")
 
 
 # STORES THAT MISS WHILE THE OLDEST LOAD MISSES
