@@ -18,20 +18,23 @@ import sys
 from pathlib import Path
 
 root, row_id, work = Path(sys.argv[1]), sys.argv[2], Path(sys.argv[3])
+sys.path.insert(0, str(root / "scripts"))
+from mutants import locate
+
 row = next(r for r in csv.DictReader(open(root / "mutants/table.csv")) if r["id"] == row_id)
 source = root / row["file"]
 lines = source.read_text().splitlines(keepends=True)
-hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-if len(hits) != 1:
-    sys.exit(f"{row_id}: {len(hits)} lines match the old text")
-line = lines[hits[0]]
-lines[hits[0]] = line[:len(line) - len(line.lstrip())] + row["new"] + "\n"
+index = locate(lines, row)
+if index is None:
+    sys.exit(f"{row_id}: no line matches the old text")
+line = lines[index]
+lines[index] = line[:len(line) - len(line.lstrip())] + row["new"] + "\n"
 text = "".join(lines)
 (work / "gate" / source.name).write_text(text)
 module = source.stem
 (work / f"{module}_mutant.sv").write_text(
     text.replace(f"module {module}\n", f"module {module}_mutant\n", 1))
-print(f"{row_id}: line {hits[0] + 1}: {row['new']}", file=sys.stderr)
+print(f"{row_id}: line {index + 1}: {row['new']}", file=sys.stderr)
 print(row["file"])
 PYTHON
 )

@@ -1,11 +1,16 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults and run each against the test that should catch it.
 
-draw: picks lines with shuf (seeded) across the unit files, half in control
+draw:  picks lines with shuf (seeded) across the unit files, half in control
 logic (the odd one of an odd count), and appends rows to mutants/table.csv.
 Rows are never rewritten.
-run:  applies each row to a copy of rtl/ and runs its test; a failing test is
+run:   applies each row to a copy of rtl/ and runs its test; a failing test is
 a kill. These faults are deliberate test bugs and never enter the product.
+check: applies every row to a copy of rtl/ and lints both builds of the copy.
+
+A row names its line by text and by number. The text is matched on the
+occurrence nearest to the number, so that a text standing twice in a file is
+still one line and a row survives edits that move its line.
 """
 
 import argparse
@@ -18,10 +23,11 @@ import shutil
 import subprocess
 import sys
 from pathlib import Path
+from xml.etree import ElementTree
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "mutants" / "table.csv"
-FIELDS = ["id", "unit", "file", "class", "old", "new", "test", "survivor"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "survivor"]
 
 # Fixed operator list, tried in this order on a drawn line.
 OPERATORS = [
@@ -91,20 +97,28 @@ def candidates():
             owner = next(p for p in UNITS if path.name.startswith(p[:-3] + "_"))
             unit = UNITS[owner]
         text = path.read_text().splitlines()
-        stripped = [line.strip() for line in text]
         in_property = False
-        for line in text:
+        for number, line in enumerate(text, 1):
             if re.search(r"\bproperty\b", line):
                 in_property = not re.search(r"\bendproperty\b", line)
-            # a row is applied by its stripped text, which must name one line
-            if in_property or SKIP.search(line) or stripped.count(line.strip()) != 1:
+            if in_property or SKIP.search(line):
                 continue
             new = mutate(line)
             if new is None or new == line:
                 continue
             kind = "control" if CONTROL.search(line) else "data"
-            rows.append((unit[0], f"rtl/{path.name}", kind, line, new, unit[1]))
+            rows.append((unit[0], f"rtl/{path.name}", number, kind, line, new, unit[1]))
     return rows
+
+
+def locate(lines, row):
+    """Index of the row's line: the occurrence of its text nearest to its number."""
+    hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    if not hits:
+        return None
+    anchor = int(row["line"]) - 1
+    # a tie goes to the earlier line
+    return min(hits, key=lambda i: (abs(i - anchor), i))
 
 
 def shuf(lines, count, seed):
@@ -130,7 +144,7 @@ def pick(pool, count, seed):
     for kind, number in (("control", (count + 1) // 2), ("data", count // 2)):
         if number == 0:
             continue
-        index = [i for i, c in enumerate(pool) if c[2] == kind]
+        index = [i for i, c in enumerate(pool) if c[3] == kind]
         if len(index) < number:
             sys.exit(f"only {len(index)} {kind} lines left to draw from")
         picked += [pool[index[i]] for i in shuf([str(i) for i in range(len(index))],
@@ -140,8 +154,13 @@ def pick(pool, count, seed):
 
 def draw(args):
     rows = load()
-    taken = {(r["file"], r["old"]) for r in rows}
-    pool = [c for c in candidates() if (c[1], c[3]) not in taken]
+    taken = set()
+    for row in rows:
+        lines = (ROOT / row["file"]).read_text().splitlines() if (ROOT / row["file"]).is_file() else []
+        index = locate(lines, row)
+        if index is not None:
+            taken.add((row["file"], index + 1))
+    pool = [c for c in candidates() if (c[1], c[2]) not in taken]
     if args.files:
         # one control and one data line from each named file
         picked = []
@@ -149,9 +168,9 @@ def draw(args):
             own = [c for c in pool if c[1] == f"rtl/{name}"]
             if not own:
                 sys.exit(f"{name}: no line to draw from")
-            if len({c[2] for c in own}) == 1:
+            if len({c[3] for c in own}) == 1:
                 # a file of one class (a datapath) gives two lines of that class
-                print(f"{name}: only {own[0][2]} lines, two drawn from them")
+                print(f"{name}: only {own[0][3]} lines, two drawn from them")
                 index = shuf([str(i) for i in range(len(own))], 2, args.seed)
                 picked += [own[i] for i in index]
                 continue
@@ -159,8 +178,8 @@ def draw(args):
     else:
         picked = pick(pool, args.count, args.seed)
     next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
-    for unit, file, kind, old, new, test in picked:
-        rows.append(dict(id=f"M{next_id:02d}", unit=unit, file=file, old=old.strip(),
+    for unit, file, number, kind, old, new, test in picked:
+        rows.append(dict(id=f"M{next_id:02d}", unit=unit, file=file, line=number, old=old.strip(),
                          new=new.strip(), test=test, survivor="", **{"class": kind}))
         next_id += 1
     TABLE.parent.mkdir(exist_ok=True)
@@ -171,33 +190,78 @@ def draw(args):
     print(f"{len(picked)} rows added, {len(rows)} in the table")
 
 
-def run_one(row):
-    work = ROOT / "build" / "mutants" / row["id"]
+def apply(row, work):
+    """Copy rtl/ to work/rtl and apply the row there; False when its line is gone."""
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-    if len(hits) != 1:
-        return "line gone"
-    indent = lines[hits[0]][:len(lines[hits[0]]) - len(lines[hits[0]].lstrip())]
-    lines[hits[0]] = indent + row["new"] + "\n"
+    index = locate(lines, row)
+    if index is None:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    return True
+
+
+def run_one(row):
+    work = ROOT / "build" / "mutants" / row["id"]
+    if not apply(row, work):
+        return "line gone"
     env = dict(os.environ, MFL_RTL_ROOT=str(work / "rtl"), MFL_BUILD_ROOT=str(work / "build"),
                MFL_FAIL_FAST="1")
+    results = work / "results.xml"
     try:
         result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
-                                 "-k", "large", *row["test"].split()],
+                                 f"--junitxml={results}", "-k", "large", *row["test"].split()],
                                 cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
     except subprocess.TimeoutExpired:
         return "timed out"
     (work / "pytest.log").write_text(result.stdout + result.stderr)
-    if result.returncode == 0:
-        return "survived"
     build_logs = list((work / "build").rglob("build.log"))
     if any("%Error" in log.read_text() for log in build_logs):
         return "build error"
-    return "killed"
+
+    # Only a test that ran and failed is a kill. A pytest that could not
+    # start or collected nothing is a run error.
+    if not results.is_file():
+        return "run error"
+    suites = ElementTree.parse(results).getroot().iter("testsuite")
+    counts = [(int(s.get("tests", 0)), int(s.get("failures", 0)), int(s.get("errors", 0))) for s in suites]
+    tests, failures, errors = (sum(c[i] for c in counts) for i in range(3))
+    if result.returncode == 0 and tests > 0:
+        return "survived"
+    if result.returncode == 1 and failures > 0:
+        return "killed"
+    return "run error"
+
+
+def check_one(row):
+    work = ROOT / "build" / "mutants" / "check" / row["id"]
+    if not apply(row, work):
+        return "line gone"
+    for build in ("large", "small"):
+        result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "--top-module", "mfl_lsu",
+                                 str(ROOT / "lint" / "verilator.vlt"), "-f", f"rtl/mfl_lsu_{build}.f"],
+                                cwd=work, capture_output=True, text=True)
+        (work / f"lint_{build}.log").write_text(result.stdout + result.stderr)
+        if result.returncode != 0:
+            return f"lint error ({build})"
+    return "applies"
+
+
+def check(args):
+    """Apply every row and lint both builds of each copy; any other verdict fails."""
+    rows = [r for r in load() if not args.ids or r["id"] in args.ids]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(check_one, rows))
+    for row, verdict in zip(rows, verdicts):
+        print(f"{row['id']} {row['file']}:{row['line']} {verdict}")
+    failed = len(rows) - verdicts.count("applies")
+    print(f"{len(rows)} rows, {verdicts.count('applies')} apply and lint, {failed} do not")
+    if failed or not rows:
+        sys.exit(f"{failed} rows do not apply")
 
 
 def run(args):
@@ -216,14 +280,15 @@ def run(args):
         elif verdict != "survived" and recorded:
             flag = "  <- recorded as a survivor"
             unexpected += 1
-        elif verdict in ("timed out", "build error", "line gone"):
+        elif verdict in ("timed out", "build error", "line gone", "run error"):
             flag = f"  <- {verdict}"
             unexpected += 1
         print(f"{row['id']} {row['unit']:12} {row['class']:7} {verdict}{flag}"
               + (f" ({recorded})" if recorded else ""))
     print(f"{len(rows)} mutants, {verdicts.count('killed')} killed, "
           f"{verdicts.count('survived')} survived, {verdicts.count('build error')} build errors, "
-          f"{verdicts.count('line gone')} lines gone, {verdicts.count('timed out')} timed out")
+          f"{verdicts.count('line gone')} lines gone, {verdicts.count('timed out')} timed out, "
+          f"{verdicts.count('run error')} run errors")
     if unexpected or not rows:
         sys.exit(f"{unexpected} unexpected mutant results")
 
@@ -239,8 +304,11 @@ def main():
     run_parser.add_argument("units", nargs="*")
     run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    check_parser = sub.add_parser("check")
+    check_parser.add_argument("--ids", nargs="*", default=[])
+    check_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
-    {"draw": draw, "run": run}[args.command](args)
+    {"draw": draw, "run": run, "check": check}[args.command](args)
 
 
 if __name__ == "__main__":
