@@ -4,6 +4,44 @@ load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
+# ROUTING
+# A signal net with two or more pins and no wire is unrouted. A driver whose
+# extracted network misses one of its loads is partly routed, which the
+# parasitic annotation shows as a partly unannotated driver. An output that
+# drives nothing (the dummy loads of clock tree synthesis) has no parasitics
+# either, so such outputs are listed for the report to set apart.
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+set unloaded {}
+foreach inst [[ord::get_db_block] getInsts] {
+  foreach iterm [$inst getITerms] {
+    if {![$iterm isOutputSignal]} {
+      continue
+    }
+    set net [$iterm getNet]
+    if {$net eq "NULL" || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      lappend unloaded "[$inst getName]/[[$iterm getMTerm] getName]"
+    }
+  }
+}
+puts "\nRouting"
+puts "unrouted nets $unrouted"
+puts "unloaded outputs [llength $unloaded]"
+foreach pin $unloaded {
+  puts " $pin"
+}
+report_parasitic_annotation -report_unannotated
+
 # SLACK PER CORNER
 puts "\nSlack per corner"
 foreach corner $::env(CORNERS) {
