@@ -72,10 +72,17 @@ synth:
 
 # Layout of one unit with the stock OpenROAD flow, at the sizes of one build,
 # with the synthesis SDC. PNR_UNIT names the module without its mfl_ prefix.
-# Without it every unit of PNR_LAYOUTS is laid out in turn. The store queue
-# and the load queue are past the size that routes here at the large build's
-# sizes, so they are laid out at the small build's.
-PNR_LAYOUTS := store_queue:small load_pipe:large load_queue:small l1d_ctrl:large mshr:large
+# Without it every unit of PNR_LAYOUTS is laid out in turn, cheapest first.
+# The store queue and the load queue are past the size that routes here at
+# the large build's sizes, so they are laid out at the small build's. The L1D
+# is laid out whole at the small build's sizes, for its own arbitration logic
+# and its RAM macros placed among its units, and unit by unit at the large
+# build's. The top level's own logic (output selects and reset gating) is
+# timed only in synthesis.
+PNR_LAYOUTS := store_pipe:large alloc:large l1d_ack:large atomic:large l1d_probe:large \
+               store_set:large l1d_state:large store_buffer:large l1d_arrays:large \
+               load_pipe:large l1d_ctrl:large store_queue:small mshr:large \
+               load_queue:small l1d:small
 PNR_UNIT    ?=
 PNR_BUILD   ?= large
 PNR_CORES   ?= 4

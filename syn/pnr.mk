@@ -6,9 +6,22 @@ export DESIGN_NICKNAME     = mfl_$(MFL_UNIT)_$(MFL_BUILD)
 # FLOORPLAN AND PLACEMENT
 # A unit with many ports for its area gets a lower utilization, so that its
 # pins fit on the die edge at the default pin spacing.
-UTILIZATION_l1d_ctrl       = 30
+UTILIZATION_l1d_ctrl       = 20
+UTILIZATION_mshr           = 30
+UTILIZATION_store_queue    = 30
 export CORE_UTILIZATION    = $(or $(UTILIZATION_$(MFL_UNIT)),40)
-export PLACE_DENSITY       = 0.60
+
+# The L1D controller has 3,140 port bits, which at the default spacing fill
+# nearly every track of its die edge. Its pins go on every other track to
+# leave the router room for pin access there.
+PINS_ARGS_l1d_ctrl         = -min_distance 2 -min_distance_in_tracks
+export PLACE_PINS_ARGS     = $(PINS_ARGS_$(MFL_UNIT))
+
+# The store queue's forward select and the controller's line compares are
+# wide selects, placed at a lower density to leave routing room among them.
+DENSITY_l1d_ctrl           = 0.45
+DENSITY_store_queue        = 0.45
+export PLACE_DENSITY       = $(or $(DENSITY_$(MFL_UNIT)),0.60)
 
 # TIMING REPAIR
 # Repair aims above zero slack to leave room for the change from estimated to
