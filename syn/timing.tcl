@@ -62,3 +62,55 @@ foreach corner {WC BC} {
     }
   }
 }
+
+# WORST SLACK PER UNIT
+# The netlist is flat, so the register and macro inputs of a unit are found by
+# the instance path at the front of their names.
+set units {
+  alloc        {^u_alloc\.}
+  store_set    {^u_store_set\.}
+  load_queue   {^u_load_queue\.}
+  load_pipe    {^g_load_pipe\[[0-9]+\]\.u_load_pipe\.}
+  store_pipe   {^u_store_pipe\.}
+  store_queue  {^u_store_queue\.}
+  store_buffer {^u_store_buffer\.}
+  atomic       {^u_atomic\.}
+  l1d          {^u_l1d\.[^.]*$}
+  l1d_ctrl     {^u_l1d\.u_ctrl\.}
+  l1d_state    {^u_l1d\.u_state\.}
+  l1d_arrays   {^u_l1d\.u_arrays\.}
+  mshr         {^u_l1d\.u_mshr\.}
+  l1d_probe    {^u_l1d\.u_probe\.}
+  l1d_ack      {^u_l1d\.u_ack\.}
+}
+set unit_pins [dict create]
+foreach pin [all_registers -data_pins] {
+  set name [string map {\\ {}} [get_full_name $pin]]
+  foreach {unit pattern} $units {
+    if {[regexp $pattern [file dirname $name]]} {
+      dict lappend unit_pins $unit $pin
+      break
+    }
+  }
+}
+
+puts "\nWorst slack per unit"
+puts [format "%-14s %8s %10s %10s %10s %10s" Unit Endpoints "Setup WC" "Setup BC" "Hold WC" "Hold BC"]
+foreach {unit pattern} $units {
+  if {![dict exists $unit_pins $unit]} {
+    puts [format "%-14s %8d" $unit 0]
+    continue
+  }
+  set pins [dict get $unit_pins $unit]
+  set row [format "%-14s %8d" $unit [llength $pins]]
+  foreach {check corner} {max WC max BC min WC min BC} {
+    set path [lindex [find_timing_paths -to $pins -path_delay $check -scenes $corner \
+                        -group_path_count 1] 0]
+    if {$path eq ""} {
+      append row [format " %10s" none]
+    } else {
+      append row [format " %10.2f" [get_property $path slack]]
+    }
+  }
+  puts $row
+}

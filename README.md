@@ -40,8 +40,16 @@ non-blocking MSHRs, and it talks to a private L2 over five channels with
                              L2
 ```
 
-This is release 1.0. Its measured results and its known issues are listed
-below.
+This tree is not yet release 1.0. Release 1.0 needs every release check of
+the requirements to pass on one tree, and these are still open on this one:
+
+- `make pnr`: not every unit of `PNR_LAYOUTS` has been laid out to the end
+  (see Layout below).
+- `make synth`, `make gate` and `make gate_test`: `make synth` has not been rerun to the end on this
+  tree, and the gate-level checks last ran on a small-build netlist of older
+  RTL.
+
+Its measured results and its known issues are listed below.
 
 The ports, their timing and every case where requests meet are specified in
 `doc/interface.rst`, and the units, pipelines and ordering rules in
@@ -110,7 +118,10 @@ It runs `make lint elab formal coverage` and then every mutant of
 also checks coverage and the cover points. `.ci/run` on a clean clone with
 eight cores took 29 minutes (28.8, with the package installs): lint and elab
 about 1 minute, formal 4, the test suite with coverage 13 and the 52 mutants
-10. The aim is under 25 minutes with eight jobs (see the known issues).
+of the table at that time 10. The aim is under 25 minutes with eight jobs
+(see the known issues). `.ci/run` installs ccache and points Verilator's
+`OBJCACHE` at it, so that the simulators of the mutants share their compiled
+objects.
 
 | Target | What it runs |
 |---|---|
@@ -122,7 +133,7 @@ about 1 minute, formal 4, the test suite with coverage 13 and the 52 mutants
 | `make mutants` | the deliberate one-line RTL faults of `mutants/table.csv` against their tests |
 | `make model` | Rumur on the two protocol models in `model/` (outside CI) |
 | `make synth` | synthesis with the stock OpenROAD flow on ASAP7 and a pre-placement timing check at both corners, with every input-to-output path (outside CI; `SYNTH_BUILD=large` or `small`) |
-| `make pnr` | layout with the stock OpenROAD flow on ASAP7, unit by unit, with the synthesis SDC and port budgets, to routing and timing at both corners after extraction, and a report that fails on a missing section, an unparsed line, a DRC violation or negative slack (outside CI; `PNR_UNIT=load_pipe PNR_BUILD=large` for one unit, without them every unit of `PNR_LAYOUTS`) |
+| `make pnr` | layout with the stock OpenROAD flow on ASAP7, unit by unit, with the synthesis SDC and port budgets, to routing and timing at both corners after extraction, and a report that fails on a missing section, an unparsed line, a DRC violation, an unrouted net, a driver without extracted parasitics, a partly routed net or negative slack (outside CI; `PNR_UNIT=load_pipe PNR_BUILD=large` for one unit, without them every unit of `PNR_LAYOUTS`) |
 | `make gate` | the small build's synthesized netlist in Icarus with the ASAP7 cell models, started from X, with every control output known after reset (outside CI) |
 | `make gate_test` | one top-level test (`test_random.py::plain_mix`) on the synthesized small netlist in Verilator, with ASAP7 cells modelled from their Liberty functions and the RAM macro models of `syn/models`; synthesizes the small build first if its netlist is missing (outside CI) |
 
@@ -158,21 +169,78 @@ Every test of `make test` runs on both builds.
 | Store-buffer drain with the second agent writing the head's line every 6 cycles (`make test`, `csb_head_line_contended`) | 63 cycles worst | 63 cycles worst | the test's bound, 102 |
 | ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
 | Held CompAck of an atomic removed before its grant, after the grant's last beat (`make test`, `test_compack_held_to_limit`) | 39 cycles | 39 cycles | 32 after the fill |
-| Load pipe laid out alone, large build, 2.5 ns (`make pnr PNR_UNIT=load_pipe PNR_BUILD=large`) | 5,964 cells, 714 um2, 47.6% utilization, every net routed, 0 DRC, setup +347.1 / +708.0 ps, hold +14.9 / +48.4 ps (slow / fast corner) | | no DRC, no negative setup or hold slack at either corner |
+| Layout of every unit (`make pnr`) | see Layout below | see Layout below | every net routed, no DRC, no negative setup or hold slack at either corner |
 | Cells and area after synthesis, ASAP7 (`make synth`) | 468,084 cells, 78,006 um2 | not rerun | none |
 | Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +237.5 / +627.7 ps (input to output); +364.5 ps on a register at the slow corner | not rerun | at least 250 ps (10 % of the period) |
 | Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.1 ps | not rerun | no negative slack |
-| Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 3,000 operations in 4,575 cycles, the same cycle count and counters as the RTL run, on the netlist of the RTL before this release's changes | passes |
-| Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, on the netlist of the RTL before this release's changes | every control output known |
+| Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 3,000 operations in 4,575 cycles, the same cycle count and counters as the RTL run, on the netlist of older RTL | passes |
+| Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, on the netlist of older RTL | every control output known |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s; controller: 3,498,297 states, no error, 168 s | | under 5 minutes each |
 | Line and branch coverage of the RTL, all tests merged (`make coverage`) | 98.9% lines, 95.9% branches | 98.6% lines, 95.2% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
-| Mutants (`make mutants`, in `make ci`) | 52 rows: 46 killed, 4 proved equivalent (M07, M41, M49, M57, outside CI), 2 waived (M19, M26) | | every survivor tested, proved or waived (at most two) |
+| Mutants (`make mutants`, in `make ci`) | 54 rows. The last run of every row was made with 52 of them: 46 killed, 4 proved equivalent (M07, M41, M49, M57, outside CI), 2 waived (M19, M26). M38 and M39, whose lines stand twice in their file and which the apply step now finds by line number, were run alone (`scripts/mutants.py run --ids M38 M39`): M38 killed, M39 survived and is open | | every survivor tested, proved or waived (at most two) |
 
 The layout and synthesis figures apply the port budgets of `syn/constraint.sdc`:
 a maximum delay of 30 % of the period and a minimum of 5 % outside the block
 on every port, so an input-to-output path has 1 ns.
+
+### Layout
+
+The block is far past the size that routes whole on these machines (about
+40,000 cells), so each unit is laid out alone from `syn/pnr.mk` and the
+synthesis SDC, with the same port budgets on the unit's own ports. The store
+queue and the load queue are laid out at the small build's sizes, because at
+the large build's they are past that size, and so is the whole L1D, which
+places its RAM macros among its units. At the large build's sizes these
+three are timed only before placement, by `make synth`, whose report gives
+the worst slack of the paths that end in each unit. The top level's own
+logic (output selects and reset gating) is timed only in synthesis.
+
+Every figure below is from `make pnr PNR_UNIT=<unit> PNR_BUILD=<build>` on
+the tree of commit 747fb0a. The ownership prefetch (L1D controller, MSHRs, LQ
+miss logic and store pipe) and the guest-page-fault bit (load and store
+pipes) were added after it, so the figures of those units are from their RTL
+before those changes. Slack is given for the slow and the fast corner, after
+extraction.
+
+| Unit | Build | Cells | Area (um2) | Utilization | Every net routed | DRC | Setup, slow / fast (ps) | Hold, slow / fast (ps) | Report |
+|---|---|---|---|---|---|---|---|---|---|
+| `mfl_alloc` | large | 821 | 73 | 49.2% | yes | 0 | +514.5 / +780.5 | +83.1 / +56.2 | passed |
+| `mfl_store_pipe` | large | 3,385 | 416 | 45.4% | yes | 0 | +515.0 / +779.4 | +29.7 / +50.6 | passed |
+
+The runs that have not reached the end, with their last stage and the best
+figures they gave:
+
+- `mfl_l1d_state`, large build: not finished, last stage detailed routing.
+  After global routing it had 15,959 cells, 1,955 um2 at 40.2% utilization, no
+  global routing overflow, and +53.0 ps setup and +43.9 ps hold slack at the
+  slow corner with estimated parasitics. Detailed routing was in iteration 0,
+  50% through with 1,585 violations.
+- `mfl_l1d_ack`, large build: not finished, last stage detailed routing. After
+  global routing it had 4,949 cells, 573 um2 at 46.9% utilization, no global
+  routing overflow, and +1382.3 ps setup and +28.2 ps hold slack at the slow
+  corner with estimated parasitics. Detailed routing was in iteration 1, 20%
+  through with 895 violations.
+- `mfl_l1d_ctrl`, large build: not run on this tree.
+- `mfl_atomic`, large build: not run on this tree.
+- `mfl_l1d_probe`, large build: not run on this tree.
+- `mfl_store_set`, large build: not run on this tree.
+- `mfl_store_buffer`, large build: not run on this tree.
+- `mfl_l1d_arrays`, large build: not run on this tree.
+- `mfl_load_pipe`, large build: not run on this tree.
+- `mfl_mshr`, large build: not run on this tree.
+- `mfl_load_queue`, small build: not run on this tree.
+- `mfl_l1d`, small build: not run on this tree.
+- `mfl_store_queue`, small build: not run on this tree.
+
+On an earlier tree the load pipe (large build) was laid out to the end with
+5,964 cells, 714 um2 at 47.6% utilization, no DRC violation, setup slack of
++347.1 / +708.0 ps and hold slack of +14.9 / +48.4 ps (slow / fast corner),
+from a report that did not yet check for unrouted nets.
+
+Unit-level slack is not the block's, because the unit port budgets are
+harsher than the neighbouring units in some places and milder in others.
 
 ## Known issues
 
@@ -212,30 +280,38 @@ fails.
   returns combinationally in the same cycle and which have 1 ns between the
   port budgets. Every register endpoint has at least +364.5 ps. The store
   port's DTLB answer into pipe 0's youngest-older select, the worst path
-  before this release (+215.7 ps), no longer appears among the worst paths.
+  of an earlier tree (+215.7 ps), no longer appears among the worst paths.
   The run used the tree before the victim-choice change, which touches only
   `rtl/mfl_l1d_state.sv`.
-- Layout (`make pnr`): the block is far past the size that routes whole on
-  this 24 GB machine, so units are laid out alone with the synthesis SDC and
-  the same port budgets on their own ports. Only the load pipe (large build)
-  has been laid out to the end, and it meets every goal. The store queue
-  with its forward select (94,600 cells at the large build's sizes, laid out
-  at the small build's, 23,020 cells) and the L1D controller (large build,
-  17,757 cells) reached detailed routing with no negative slack after global
-  routing (+360.9 and +24.6 ps at the slow corner) but did not finish within
-  the time given to them. The MSHRs (26,170 cells) and the load queue
-  (32,879 cells at the small build's sizes) were not laid out. The L1D
-  controller's worst path before routing (+28 ps) runs from `i_fill_req_line`
-  through the line compare and a wide select to `o_tag_rd_valid`. The unit
-  port budgets are harsher than the neighbouring units in some places and
-  milder in others, so a unit's slack is not the block's.
+- Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, two have
+  reached the end (alloc, store pipe), each with every net routed, no DRC
+  violation and no negative slack at either corner. The others are listed
+  under Layout with their last stage and best figures. The L1D controller
+  (large build, 17,757 cells) and the store queue (small build, 23,020
+  cells) reached detailed routing on an earlier tree and did not finish in
+  the time given. For their second attempt (`syn/pnr.mk`), the controller's
+  3,140 pins are spread to every other track on a die at 20% utilization,
+  and both are placed at a density of 0.45 instead of 0.60. On the units
+  routed so far, global routing showed no overflow and the lower metal
+  layers were far from full (the state unit used 37% of M2 and 33% of M3),
+  and detailed routing on this shared machine got about one core for its
+  two threads (the store pipe's took 20 minutes for 1,157 s of CPU time),
+  so the time a layout takes here is set mostly by the cores it gets. The
+  settings of `syn/pnr.mk` have not been shown to shorten detailed routing.
 - CI time: `make ci` with eight jobs takes about 28 minutes against the aim
   of 25, after running the suite once (in the coverage build) and stopping
-  each mutant at its first failing test. A run of `.ci/run` pinned to two
-  cores (`JOBS=2`) was not measured to the end: on a machine shared with
-  other work it passed lint, elab and formal and 97% of the coverage suite in
-  35 minutes before it was stopped, so the two-core figure, estimated at
-  about 80 minutes with the mutants, is not a measurement.
+  each mutant at its first failing test. `.ci/run` pinned to two cores took
+  84 minutes, and it must stay under 90 with the translation block's checks
+  added. Compiling through ccache was measured on two L1 mutants (M40 and
+  M56, `taskset -c 6,7` with two jobs, on a machine shared with other work):
+  521 s without the cache and 343 s with a cache that one other L1 mutant
+  had filled, with 31 of 38 compiles found in the cache. The whole CI run
+  with the cache has not been measured.
+- Mutant M39 (`last_answer_r` held at one in `mfl_l1d_probe.sv`) survives
+  the L1 testbench. The copy lets a waiting writeback go ahead of every
+  probe answer once one answer or writeback has started, and no test keeps
+  writebacks waiting while a probe answer is due. It is recorded as open in
+  the table and needs a test.
 
 Weaknesses found and left open:
 
@@ -283,11 +359,12 @@ Weaknesses found and left open:
   pipe and the SQ's `o_fwd_alone` and page-hint outputs, which only the
   simulation tests check. The M07 and M49 equivalence proofs cover the
   traffic of their drivers only.
-- The gate-level checks (`make gate`, `make gate_test`) ran on a small-build
-  netlist synthesized from the RTL before this release's changes, and have
-  not been rerun on the release's RTL. The gate-level test runs in
-  Verilator, which has two states, so it cannot show unknown values, and the
-  large build has not been simulated at gate level.
+- The gate-level checks (`make gate`, `make gate_test`) last ran on a
+  small-build netlist synthesized from older RTL and have not been rerun on
+  this tree's RTL. The gate-level test runs in Verilator, which has two
+  states, so it cannot show unknown values. The large build has not been
+  simulated at gate level, and whether its netlist fits this machine in
+  Icarus or Verilator has not been tried.
 - The testbench sees only through values whether a committed store reached
   the L1 exactly once, and it cannot tell which loads the predictor holds or
   how long the LR window lasts.
