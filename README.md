@@ -45,9 +45,9 @@ the requirements to pass on one tree, and these are still open on this one:
 
 - `make pnr`: not every unit of `PNR_LAYOUTS` has been laid out to the end
   (see Layout below).
-- `make synth`, `make gate` and `make gate_test`: `make synth` has not been rerun to the end on this
-  tree, and the gate-level checks last ran on a small-build netlist of older
-  RTL.
+- `make synth`, `make gate` and `make gate_test`: synthesis has not been
+  rerun to the end on this tree, and the gate-level checks last ran on a
+  small-build netlist of older RTL.
 
 Its measured results and its known issues are listed below.
 
@@ -179,7 +179,7 @@ Every test of `make test` runs on both builds.
 | Line and branch coverage of the RTL, all tests merged (`make coverage`) | 98.9% lines, 95.9% branches | 98.6% lines, 95.2% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
-| Mutants (`make mutants`, in `make ci`) | 54 rows. The last run of every row was made with 52 of them: 46 killed, 4 proved equivalent (M07, M41, M49, M57, outside CI), 2 waived (M19, M26). M38 and M39, whose lines stand twice in their file and which the apply step now finds by line number, were run alone (`scripts/mutants.py run --ids M38 M39`): M38 killed, M39 survived and is open | | every survivor tested, proved or waived (at most two) |
+| Mutants (`make mutants`, in `make ci`) | 54 rows. The last run of every row was made with 52 of them: 46 killed, 4 proved equivalent (M07, M41, M49, M57, outside CI), 2 waived (M19, M26). M38 and M39, whose lines stand twice in their file and which the apply step now finds by line number, were run alone (`scripts/mutants.py run --ids M38 M39`): M38 killed, M39 survived and is open. Every row applies to a copy of the RTL, which then passes Verilator lint on both builds (`scripts/mutants.py check`: 54 of 54) | | every survivor tested, proved or waived (at most two) |
 
 The layout and synthesis figures apply the port budgets of `syn/constraint.sdc`:
 a maximum delay of 30 % of the period and a minimum of 5 % outside the block
@@ -207,6 +207,7 @@ extraction.
 | Unit | Build | Cells | Area (um2) | Utilization | Every net routed | DRC | Setup, slow / fast (ps) | Hold, slow / fast (ps) | Report |
 |---|---|---|---|---|---|---|---|---|---|
 | `mfl_alloc` | large | 821 | 73 | 49.2% | yes | 0 | +514.5 / +780.5 | +83.1 / +56.2 | passed |
+| `mfl_l1d_ack` | large | 4,949 | 573 | 46.9% | yes | 0 | +1387.3 / +1587.1 | +35.1 / +46.7 | passed |
 | `mfl_store_pipe` | large | 3,385 | 416 | 45.4% | yes | 0 | +515.0 / +779.4 | +29.7 / +50.6 | passed |
 
 The runs that have not reached the end, with their last stage and the best
@@ -216,13 +217,9 @@ figures they gave:
   After global routing it had 15,959 cells, 1,955 um2 at 40.2% utilization, no
   global routing overflow, and +53.0 ps setup and +43.9 ps hold slack at the
   slow corner with estimated parasitics. Detailed routing was in iteration 0,
-  50% through with 1,585 violations.
-- `mfl_l1d_ack`, large build: not finished, last stage detailed routing. After
-  global routing it had 4,949 cells, 573 um2 at 46.9% utilization, no global
-  routing overflow, and +1382.3 ps setup and +28.2 ps hold slack at the slow
-  corner with estimated parasitics. Detailed routing was in iteration 1, 20%
-  through with 895 violations.
-- `mfl_l1d_ctrl`, large build: not run on this tree.
+  90% through with 5,003 violations.
+- `mfl_l1d_ctrl`, large build: not finished, last stage placement, with 12,947
+  cells after synthesis.
 - `mfl_atomic`, large build: not run on this tree.
 - `mfl_l1d_probe`, large build: not run on this tree.
 - `mfl_store_set`, large build: not run on this tree.
@@ -283,21 +280,24 @@ fails.
   of an earlier tree (+215.7 ps), no longer appears among the worst paths.
   The run used the tree before the victim-choice change, which touches only
   `rtl/mfl_l1d_state.sv`.
-- Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, two have
-  reached the end (alloc, store pipe), each with every net routed, no DRC
+- Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, three have
+  reached the end (alloc, l1d ack, store pipe), each with every net routed, no DRC
   violation and no negative slack at either corner. The others are listed
   under Layout with their last stage and best figures. The L1D controller
   (large build, 17,757 cells) and the store queue (small build, 23,020
   cells) reached detailed routing on an earlier tree and did not finish in
   the time given. For their second attempt (`syn/pnr.mk`), the controller's
   3,140 pins are spread to every other track on a die at 20% utilization,
-  and both are placed at a density of 0.45 instead of 0.60. On the units
-  routed so far, global routing showed no overflow and the lower metal
-  layers were far from full (the state unit used 37% of M2 and 33% of M3),
-  and detailed routing on this shared machine got about one core for its
-  two threads (the store pipe's took 20 minutes for 1,157 s of CPU time),
-  so the time a layout takes here is set mostly by the cores it gets. The
-  settings of `syn/pnr.mk` have not been shown to shorten detailed routing.
+  and both are placed at a density of 0.45 instead of 0.60. The
+  controller's worst path before routing on that tree (+28 ps) runs from
+  `i_fill_req_line` through the line compare and a wide select to
+  `o_tag_rd_valid`. On the units routed so far, global routing showed no
+  overflow and the lower metal layers were far from full (the state unit
+  used 37% of M2 and 33% of M3), while detailed routing on this shared
+  machine got about one core for its two threads (the store pipe's took 20
+  minutes for 1,157 s of CPU time), so it ran at about half its speed. The
+  settings of `syn/pnr.mk` have not yet been shown to shorten detailed
+  routing.
 - CI time: `make ci` with eight jobs takes about 28 minutes against the aim
   of 25, after running the suite once (in the coverage build) and stopping
   each mutant at its first failing test. `.ci/run` pinned to two cores took
