@@ -218,7 +218,7 @@ figures they gave:
   After global routing it had 15,959 cells, 1,955 um2 at 40.2% utilization, no
   global routing overflow, and +53.0 ps setup and +43.9 ps hold slack at the
   slow corner with estimated parasitics. Detailed routing was in iteration 1,
-  10% through with 8,099 violations.
+  30% through with 6,624 violations.
 - `mfl_l1d_ctrl`, large build: not finished, last stage global routing, with
   12,947 cells after synthesis.
 - `mfl_atomic`, large build: not run on this tree.
