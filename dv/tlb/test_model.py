@@ -149,6 +149,8 @@ def test_fence_scopes_and_stale_values():
     memory.write(0x1000, 1)
     memory.write(0x1000, 2, Scope("S", asid=5, page=0x40003))
     assert memory.alternatives(0x1000, 0) == [(2, False), (1, False)]
+    memory.fence_done(fence_request(SFENCE_VMA), [0], serial=0)          # accepted before the write
+    assert len(memory.alternatives(0x1000, 0)) == 2
     memory.fence_done(fence_request(SFENCE_VMA, addr=0x4000_3000, asid=6), [0])
     assert len(memory.alternatives(0x1000, 0)) == 2
     memory.fence_done(fence_request(SFENCE_VMA, addr=0x4000_3000, asid=5), [0])

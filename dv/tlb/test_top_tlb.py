@@ -25,12 +25,10 @@ KNOWN_ISSUES = {
         "refill pulse 5 cycles after the last PTE response, the plan states 3",
     ("test_tlb_ring", "origin_reset_mid_own_broadcast", "large"):
         "a_bcast_held of mfl_tlb_shoot fails after the origin's core reset in mid-broadcast",
-    ("test_tlb_ring", "origin_reset_mid_own_broadcast", "small"):
-        "a_bcast_held of mfl_tlb_shoot fails after the origin's core reset in mid-broadcast",
 }
 
 
-def tests_of(module):
+def cocotb_tests(module):
     text = (HERE / f"{module}.py").read_text()
     return re.findall(r"^@test\nasync def (\w+)\(dut\)", text, re.M)
 
@@ -64,5 +62,5 @@ def test_tlb_known_issue(module, name, build):
 
 def test_known_issues_name_real_tests():
     for module, name, build in KNOWN_ISSUES:
-        assert name in tests_of(module), f"{module}.{name} is not a test"
+        assert name in cocotb_tests(module), f"{module}.{name} is not a test"
         assert build in runner.BUILDS

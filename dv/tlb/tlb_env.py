@@ -485,6 +485,7 @@ class TlbEnv:
         if fence is not None and fence["accept"] is None:
             if ready:
                 fence["accept"] = cycle
+                fence["serial"] = self.memory.serial
         elif fence is not None and ready and cycle > fence["accept"]:
             self.fail(node, "o_fence_ready high while a fence is in progress")
         if done:
@@ -496,7 +497,7 @@ class TlbEnv:
             covered = range(self.nodes_count) if fence["broadcast"] else [n]
             if fence["broadcast"]:
                 self.check_broadcast(node, fence)
-            self.memory.fence_done(fence["fence"], covered)
+            self.memory.fence_done(fence["fence"], covered, fence["serial"])
         if node.fence is not None and cycle - node.fence["request"] > FENCE_WATCHDOG:
             self.fail(node, f"fence requested in cycle {node.fence['request']} not done")
 

@@ -410,9 +410,10 @@ class PteMemory:
         self.nodes = nodes
         self.words = {}
         self.errors = set()
-        self.stale = {}                            # address: [(value, error, scope, nodes)]
-        self.pmp_stale = [[] for _ in range(nodes)]  # per node: [(cfg, addr, scope)]
+        self.stale = {}                            # address: [(value, error, scope, nodes, serial)]
+        self.pmp_stale = [[] for _ in range(nodes)]  # per node: [(cfg, addr, scope, serial)]
         self.version = 0
+        self.serial = 0                            # counts writes, so a fence orders only older ones
 
     def read(self, pa):
         return self.words.get(pa & ~7, 0)
@@ -421,7 +422,7 @@ class PteMemory:
         pa &= ~7
         now = (self.words.get(pa, 0), pa in self.errors)
         choices = [now]
-        for value, error, _, nodes in self.stale.get(pa, []):
+        for value, error, _, nodes, _ in self.stale.get(pa, []):
             if node in nodes and (value, error) not in choices:
                 choices.append((value, error))
         return choices
@@ -429,8 +430,9 @@ class PteMemory:
     def write(self, pa, value, scope=None):
         """Store a PTE. With a scope, the old value stays visible until a fence covers it."""
         pa &= ~7
+        self.serial += 1
         if scope is not None:
-            old = (self.words.get(pa, 0), pa in self.errors, scope, set(range(self.nodes)))
+            old = (self.words.get(pa, 0), pa in self.errors, scope, set(range(self.nodes)), self.serial)
             self.stale.setdefault(pa, []).append(old)
         self.words[pa] = value & MASK64
         self.version += 1
@@ -444,25 +446,29 @@ class PteMemory:
         self.version += 1
 
     def change_pmp(self, node, old_cfg, old_addr):
-        self.pmp_stale[node].append((old_cfg, old_addr, Scope("PMP")))
+        self.serial += 1
+        self.pmp_stale[node].append((old_cfg, old_addr, Scope("PMP"), self.serial))
         self.version += 1
 
-    def fence_done(self, fence, nodes):
-        """A fence has completed on `nodes`: drop the old values it orders there."""
+    def fence_done(self, fence, nodes, serial=None):
+        """A fence has completed on `nodes`: drop the old values it orders there, those of writes
+        up to `serial` (the writes made before it was accepted)."""
+        if serial is None:
+            serial = self.serial
         for pa in list(self.stale):
             kept = []
-            for value, error, scope, live in self.stale[pa]:
-                if fence is None or fence_covers(fence, scope):
+            for value, error, scope, live, written in self.stale[pa]:
+                if written <= serial and (fence is None or fence_covers(fence, scope)):
                     live = live - set(nodes)
                 if live:
-                    kept.append((value, error, scope, live))
+                    kept.append((value, error, scope, live, written))
             if kept:
                 self.stale[pa] = kept
             else:
                 del self.stale[pa]
         for node in nodes:
             self.pmp_stale[node] = [item for item in self.pmp_stale[node]
-                                    if not (fence is None or fence_covers(fence, item[2]))]
+                                    if not (item[3] <= serial and (fence is None or fence_covers(fence, item[2])))]
         self.version += 1
 
     def emptied(self, node):
@@ -511,7 +517,7 @@ class Expectation:
         answers = self.cache.get(key)
         if answers is None:
             pmp = [(ctx.pmpcfg, ctx.pmpaddr)]
-            pmp += [(cfg, addr) for cfg, addr, _ in self.memory.pmp_stale[self.node]]
+            pmp += [(cfg, addr) for cfg, addr, _, _ in self.memory.pmp_stale[self.node]]
             answers = translate_all(self.memory.view(self.node), ctx, vpn << PAGE_SHIFT, access, pmp)
             answers = {normal(answer) for answer in answers}
             self.cache[key] = answers
