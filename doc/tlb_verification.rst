@@ -204,23 +204,28 @@ Test                                    Large             Small             Targ
 ``l2_hit_refill_by_fifth_cycle``        4 cycles          4 cycles          5 cycles
 ``walk_overhead_native``, response to   3 cycles          3 cycles          3 cycles
 next request
-``walk_overhead_native``, last          7 cycles          5 cycles          3 cycles
+``walk_overhead_native``, last          5 cycles          5 cycles          3 cycles
 response to pulse
 ``walk_overhead_nested``, response to   3 cycles          3 cycles          3 cycles
 next request (12 reads)
-``walk_overhead_nested``, last          7 cycles          5 cycles          3 cycles
+``walk_overhead_nested``, last          5 cycles          5 cycles          3 cycles
 response to pulse
 ``four_walks_hits_under_misses``        4 reads in        2 reads in        4 (large)
-                                        flight, 85 hits   flight, 163 hits
-``local_fence_latency``                 266 cycles        136 cycles        300 (large)
-``broadcast_fence_latency``             276 cycles        149 cycles        350
+                                        flight, 87 hits   flight, 166 hits
+``local_fence_latency``                 264 cycles        136 cycles        300 (large)
+``broadcast_fence_latency``             281 cycles        152 cycles        350
 ======================================  ================  ================  ==========
 
 From the miss answer to the refill pulse, a cold native walk of four reads
-costs 5.75 cycles per read beyond the memory latency in the large build
-(5.25 in the small), and the nested walk of 12 reads 3.92 (3.75). The nested
-walk reads 12 PTEs, not 24, because the walk caches and the G-stage TLB serve
-the G-stage reads of the VS tables after the first.
+costs 5.25 cycles per read beyond the memory latency in both builds, and the
+nested walk of 12 reads 3.75. The nested walk reads 12 PTEs, not 24, because
+the walk caches and the G-stage TLB serve the G-stage reads of the VS tables
+after the first.
+
+The TLB's part of ``make test`` took 18 minutes on two cores (``taskset -c
+0,1``, two pytest workers), of which about 14 are the Verilator builds of the
+four simulators. The two four-node builds take about 5 minutes each. With
+the simulators built, the tests alone take 3 minutes 50 seconds.
 
 Known issues
 ------------
@@ -230,18 +235,12 @@ and requires it to fail (``KNOWN_ISSUES`` in ``dv/tlb/test_top_tlb.py``), so
 a fixed one must leave the list.
 
 * ``walk_overhead_native`` and ``walk_overhead_nested``, both builds. The
-  refill pulse comes 7 cycles (large) or 5 cycles (small) after the last PTE
-  response, where the plan states at most three. Each step between reads
-  meets its three cycles.
-* ``origin_reset_mid_own_broadcast``, both builds. After the origin's core
+  refill pulse comes 5 cycles after the last PTE response, where the plan
+  states at most three. Each step between reads meets its three cycles.
+* ``origin_reset_mid_own_broadcast``, large build. After the origin's core
   reset in mid-broadcast, the concurrent assertion ``a_bcast_held`` of
-  ``mfl_tlb_shoot`` fails and stops the simulation.
-
-Coverage
---------
-
-``make coverage`` merges the TLB's runs per build on their own and reports
-the lines and branches of every file of ``rtl/mfl_tlb_large.f`` and
-``rtl/mfl_tlb_small.f`` against the same 90% thresholds as the LSU. The
-testbench wrapper is not counted. The TLB has no cover points of the test
-plan yet.
+  ``mfl_tlb_shoot`` fails and stops the simulation. The small build passes
+  when the test runs on its own, but failed the same way once when it ran
+  after ``node_reset_mid_broadcast`` in one simulation.
+* The four-node builds put the TLB's tests well past the 5 minutes we aim
+  at for the block.

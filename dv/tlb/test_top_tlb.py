@@ -16,9 +16,9 @@ MODULES = {"test_tlb": 1, "test_tlb_ring": 4}
 # own and must still fail, so that a fixed one leaves this list.
 KNOWN_ISSUES = {
     ("test_tlb", "walk_overhead_native", "large"):
-        "refill pulse 7 cycles after the last PTE response, the plan states 3",
+        "refill pulse 5 cycles after the last PTE response, the plan states 3",
     ("test_tlb", "walk_overhead_nested", "large"):
-        "refill pulse 7 cycles after the last PTE response, the plan states 3",
+        "refill pulse 5 cycles after the last PTE response, the plan states 3",
     ("test_tlb", "walk_overhead_native", "small"):
         "refill pulse 5 cycles after the last PTE response, the plan states 3",
     ("test_tlb", "walk_overhead_nested", "small"):
