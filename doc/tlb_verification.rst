@@ -194,8 +194,8 @@ folder under ``build/tlb``.
 Results
 -------
 
-Measured by ``make test`` (``dv/tlb/test_top_tlb.py``) on the RTL of this
-revision.
+Measured by the TLB's part of ``make test`` (``pytest dv/tlb``, both builds)
+on the RTL of this revision.
 
 ======================================  ================  ================  ==========
 Test                                    Large             Small             Target
