@@ -227,6 +227,25 @@ The TLB's part of ``make test`` took 18 minutes on two cores (``taskset -c
 four simulators. The two four-node builds take about 5 minutes each. With
 the simulators built, the tests alone take 3 minutes 50 seconds.
 
+Coverage
+--------
+
+``make coverage`` merges the TLB's runs per build on their own and reports
+the lines and branches of every file of ``rtl/mfl_tlb_large.f`` and
+``rtl/mfl_tlb_small.f`` against the same 90% thresholds as the LSU. The
+testbench wrapper is not counted. The TLB has no cover points of the test
+plan yet.
+
+We ran the TLB's coverage build (``MFL_COVERAGE=1 pytest dv/tlb``) and the
+report's merge and tables on its runs alone, since a whole ``make coverage``
+also needs the LSU's runs. The large build, with every one-node and
+four-node run, reached 98.1% of lines (1,323 of 1,348) and 98.2% of branches
+(393 of 400), every file at 96% or more. The small build reached 96.5% of
+lines and 94.5% of branches from its one-node runs alone, because its
+four-node coverage run had not finished, so ``mfl_tlb_ring.sv`` (84.8% of
+lines) and ``mfl_tlb_shoot.sv`` (92.1%) lack the ring tests there. A full
+``make coverage`` has not been run.
+
 Known issues
 ------------
 
