@@ -238,13 +238,11 @@ plan yet.
 
 We ran the TLB's coverage build (``MFL_COVERAGE=1 pytest dv/tlb``) and the
 report's merge and tables on its runs alone, since a whole ``make coverage``
-also needs the LSU's runs. The large build, with every one-node and
-four-node run, reached 98.1% of lines (1,323 of 1,348) and 98.2% of branches
-(393 of 400), every file at 96% or more. The small build reached 96.5% of
-lines and 94.5% of branches from its one-node runs alone, because its
-four-node coverage run had not finished, so ``mfl_tlb_ring.sv`` (84.8% of
-lines) and ``mfl_tlb_shoot.sv`` (92.1%) lack the ring tests there. A full
-``make coverage`` has not been run.
+also needs the LSU's runs. With every one-node and four-node run, the large
+build reached 98.1% of lines (1,323 of 1,348) and 98.2% of branches (393 of
+400), and the small build 98.4% of lines (1,327) and 98.8% of branches (395).
+Every file is at 96% or more. The coverage run took 18 minutes on two cores.
+A full ``make coverage`` has not been run.
 
 Known issues
 ------------
