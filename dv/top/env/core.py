@@ -198,6 +198,12 @@ class CoreStub:
         self.hold_now = 0
         self.stall_run = 0
         self.now = 0
+        # Test hooks: nothing at or after retire_barrier retires, no load at
+        # or after load_barrier issues, and flush_request (seq, reason) joins
+        # the flush candidates once.
+        self.retire_barrier = None
+        self.load_barrier = None
+        self.flush_request = None
 
     def load_program(self, ops, expects, results):
         self.ops = ops
@@ -245,6 +251,9 @@ class CoreStub:
             if order_seq is not None and uop.seq >= order_seq:
                 head = uop
                 break
+            if self.retire_barrier is not None and uop.seq >= self.retire_barrier:
+                head = uop
+                break
             retiring.append(uop)
 
         # Flush: the oldest of the reasons that are due
@@ -265,6 +274,9 @@ class CoreStub:
             point = self.interrupt_point()
             if point is not None:
                 candidates.append((point, "interrupt", None))
+        if self.flush_request is not None:
+            candidates.append((*self.flush_request, None))
+            self.flush_request = None
         flush = min(candidates, key=lambda item: item[0]) if candidates else None
         if flush is not None:
             retiring = [u for u in retiring if u.seq < flush[0]]
@@ -409,6 +421,8 @@ class CoreStub:
             if flush_seq is not None and uop.seq >= flush_seq and rng.random() >= knobs.issue_in_flush_rate:
                 continue
             if uop.kind == LOAD:
+                if self.load_barrier is not None and uop.seq >= self.load_barrier:
+                    continue
                 if (obs.lq_hold >> uop.lq) & 1:
                     uop.held += 1
                     self.counters.held_load_cycles += 1
