@@ -23,21 +23,25 @@ INTERNAL_PREFIXES = ("i_tlb_", "o_tlb_")
 PMPADDR_W = 54
 
 
+class WrapperHandles:
+    """The wrapper's handles, with the LSU's DTLB ports taken from the LSU instance."""
+
+    def __init__(self, dut):
+        self._dut = dut
+        self._lsu = dut.u_lsu
+
+    def __getattr__(self, name):
+        if name.startswith(INTERNAL_PREFIXES):
+            return getattr(self._lsu, name)
+        return getattr(self._dut, name)
+
+
 class CombinedPort(DutPort):
     """Signal access to mfl_lsu_tlb: the LSU ports as for mfl_lsu, and the translation block's own inputs."""
 
     def __init__(self, dut, cfg):
-        self.lsu = dut.u_lsu
-        super().__init__(dut, cfg)
+        super().__init__(WrapperHandles(dut), cfg)
         self.extra = {}
-
-    def _get(self, name):
-        if name.startswith(INTERNAL_PREFIXES):
-            raw = self.raw.get(name)
-            if raw is None:
-                raw = self.raw[name] = getattr(self.lsu, name)._handle
-            return int(raw.get_signal_val_binstr(), 2)
-        return super()._get(name)
 
     def _set(self, name, value):
         if name.startswith(INTERNAL_PREFIXES):
@@ -284,6 +288,8 @@ class CombinedEnv(LsuEnv):
                 self.sb.fail(c, f"DTLB port {port} answers vpn {vpn:#x} with more than one of hit and "
                                 f"the fault bits {bits}")
             if not any(bits):
+                if port == ports - 1:
+                    self.sb.store_miss_answered(c)
                 continue
             if bits[0]:
                 seen = Answer("hit", ppn=(ppns >> (44 * port)) & ((1 << 44) - 1))
