@@ -19,6 +19,13 @@ from tlb_model import (  # noqa: E402
 BUILD = os.environ.get("MFL_BUILD", "large")
 TIMEOUT_S = 300
 
+# Known issues run on their own, so the main run leaves them out by name
+SKIP = set(filter(None, os.environ.get("MFL_COMBINED_SKIP", "").split(",")))
+
+
+def case(test):
+    return cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec", skip=test.__name__ in SKIP)(test)
+
 # Probes read the lines and never write them, because an agent write to a
 # page-table line would change a translation behind the reference model.
 PROBES = {"probe_rate": 0.02, "probe_write_share": 0.0, "probe_after_reset_rate": 1.0}
@@ -112,49 +119,49 @@ def with_fences(rng, ops, rate, system, regime):
 
 
 # STREAMS
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@case
 async def sv39_stream(dut):
     """Sv39 pages, superpages and fault pages under satp, with read probes."""
     await stream(dut, 301)
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@case
 async def sv48_stream(dut):
     """The same over Sv48 tables, with a 512 GiB superpage."""
     await stream(dut, 302, s_mode=MODE_SV48)
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@case
 async def guest_stream(dut):
     """Two-stage translation, Sv39 over Sv39x4, with page, guest-page and access faults."""
     await stream(dut, 303, regime="vs")
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@case
 async def guest_sv48_stream(dut):
     """Two-stage translation, Sv48 over Sv48x4."""
     await stream(dut, 304, regime="vs", vs_mode=MODE_SV48, g_mode=MODE_SV48)
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@case
 async def guest_g_only_stream(dut):
     """G-stage translation alone, with vsatp Bare."""
     await stream(dut, 305, regime="g")
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@case
 async def many_pages(dut):
     """More pages than an L1 TLB holds, so the DTLB misses and refills under load traffic."""
     await stream(dut, 306, pages=48, count=1500)
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@case
 async def fences_in_stream(dut):
     """SFENCE.VMA of every form between loads and stores, each flushing what is younger when done."""
     await stream(dut, 307, fences=0.02)
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@case
 async def hfences_in_stream(dut):
     """HFENCE.VVMA and HFENCE.GVMA between guest loads and stores."""
     await stream(dut, 308, regime="vs", fences=0.02)
@@ -215,13 +222,13 @@ async def remap_case(dut, seed, early_sta):
     assert env.fences_done == 1
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@case
 async def new_pte_fence_store(dut):
     """sd of a new PTE for X, sfence.vma X, sd to X right behind the fence: the store reaches the new frame."""
     await remap_case(dut, 311, early_sta=True)
 
 
-@cocotb.test(timeout_time=TIMEOUT_S, timeout_unit="sec")
+@case
 async def new_pte_fence_store_later(dut):
     """The same with other work between the fence and the store."""
     await remap_case(dut, 312, early_sta=False)
