@@ -143,6 +143,8 @@ class CombinedEnv(LsuEnv):
         port = CombinedPort(dut, BUILDS[build])
         port.extra = dict(IDLE_INPUTS, **context_inputs(self.ctx))
         super().__init__(dut, build, seed, knobs, pages=PageMap(), port=port, log=log)
+        # A walk waits for PTE reads through the L2 and its probes, far longer than the DTLB model's
+        self.sb.store_miss_window = 1024
 
     # PAGE TABLES
     def install_tables(self):

@@ -14,10 +14,7 @@ MODULES = ("test_combined_bare", "test_combined_paged")
 
 # Tests that fail on the current RTL, each with its reason. They run on their
 # own and must still fail, so that a fixed one leaves this list.
-KNOWN_ISSUES = {
-    ("test_combined_paged", "guest_sv48_stream", "small"):
-        "an STA completes 72 cycles after issue with no store-port DTLB miss answered in between",
-}
+KNOWN_ISSUES = {}
 
 
 def sources(build):

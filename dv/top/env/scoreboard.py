@@ -39,6 +39,7 @@ class Scoreboard:
         self.log = log
         self.agent = None
         self.sc_outcome = None         # called with (op index, success) when an SC ends otherwise than assumed
+        self.store_miss_window = 64    # cycles a store-port miss answer is remembered
         self.reset()
 
     def reset(self):
@@ -106,7 +107,7 @@ class Scoreboard:
         self.ready_history.pop(c - 64, None)
         self.ld0_ready_history[c] = obs.ld_ready[0]
         self.ld0_ready_history.pop(c - 8, None)
-        self.store_misses.discard(c - 64)
+        self.store_misses.discard(c - self.store_miss_window)
         self.flush_cycles.discard(c - 64)
 
         if c == self.first_cycle:
