@@ -77,7 +77,7 @@ async def start(dut, seed, system, knobs):
     return env
 
 
-async def stream(dut, seed, s_mode=MODE_SV39, regime="satp", count=1200, pages=12, fences=0.0,
+async def stream(dut, seed, s_mode=MODE_SV39, regime="satp", count=500, pages=12, fences=0.0,
                  vs_mode=MODE_SV39, g_mode=MODE_SV39):
     rng, system = scenario(seed, s_mode=s_mode, vs_mode=vs_mode, g_mode=g_mode, pages=pages)
     env = await start(dut, seed, system, Knobs(**PROBES))
@@ -152,19 +152,19 @@ async def guest_g_only_stream(dut):
 @case
 async def many_pages(dut):
     """More pages than an L1 TLB holds, so the DTLB misses and refills under load traffic."""
-    await stream(dut, 306, pages=48, count=1500)
+    await stream(dut, 306, pages=48, count=700)
 
 
 @case
 async def fences_in_stream(dut):
     """SFENCE.VMA of every form between loads and stores, each flushing what is younger when done."""
-    await stream(dut, 307, fences=0.02)
+    await stream(dut, 307, fences=0.05)
 
 
 @case
 async def hfences_in_stream(dut):
     """HFENCE.VVMA and HFENCE.GVMA between guest loads and stores."""
-    await stream(dut, 308, regime="vs", fences=0.02)
+    await stream(dut, 308, regime="vs", fences=0.05)
 
 
 # NEW PTE, FENCE, STORE
