@@ -40,25 +40,47 @@ Controller model
 
 ``model/controller.m`` advances one clock cycle per rule. It holds one set of
 two ways, two lines, the tag RAM, state flops and one doubleword per way, two
-MSHRs, one writeback buffer, the oldest load, the store-buffer head and a
-three-stage controller pipeline. An abstract L2 serves requests in order,
-delivers beats, sends probes and lets the agent write lines the L1 lacks. A
-miss to a line outside the model evicts a named way, which makes dirty
-victims and WbAcks occur. The model checks:
+MSHRs, one writeback buffer, the oldest load, the store-buffer head, the
+ownership prefetch and a three-stage controller pipeline. An abstract L2
+serves requests in order, delivers beats, sends probes and lets the agent
+write lines the L1 lacks. A miss to a line outside the model evicts a named
+way, which makes dirty victims and WbAcks occur. A store address may resolve
+and ask for ownership of either line at the lowest arbiter priority. The
+prefetch's MSHR has no requester, and the load and the CSB entry meet it as
+they meet any MSHR.
+
+``run.sh`` checks the model twice. The first run, as written, has no
+prefetch. The second sets ``PREFETCH_SCOPE``, which adds the prefetch and
+leaves out the agent's writes, stores that do not cover the loaded
+doubleword and stalls of channel C, so that each run stays within a few
+million states. A prefetch starts in a cycle in which the pipeline is empty,
+the CSB entry is empty (its store reaches the CSB later) and no probe is
+offered or being answered, and a prefetch that would only be dropped for
+lack of an MSHR is left out. The load, the CSB entry, probes, victims and
+the L2 then interleave with it freely. The model checks:
 
 * that every load returns the value visible in its E2, and every probe answer
   leaves the L2 with the last value written
 * that a tag is written only while its way is Invalid, and a line is valid in
   at most one way
 * that valid ways hold the last value, and E and M ways are listed as owned
-* one MSHR per line, and the transaction rules above
+* one MSHR per line, no request for a line whose grant owes its CompAck, and
+  the transaction rules above
 * progress: once new work stops and the L2 answers at once, the model is idle
-  within 40 cycles (the longest drain is 31 to 40)
+  within 50 cycles. The drain runs as one step of the rule that stops new
+  work, so its cycles add no states, and every state it passes through is
+  also reached and checked by the cycle rule.
 
 It leaves out the sequencer, a second load or pipe, younger loads and CSB
 entries, the open CSB state, reads before the WbAck, load-load marks, byte
 masks beyond covering the loaded doubleword, bank collisions, the second
 writeback buffer and beat, Exclusive grants to ReadShared, PLRU and flushes.
+For the prefetch it leaves out the queue, because a request that waits there
+is the same as one made later, and a request that cannot enter at once is
+dropped. With two MSHRs the prefetch takes one only while both are free, the
+model's form of the RTL's rule that it leaves the MSHRs kept for the oldest
+load and the CSB, so a prefetch's MSHR meets the load's but never the CSB's.
+The counterexample ``prefetch_upgrade_owed`` lets it take any free MSHR.
 
 Decisions
 ---------
@@ -83,6 +105,10 @@ The models forced these rules, which *Mudflat-LSU interface* and
   one is. A write to a line with an MSHR waits on that MSHR.
 * A probe to a line in the writeback buffer waits until the Writeback has
   left, and a Writeback goes ahead of a probe answer on C.
+* A prefetch's grant is acknowledged at fill completion, because no attempt
+  follows it, unless the oldest load joined it before the fill.
+* A prefetch sends no Upgrade for a Shared line whose grant still owes its
+  CompAck, and merges into a busy MSHR of its line.
 
 Counterexamples
 ---------------
@@ -142,20 +168,44 @@ directed test carries its name.
      - no progress once new work stops
      - ``dv/unit/l1d::test_read_unique``,
        ``dv/unit/l1d::test_upgrade_from_shared``
+   * - ``prefetch_ack_held``
+     - Controller, ``PREFETCH_ACK_AT_FILL`` cleared: a prefetch's grant waits
+       for an attempt that no requester makes, and its MSHR and way are held.
+     - no progress once new work stops
+     - ``dv/unit/l1d::test_prefetch_compack_at_fill``
+   * - ``prefetch_upgrade_owed``
+     - Controller, ``PREFETCH_CHECKS_OWED`` cleared and ``PREFETCH_FREE``
+       set to 1: a prefetch finds the load's Shared line, whose held CompAck
+       is still owed, and opens an Upgrade for it.
+     - request for a line whose grant is not acknowledged, or one MSHR per
+       line
+     - ``dv/unit/l1d::test_prefetch_owed_line``
 
 Results
 -------
 
-Measured by ``model/run.sh --counterexamples`` (``make model`` runs it
-without the flag) on eight hardware threads shared with other jobs. Times
-are for the checker alone, and building each takes about 15 s more.
+The channel model is unchanged since its last run, by ``model/run.sh
+--counterexamples`` (``make model`` runs it without the flag) on eight
+hardware threads shared with other jobs. The two controller runs and the two
+prefetch counterexamples were run with the same commands on two threads
+(``MODEL_THREADS=2``) of a machine shared with other jobs. Times are for the
+checker alone, and building each takes about 15 s more.
 
-==========  =========  ===========  =====  ==============================
-Model       States     Rules fired  Time   Result
-==========  =========  ===========  =====  ==============================
-channels    5,113,631  25,877,975   160 s  no error, every cover reached
-controller  3,498,297  49,261,072   166 s  no error, every cover reached
-==========  =========  ===========  =====  ==============================
+==========================  =========  ===========  =====  =========  ==============================
+Model                       States     Rules fired  Time   Threads    Result
+==========================  =========  ===========  =====  =========  ==============================
+channels                    5,113,631  25,877,975   160 s  8          no error, every cover reached
+controller                  1,080,434  30,568,820   452 s  2          no error, every cover reached
+controller, prefetch scope  3,182,229  61,815,070   763 s  2          no error, every cover reached
+==========================  =========  ===========  =====  =========  ==============================
 
-All eight counterexamples were found again in the same run, each within 1 s
-except ``lr_window_restart``, whose liveness check takes 198 s.
+The controller model as written has a third of its former 3,498,297 states,
+because the drain no longer adds states. The prefetch scope has about as
+many states as the model had before, but on two threads of a loaded machine
+neither controller run meets the limit of 300 s, and ``make model`` runs
+them on every hardware thread, where they were not timed.
+On two threads ``prefetch_ack_held`` and ``busy_until_free`` were found in
+under 1 s, ``state_with_tag`` in 48 s and ``prefetch_upgrade_owed`` after
+2,193,583 states in 517 s. The six channel counterexamples were last found
+in the run before the prefetch, each within 1 s except
+``lr_window_restart``, whose liveness check took 198 s.

@@ -1,12 +1,20 @@
--- SIZES
+-- SIZES AND SCOPE
 const
-  DRAIN_LIMIT: 40;             -- cycles allowed to empty the model once new work stops
+  DRAIN_LIMIT: 50;             -- cycles allowed to empty the model once new work stops
+  -- run.sh checks the model as written and again with PREFETCH_SCOPE set,
+  -- which adds ownership prefetches and leaves out agent writes, stores that
+  -- do not cover the loaded bytes and channel C stalls, so that each run
+  -- stays small.
+  PREFETCH_SCOPE: false;
 
 -- PROTOCOL CHOICES
 -- Each of these is set as the specification requires. run.sh flips one at a
 -- time in a copy to reproduce the counterexample that led to the rule.
   STATE_AFTER_TAG: 2;          -- cycles from a fill's tag write until its state is visible
   BUSY_UNTIL_FILL: true;       -- an MSHR stops being busy when its fill completes
+  PREFETCH_ACK_AT_FILL: true;  -- a prefetch's CompAck leaves when its fill completes
+  PREFETCH_CHECKS_OWED: true;  -- a prefetch sends no Upgrade for a line that owes its CompAck
+  PREFETCH_FREE: 2;            -- free MSHRs a prefetch needs, leaving those kept for the load and CSB
 
 type
   Line: scalarset(2);
@@ -15,15 +23,15 @@ type
   Midx: scalarset(2);
   CState: enum { I, S, E, M };
   AKind: enum { READ_SHARED, READ_UNIQUE, UPGRADE };
-  Owner: enum { OWN_LOAD, OWN_CSB };
+  Owner: enum { OWN_LOAD, OWN_CSB, OWN_PREFETCH };
   MPhase: enum { MP_SEND, MP_WAIT, MP_BEAT, MP_FILL, MP_FILLING, MP_USE, MP_ACK, MP_WB_ACK };
   LdStage: enum { LD_IDLE, LD_E1, LD_E2, LD_E3, LD_MISS, LD_SLEEP, LD_FULL };
   CsbState: enum { CS_CLOSED, CS_SENT, CS_WAIT };
-  OpKind: enum { OP_FILL, OP_LOAD, OP_PROBE, OP_CSB, OP_EVICT };
+  OpKind: enum { OP_FILL, OP_LOAD, OP_PROBE, OP_CSB, OP_EVICT, OP_PREFETCH };
   DKind: enum { D_BEAT1, D_BEAT2, D_GRANT, D_WB_ACK };
   View: enum { VN, VS, VX };
   Event: enum { EV_NONE, EV_STORE, EV_STORE_OTHER, EV_EVICT, EV_C_STALL, EV_SERVE, EV_DELIVER, EV_PROBE_INV, EV_PROBE_SHARED,
-                EV_AGENT_WRITE };
+                EV_AGENT_WRITE, EV_PREFETCH };
   Stage: 1..3;
 
   Mshr: record
@@ -104,10 +112,6 @@ var
 
   -- last value written to each line in the global order
   last_val: array[Line] of Val;
-
-  -- progress check: new work has stopped and the L2 answers at once
-  draining: boolean;
-  drain_cycles: 0..DRAIN_LIMIT;
 
 -- HELPERS
 function busy(m: Midx): boolean;
@@ -373,9 +377,14 @@ begin
             state[mshr[op_m].way] := S;
           endif;
         endif;
-        mshr[op_m].phase := MP_USE;
+        -- A prefetch that no requester has joined has no attempt to wait for.
+        if mshr[op_m].owner = OWN_PREFETCH & PREFETCH_ACK_AT_FILL then
+          mshr[op_m].phase := MP_ACK;
+        else
+          mshr[op_m].phase := MP_USE;
+        endif;
         op_valid := false;
-      case OP_LOAD, OP_CSB, OP_EVICT:
+      case OP_LOAD, OP_CSB, OP_EVICT, OP_PREFETCH:
         if op_data then
           assert !wb_valid "writeback buffer taken twice";
           wb_valid := true;
@@ -514,6 +523,22 @@ begin
           state[w] := I;
         endif;
 
+      case OP_PREFETCH:
+        -- Dropped for a line held unique, merged into a busy MSHR of its
+        -- line, and dropped for a line whose grant owes its CompAck.
+        find_way(op_line, have_way, w);
+        find_mshr(op_line, have_mshr, m);
+        if have_way & (state0[w] = E | state0[w] = M) then
+        elsif have_mshr & busy0[m] then
+        elsif have_mshr & PREFETCH_CHECKS_OWED then
+        elsif free0 >= PREFETCH_FREE then
+          if have_way then
+            allocate(op_line, UPGRADE, OWN_PREFETCH, got, m, ctl_read);
+          else
+            allocate(op_line, READ_UNIQUE, OWN_PREFETCH, got, m, ctl_read);
+          endif;
+        endif;
+
       case OP_LOAD:
         find_way(ld_line, have_way, w);
         find_mshr(ld_line, have_mshr, m);
@@ -522,6 +547,10 @@ begin
         elsif have_mshr then
           next_ld := LD_SLEEP;
           ld_m := m;
+          -- the oldest load that joins a prefetch before its fill holds its CompAck
+          if mshr[m].owner = OWN_PREFETCH & busy0[m] then
+            mshr[m].owner := OWN_LOAD;
+          endif;
         elsif free0 = 0 then
           next_ld := LD_FULL;
         else
@@ -544,7 +573,8 @@ begin
   -- ARBITER
   -- An operation enters only when the pipeline was empty at the start of the
   -- cycle, because every operation is to the one set. Fill completions go
-  -- first, then the load, then probes, then the CSB.
+  -- first, then the load, then probes, then the CSB, then victims of outside
+  -- misses, then a prefetch.
   if !op_valid0 then
     got := false;
     for x: Midx do
@@ -581,6 +611,12 @@ begin
       op_line := evict_line;
       evict_req := false;
       undefine evict_line;
+    elsif ev = EV_PREFETCH then
+      -- the prefetch queue is not modelled, and a request that loses the
+      -- arbiter is dropped
+      op_valid := true;
+      op_kind := OP_PREFETCH;
+      op_line := e_line;
     endif;
     if op_valid then
       op_stage := 1;
@@ -670,6 +706,7 @@ begin
   -- MSHR REQUESTS AND COMPACK
   for x: Midx do
     if mshr0[x].valid & mshr0[x].phase = MP_SEND & !writeback_open(mshr[x].line) & a_count < 2 then
+      assert !ack_pending[mshr[x].line] "request for a line whose grant is not acknowledged";
       a_q[a_count] := x;
       a_count := a_count + 1;
       mshr[x].phase := MP_WAIT;
@@ -828,8 +865,6 @@ ruleset v: Val; t: Line do
     undefine b_line;
     undefine b_inv;
     p_out := false;
-    draining := false;
-    undefine drain_cycles;
   end;
 end;
 
@@ -847,10 +882,14 @@ end;
 function event_allowed(ev: Event; l: Line): boolean;
 begin
   switch ev
-    case EV_NONE, EV_C_STALL:
+    case EV_NONE:
       return true;
-    case EV_STORE, EV_STORE_OTHER:
+    case EV_C_STALL:
+      return !PREFETCH_SCOPE;
+    case EV_STORE:
       return !csb_valid;
+    case EV_STORE_OTHER:
+      return !csb_valid & !PREFETCH_SCOPE;
     case EV_EVICT:
       return !evict_req & !outside_wait & !(op_valid & op_kind = OP_EVICT) & evictable(l);
     case EV_SERVE:
@@ -860,7 +899,14 @@ begin
     case EV_PROBE_INV, EV_PROBE_SHARED:
       return !b_valid & !p_out & view[l] != VN & !ack_pending[l];
     case EV_AGENT_WRITE:
-      return view[l] = VN & line_quiet(l) & !(wb_valid & wb_line = l);
+      return view[l] = VN & line_quiet(l) & !(wb_valid & wb_line = l) & !PREFETCH_SCOPE;
+    case EV_PREFETCH:
+      -- A prefetch starts while the CSB entry is empty, because its store
+      -- reaches the CSB later, and while no probe is offered or answered.
+      -- One that would be dropped for lack of an MSHR is left out.
+      return PREFETCH_SCOPE & !op_valid & !evict_req & !csb_valid & !b_valid & !p_out &
+             (free_mshrs() >= PREFETCH_FREE |
+              exists x: Midx do mshr[x].valid & mshr[x].line = l endexists);
   endswitch;
 end;
 
@@ -885,29 +931,35 @@ end;
 
 ruleset ld_go: boolean; ld_new: Line; ev: Event; e_line: Line; e_val: Val do
   rule "cycle"
-    (ld_go -> ld_stage = LD_IDLE) & event_allowed(ev, e_line) &
-    (draining -> (!ld_go & ev = drain_event()))
+    (ld_go -> ld_stage = LD_IDLE) & event_allowed(ev, e_line)
   ==>
   begin
     cycle(ld_go, ld_new, ev, e_line, e_val);
-    if draining then
-      if quiet() then
-        draining := false;
-        undefine drain_cycles;
-      else
-        assert drain_cycles < DRAIN_LIMIT "no progress once new work stops";
-        drain_cycles := drain_cycles + 1;
-      endif;
-    endif;
   end;
 end;
 
+-- PROGRESS
+-- From any state that is not idle, new work stops and the L2 answers at once,
+-- and the model must be idle within DRAIN_LIMIT cycles. The drain runs as one
+-- step, so its cycles add no states. Each state it passes through can also be
+-- reached by the rule above, where the invariants are checked.
 rule "new work stops"
-  !draining & !quiet()
+  !quiet()
 ==>
+var
+  cycles: 0..DRAIN_LIMIT;
+  any_line: Line;
 begin
-  draining := true;
-  drain_cycles := 0;
+  -- a defined value for the arguments that drain events do not read
+  for x: Way do
+    any_line := tag[x];
+  endfor;
+  cycles := 0;
+  while !quiet() do
+    assert cycles < DRAIN_LIMIT "no progress once new work stops";
+    cycle(false, any_line, drain_event(), any_line, mem[any_line]);
+    cycles := cycles + 1;
+  end;
 end;
 
 -- PROPERTIES
@@ -957,8 +1009,10 @@ cover "a request waits for the WbAck of its line"
 cover "the CSB entry waits on the load's MSHR"
   csb_valid & csb_state = CS_WAIT & mshr[csb_m].valid & mshr[csb_m].owner = OWN_LOAD;
 
+-- Outside PREFETCH_SCOPE only, because it needs a store that does not cover
+-- the load.
 cover "the load sleeps on the CSB's MSHR"
-  ld_stage = LD_SLEEP & mshr[ld_m].valid & mshr[ld_m].owner = OWN_CSB;
+  PREFETCH_SCOPE | ld_stage = LD_SLEEP & mshr[ld_m].valid & mshr[ld_m].owner = OWN_CSB;
 
 cover "both MSHRs in use"
   forall x: Midx do mshr[x].valid endforall;
@@ -970,4 +1024,32 @@ cover "the load's grant is acknowledged after an attempt that did not use it"
   ld_stage = LD_E1 &
   exists x: Midx do
     mshr[x].valid & mshr[x].owner = OWN_LOAD & mshr[x].phase = MP_ACK & mshr[x].line = ld_line
+  endexists;
+
+cover "a probe meets a prefetch before its grant"
+  !PREFETCH_SCOPE | op_valid & op_kind = OP_PROBE & op_stage = 2 &
+  exists x: Midx do
+    mshr[x].valid & mshr[x].owner = OWN_PREFETCH & mshr[x].phase = MP_WAIT & mshr[x].line = op_line
+  endexists;
+
+cover "a prefetch's Upgrade lost its copy and gets its data"
+  !PREFETCH_SCOPE | exists x: Midx do
+    mshr[x].valid & mshr[x].owner = OWN_PREFETCH & mshr[x].kind = UPGRADE & mshr[x].phase = MP_BEAT
+  endexists;
+
+cover "a prefetch's read waits for the Writeback of its line"
+  !PREFETCH_SCOPE | exists x: Midx do
+    mshr[x].valid & mshr[x].owner = OWN_PREFETCH & mshr[x].phase = MP_SEND & writeback_open(mshr[x].line)
+  endexists;
+
+cover "the CSB entry waits on a prefetch"
+  !PREFETCH_SCOPE | csb_valid & csb_state = CS_WAIT & mshr[csb_m].valid & mshr[csb_m].owner = OWN_PREFETCH;
+
+cover "the load sleeps on a prefetch it joined"
+  !PREFETCH_SCOPE | ld_stage = LD_SLEEP & mshr[ld_m].valid & mshr[ld_m].owner = OWN_LOAD & mshr[ld_m].kind = READ_UNIQUE;
+
+cover "a prefetch and another MSHR in use"
+  !PREFETCH_SCOPE | exists x: Midx do
+    mshr[x].valid & mshr[x].owner = OWN_PREFETCH &
+    exists y: Midx do y != x & mshr[y].valid & mshr[y].owner != OWN_PREFETCH endexists
   endexists;

@@ -4,6 +4,7 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${MODEL_OUT:-$root/build/model}
 limit=${MODEL_TIME_LIMIT:-300}
+threads=${MODEL_THREADS:-0}
 status=0
 mkdir -p "$out"
 
@@ -14,7 +15,7 @@ check() {
   name=$1
   src=$2
   expect=${3:-}
-  if ! rumur --quiet --deadlock-detection stuck "$src" --output "$out/$name.c" ||
+  if ! rumur --quiet --deadlock-detection stuck --threads "$threads" "$src" --output "$out/$name.c" ||
      ! gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread; then
     echo "$name: FAIL, does not build"
     status=1
@@ -44,6 +45,7 @@ check() {
 }
 
 # variant MODEL EXPECTED CONSTANT=VALUE...: flip protocol choices in a copy.
+# An empty EXPECTED checks the copy like a model as written.
 variant() {
   model=$1
   expect=$2
@@ -67,6 +69,7 @@ variant() {
 
 check channels "$root/model/channels.m"
 check controller "$root/model/controller.m"
+variant controller '' PREFETCH_SCOPE=true
 
 if [ "${1:-}" = "--counterexamples" ]; then
   variant channels 'deadlock' CSB_IN_ORDER=true HOLD_ACK_FOR_ALL=true
@@ -77,6 +80,9 @@ if [ "${1:-}" = "--counterexamples" ]; then
   variant channels 'dataless Grant after the copy was lost' UPGRADE_RESERVES_WAY=false
   variant controller 'load returned a stale value' STATE_AFTER_TAG=1
   variant controller 'no progress once new work stops' BUSY_UNTIL_FILL=false
+  variant controller 'no progress once new work stops' PREFETCH_SCOPE=true PREFETCH_ACK_AT_FILL=false
+  variant controller 'one MSHR per line\|request for a line whose grant is not acknowledged' \
+    PREFETCH_SCOPE=true PREFETCH_FREE=1 PREFETCH_CHECKS_OWED=false
 fi
 
 exit $status
