@@ -10,7 +10,9 @@ buffer line, made before its RTL. Findings 6.x come from a review, made
 after their RTL, of the load that reads the L1 past a lone store on another
 page, the store-answer bypass, SSIT training on idle copies, the oldest
 load's early line request, and the atomics and victim changes of release
-1.0. Cases that held are not listed.
+1.0. Findings 7.x come from a review, made before its RTL, of the ownership
+prefetch that the microarchitecture document specifies and the RTL does not
+have yet. Cases that held are not listed.
 
 .. list-table::
    :header-rows: 1
@@ -247,3 +249,155 @@ load's early line request, and the atomics and victim changes of release
      - low
      - Written in the specification.
      - ``dv/unit/load_queue::test_store_on_other_page``
+   * - 7.1
+     - With two prefetches holding MSHRs, a younger load misses, is refused for
+       lack of MSHRs and sleeps. Once the older load completes it is the oldest
+       and may take the kept MSHR, but only an MSHR freeing wakes it, about 79
+       cycles after it became the oldest against 64.
+     - medium
+     - The oldest load asleep on a refusal goes back to its request at once, as
+       the early request does. To be taken into the specification with the RTL.
+     - ``refused_load_becomes_oldest`` (to be written with the RTL)
+   * - 7.2
+     - With the prefetch the store lines' requests leave before the load
+       issues, so ``oldest_load_partial_cover_late_commit`` stops on its order
+       check before it measures, and ``oldest_load_partial_cover_full_csb`` may
+       lose its trigger. Worked by hand, the bound holds by about 3 cycles, and
+       a second agent taking the store lines after their grants would bring
+       back about 70 cycles.
+     - medium
+     - The late-commit test no longer checks the order of the requests (done).
+       A variant with the lines taken by the agent will carry the known issue.
+     - ``oldest_load_partial_cover_late_commit``,
+       ``oldest_load_partial_cover_lines_taken`` (to be written)
+   * - 7.3
+     - The oldest load's ReadUnique or a store's prefetch merges into a younger
+       load's ReadShared already sent, so the line still arrives Shared and the
+       store's write waits for the held CompAck and an Upgrade.
+     - low
+     - None yet. It costs cycles only and is listed with finding 6.2.
+     - none yet
+   * - 7.4
+     - A prefetch's grant is acknowledged at its fill, and a probe just after
+       it can take the line before the store-buffer head's retry, so the head
+       asks again.
+     - low
+     - Hold the CompAck when the store-buffer head or an atomic joins the
+       prefetch's MSHR. To be decided with the RTL.
+     - none yet
+   * - 7.5
+     - The model drops a prefetch when any MSHR holds its line, while the
+       specification looks only at busy MSHRs and owed CompAcks, so a second
+       MSHR for a line whose first still waits for its victim's WbAck is never
+       checked.
+     - low
+     - Align the model's drop rule with the specification and run it again.
+     - ``make model`` (``controller``, prefetch scope)
+   * - 7.6
+     - The interface and the microarchitecture give different conditions for a
+       held CompAck, and the interface's drop list lacks the waiting deferred
+       victim read.
+     - low
+     - The two documents are aligned when the RTL lands.
+     - document change
+
+Mudflat-TLB plan
+----------------
+
+One reviewer who had no part in the plan read the requirements, the TLB plan
+and the LSU's DTLB interface, and worked concrete cases through it. Each
+finding was checked and the plan was changed before any RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 7 28 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or why none
+     - Test or run
+   * - T1
+     - M-mode firmware with satp Bare fills an identity entry with the M-mode
+       PMP result, and after mret an S-mode load hits it past a PMP entry that
+       denies S. Likewise an entry filled under satp Bare keeps hitting after
+       satp is set to Sv39 with no fence.
+     - high
+     - Every L1 and L2 entry carries its translation regime, and a hit
+       compares it.
+     - ``mret_to_s_misses_m_mode_entry``, ``satp_bare_to_sv39_without_fence``,
+       ``vsatp_bare_to_sv39_without_fence``
+   * - T2
+     - A guest maps 2 MiB VS-stage pages over 4 KiB G-stage pages. An address
+       fence on the superpage base reads one L2 set and the CAM, and the 4 KiB
+       pieces in other sets survive it.
+     - high
+     - Every entry keeps the size of its S or VS leaf, and while a counter of
+       split entries is non-zero an address fence sweeps the L2, matching on
+       leaf size.
+     - ``split_superpage_address_fence``
+   * - T3
+     - An L2 lookup reads a set one cycle before a fence clears the L1s and
+       fills the old translation after it, or a walk reads its last PTE just
+       before the fence and installs after the sweep.
+     - high
+     - An accepted fence stops the L2's intake, marks every lookup, fill and
+       walk in flight, and compares the L1s only once the pipeline is empty.
+       A marked result installs nothing. The fill pipeline model checks it.
+     - ``fence_against_lookup_and_last_pte``, ``make model`` (``tlb_fill``),
+       ``make formal`` (marked results never install)
+   * - T4
+     - A store writes a new PTE for page X, ``sfence.vma X`` follows, and a
+       younger store to X issues before the fence is applied, translates with
+       the old entry and writes the old page after the fence is done.
+     - high
+     - The core flushes and refetches everything younger than a fence when
+       its done arrives. This is part of the fence contract.
+     - ``stale_translation_until_fence_done``, and the combined LSU and TLB
+       test ``younger_store_refetched_after_fence``
+   * - T5
+     - A wrong-path guest load buffers a guest-page fault and is flushed, and
+       a host load to the same VA after the trap gets it. A flushed fault also
+       survives a new mapping and its fence, and a store's fault answers an LR.
+     - high
+     - Buffered faults are tagged with regime, privilege, ASID, VMID and access
+       kind, answer only an exact match, and are cleared by every fence, INVAL
+       and context change.
+     - ``flushed_guest_fault_not_served_to_host``,
+       ``fault_then_new_mapping_and_fence``, ``store_fault_not_served_to_load``
+   * - T6
+     - A broadcast HFENCE.GVMA sweeps its 256 sets before it sends its INVAL,
+       and each remote node sweeps after it, about 530 cycles against 350.
+     - medium
+     - INVAL and SYNC leave at once and the local application runs at the
+       same time. The origin takes its SYNC back only when its own
+       application is finished.
+     - ``broadcast_fence_latency``
+   * - T7
+     - The step pipeline and decode put three to four cycles between a PTE
+       response and the next request, not two.
+     - medium
+     - A continuing walk skips the walk-cache stage and looks up the G-stage
+       TLB in the response cycle, and the target is three cycles.
+     - ``walk_overhead_native``, ``walk_overhead_nested``
+   * - T8
+     - A broadcast HFENCE.VVMA carries only one of ASID and VMID, so remote
+       nodes apply it with their own VMID and the origin guest's entries
+       survive there.
+     - medium
+     - An INVAL carries kind, address, ASID and VMID, each with a valid bit.
+     - ``broadcast_vvma_reaches_origin_guest``
+   * - T9
+     - A guest store hits a combined entry whose G-stage PTE has W clear, and
+       the guest-page fault needs a GPA that the entry does not keep.
+     - medium
+     - Such a hit is answered as a miss, and the walk delivers the fault with
+       its GPA.
+     - ``guest_store_to_g_read_only_page_after_load``
+   * - T10
+     - A node held in reset refuses ring input and loses the SYNCs parked in
+       it, so every broadcast in the cluster hangs.
+     - medium
+     - The ring stop is reset with the cluster and forwards every message
+       while its node is in reset.
+     - ``node_reset_mid_broadcast``

@@ -118,12 +118,12 @@ training and never more than two in a row. While one ordering flush is learned o
 more waits, and a third that arrives meanwhile is not learned.
 
 While the oldest unfinished load waits for an older store that covers it in
-part to leave the SQ, the LSU asks once for the load's line, which is also
-the store's line. If the line is not in the L1, a ReadUnique for it is sent
-on A, so the store's write finds the line Exclusive. The request counts as
-the oldest load's miss for every rule that favours that miss (the kept MSHR
-and writeback buffer, the arbiter order and the LR window's way), and its
-CompAck waits as for the oldest load's own miss. If a probe or an eviction
+part to leave the SQ, the LSU asks once for the load's line. If the line is
+not in the L1, a ReadShared for it is sent on A. The request counts as the
+oldest load's miss for every rule that favours that miss (the kept MSHR and
+writeback buffer, the arbiter order and the LR window's way), and its
+CompAck waits as for the oldest load's own miss, so a store-buffer write to
+that line is refused until the CompAck has left. If a probe or an eviction
 invalidates the line while the load still waits, the LSU asks again.
 
 Load issue and results
@@ -483,9 +483,6 @@ Port                Dir  Width              Meaning
   Upgrade asks for write permission on a line it holds Shared. Each MSHR has
   at most one request outstanding and no two outstanding requests are for one
   line.
-* A ReadUnique or an Upgrade can also be an ownership prefetch (see
-  `Ownership prefetch`_), sent before any store has written the line and
-  possibly for a store that a flush later removes.
 * The L2 answers a read with GrantData, two beats, Shared or Exclusive for a
   ReadShared and Exclusive for a ReadUnique. It answers an Upgrade with a
   dataless Grant, or with GrantData if the L1's copy was taken by a probe
@@ -542,32 +539,6 @@ after the answer.
   plus the LR window when the queue waits on the reserved line. An assertion
   checks 128 cycles, counting only cycles with ``i_l2c_ready`` high.
 
-Ownership prefetch
-~~~~~~~~~~~~~~~~~~
-
-When the address of a plain store (an STA) translates without a fault, the
-L1 asks for ownership of its line unless it holds the line Exclusive or
-Modified already. It sends ReadUnique for a line it does not hold, and
-Upgrade for a line it holds Shared. A DTLB miss defers the request to the
-STA's successful replay. LR, SC and AMO addresses make no request.
-
-The request is a hint and is never answered to the core:
-
-* It is dropped when a request for the line is already outstanding or
-  waiting to be sent, when the line's grant still owes its CompAck, when a
-  prefetch of the same line is already queued, when four are queued, when
-  taking an MSHR would leave fewer than two free or no unreserved way in the
-  line's set, or when its victim is dirty and no writeback buffer is to
-  spare. The store's write to the L1 then asks for the line as usual.
-* A flush that removes the store does not withdraw it. The line is installed
-  and may later be evicted (silently if clean) like any other line.
-* Its grant is installed like any other and acknowledged at fill completion
-  (see `CompAck timing`_). From then on the line answers probes as any line
-  does.
-* The store's own write, and any store-buffer write or atomic to the line,
-  waits for the grant and then uses the line. A load that misses on the line
-  waits for the same grant.
-
 Read after a Writeback
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -584,10 +555,8 @@ A grant requested for the oldest store-buffer entry, for the oldest
 unfinished load or for an LR, SC or AMO is acknowledged after that
 requester's next attempt on the line, whether the attempt used it or not, or
 once that load has left the LQ, and at the latest 32 cycles after the fill.
-Which grants wait is decided when the request is allocated an MSHR, or when
-the oldest unfinished load asks for the line of a request still waiting for
-its grant. Every other grant, among them that of an ownership prefetch, is
-acknowledged when the fill completes. Either way the CompAck
+Which grants wait is decided when the request is allocated an MSHR. Every
+other grant is acknowledged when the fill completes. Either way the CompAck
 comes at most 32 + ``MSHRS`` + 2 cycles after the fill completes. While a
 grant waits for its CompAck, the L1 sends no other request for the line.
 
@@ -659,20 +628,7 @@ offset on another physical page                replays with a narrowed search fo
                                                sleeps while the store is the SQ head or a store in
                                                the range has no address.
 Oldest load partly covered by a store that     The load waits for the store to leave the SQ and
-waits for a full store buffer                  asks for its line meanwhile with ReadUnique.
-Store address resolve and its line in the L1   Exclusive or Modified: nothing is sent. Shared:
-                                               Upgrade. Absent: ReadUnique. Either request is
-                                               dropped as listed under `Ownership prefetch`_.
-Two stores to one line resolving close         At most one ownership request for the line is
-together                                       outstanding. The second is dropped while the first
-                                               is queued or its MSHR is busy.
-Ownership prefetch and a probe of its line     Before the grant, as for any read or Upgrade
-                                               (ProbeAck, and GrantData for an Upgrade whose copy
-                                               was taken). After the CompAck, as for any line.
-Ownership prefetch and a flush of its store    The request stands and the line is installed.
-Ownership prefetch and a store-buffer write,   The write or atomic waits for the grant, then
-an atomic or a missing load to the same line   finds the line Exclusive. The oldest load that
-                                               joins it before its fill holds its CompAck.
+waits for a full store buffer                  asks for its line meanwhile.
 Load younger than a pending FENCE, AMO, LR     The load is held and reads memory only after the
 or SC                                          barrier completes, so it sees the AMO's or SC's
                                                write and every older store.
@@ -684,9 +640,9 @@ Reset
 Reset is synchronous and active low, for the one clock domain. While
 ``i_rst_n`` is low every ready and valid output and both free counts are low,
 and no port accepts a transfer. Reset clears the LQ, the SQ, every pipe, the
-store buffer, every MSHR and writeback buffer, the ownership prefetch queue,
-the ordering-flush request, the sequencer, the reservation and the whole
-cache state, so every line is Invalid. Stores not yet written to the L1 and dirty lines are lost. The L2
+store buffer, every MSHR and writeback buffer, the ordering-flush request, the
+sequencer, the reservation and the whole cache state, so every line is
+Invalid. Stores not yet written to the L1 and dirty lines are lost. The L2
 must be reset in the same cycles. The first cycle after ``i_rst_n`` rises
 accepts traffic: the free counts show full queues and the issue readies are
 high.

@@ -34,7 +34,6 @@ Unit                    Holds and does
 ``mfl_l1d``             Load data read grant and the cache: ``mfl_l1d_ctrl``
                         (controller pipeline), ``mfl_l1d_decide`` (its C2
                         decision), ``mfl_l1d_atom`` (atomic stages, reservation),
-                        ``mfl_l1d_prefetch`` (ownership prefetch queue),
                         ``mfl_l1d_state`` (state flops, victim choice),
                         ``mfl_l1d_arrays``, ``mfl_mshr`` (MSHRs, writeback
                         buffers, channels A and D), ``mfl_l1d_probe`` (channels B
@@ -299,29 +298,16 @@ Sleep, wake, replay and hold
 
 A load that cannot complete stays in its LQ entry with a reason. Wake
 conditions are levels read every cycle from their owners (SQ data-valid bits
-and head, MSHR busy bits). A DTLB refill and an MSHR freeing are events
-captured from the cycle of the sleep write on. A bank collision makes the
-load eligible at once. Each cycle the LQ registers the oldest eligible,
-unheld load for each pipe, which takes that pipe's next issue slot, and the
-issue ready is the inverse.
+and head, MSHR busy bits). A DTLB refill is an event captured from the cycle
+of the sleep write on. A bank collision makes the load eligible at once. Each
+cycle the LQ registers the oldest eligible, unheld load for each pipe, which
+takes that pipe's next issue slot, and the issue ready is the inverse.
 
 A missing load sleeps with a request pending. The LQ sends the oldest such
 request to the controller, which answers that the line is present (replay),
-names the MSHR to sleep on, or says that no MSHR may be taken
-(``MISS_FULL``). The request comes from flops and is not withdrawn by a
-flush, and the answer for a removed load is ignored.
-
-A load told ``MISS_FULL`` sleeps on WAIT_MSHR_ANY until an MSHR frees. The L1
-drives ``mshr_freed``, a bit per MSHR from flops, for one cycle after that
-MSHR has freed, and the LQ keeps the OR of the bits one cycle older. An
-answer that arrives while either is high sends the load back to its request
-at once, and otherwise the next freeing does. The controller refuses a miss only while an MSHR is
-valid, because every MSHR, way and writeback buffer that a refusal waits for
-is released no later than the MSHR that holds it frees. The two cycles cover
-an MSHR that freed between the C1 lookup and the answer: a way read in C1 and
-freed at the end of C1 shows in the older copy, and a count read in C2 and
-freed at the end of C2 in ``mshr_freed`` itself. A busy bit falls only at
-fill completion.
+names the MSHR to sleep on, or says that no MSHR may be taken (sleep until
+one frees). The request comes from flops and is not withdrawn by a flush, and
+the answer for a removed load is ignored.
 
 A load allocated with ``ss_alloc_hold`` gets a pending mark, which its
 prediction clears two cycles later, recording the predicted store's SQ
@@ -334,16 +320,12 @@ The LQ drives ``lq_oldest_valid`` and ``lq_oldest_ptr`` from flops: the
 oldest unfinished load, whose miss requests are flagged oldest.
 
 The oldest unfinished load asleep on WAIT_SQ_DRAIN is a miss candidate once.
-Its request is flagged oldest and unique, and its answer is ignored, because
-the entry keeps sleeping on the store. The store that covers the load in part
-writes a byte of the load's doubleword, so it writes the same line, and the
-request asks for that line with ReadUnique. The store's own CSB write then
-finds the line Exclusive and needs no Upgrade. The oldest load comes from last
-cycle's flops, so the request leaves two cycles after the sleep write at the
-earliest. An invalidating line event for its line, compared in the next
-cycle, lets it ask again, and a new pass clears the mark. When the line was
-already present, in any state, the request changes nothing and can delay a
-CSB write by an arbiter slot.
+Its request is flagged oldest and its answer is ignored, because the entry
+keeps sleeping on the store. The oldest load comes from last cycle's flops,
+so the request leaves two cycles after the sleep write at the earliest. An
+invalidating line event for its line, compared in the next cycle, lets it
+ask again, and a new pass clears the mark. When the line was already
+present, the request can delay a CSB write by an arbiter slot.
 
 L1 data cache
 -------------
@@ -378,8 +360,8 @@ C4     Read data registered.
 =====  ======================================================================
 
 The arbiter order is fill completion, atomic, the oldest load's miss, probe,
-deferred victim read, CSB write, other misses, ownership prefetch. An
-operation whose set is in C1 or C2 waits.
+deferred victim read, CSB write, other misses. An operation whose set is in
+C1 or C2 waits.
 
 A miss allocates an MSHR, evicts its victim at once (dirty data to a
 writeback buffer) and reserves the way for the fill. An Upgrade reserves its
@@ -412,87 +394,14 @@ cycles, so it goes first wherever misses compete:
   the oldest load's MSHR first.
 * While the oldest load's line owes its CompAck, no deferred victim read of
   its way runs, because it would take the read port and replay the load.
-* An MSHR frees once its CompAck and its victim's WbAck are done, and
-  ``mshr_freed`` then sends every load refused with ``MISS_FULL`` back to its
-  request.
+* An MSHR frees once its CompAck and its victim's WbAck are done, and its busy
+  bit pulses again then, because a refused load asks again only when a busy
+  bit falls.
 * The LR window keeps its way from every victim choice except that of the
   oldest load's miss, which takes it in C1 when every other way of the set is
   reserved (``window_yield``). The eviction clears the reservation. Otherwise
   the oldest load would wait for the window to end or for another miss's
   fill.
-
-Ownership prefetch
-~~~~~~~~~~~~~~~~~~
-
-A store can be written to the L1 only while its line is Exclusive or
-Modified. Without a prefetch the ownership request leaves when the store's
-CSB entry writes, after the store has retired, so a store that waits behind
-others to absent lines waits for two L2 round trips. The L1 therefore asks
-for ownership as soon as a plain store's address is known.
-
-The request is taken from the store pipe's S3 LQ search (``lq_search_valid``
-and the line of ``lq_search_dword``). That search runs only for a plain STA
-whose DTLB answer was a hit without a fault, and not for a store removed by
-a flush in its S3 cycle. An LR, SC or AMO makes no search and no prefetch. An
-STA that missed in the DTLB makes its request when its replay translates.
-
-``mfl_l1d_prefetch`` registers the line and compares it in the next cycle
-with its queue, a FIFO of ``PREFETCH_ENTRIES`` = 4 line addresses in flops.
-The line is dropped when an entry holds it already or the queue is full, and
-otherwise written at the tail. The head is the controller's lowest arbiter
-request and leaves the queue when it enters C0. The queue never stalls the
-store pipe, a flush does not remove an entry, and reset empties it.
-
-In C1 a prefetch makes the same lookup as a miss, and C2 decides:
-
-==========================================  ========================================
-Line at the lookup                          Decision
-==========================================  ========================================
-Exclusive or Modified                       dropped
-read by a busy MSHR                         merged: dropped, the MSHR is unchanged
-Shared, its grant owing its CompAck         dropped
-Shared                                      Upgrade, reserving the line's way
-absent                                      ReadUnique, with a victim as for a miss
-==========================================  ========================================
-
-A new MSHR is taken under the rules of a younger load's miss: at least three
-MSHRs free (never the one kept for the oldest load nor the one kept for the
-CSB and the sequencer), one way of the set left unreserved, and a dirty victim
-only with a writeback buffer to spare and no deferred victim read waiting.
-Otherwise the prefetch is dropped, and the CSB write asks for the line when
-it comes as it does without a prefetch. A prefetch sends no answer and no
-line event of its own. Its victim's eviction, the wait of its read for a
-Writeback of its line, its request on A and its fill are those of any MSHR.
-
-A prefetch has no requester, so its grant is acknowledged as the fill
-completes, like every grant that is not held. If the oldest load joins the
-MSHR before its fill (a miss that meets the busy MSHR with the oldest flag),
-the MSHR moves to the front and its CompAck is held for that load, as for any
-MSHR that the oldest load joins. A CSB write or an atomic that meets a
-prefetch's MSHR waits on its busy bit (``CSB_WR_MSHR``, ``ATOM_MSHR``) and
-does not change its CompAck.
-
-Before its grant a prefetch's MSHR meets probes as any read or Upgrade does:
-its line is absent, or Shared under an Upgrade, and the probe is answered
-ProbeAck. The L2 sends no probe between the grant and the CompAck, which is
-two cycles after the fill's C2, and from then on the line is an ordinary line
-of the array that probes and victim choices treat like any other. Its way is
-reserved from the allocation until the CompAck has left. A flush that removes
-the store changes nothing: the line is installed and later evicted as any
-line, which costs a fill, an MSHR for a round trip and possibly a victim.
-
-A prefetch can delay an operation on its own set by up to two cycles, the
-time it spends in C1 and C2.
-
-The controller model of *Mudflat-LSU protocol models* settled two of these
-rules. Without the CompAck at fill, a prefetch's MSHR and way stay held with
-no requester to release them. Without the drop for a Shared line that owes
-its CompAck, a prefetch opens a second MSHR and an Upgrade for the line
-while its grant is still open, which the L2's one transaction per line
-forbids (only the ``CSB_WR_RETRY`` rule guarded this before, and a prefetch
-has no retry). The model also showed that a prefetch's request and grant,
-queued ahead of later ones on A and D, lengthen the longest drain, so its
-progress limit grew from 40 to 50 cycles.
 
 Probes
 ~~~~~~
@@ -533,9 +442,8 @@ fill until one of these:
 * ``lq_oldest_ptr`` no longer names that load
 * 32 cycles have passed since the fill completed
 
-Every other CompAck, among them that of an ownership prefetch that the
-oldest load has not joined, leaves two cycles after its fill's C2, or later
-when several are due. ``ack_bound_a`` checks the bound of *Mudflat-LSU interface*,
+Every other CompAck leaves two cycles after its fill's C2, or later when
+several are due. ``ack_bound_a`` checks the bound of *Mudflat-LSU interface*,
 section CompAck timing. A CSB write to a Shared line that owes its CompAck is
 answered ``CSB_WR_RETRY`` instead of allocating an Upgrade.
 
@@ -621,9 +529,6 @@ Signal (source to sink)        Meaning
 ``line_event_valid``,          L1 to LQ and CSB, from C2: the line's state flop is written
 ``line_event_line``,           at the end of this cycle, to Invalid (1) or Shared (0)
 ``line_event_invalid``
-``mshr_freed``                 L1 to LQ, flop per MSHR: it freed at the last clock edge
-``prefetch_valid``,            store pipe to L1, S3: a plain store's address has resolved
-``prefetch_line``              without a fault (the LQ search request)
 ``ss_alloc_block``             store set to top, flop: a training has run 32 cycles
                                without finishing, so both free counts read zero
 ``csb_wr_valid``,              CSB to L1: a write request, from the oldest entry when
@@ -631,3 +536,86 @@ Signal (source to sink)        Meaning
 ``sq_head_kind``               SQ to sequencer, flop: kind of the head entry
 ``seq_csb_close``              sequencer to CSB: close every open entry
 =============================  ===========================================================
+
+Ownership prefetch (specified, not yet built)
+---------------------------------------------
+
+This section specifies a change that the RTL does not have yet. It was
+model-checked (`controller` model, prefetch scope) and reviewed before its
+RTL (findings 7.1 to 7.6 of the review table), and the rest of this document
+describes the RTL as it is. The change has three parts: the ownership
+prefetch below, a ReadUnique instead of a ReadShared for the oldest load's
+early request while it sleeps on a partly covering store to its own line,
+and a wake of loads refused for lack of an MSHR by an MSHR freeing (a
+per-MSHR freed bit that the LQ reads, with the copy of the cycle before),
+which replaces the busy bit held one cycle past the entry.
+
+A store can be written to the L1 only while its line is Exclusive or
+Modified. Without a prefetch the ownership request leaves when the store's
+CSB entry writes, after the store has retired, so a store that waits behind
+others to absent lines waits for two L2 round trips. The L1 therefore asks
+for ownership as soon as a plain store's address is known.
+
+The request is taken from the store pipe's S3 LQ search (``lq_search_valid``
+and the line of ``lq_search_dword``). That search runs only for a plain STA
+whose DTLB answer was a hit without a fault, and not for a store removed by
+a flush in its S3 cycle. An LR, SC or AMO makes no search and no prefetch. An
+STA that missed in the DTLB makes its request when its replay translates.
+
+``mfl_l1d_prefetch`` registers the line and compares it in the next cycle
+with its queue, a FIFO of ``PREFETCH_ENTRIES`` = 4 line addresses in flops.
+The line is dropped when an entry holds it already or the queue is full, and
+otherwise written at the tail. The head is the controller's lowest arbiter
+request and leaves the queue when it enters C0. The queue never stalls the
+store pipe, a flush does not remove an entry, and reset empties it.
+
+In C1 a prefetch makes the same lookup as a miss, and C2 decides:
+
+==========================================  ========================================
+Line at the lookup                          Decision
+==========================================  ========================================
+Exclusive or Modified                       dropped
+read by a busy MSHR                         merged: dropped, the MSHR is unchanged
+Shared, its grant owing its CompAck         dropped
+Shared                                      Upgrade, reserving the line's way
+absent                                      ReadUnique, with a victim as for a miss
+==========================================  ========================================
+
+A new MSHR is taken under the rules of a younger load's miss: at least three
+MSHRs free (never the one kept for the oldest load nor the one kept for the
+CSB and the sequencer), one way of the set left unreserved, and a dirty victim
+only with a writeback buffer to spare and no deferred victim read waiting.
+Otherwise the prefetch is dropped, and the CSB write asks for the line when
+it comes as it does without a prefetch. A prefetch sends no answer and no
+line event of its own. Its victim's eviction, the wait of its read for a
+Writeback of its line, its request on A and its fill are those of any MSHR.
+
+A prefetch has no requester, so its grant is acknowledged as the fill
+completes, like every grant that is not held. If the oldest load joins the
+MSHR before its fill (a miss that meets the busy MSHR with the oldest flag),
+the MSHR moves to the front and its CompAck is held for that load, as for any
+MSHR that the oldest load joins. A CSB write or an atomic that meets a
+prefetch's MSHR waits on its busy bit (``CSB_WR_MSHR``, ``ATOM_MSHR``) and
+does not change its CompAck.
+
+Before its grant a prefetch's MSHR meets probes as any read or Upgrade does:
+its line is absent, or Shared under an Upgrade, and the probe is answered
+ProbeAck. The L2 sends no probe between the grant and the CompAck, which is
+two cycles after the fill's C2, and from then on the line is an ordinary line
+of the array that probes and victim choices treat like any other. Its way is
+reserved from the allocation until the CompAck has left. A flush that removes
+the store changes nothing: the line is installed and later evicted as any
+line, which costs a fill, an MSHR for a round trip and possibly a victim.
+
+A prefetch can delay an operation on its own set by up to two cycles, the
+time it spends in C1 and C2.
+
+The controller model of *Mudflat-LSU protocol models* settled two of these
+rules. Without the CompAck at fill, a prefetch's MSHR and way stay held with
+no requester to release them. Without the drop for a Shared line that owes
+its CompAck, a prefetch opens a second MSHR and an Upgrade for the line
+while its grant is still open, which the L2's one transaction per line
+forbids (only the ``CSB_WR_RETRY`` rule guarded this before, and a prefetch
+has no retry). The model also showed that a prefetch's request and grant,
+queued ahead of later ones on A and D, lengthen the longest drain, so its
+progress limit grew from 40 to 50 cycles.
