@@ -354,7 +354,7 @@ finding was checked and the plan was changed before any RTL.
      - The core flushes and refetches everything younger than a fence when
        its done arrives. This is part of the fence contract.
      - ``stale_translation_until_fence_done``, and the combined LSU and TLB
-       test ``younger_store_refetched_after_fence``
+       test ``new_pte_fence_store``
    * - T5
      - A wrong-path guest load buffers a guest-page fault and is flushed, and
        a host load to the same VA after the trap gets it. A flushed fault also
