@@ -353,6 +353,7 @@ module mfl_load_queue
   // answer means the controller had work in flight, so a fall will come.
   logic [MSHRS-1:0] mshr_busy_r;
   logic             mshr_released;
+  logic             oldest_unasked;  // oldest load not yet asked with its flag
 
   assign mshr_released = |(mshr_busy_r & ~i_mshr_busy) || !(|i_mshr_busy);
 
@@ -461,7 +462,9 @@ module mfl_load_queue
         WAIT_SQ_DRAIN: wake_ready[i] = store_gone[i] || (recheck_r[i] && resolve_skipped[i]);
         WAIT_TLB: wake_ready[i] = i_tlb_refill;
         WAIT_MSHR: wake_ready[i] = !i_mshr_busy[mshr_r[i]];
-        WAIT_MSHR_ANY: wake_miss[i] = mshr_released;
+        WAIT_MSHR_ANY:
+        wake_miss[i] = mshr_released ||
+            (oldest_unasked && o_oldest_ptr[LQ_IDX_W-1:0] == LQ_IDX_W'(i));
         WAIT_BARRIER: wake_ready[i] = !behind_barrier[i];
         default: wake_ready[i] = 1'b1;
       endcase
@@ -631,6 +634,35 @@ module mfl_load_queue
   );
 
   assign miss_accept = o_miss_req_valid && i_miss_req_ready;
+
+  // OLDEST LOAD REFUSED WHILE YOUNGER
+  // A load told MISS_FULL before it became the oldest asks again once as the
+  // oldest, which may take the last MSHR. Waiting for a busy bit to fall can
+  // cost most of an L2 latency. The flag is cleared whenever the oldest load
+  // changes and set when it asks as the oldest, so it never spins.
+  logic                oldest_asked_r;
+  logic                oldest_seen_valid_r;
+  logic [LQ_PTR_W-1:0] oldest_seen_ptr_r;
+  logic                oldest_changed;
+
+  assign oldest_changed = !oldest_seen_valid_r || oldest_seen_ptr_r != o_oldest_ptr;
+  assign oldest_unasked = o_oldest_valid && (oldest_changed || !oldest_asked_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oldest_asked_r      <= 1'b0;
+      oldest_seen_valid_r <= 1'b0;
+      oldest_seen_ptr_r   <= '0;
+    end else begin
+      oldest_seen_valid_r <= o_oldest_valid;
+      oldest_seen_ptr_r   <= o_oldest_ptr;
+      if (miss_accept && o_miss_req_oldest) begin
+        oldest_asked_r <= 1'b1;
+      end else if (oldest_changed) begin
+        oldest_asked_r <= 1'b0;
+      end
+    end
+  end
 
   // ORDERING CHECKS
   logic [LQ_ENTRIES-1:0][DWORD_ADDR_W-1:0] entry_dword;
