@@ -264,12 +264,40 @@ def check(args):
         sys.exit(f"{failed} rows do not apply")
 
 
+def longest(rows):
+    """Rows in the order to start them: recorded survivors, then by the time of their tests.
+
+    A survivor runs every test of its row, and a killed row at most that long,
+    as measured in dv/durations.csv. Starting the longest first keeps a long
+    row from running alone at the end.
+    """
+    durations = ROOT / "dv" / "durations.csv"
+    times = []
+    if durations.is_file():
+        for line in durations.read_text().splitlines()[1:]:
+            nodeid, _, seconds = line.rpartition(",")
+            times.append((nodeid, float(seconds)))
+
+    def covers(test, nodeid):
+        if "::" in test:
+            return nodeid == test or nodeid.startswith(test + "[")
+        return nodeid.startswith(test.rstrip("/") + ("::" if test.endswith(".py") else "/"))
+
+    def bound(row):
+        return sum(seconds for nodeid, seconds in times
+                   if "large" in nodeid and any(covers(test, nodeid) for test in row["test"].split()))
+
+    return sorted(rows, key=lambda row: (not row.get("survivor"), -bound(row)))
+
+
 def run(args):
     """Run the rows; a survivor fails unless its row records it (waived or open)."""
     rows = [r for r in load() if (not args.units or r["unit"] in args.units)
             and (not args.ids or r["id"] in args.ids)]
+    order = longest(rows)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(run_one, rows))
+        results = dict(zip((row["id"] for row in order), pool.map(run_one, order)))
+    verdicts = [results[row["id"]] for row in rows]
     unexpected = 0
     for row, verdict in zip(rows, verdicts):
         recorded = row.get("survivor") or ""
