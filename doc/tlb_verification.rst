@@ -128,10 +128,56 @@ Test                                                    Seed  Stimulus
                                                               every node in its first cycle after
 ======================================================  ====  ==================================================
 
-``fence_sweep_over_shared_walks_and_full_miss_table`` and
-``origin_reset_mid_own_broadcast`` check the rules of the fill pipeline and ring protocol models at the ports: a
-fence over fills of a walk that two ports wait for, a full miss table, and a
-node reset while its own broadcast is on the ring.
+``fence_sweep_over_shared_walks_and_full_miss_table`` checks the fill
+pipeline's rules at the TLB's ports: a fence over fills of a walk that two
+ports wait for, and a full miss table.
+
+Protocol model counterexamples
+------------------------------
+
+Every counterexample that the fill pipeline and ring protocol models found
+(*Mudflat-TLB microarchitecture*, the two model sections) has a test named
+after the case it checks. The fill pipeline's cases are tests of the L2 unit
+testbench (``dv/unit/tlb_l2``), because the fence's stop, the walk results
+and ``FILL_RETRY`` are driven and seen there cycle by cycle. The ring's cases
+run on four nodes. ``test_every_counterexample_has_a_test`` in
+``dv/tlb/test_top_tlb.py`` fails when a name has no test.
+
+==========================================  ==========  ================================================
+Test                                        Bench       Checks
+==========================================  ==========  ================================================
+``l2_miss_during_fence_stop``               L2 unit     misses of a remapped page offered on every port
+                                                        while the stop is high are not taken, and no
+                                                        fill after the compare carries the old page
+``fence_against_walk_last_pte``             L2 unit     a walk result read before the remap, delivered
+                                                        at 11 offsets around the fence, never fills the
+                                                        old page after the compare
+``fence_against_l2_hit_in_flight``          L2 unit     an L2 hit in flight while a fence of its page
+                                                        arrives (8 offsets)
+``second_port_merges_at_walk_result``       L2 unit     a second port misses the walk's page at 8
+                                                        offsets around the walk result, and both ports
+                                                        get exactly one fill
+``full_walk_table``                         L2 unit     with every walk held, a miss of another page is
+                                                        answered ``FILL_RETRY`` within 50 cycles
+``node_held_in_reset_during_broadcasts``    four nodes  six broadcasts of three nodes finish while the
+                                                        fourth is held in core reset
+``origin_reset_then_next_broadcast``        four nodes  a case of ``origin_reset_mid_own_broadcast``,
+                                                        which checks exactly this
+``node_reset_with_sync_parked``             four nodes  a node reset while it holds a 150-cycle drain,
+                                                        so the origin's SYNC waits there
+``late_drain_against_earlier_translation``  four nodes  a node that translated a page answers its drain
+                                                        120 to 200 cycles late. The fence is done only
+                                                        after that drain, and the page is new after done
+``origin_sweep_ends_after_sync_returns``    four nodes  an ASID fence sweeps the origin's L2 while
+                                                        drains are answered at once, and the remapped
+                                                        page is new on the origin after done
+``injection_under_through_traffic``         four nodes  nodes 0 and 1 broadcast back to back, and four
+                                                        broadcasts of node 2 finish
+``two_nodes_broadcast_with_drains``         four nodes  two nodes request broadcasts in one cycle with
+                                                        drains of 10 to 60 cycles, four pairs
+``every_node_broadcasts_at_once``           four nodes  all four nodes request a broadcast in one cycle,
+                                                        four rounds
+==========================================  ==========  ================================================
 
 The faults found in the plan's review each have a test named after what it
 checks.

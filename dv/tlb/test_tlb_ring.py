@@ -5,10 +5,10 @@ import cocotb
 from page_tables import LEAF_RWX, AddressSpace, Guest, space_store
 from tlb_env import Knobs, TestbenchError, TlbEnv
 from tlb_model import (
-    HFENCE_GVMA, HFENCE_VVMA, MODE_SV39, PAGE_SHIFT, PRIV_S, READ, SFENCE_VMA, fence_request,
-    make_pte,
+    HFENCE_GVMA, HFENCE_VVMA, MODE_SV39, PAGE_SHIFT, PRIV_S, PTE_G, PTE_U, READ, SFENCE_VMA,
+    fence_request, make_pte,
 )
-from tlb_stimulus import RandomTraffic, context, record_figure, scenario
+from tlb_stimulus import RandomTraffic, context, leaf_entry, record_figure, scenario
 
 NODES = 4
 TIMEOUT_MS = 60000
@@ -185,3 +185,156 @@ async def broadcast_fence_latency(dut):
     if not met:
         raise TestbenchError(f"broadcast fence took {worst} cycles")
 
+
+
+# RING MODEL COUNTEREXAMPLES
+
+async def broadcasts_done(env, items, limit=4000, what="broadcasts"):
+    if not await env.run(limit, until=lambda: all(item["done"] is not None for item in items)):
+        raise TestbenchError(f"{env.test_name}: {what} not all done after {limit} cycles")
+
+
+def remap(system, mapping):
+    """Give a 4 KiB host page a new frame and return the fence that orders the write."""
+    store, load, _, _ = leaf_entry(system, mapping)
+    store(make_pte(system.frames.take(), LEAF_RWX | (load() & (PTE_U | PTE_G))))
+    return fence_request(SFENCE_VMA, addr=mapping.va)
+
+
+def host_pages(system):
+    """Non-global 4 KiB host pages that S-mode reads with a hit."""
+    return [m for m in system.mappings if m.regime == "satp" and m.expect == "hit" and m.priv == PRIV_S
+            and m.name.startswith("page") and m.space is system.host
+            and not leaf_entry(system, m)[2].global_map]
+
+
+async def host_context(env, system):
+    for node in env.nodes:
+        env.set_context(node, context(system, ("satp", PRIV_S), ("satp", PRIV_S), space=system.host))
+    await env.run(2)
+
+
+@test
+async def node_held_in_reset_during_broadcasts(dut):
+    """A node held in core reset while every other node broadcasts; the broadcasts finish before it leaves reset."""
+    env, system = await make(dut, 101, "node_held_in_reset_during_broadcasts")
+    await env.run(50)
+    held = env.nodes[2]
+    env.reset_node(held, 2500)
+    await env.run(2)
+    items = [env.fence(node, fence_request(SFENCE_VMA), broadcast=True) for node in env.nodes if node is not held]
+    items += [env.fence(node, fence_request(HFENCE_GVMA), broadcast=True) for node in env.nodes if node is not held]
+    await broadcasts_done(env, items, 2400)
+    if env.cycle >= held.reset_until:
+        raise TestbenchError("broadcasts waited for the node in reset")
+    await settle(env)
+
+
+@test
+async def node_reset_with_sync_parked(dut):
+    """A node's core reset while it holds a slow drain, so the origin's SYNC is parked there."""
+    knobs = Knobs(drain_delay=(150, 150))
+    env, system = await make(dut, 102, "node_reset_with_sync_parked", knobs)
+    await env.run(50)
+    for round_number in range(3):
+        origin = env.nodes[round_number]
+        victim = env.nodes[(round_number + 2) % NODES]
+        item = env.fence(origin, fence_request(SFENCE_VMA), broadcast=True)
+        if not await env.run(1000, until=lambda: victim.drain_state == "high"):
+            raise TestbenchError(f"node {victim.index} never saw a drain request")
+        await env.run(env.rng.randint(5, 40))
+        env.reset_node(victim, env.rng.randint(3, 20))
+        await broadcasts_done(env, [item], what=f"broadcast of node {origin.index}")
+        await settle(env)
+
+
+@test
+async def late_drain_against_earlier_translation(dut):
+    """Node 1 translates a page, node 0 remaps it and broadcasts, node 1 answers its drain late. The fence
+    is done only after that drain, and node 1 then sees only the new mapping."""
+    knobs = Knobs(drain_delay=(120, 200))
+    env, system = await make(dut, 103, "late_drain_against_earlier_translation", knobs, faults=False)
+    await host_context(env, system)
+    for mapping in host_pages(system)[:3]:
+        vpn = mapping.va >> PAGE_SHIFT
+        for node in env.nodes:
+            await access(env, node, vpn)
+        item = env.fence(env.nodes[0], remap(system, mapping), broadcast=True)
+        await broadcasts_done(env, [item])
+        if not any(item["accept"] < cycle <= item["done"] for cycle in env.nodes[1].drain_log):
+            raise TestbenchError("broadcast done without node 1's drain")
+        for node in env.nodes:
+            await access(env, node, vpn)
+
+
+@test
+async def origin_sweep_ends_after_sync_returns(dut):
+    """An ASID fence that sweeps the origin's full L2 while drains elsewhere are answered at once, so
+    the SYNC returns before the sweep ends. The origin must not answer with the old page after done."""
+    knobs = Knobs(drain_delay=(0, 0))
+    env, system = await make(dut, 104, "origin_sweep_ends_after_sync_returns", knobs, faults=False)
+    await host_context(env, system)
+    origin = env.nodes[1]
+    pages = host_pages(system)
+    for mapping in pages:
+        await access(env, origin, mapping.va >> PAGE_SHIFT)
+    for mapping in pages[:3]:
+        remap(system, mapping)
+        fence = fence_request(SFENCE_VMA, asid=system.host.asid)
+        item = env.fence(origin, fence, broadcast=True)
+        await broadcasts_done(env, [item])
+        await access(env, origin, mapping.va >> PAGE_SHIFT)
+
+
+@test
+async def injection_under_through_traffic(dut):
+    """Nodes 0 and 1 broadcast back to back; node 2, downstream of both, injects broadcasts under
+    their through traffic and each must finish."""
+    knobs = Knobs(drain_delay=(0, 4))
+    env, system = await make(dut, 105, "injection_under_through_traffic", knobs)
+    busy = [env.nodes[0], env.nodes[1]]
+    injector = env.nodes[2]
+
+    def keep_busy(env):
+        for node in busy:
+            if not node.fences and node.fence is None:
+                env.fence(node, fence_request(SFENCE_VMA), broadcast=True)
+
+    env.hooks.append(keep_busy)
+    await env.run(100)
+    for _ in range(4):
+        item = env.fence(injector, fence_request(HFENCE_GVMA), broadcast=True)
+        await broadcasts_done(env, [item], 3000, "injected broadcast")
+    env.hooks.remove(keep_busy)
+    await settle(env)
+
+
+@test
+async def two_nodes_broadcast_with_drains(dut):
+    """Two nodes broadcast in the same cycle, each with its own drain pending on the other."""
+    knobs = Knobs(drain_delay=(10, 60))
+    env, system = await make(dut, 106, "two_nodes_broadcast_with_drains", knobs)
+    traffic = RandomTraffic(env, system, new_rate=0.4, write_rate=0.0, fence_rate=0.0)
+    env.hooks.append(traffic)
+    await env.run(200)
+    for first, second in ((0, 2), (1, 2), (3, 0), (1, 3)):
+        items = [env.fence(env.nodes[first], fence_request(SFENCE_VMA), broadcast=True),
+                 env.fence(env.nodes[second], fence_request(HFENCE_GVMA), broadcast=True)]
+        await broadcasts_done(env, items)
+    env.hooks.remove(traffic)
+    await settle(env)
+
+
+@test
+async def every_node_broadcasts_at_once(dut):
+    """Every node requests a broadcast in the same cycle, four rounds, so the ring carries all origins' messages."""
+    env, system = await make(dut, 107, "every_node_broadcasts_at_once")
+    await env.run(50)
+    kinds = [SFENCE_VMA, HFENCE_GVMA, HFENCE_VVMA, SFENCE_VMA]
+    for round_number in range(4):
+        items = [env.fence(node, fence_request(kinds[(round_number + node.index) % 4],
+                                               vmid=system.guest.vmid if kinds[(round_number + node.index) % 4]
+                                               == HFENCE_VVMA else None), broadcast=True)
+                 for node in env.nodes]
+        await broadcasts_done(env, items)
+    await settle(env)

@@ -28,7 +28,35 @@ KNOWN_ISSUES = {
 }
 
 
+# Counterexamples of the fill pipeline and ring protocol models, each with the
+# test that checks it. The fill pipeline's are L2 unit tests, because the stop,
+# the walk results and FILL_RETRY are seen only at the L2's own ports.
+L2_TESTS = HERE.parents[0] / "unit" / "tlb_l2" / "test_tlb_l2.py"
+COUNTEREXAMPLES = {
+    "l2_miss_during_fence_stop": "test_tlb_l2",
+    "fence_against_walk_last_pte": "test_tlb_l2",
+    "fence_against_l2_hit_in_flight": "test_tlb_l2",
+    "second_port_merges_at_walk_result": "test_tlb_l2",
+    "full_walk_table": "test_tlb_l2",
+    "node_held_in_reset_during_broadcasts": "test_tlb_ring",
+    "origin_reset_then_next_broadcast": "test_tlb_ring",
+    "node_reset_with_sync_parked": "test_tlb_ring",
+    "late_drain_against_earlier_translation": "test_tlb_ring",
+    "origin_sweep_ends_after_sync_returns": "test_tlb_ring",
+    "injection_under_through_traffic": "test_tlb_ring",
+    "two_nodes_broadcast_with_drains": "test_tlb_ring",
+    "every_node_broadcasts_at_once": "test_tlb_ring",
+}
+
+# Counterexamples that an existing test checks as one of its cases
+CASES = {
+    "origin_reset_then_next_broadcast": "origin_reset_mid_own_broadcast",
+}
+
+
 def cocotb_tests(module):
+    if module == "test_tlb_l2":
+        return re.findall(r"^@cocotb.test\(\)\nasync def (\w+)\(dut\)", L2_TESTS.read_text(), re.M)
     text = (HERE / f"{module}.py").read_text()
     return re.findall(r"^@test\nasync def (\w+)\(dut\)", text, re.M)
 
@@ -64,3 +92,8 @@ def test_known_issues_name_real_tests():
     for module, name, build in KNOWN_ISSUES:
         assert name in cocotb_tests(module), f"{module}.{name} is not a test"
         assert build in runner.BUILDS
+
+
+def test_every_counterexample_has_a_test():
+    for name, module in COUNTEREXAMPLES.items():
+        assert CASES.get(name, name) in cocotb_tests(module), f"counterexample {name} has no test in {module}"

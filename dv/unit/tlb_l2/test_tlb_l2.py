@@ -62,6 +62,8 @@ class Bench:
         self.walk_log = []
         self.done_taken = None
         self.last_fill = None
+        self.hold_until = None  # ready cycle of new walks, when a test holds them
+        self.stopped_offers = 0  # cycles with a miss offered while the stop is high
 
     # DRIVE
     def idle_inputs(self):
@@ -117,9 +119,9 @@ class Bench:
             ready = [w for w, walk in self.walks.items() if walk[1] <= self.cycle]
             if ready:
                 walk_id = self.rng.choice(ready)
-                miss = self.walks[walk_id][0]
-                fault, entry = self.tables.walk(miss)
-                self.walks[walk_id][3] = (fault, entry)
+                # A directed test may have read the walk's PTEs earlier
+                if self.walks[walk_id][3] is None:
+                    self.walks[walk_id][3] = self.tables.walk(self.walks[walk_id][0])
                 self.done_offer = walk_id
         if self.done_offer is not None:
             fault, entry = self.walks[self.done_offer][3]
@@ -148,6 +150,8 @@ class Bench:
         dut.i_fence_mark.value = mark
         dut.i_fence_apply.value = apply
         dut.i_fence_stop.value = int(self.fence_state != "idle")
+        if self.fence_state != "idle" and any(s is not None for s in self.sending):
+            self.stopped_offers += 1
         dut.i_fence.value = pack(FENCE, self.fence) if self.fence else 0
 
     def random_fence(self):
@@ -178,7 +182,8 @@ class Bench:
             walk_id = int(dut.o_walk_id.value)
             assert walk_id not in self.walks, f"walk {walk_id} started twice"
             miss = unpack(MISS, int(dut.o_walk_miss.value))
-            self.walks[walk_id] = [miss, self.cycle + self.rng.randrange(1, 25), False, None]
+            ready = self.hold_until if self.hold_until is not None else self.cycle + self.rng.randrange(1, 25)
+            self.walks[walk_id] = [miss, ready, False, None]
             self.walk_log.append(miss["vpn"])
 
         if self.done_offer is not None and int(dut.o_done_ready.value):
@@ -360,3 +365,163 @@ async def split_superpage_address_fence(dut):
         await fill_for(bench, 1, vpn, 2)
     assert sorted(bench.walk_log) == sorted(pieces), (
         f"pieces that survived the fence hit the L2: {set(pieces) - set(bench.walk_log)}")
+
+
+# FILL MODEL COUNTEREXAMPLES
+
+def read_miss(vpn, asid):
+    return {"vpn": vpn, "access": ACCESS_READ, "regime": REGIME_SATP, "priv": PRIV_S, "asid": asid,
+            "vmid": 0}
+
+
+def page_fence(vpn, asid):
+    return {"kind": FENCE_SFENCE_VMA, "page_valid": 1, "page": vpn, "asid_valid": 1, "asid": asid,
+            "vmid_valid": 0, "vmid": 0}
+
+
+def remap(bench, vpn, asid):
+    """A new valid, dirty version of the page."""
+    bench.tables.write(vpn, asid, bench.rng)
+    key = bench.tables.key(vpn, asid)
+    bench.tables.invalid[key] = False
+    bench.tables.dirty[key] = True
+
+
+async def directed(dut, seed):
+    bench = await start(dut, seed)
+    bench.traffic = False
+    bench.fences_on = False
+    return bench
+
+
+async def run_fence(bench, fence, limit=2000):
+    bench.fence = fence
+    bench.fence_state = "accept"
+    bench.fence_start = bench.cycle
+    for _ in range(limit):
+        if bench.fence_state == "idle":
+            return
+        await bench.step()
+    raise AssertionError(f"fence not done after {limit} cycles")
+
+
+async def held_walk(bench, port, miss, limit=100):
+    """Offer `miss` and hold its walk; returns the walk's table row."""
+    bench.hold_until = 1 << 40
+    bench.sending[port] = miss
+    for _ in range(limit):
+        await bench.step()
+        for walk in bench.walks.values():
+            if miss_key(walk[0]) == miss_key(miss):
+                bench.hold_until = None
+                return walk
+    raise AssertionError(f"no walk for {miss}")
+
+
+@cocotb.test()
+async def l2_miss_during_fence_stop(dut):
+    """Misses of a remapped page offered on every port while the fence's stop is high. None is
+    taken under the stop, and none fills an L1 with the old page after the compare."""
+    bench = await directed(dut, 21)
+    for vpn in bench.pool[:4]:
+        remap(bench, vpn, 1)
+        await fill_for(bench, 0, vpn, 1)
+        remap(bench, vpn, 1)
+        miss = read_miss(vpn, 1)
+        offered = bench.stopped_offers
+        bench.fence = page_fence(vpn, 1)
+        bench.fence_state = "accept"
+        while bench.fence_state != "idle":
+            for port in range(PORTS):
+                if bench.sending[port] is None and miss_key(miss) not in bench.outstanding[port]:
+                    bench.sending[port] = dict(miss)
+            await bench.step()
+        assert bench.stopped_offers > offered, "no miss was offered under the stop"
+        await drain(bench, 500)
+
+
+@cocotb.test()
+async def fence_against_l2_hit_in_flight(dut):
+    """A page's L2 hit is in flight while a fence of that page arrives, swept over eight offsets."""
+    bench = await directed(dut, 22)
+    for offset in range(8):
+        vpn = bench.pool[offset]
+        remap(bench, vpn, 2)
+        await fill_for(bench, 0, vpn, 2)
+        remap(bench, vpn, 2)
+        bench.sending[1] = read_miss(vpn, 2)
+        for _ in range(offset):
+            await bench.step()
+        await run_fence(bench, page_fence(vpn, 2))
+        await drain(bench, 500)
+        await fill_for(bench, 2 % PORTS, vpn, 2)
+
+
+@cocotb.test()
+async def fence_against_walk_last_pte(dut):
+    """A walk reads its last PTE, the page is remapped, and a fence arrives around the walk result,
+    swept over eleven offsets. The old page never fills an L1 after the compare."""
+    bench = await directed(dut, 23)
+    for offset in range(-3, 8):
+        vpn = bench.pool[offset + 3]
+        remap(bench, vpn, 1)
+        miss = read_miss(vpn, 1)
+        walk = await held_walk(bench, 0, miss)
+        walk[3] = bench.tables.walk(miss)
+        remap(bench, vpn, 1)
+        walk[1] = bench.cycle + 3 + offset
+        for _ in range(3):
+            await bench.step()
+        await run_fence(bench, page_fence(vpn, 1))
+        await drain(bench, 500)
+        await fill_for(bench, 1, vpn, 1)
+
+
+@cocotb.test()
+async def second_port_merges_at_walk_result(dut):
+    """A second port misses the page of a walk in cycles swept around the walk result's arrival. Both
+    ports get exactly one fill."""
+    bench = await directed(dut, 24)
+    for offset in range(-3, 5):
+        vpn = bench.pool[offset + 3]
+        remap(bench, vpn, 2)
+        miss = read_miss(vpn, 2)
+        walk = await held_walk(bench, 0, miss)
+        walk[1] = bench.cycle + 4
+        for _ in range(4 + offset):
+            await bench.step()
+        bench.sending[1] = dict(miss)
+        await drain(bench, 300)
+
+
+@cocotb.test()
+async def full_walk_table(dut):
+    """With every walk held in flight, a miss of another page is answered FILL_RETRY and the ports
+    keep going, instead of a stall that would deadlock the walk results."""
+    bench = await directed(dut, 25)
+    bench.hold_until = 1 << 40
+    pages = bench.pool[:WALKS]
+    for index, vpn in enumerate(pages):
+        remap(bench, vpn, 1)
+        bench.sending[index % PORTS] = read_miss(vpn, 1)
+        for _ in range(40):
+            await bench.step()
+            if bench.sending[index % PORTS] is None:
+                break
+    for _ in range(100):
+        if len(bench.walks) == WALKS:
+            break
+        await bench.step()
+    assert len(bench.walks) == WALKS, f"{len(bench.walks)} walks in flight, expected {WALKS}"
+
+    retries = bench.stats["retry"]
+    extra = bench.pool[WALKS + 1]
+    remap(bench, extra, 1)
+    await fill_for(bench, PORTS - 1, extra, 1, limit=50)
+    assert bench.stats["retry"] == retries + 1, "the miss that found every walk in use was not retried"
+    assert len(bench.walks) == WALKS, "a walk ended while the table was held"
+
+    bench.hold_until = None
+    for walk in bench.walks.values():
+        walk[1] = bench.cycle
+    await drain(bench, 500)
