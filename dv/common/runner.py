@@ -73,13 +73,14 @@ class GateVerilator(Verilator):
         return commands
 
 
-# The TLB's tests run for a few thousand cycles, so its simulators are compiled
-# without C++ optimization: the compile is most of their time.
-TLB_MAKE_ARGS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+# The TLB's tests run for a few thousand cycles, so the compile is most of
+# their time. Its simulators are compiled at -O1 instead of the default -Os,
+# since -O0 simulates far slower.
+TLB_MAKE_ARGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 
 
 class QuickVerilator(Verilator):
-    """Verilator runner that compiles the C++ model without optimization."""
+    """Verilator runner that compiles the model at TLB_MAKE_ARGS."""
 
     def _build_command(self):
         commands = super()._build_command()
