@@ -143,6 +143,9 @@ and ``FILL_RETRY`` are driven and seen there cycle by cycle. The ring's cases
 run on four nodes. ``test_every_counterexample_has_a_test`` in
 ``dv/tlb/test_top_tlb.py`` fails when a name has no test.
 
+The five L2 unit tests passed on both builds. The seven new four-node tests
+have not yet finished a run, so whether they pass on this RTL is open.
+
 ==========================================  ==========  ================================================
 Test                                        Bench       Checks
 ==========================================  ==========  ================================================
@@ -271,7 +274,22 @@ after the first.
 The TLB's part of ``make test`` took 18 minutes on two cores (``taskset -c
 0,1``, two pytest workers), of which about 14 are the Verilator builds of the
 four simulators. The two four-node builds take about 5 minutes each. With
-the simulators built, the tests alone take 3 minutes 50 seconds.
+the simulators built, the tests alone take 3 minutes 50 seconds. That
+figure was measured with Verilator's default C++ optimization (-Os).
+
+The TLB's share of the CI must stay within 6 minutes on two cores (its own
+tests, the TLB unit tests and their coverage builds), and it is well past
+that. Because the compile dominates, the TLB's simulators (every top whose
+name begins with ``mfl_tlb``) are now compiled at -O1 (``TLB_MAKE_ARGS`` in
+``dv/common/runner.py``); the LSU's stay at -Os. A trial at -O0 made the
+simulation itself far slower (a walk test took 13 s against 0.6 s), though
+that trial ran on other cores than the run it was compared with. The time of
+the TLB's share at -O1 has not been measured yet: the runs started for it
+(``MFL_COVERAGE=1 pytest -n 2 dv/tlb dv/unit/tlb_*`` under ``taskset -c
+0,1``, before and after the change) had not finished when this revision was
+written, on a machine whose load average was about 50. Running the one-node
+tests on the four-node wrapper, so that each build compiles one cluster
+simulator, and shorter random runs where coverage saturates are not done.
 
 Coverage
 --------
@@ -300,6 +318,8 @@ a fixed one must leave the list.
 * ``walk_overhead_native`` and ``walk_overhead_nested``, both builds. The
   refill pulse comes 5 cycles after the last PTE response, where the plan
   states at most three. Each step between reads meets its three cycles.
+  Both still failed on both builds in the coverage run of this revision,
+  with 5 cycles, so all four stay on the list.
 * ``origin_reset_mid_own_broadcast``, large build. After the origin's core
   reset in mid-broadcast, the concurrent assertion ``a_bcast_held`` of
   ``mfl_tlb_shoot`` fails and stops the simulation. The small build passes
