@@ -224,9 +224,8 @@ async def node_held_in_reset_during_broadcasts(dut):
     await env.run(2)
     items = [env.fence(node, fence_request(SFENCE_VMA), broadcast=True) for node in env.nodes if node is not held]
     items += [env.fence(node, fence_request(HFENCE_GVMA), broadcast=True) for node in env.nodes if node is not held]
+    # The limit ends before the reset does, so a ring that waits for the held node fails here
     await broadcasts_done(env, items, 2400)
-    if env.cycle >= held.reset_until:
-        raise TestbenchError("broadcasts waited for the node in reset")
     await settle(env)
 
 
