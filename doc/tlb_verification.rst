@@ -144,7 +144,8 @@ run on four nodes. ``test_every_counterexample_has_a_test`` in
 ``dv/tlb/test_top_tlb.py`` fails when a name has no test.
 
 The five L2 unit tests passed on both builds. The seven new four-node tests
-have not yet finished a run, so whether they pass on this RTL is open.
+passed on the large build in the coverage run (at -Os). Their run on the
+small build had not finished when this revision was written.
 
 ==========================================  ==========  ================================================
 Test                                        Bench       Checks
