@@ -280,17 +280,13 @@ figure was measured with Verilator's default C++ optimization (-Os).
 
 The TLB's share of the CI must stay within 6 minutes on two cores (its own
 tests, the TLB unit tests and their coverage builds), and it is well past
-that. Because the compile dominates, the TLB's simulators (every top whose
-name begins with ``mfl_tlb``) are now compiled at -O1 (``TLB_MAKE_ARGS`` in
-``dv/common/runner.py``); the LSU's stay at -Os. A trial at -O0 made the
-simulation itself far slower (a walk test took 13 s against 0.6 s), though
-that trial ran on other cores than the run it was compared with. The time of
-the TLB's share at -O1 has not been measured yet: the runs started for it
-(``MFL_COVERAGE=1 pytest -n 2 dv/tlb dv/unit/tlb_*`` under ``taskset -c
-0,1``, before and after the change) had not finished when this revision was
-written, on a machine whose load average was about 50. Running the one-node
-tests on the four-node wrapper, so that each build compiles one cluster
-simulator, and shorter random runs where coverage saturates are not done.
+that. We tried lower C++ optimization of the TLB's simulators and kept the
+default. Compiling the L2 unit simulator took 40.8 s of CPU at -Os and 48.0 s
+at -O1 (one core each, make -j1), and at -O0 a walk test simulated about 20
+times slower (13 s against 0.6 s, though on other cores than the run it was
+compared with). Running the one-node tests on the four-node wrapper, so that
+each build compiles one cluster simulator, and shorter random runs where
+coverage saturates are not done, and the suite's time was not measured again.
 
 Coverage
 --------

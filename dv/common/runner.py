@@ -73,21 +73,6 @@ class GateVerilator(Verilator):
         return commands
 
 
-# The TLB's tests run for a few thousand cycles, so the compile is most of
-# their time. Its simulators are compiled at -O1 instead of the default -Os,
-# since -O0 simulates far slower.
-TLB_MAKE_ARGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
-
-
-class QuickVerilator(Verilator):
-    """Verilator runner that compiles the model at TLB_MAKE_ARGS."""
-
-    def _build_command(self):
-        commands = super()._build_command()
-        commands[1] = commands[1] + TLB_MAKE_ARGS
-        return commands
-
-
 def gate_sources(toplevel, sources, parameters):
     """Models followed by the netlist, for a gate run of the top level."""
     if toplevel != "mfl_lsu" or sources is not None or parameters:
@@ -132,18 +117,11 @@ def build_simulator(toplevel, build="large", sources=None, parameters=None, bloc
 
     # One simulator build per design and build set, shared by every test module
     # and guarded by a lock so that parallel workers build it once.
-    quick = toplevel.startswith("mfl_tlb") and not GATE_NETLIST
     key = hashlib.sha1(repr((toplevel, [str(s) for s in sources], sorted(defines.items()),
-                             sorted((parameters or {}).items()),
-                             TLB_MAKE_ARGS if quick else [])).encode()).hexdigest()[:10]
+                             sorted((parameters or {}).items()))).encode()).hexdigest()[:10]
     build_dir = BUILD_ROOT / "sim" / f"{toplevel}_{build}_{key}"
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    if GATE_NETLIST:
-        runner = GateVerilator()
-    elif quick:
-        runner = QuickVerilator()
-    else:
-        runner = get_runner("verilator")
+    runner = GateVerilator() if GATE_NETLIST else get_runner("verilator")
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         runner.build(
