@@ -128,10 +128,60 @@ Test                                                    Seed  Stimulus
                                                               every node in its first cycle after
 ======================================================  ====  ==================================================
 
-``fence_sweep_over_shared_walks_and_full_miss_table`` and
-``origin_reset_mid_own_broadcast`` check the rules of the fill pipeline and ring protocol models at the ports: a
-fence over fills of a walk that two ports wait for, a full miss table, and a
-node reset while its own broadcast is on the ring.
+``fence_sweep_over_shared_walks_and_full_miss_table`` checks the fill
+pipeline's rules at the TLB's ports: a fence over fills of a walk that two
+ports wait for, and a full miss table.
+
+Protocol model counterexamples
+------------------------------
+
+Every counterexample that the fill pipeline and ring protocol models found
+(*Mudflat-TLB microarchitecture*, the two model sections) has a test named
+after the case it checks. The fill pipeline's cases are tests of the L2 unit
+testbench (``dv/unit/tlb_l2``), because the fence's stop, the walk results
+and ``FILL_RETRY`` are driven and seen there cycle by cycle. The ring's cases
+run on four nodes. ``test_every_counterexample_has_a_test`` in
+``dv/tlb/test_top_tlb.py`` fails when a name has no test.
+
+The five L2 unit tests passed on both builds. The seven new four-node tests
+passed on the large build in the coverage run (at -Os). Their run on the
+small build had not finished when this revision was written.
+
+==========================================  ==========  ================================================
+Test                                        Bench       Checks
+==========================================  ==========  ================================================
+``l2_miss_during_fence_stop``               L2 unit     misses of a remapped page offered on every port
+                                                        while the stop is high are not taken, and no
+                                                        fill after the compare carries the old page
+``fence_against_walk_last_pte``             L2 unit     a walk result read before the remap, delivered
+                                                        at 11 offsets around the fence, never fills the
+                                                        old page after the compare
+``fence_against_l2_hit_in_flight``          L2 unit     an L2 hit in flight while a fence of its page
+                                                        arrives (8 offsets)
+``second_port_merges_at_walk_result``       L2 unit     a second port misses the walk's page at 8
+                                                        offsets around the walk result, and both ports
+                                                        get exactly one fill
+``full_walk_table``                         L2 unit     with every walk held, a miss of another page is
+                                                        answered ``FILL_RETRY`` within 50 cycles
+``node_held_in_reset_during_broadcasts``    four nodes  six broadcasts of three nodes finish while the
+                                                        fourth is held in core reset
+``origin_reset_then_next_broadcast``        four nodes  a case of ``origin_reset_mid_own_broadcast``,
+                                                        which checks exactly this
+``node_reset_with_sync_parked``             four nodes  a node reset while it holds a 150-cycle drain,
+                                                        so the origin's SYNC waits there
+``late_drain_against_earlier_translation``  four nodes  a node that translated a page answers its drain
+                                                        120 to 200 cycles late. The fence is done only
+                                                        after that drain, and the page is new after done
+``origin_sweep_ends_after_sync_returns``    four nodes  an ASID fence sweeps the origin's L2 while
+                                                        drains are answered at once, and the remapped
+                                                        page is new on the origin after done
+``injection_under_through_traffic``         four nodes  nodes 0 and 1 broadcast back to back, and four
+                                                        broadcasts of node 2 finish
+``two_nodes_broadcast_with_drains``         four nodes  two nodes request broadcasts in one cycle with
+                                                        drains of 10 to 60 cycles, four pairs
+``every_node_broadcasts_at_once``           four nodes  all four nodes request a broadcast in one cycle,
+                                                        four rounds
+==========================================  ==========  ================================================
 
 The faults found in the plan's review each have a test named after what it
 checks.
@@ -225,7 +275,18 @@ after the first.
 The TLB's part of ``make test`` took 18 minutes on two cores (``taskset -c
 0,1``, two pytest workers), of which about 14 are the Verilator builds of the
 four simulators. The two four-node builds take about 5 minutes each. With
-the simulators built, the tests alone take 3 minutes 50 seconds.
+the simulators built, the tests alone take 3 minutes 50 seconds. That
+figure was measured with Verilator's default C++ optimization (-Os).
+
+The TLB's share of the CI must stay within 6 minutes on two cores (its own
+tests, the TLB unit tests and their coverage builds), and it is well past
+that. We tried lower C++ optimization of the TLB's simulators and kept the
+default. Compiling the L2 unit simulator took 40.8 s of CPU at -Os and 48.0 s
+at -O1 (one core each, make -j1), and at -O0 a walk test simulated about 20
+times slower (13 s against 0.6 s, though on other cores than the run it was
+compared with). Running the one-node tests on the four-node wrapper, so that
+each build compiles one cluster simulator, and shorter random runs where
+coverage saturates are not done, and the suite's time was not measured again.
 
 Coverage
 --------
@@ -254,6 +315,8 @@ a fixed one must leave the list.
 * ``walk_overhead_native`` and ``walk_overhead_nested``, both builds. The
   refill pulse comes 5 cycles after the last PTE response, where the plan
   states at most three. Each step between reads meets its three cycles.
+  Both still failed on both builds in the coverage run of this revision,
+  with 5 cycles, so all four stay on the list.
 * ``origin_reset_mid_own_broadcast``, large build. After the origin's core
   reset in mid-broadcast, the concurrent assertion ``a_bcast_held`` of
   ``mfl_tlb_shoot`` fails and stops the simulation. The small build passes
