@@ -75,7 +75,16 @@ UNITS = {
     "mfl_mshr.sv": ("l1d", "dv/unit/l1d"),
     "mfl_amo_alu.sv": ("l1d", "dv/unit/l1d"),
     "mfl_atomic.sv": ("atomic", "dv/unit/atomic"),
+    "mfl_tlb_l1.sv": ("tlb_l1", "dv/unit/tlb_l1"),
+    "mfl_tlb_pmp.sv": ("tlb_pmp", "dv/unit/tlb_pmp"),
+    "mfl_tlb_l2.sv": ("tlb_l2", "dv/unit/tlb_l2"),
+    "mfl_tlb_walk.sv": ("tlb_walk", "dv/unit/tlb_walk"),
+    "mfl_tlb_shoot.sv": ("tlb_shoot", "dv/tlb/test_top_tlb.py::test_tlb_four_nodes"),
+    "mfl_tlb_ring.sv": ("tlb_ring", "dv/tlb/test_top_tlb.py::test_tlb_four_nodes"),
 }
+
+# Testbenches with one build and so no build in their test names.
+ONE_BUILD = {"dv/unit/tlb_pmp"}
 
 
 def mutate(line):
@@ -97,11 +106,12 @@ def candidates():
             owner = next(p for p in UNITS if path.name.startswith(p[:-3] + "_"))
             unit = UNITS[owner]
         text = path.read_text().splitlines()
+        repeated = {line.strip() for line in text if [t.strip() for t in text].count(line.strip()) > 1}
         in_property = False
         for number, line in enumerate(text, 1):
             if re.search(r"\bproperty\b", line):
                 in_property = not re.search(r"\bendproperty\b", line)
-            if in_property or SKIP.search(line):
+            if in_property or SKIP.search(line) or line.strip() in repeated:
                 continue
             new = mutate(line)
             if new is None or new == line:
@@ -212,9 +222,10 @@ def run_one(row):
     env = dict(os.environ, MFL_RTL_ROOT=str(work / "rtl"), MFL_BUILD_ROOT=str(work / "build"),
                MFL_FAIL_FAST="1")
     results = work / "results.xml"
+    keyword = [] if row["test"] in ONE_BUILD else ["-k", "large"]
     try:
         result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
-                                 f"--junitxml={results}", "-k", "large", *row["test"].split()],
+                                 f"--junitxml={results}", *keyword, *row["test"].split()],
                                 cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
     except subprocess.TimeoutExpired:
         return "timed out"
@@ -241,9 +252,10 @@ def check_one(row):
     work = ROOT / "build" / "mutants" / "check" / row["id"]
     if not apply(row, work):
         return "line gone"
+    top = "tlb" if row["file"].startswith("rtl/mfl_tlb_") else "lsu"
     for build in ("large", "small"):
-        result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "--top-module", "mfl_lsu",
-                                 str(ROOT / "lint" / "verilator.vlt"), "-f", f"rtl/mfl_lsu_{build}.f"],
+        result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "--top-module", f"mfl_{top}",
+                                 str(ROOT / "lint" / "verilator.vlt"), "-f", f"rtl/mfl_{top}_{build}.f"],
                                 cwd=work, capture_output=True, text=True)
         (work / f"lint_{build}.log").write_text(result.stdout + result.stderr)
         if result.returncode != 0:
