@@ -244,6 +244,55 @@ build reached 98.1% of lines (1,323 of 1,348) and 98.2% of branches (393 of
 Every file is at 96% or more. The coverage run took 18 minutes on two cores.
 A full ``make coverage`` has not been run.
 
+Mutants
+-------
+
+The TLB's rows of ``mutants/table.csv`` (M60 to M79) are deliberate test bugs
+like the LSU's, drawn with ``scripts/mutants.py draw --files`` (seed 1), one
+control and one data line from each of ``mfl_tlb_l1``, ``mfl_tlb_l2``,
+``mfl_tlb_l2_table``, ``mfl_tlb_walk``, ``mfl_tlb_walk_cache``,
+``mfl_tlb_walk_gtlb``, ``mfl_tlb_shoot`` and ``mfl_tlb_ring``. The PMP check
+and ``mfl_tlb_walk_split`` have no control line, so each gave two data lines.
+The draw takes only lines whose text is unique in their file. Rows of the L1,
+PMP, L2 and walker files run against their unit testbenches (large build),
+and rows of the shootdown sequencer and the ring against the four-node
+top-level test (``dv/tlb/test_top_tlb.py::test_tlb_four_nodes``).
+
+We ran the rows with ``scripts/mutants.py run --ids M60 ... M79`` on
+three jobs.
+
+=====  ======================  =======  ========  ========
+Row    File                    Class    Result    Time (s)
+=====  ======================  =======  ========  ========
+M60    ``mfl_tlb_l1``          control  killed    138
+M61    ``mfl_tlb_l1``          data     killed    135
+M62    ``mfl_tlb_pmp``         data     killed    134
+M63    ``mfl_tlb_pmp``         data     killed    168
+M64    ``mfl_tlb_l2``          control  killed    169
+M65    ``mfl_tlb_l2``          data     survived  209
+M66    ``mfl_tlb_l2_table``    control  killed    171
+M67    ``mfl_tlb_l2_table``    data     killed    192
+M68    ``mfl_tlb_walk``        control  survived  368
+M69    ``mfl_tlb_walk``        data     killed    230
+M70    ``mfl_tlb_walk_cache``  control  survived  356
+=====  ======================  =======  ========  ========
+
+The times are each row's pytest time, build included, with three rows at a
+time on six cores. M71 to M79 had not finished when these notes were
+written, so their results and the rows' total time on two cores are not yet
+known.
+
+The three survivors are open in the table, each with its reason:
+
+* M65 (``==`` for ``!=`` on the ASID in the L2's same-page compare). An
+  install of one page in a second ASID replaces the first ASID's entry, and
+  no L2 unit test installs one page in two ASIDs.
+* M68 (start of the free-slot search of a new walk). The copy only changes
+  which walk slot takes a walk. No test or proof shows an effect yet.
+* M70 (walk-cache install valid bit). The copy never fills the walk cache,
+  so every walk reads all of its levels. No walker test counts the PTE reads
+  of a walk that the cache should shorten.
+
 Known issues
 ------------
 

@@ -786,6 +786,8 @@ The table was drawn in three parts:
   so a row could not name one line. The draw now takes only lines whose text
   is unique, and M56 and M57 were drawn in their place. M58 and M59 come
   from the controller pipeline.
+* M60 to M79 come from the TLB's units. The TLB verification notes give
+  their draw and results.
 
 The table holds 52 rows, 26 in control logic. Rows of units with their own
 testbench run against it, the allocation and store-pipe rows against the
