@@ -275,14 +275,16 @@ M67    ``mfl_tlb_l2_table``    data     killed    192
 M68    ``mfl_tlb_walk``        control  survived  368
 M69    ``mfl_tlb_walk``        data     killed    230
 M70    ``mfl_tlb_walk_cache``  control  survived  356
+M71    ``mfl_tlb_walk_cache``  data     survived  209
+M72    ``mfl_tlb_walk_gtlb``   control  killed    210
 =====  ======================  =======  ========  ========
 
 The times are each row's pytest time, build included, with three rows at a
-time on six cores. M71 to M79 had not finished when these notes were
+time on six cores. M73 to M79 had not finished when these notes were
 written, so their results and the rows' total time on two cores are not yet
 known.
 
-The three survivors are open in the table, each with its reason:
+The four survivors are open in the table, each with its reason:
 
 * M65 (``==`` for ``!=`` on the ASID in the L2's same-page compare). An
   install of one page in a second ASID replaces the first ASID's entry, and
@@ -292,6 +294,11 @@ The three survivors are open in the table, each with its reason:
 * M70 (walk-cache install valid bit). The copy never fills the walk cache,
   so every walk reads all of its levels. No walker test counts the PTE reads
   of a walk that the cache should shorten.
+* M71 (``LEVELS + 1`` for ``LEVELS - 1`` as the walk cache's first hit
+  level). The two extra iterations read the hit vector past its top bit,
+  which Verilator reads as zero, so the copy acts as the RTL in simulation.
+  No eqy proof has been run, because a prover may take such a read as any
+  value.
 
 Known issues
 ------------
