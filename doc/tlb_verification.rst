@@ -277,10 +277,13 @@ M69    ``mfl_tlb_walk``        data     killed    230
 M70    ``mfl_tlb_walk_cache``  control  survived  356
 M71    ``mfl_tlb_walk_cache``  data     survived  209
 M72    ``mfl_tlb_walk_gtlb``   control  killed    210
+M73    ``mfl_tlb_walk_gtlb``   data     killed    204
+M74    ``mfl_tlb_walk_split``  data     killed    138
+M75    ``mfl_tlb_walk_split``  data     killed    125
 =====  ======================  =======  ========  ========
 
 The times are each row's pytest time, build included, with three rows at a
-time on six cores. M73 to M79 had not finished when these notes were
+time on six cores. M76 to M79, the shootdown and ring rows, had not finished when these notes were
 written, so their results and the rows' total time on two cores are not yet
 known.
 
