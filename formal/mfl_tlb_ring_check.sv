@@ -2,8 +2,8 @@
 module mfl_tlb_ring_check
   import mfl_tlb_pkg::*;
 #(
-    localparam int NODES = 3,
-    localparam int WORK_LIMIT = 2,  // cycles from taking an INVAL to its drain done
+    parameter  int NODES = 3,
+    parameter  int WORK_LIMIT = 2,  // cycles from taking an INVAL to its drain done
     localparam int HOPS = 2 * NODES + 2,  // cycles a message can spend at one stop outside a parked slot
     // A SYNC crosses NODES - 1 other stops and waits at each for at most NODES - 1 INVALs.
     localparam int SYNC_BOUND = NODES * HOPS + (NODES - 1) * (NODES - 1) * (WORK_LIMIT + 1),

@@ -20,7 +20,7 @@ tasks=(
   "sq_forward cover"
   "tlb_mark bmc"
   "tlb_mark cover"
-  "tlb_ring prove"
+  "tlb_ring bmc"
   "tlb_ring cover"
 )
 seeds=(1 2 3)
