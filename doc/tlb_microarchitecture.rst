@@ -888,11 +888,15 @@ NODES x (2 x NODES + 2) + (NODES - 1)\ :sup:`2` x 3 = 36 cycles of the ring
 stop taking it, and that no SYNC comes back to a node without a broadcast
 out.
 
-The property is not proved yet. The ``prove`` task (``abc pdr``) reaches
-its 900-second limit undecided, so ``make formal`` reports it as failed. A
-run with node resets left out was also undecided after 900 seconds, and
-bounded runs (``abc bmc3`` and ``smtbmc``) reached about 20 steps in two
-minutes, short of the 40 that the bound needs. The ``cover`` task reaches a SYNC that comes back after more than
+The property is not proved for every depth. A proof of the three-stop ring
+(``abc pdr``) reached its 900-second limit undecided, also with node resets
+left out, and bounded runs of three stops reached about 20 steps in two
+minutes, short of the 40 that their bound needs. ``make formal`` therefore
+runs a bounded check (task ``bmc``, ``smtbmc`` with Yices) of two stops
+with one cycle of INVAL work, whose bound is 14 cycles, to a depth of 20
+cycles from reset. It finds no violation, which covers only SYNCs that
+start in the first few cycles after reset, and it has not been shown to
+fail on a planted fault. The ``cover`` task reaches a SYNC that comes back after more than
 six cycles for every node. The same property is a concurrent assertion of
 the harness (``a_sync_bound``), which ``make formal`` also runs in Verilator
 on three seeds of 200,000 cycles with node resets of up to 200 cycles, about

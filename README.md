@@ -11,6 +11,10 @@ non-blocking MSHRs, and it talks to a private L2 over five channels with
 | large | 2 | 64 | 48 | 32 KiB, 8-way | 16 | `rtl/mfl_lsu_large.f` |
 | small | 1 | 16 | 12 | 16 KiB, 4-way | 4 | `rtl/mfl_lsu_small.f` |
 
+The repository also holds Mudflat-TLB, the address translation block whose
+data ports are the LSU's DTLB ports. It has its own top level, file lists,
+tests and section below, and it is usable alone.
+
 ```
                  rename           scheduler                 ROB
                    |          load | STA | STD     retire, flush, head
@@ -75,8 +79,10 @@ there is no register header.
   leaves the SSIT copies idle, so training costs no allocation cycle. Loads that are known to wait
   for a store of their set are held through registered per-entry hold bits,
   so the scheduler does not spend pipe slots on them.
-- Partial flush to any ROB id in one cycle, precise misaligned, page-fault and
-  access-fault exceptions with tval, and DTLB-miss sleep until a refill.
+- Partial flush to any ROB id in one cycle, precise misaligned, page-fault,
+  access-fault and guest-page-fault exceptions with tval (causes 21 and 23,
+  with the guest physical address shifted right by two beside tval as
+  htval), and DTLB-miss sleep until a refill.
 - A committed store buffer of eight 64-byte write-combining entries, with up
   to two entries per line so that the drain does not stall behind a line
   being written.
@@ -154,15 +160,16 @@ Every test of `make test` runs on both builds.
 |---|---|---|---|
 | Load-to-use on an L1 hit (`make test`, `dv/top/test_perf.py::load_to_use_hit`) | 4 cycles | 4 cycles | 4 |
 | Load-to-use on a covering store forward (`make test`, `load_to_use_forward`) | 4 cycles | 4 cycles | 4 |
-| Loads and stores a cycle, first 10,000 ops of an L1-hit loop whose aliasing pairs are fixed by PC (20% of the body's loads), 64-op body, worst of three seeds (`make test`, `throughput_loop_static_pairs_64`) | 1.940 loads, 0.947 stores | 0.999 loads | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.840 loads, 0.915 stores | 0.993 loads | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.740 loads, 0.870 stores, 37 to 42 ordering flushes | 0.991 loads | 1.8 and 0.9 (large), 0.9 (small) |
-| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.457 loads, 0.751 stores, 148 ordering flushes | 0.991 loads, 3 ordering flushes | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
-| The same stream without aliasing (reported by the same test) | 1.859 loads, 0.927 stores, 0.009 replay passes a load | 0.995 loads | none |
+| Loads and stores a cycle, first 10,000 ops of an L1-hit loop whose aliasing pairs are fixed by PC (20% of the body's loads), 64-op body, worst of three seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.978 loads, 0.966 stores (1.940, 0.947 without the split) | 0.999 loads | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.922 loads, 0.955 stores (1.840, 0.915 without the split) | 0.993 loads | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.774 loads, 0.887 stores (seeds 1.774 to 1.828; 1.740 and 0.870 without the split) | 0.991 loads | 1.8 and 0.9 (large), 0.9 (small) |
+| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.565 loads, 0.807 stores, 121 ordering flushes (1.485, 0.765 without the split) | 0.992 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
+| The aliasing stream without aliasing (reported by `throughput_aliasing_stream`), on the tree before rename split stores | 1.859 loads, 0.927 stores, 0.009 replay passes a load | 0.995 loads | none |
+| Stores a cycle to lines not in the L1, one doubleword a line / an eight-doubleword memset, L2 latency 30 (`make test`, `store_miss_stream`) | 0.170 / 0.742 | 0.078 / 0.574 | none |
 | Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 0 | 0 | none |
 | Ordering flushes per 1,000 loads after 1,000 ops of recurring aliasing pairs (`make test`, `ordering_flush_rate`) | 0.0 | 0.0 | below 1 |
-| Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 52 cycles | 51 cycles | 54 |
-| The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 52 cycles | 51 cycles | 54 |
+| Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 50 cycles | 50 cycles | 54 |
+| The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 54 cycles | 50 cycles | 54 |
 | Oldest load whose line a younger miss has just written back, L2 latency 16 (`make test`, `oldest_load_after_writeback`) | 36 cycles | 36 cycles | 40 |
 | Oldest load to a set whose last way an LR window keeps, L2 latency 80 (`make test`, `dv/top/test_top_bounds.py::oldest_load_lr_window`) | 100 cycles | 100 cycles | 104 |
 | Oldest load partly covered by the SQ head while the store buffer waits for MSHRs, line absent / present, L2 latency 40 (`make test`, `oldest_load_partial_cover_full_csb`) | 61 / 49 cycles | 63 / 54 cycles | 64 |
