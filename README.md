@@ -132,14 +132,14 @@ objects.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `lint/verilator.vlt` |
-| `make elab` | Yosys reads each whole build and fails on latches, loops and multiple drivers |
-| `make test` | pytest over `dv/`: unit testbenches of the SQ, store pipe, allocation, LQ, load pipe, store buffer, store-set predictor, sequencer and L1, and the top-level random, directed, probe, predictor, bound, atomics, program and measurement tests, both builds, from random initial state with assertions on |
-| `make coverage` | the `make test` suite with Verilator line and branch coverage and the cover points of *Mudflat-LSU verification*, merged per build, against 90% and every point hit |
-| `make formal` | SymbiYosys proofs for every depth (k-induction) of SQ forwarding and exactly-once drain at four-entry queues, their covers, and Verilator runs of the same harnesses |
+| `make lint` | Verilator `-Wall` and slang on both builds of both blocks (`mfl_lsu`, `mfl_tlb`), waivers with reasons in `lint/verilator.vlt` |
+| `make elab` | Yosys reads each whole build of both blocks and fails on latches, loops and multiple drivers |
+| `make test` | pytest over `dv/`: unit testbenches of the SQ, store pipe, allocation, LQ, load pipe, store buffer, store-set predictor, sequencer and L1, and the top-level random, directed, probe, predictor, bound, atomics, guest-fault, program and measurement tests; the TLB's unit testbenches (L1, PMP, L2, walker) and top-level one-node and four-node tests (`dv/tlb`); the combined LSU and TLB test (`dv/combined`); both builds, from random initial state with assertions on |
+| `make coverage` | the `make test` suite with Verilator line and branch coverage and the cover points of *Mudflat-LSU verification*, merged per block and build, against 90% and every point hit |
+| `make formal` | SymbiYosys proofs for every depth (k-induction) of SQ forwarding and exactly-once drain at four-entry queues; bounded checks that a marked TLB walk or lookup installs nothing (40 cycles) and that a ring SYNC returns within its bound (two stops, 20 cycles); their covers, and Verilator runs of the same harnesses |
 | `make mutants` | the deliberate one-line RTL faults of `mutants/table.csv` against their tests |
-| `make model` | Rumur on the two protocol models in `model/` (outside CI) |
-| `make synth` | synthesis with the stock OpenROAD flow on ASAP7 and a pre-placement timing check at both corners, with every input-to-output path (outside CI; `SYNTH_BUILD=large` or `small`) |
+| `make model` | Rumur on the protocol models in `model/`: the LSU's channels and controller, the TLB's L2 fill pipeline and ring (outside CI) |
+| `make synth` | synthesis with the stock OpenROAD flow on ASAP7 and a pre-placement timing check at both corners, with every input-to-output path (outside CI; `SYNTH_BUILD=large` or `small`, `SYNTH_TOP=lsu` or `tlb`) |
 | `make pnr` | layout with the stock OpenROAD flow on ASAP7, unit by unit, with the synthesis SDC and port budgets, to routing and timing at both corners after extraction, and a report that fails on a missing section, an unparsed line, a DRC violation, an unrouted net, a driver without extracted parasitics, a partly routed net or negative slack (outside CI; `PNR_UNIT=load_pipe PNR_BUILD=large` for one unit, without them every unit of `PNR_LAYOUTS`) |
 | `make gate` | the small build's synthesized netlist in Icarus with the ASAP7 cell models, started from X, with every control output known after reset (outside CI) |
 | `make gate_test` | one top-level test (`test_random.py::plain_mix`) on the synthesized small netlist in Verilator, with ASAP7 cells modelled from their Liberty functions and the RAM macro models of `syn/models`; synthesizes the small build first if its netlist is missing (outside CI) |
@@ -187,7 +187,7 @@ Every test of `make test` runs on both builds.
 | Line and branch coverage of the RTL, all tests merged (`make coverage`) | 98.9% lines, 95.9% branches | 98.6% lines, 95.2% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
-| Mutants (`make mutants`, in `make ci`) | 54 rows. The last run of every row was made with 52 of them: 46 killed, 4 proved equivalent (M07, M41, M49, M57, outside CI), 2 waived (M19, M26). M38 and M39, whose lines stand twice in their file and which the apply step now finds by line number, were run alone (`scripts/mutants.py run --ids M38 M39`): M38 killed, M39 survived and is open. Every row applies to a copy of the RTL, which then passes Verilator lint on both builds (`scripts/mutants.py check`: 54 of 54) | | every survivor tested, proved or waived (at most two) |
+| Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 54 rows. The last run of every row was made with 52 of them: 46 killed, 4 proved equivalent (M07, M41, M49, M57, outside CI), 2 waived (M19, M26). M38 and M39, whose lines stand twice in their file and which the apply step now finds by line number, were run alone (`scripts/mutants.py run --ids M38 M39`): M38 killed, M39 survived and is open. Every row applies to a copy of the RTL, which then passes Verilator lint on both builds (`scripts/mutants.py check`: 54 of 54) | | every survivor tested, proved or waived (at most two) |
 
 The layout and synthesis figures apply the port budgets of `syn/constraint.sdc`:
 a maximum delay of 30 % of the period and a minimum of 5 % outside the block
@@ -254,30 +254,41 @@ Missed targets and failing tests. The measurement tests below run in
 error, so this list stays current); any failed value check in them still
 fails.
 
-- `throughput_loop_static_pairs_1024`, large build: 1.740 to 1.749 loads and
-  0.870 to 0.874 stores a cycle on the three seeds, against 1.8 and 0.9,
-  after two attempts (loads past a lone store on another page and a victim
-  choice that spreads an empty set over the ways took replays from 0.040 to
-  0.004 passes a load, and training on idle SSIT copies removed every
-  training stall). The count starts at the first op, and the predictor learns
-  each pair on its first ordering flush (no load PC is flushed twice), but a
-  1,024-op body has about 140 aliasing loads, of which 37 to 42 are flushed
-  once before their pair is learned. The 64- and 256-op bodies meet the
-  target.
-- `throughput_aliasing_stream`, large build: 1.457 loads and 0.751 stores a
-  cycle with 148 ordering flushes. The stream draws each aliasing pair at
+- `throughput_loop_static_pairs_1024`, large build: with rename splitting a
+  store across two groups as the interface allows, 1.774, 1.779 and 1.828
+  loads and 0.887, 0.889 and 0.917 stores a cycle on the three seeds, so two
+  seeds miss 1.8 and 0.9 (1.740 to 1.749 loads without the split). Two
+  earlier attempts cut replays and training stalls. The predictor learns each
+  pair on its first ordering flush, but the 1,024-op body has about 140
+  aliasing loads and 47 to 55 ordering flushes in the first 10,000 ops. On
+  two seeds they cost 558 and 577 cycles from the violating STA's issue to
+  the refilled window. The LSU's share is 4 cycles a flush (STA issue to
+  flush request), and sending the removed micro-ops again takes 357 and 370
+  cycles, which is rename's share. The 64- and 256-op bodies meet the target.
+- `throughput_aliasing_stream`, large build: 1.565 loads and 0.807 stores a
+  cycle with 121 ordering flushes. The stream draws each aliasing pair at
   random, so a load and the store it reads never recur together and no
   predictor indexed by PC can learn them. It is kept as a stress figure.
 - `oldest_load_partial_cover_late_commit`, both builds: the oldest load
   takes 70 to 71 cycles against 64 (L2 latency 40 plus 24) when it issues
   while a store that partly covers it waits to retire behind eight stores to
-  absent lines. Those stores fill the store buffer and send their ownership
-  reads only after the load has issued, and a partly covered load must wait
-  for that store's drain, which alone takes about L2 latency plus 30 cycles.
-  The requirement that such a load wait on the store's drain conflicts with
-  the bound in this case. An ownership request when a store-buffer entry
-  opens was estimated to save about 7 cycles, still short of the bound, and
-  was not built.
+  absent lines, whose ownership reads leave only as they enter the store
+  buffer. The ownership prefetch that should close it (a ReadUnique or
+  Upgrade when a store's address resolves, a ReadUnique for the oldest load's
+  early request, and a wake of refused loads by an MSHR freeing) is
+  specified in *Mudflat-LSU microarchitecture* (Ownership prefetch),
+  model-checked (`make model`, prefetch scope of the controller model) and
+  reviewed before its RTL (findings 7.1 to 7.6), but its RTL is not built.
+  Its tests in `dv/top/test_top_prefetch.py` (`prefetch_on_store_address`,
+  `prefetch_races_probe_and_victim`, `store_flushed_during_prefetch`, both
+  builds) fail for want of the request and are listed as known issues. The
+  burst test of the same file passes.
+- `oldest_load_latency_with_probes`, large build: 54 cycles against 54, so
+  the bound is met with no margin. Before a fix of this tree (a load refused
+  for lack of MSHRs while younger asks again once as soon as it is the
+  oldest), the oldest load took 56 (large) and 63 (small) cycles here, and
+  64 (small) in `oldest_load_latency`. The commit that moved these figures
+  from the 51 and 52 cycles of the last release was not found.
 - Timing margin, large build (`make synth`): the worst setup slack before
   placement is +237.5 ps at the slow corner against the project's 250 ps
   (10 % of the period), on the allocation index outputs
@@ -306,15 +317,7 @@ fails.
   minutes for 1,157 s of CPU time), so it ran at about half its speed. The
   settings of `syn/pnr.mk` have not yet been shown to shorten detailed
   routing.
-- CI time: `make ci` with eight jobs takes about 28 minutes against the aim
-  of 25, after running the suite once (in the coverage build) and stopping
-  each mutant at its first failing test. `.ci/run` pinned to two cores took
-  84 minutes, and it must stay under 90 with the translation block's checks
-  added. Compiling through ccache was measured on two L1 mutants (M40 and
-  M56, `taskset -c 6,7` with two jobs, on a machine shared with other work):
-  521 s without the cache and 343 s with a cache that one other L1 mutant
-  had filled, with 31 of 38 compiles found in the cache. The whole CI run
-  with the cache has not been measured.
+- CI time: @CITIME@
 - Mutant M39 (`last_answer_r` held at one in `mfl_l1d_probe.sv`) survives
   the L1 testbench. The copy lets a waiting writeback go ahead of every
   probe answer once one answer or writeback has started, and no test keeps
@@ -380,3 +383,164 @@ Weaknesses found and left open:
   including the SQ model's handling of the lone-store check. The top-level
   model and tests were written from the specification alone. The sequencer
   was reviewed after its RTL was written.
+
+## Mudflat-TLB
+
+Mudflat-TLB translates the addresses of one core: RV64 with Sv39 and Sv48,
+and the hypervisor extension's two-stage translation (VS-stage over G-stage
+Sv39x4 and Sv48x4). Each client port has a small L1 TLB of its own, backed
+by one shared L2 TLB and one page-table walker. Across a cluster, every core
+has one instance and the instances are joined in a ring that carries
+shootdowns, so a broadcast fence takes effect in every core's TLBs and
+completes only once every core has applied it and drained. The ports, timing,
+fence contract and resets are specified in `doc/tlb_interface.rst`, the
+units in `doc/tlb_microarchitecture.rst` and the tests in
+`doc/tlb_verification.rst`.
+
+| Build | Data ports | L1 per port | L2, 4 KiB pages | L2 superpages | Walks | Walk caches | G-stage TLB | File list |
+|---|---|---|---|---|---|---|---|---|
+| large | 3 | 32 | 1,024, 4-way, one macro per way | 32 | 4 | 16 per stage | 16 | `rtl/mfl_tlb_large.f` |
+| small | 2 | 16 | 512, 4-way | 16 | 2 | 8 per stage | 8 | `rtl/mfl_tlb_small.f` |
+
+```
+  data ports (LSU's DTLB ports)   fetch     fences, drain      ring in/out
+        |      |      |             |             |                 |
+   +--------+--------+--------+ +--------+  +-------------+   +-------------+
+   | L1 TLB | L1 TLB | L1 TLB | | L1 TLB |  | mfl_tlb_    |<->| mfl_tlb_    |
+   +--------+--------+--------+ +--------+  | shoot       |   | ring        |
+        misses |    ^ fills                 +-------------+   +-------------+
+               v    |                        stop, mark, apply
+   +-----------------------------------------+      |
+   | mfl_tlb_l2: arbiter, 4-way RAM part,    |<-----+
+   | superpage CAM, miss table, sweep        |
+   +-----------------------------------------+
+               | walks    ^ results
+               v          |
+   +-----------------------------------------+
+   | mfl_tlb_walk: contexts, step pipeline,  |---> PTE reads (tagged,
+   | walk caches, G-stage TLB, PMP check     |<--- out of order)
+   +-----------------------------------------+
+```
+
+Features:
+
+- Data ports that are exactly the LSU's DTLB ports (answer in the next cycle
+  from flops, no ready, one refill pulse for every data port), plus a
+  guest-page-fault bit, the faulting guest physical address and whether the
+  fault was on a page-table read. One fetch port of the same shape.
+- Entries tagged with their translation regime (M, S/U Bare, S/U under satp,
+  VS under vsatp and hgatp, G-stage only), ASID and VMID, so a change of
+  privilege, satp or vsatp mode, SUM or MXR takes effect without a fence.
+- Permission checks of both stages and PMP (16 entries, OFF, TOR, NA4,
+  NAPOT, L bit, 4 KiB granularity) on every PTE read and final page. Svade:
+  A and D are checked, never written. Svnapot and Svpbmt bits are reserved.
+- Faults ranked as the privileged architecture ranks them, buffered per port
+  with a tag of regime, privilege, ASID, VMID and access kind, answered once
+  and cleared by every fence and context change.
+- Miss queues of four entries merged by page, an L2 miss table that starts
+  one walk per page for every waiting port, and hits served under misses.
+- Native, nested, G-stage-only, Bare and M-mode walks, per-stage walk caches
+  and a G-stage TLB, and tagged PTE reads answered in any order.
+- SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA with every operand combination,
+  local or broadcast. An accepted fence stops the L2's intake and marks every
+  lookup, fill and walk in flight, and a marked result installs nothing. An
+  address fence looks up one L2 set unless split entries exist, and a fence
+  by ASID or VMID sweeps the L2 one set a cycle.
+- A ring stop with INVAL and SYNC messages, parked SYNCs per origin,
+  injection that cannot starve, and a reset of its own that keeps the ring
+  moving while its core is in reset.
+
+Measured results, each from its test in `make test` (`dv/tlb`) unless named:
+
+| Measurement (test) | Large | Small | Target |
+|---|---|---|---|
+| L1 hit answered (`l1_hit_next_cycle`) | next cycle | next cycle | next cycle |
+| L2 hit, refill pulse after the L1 miss answer (`l2_hit_refill_by_fifth_cycle`) | 4 cycles | 4 cycles | by the fifth |
+| Walk, PTE response to the next PTE request, native and nested (`walk_overhead_native`, `walk_overhead_nested`) | 3 cycles | 3 cycles | 3 |
+| Walk, last PTE response to the refill pulse (same tests) | 5 cycles | 5 cycles | 3 |
+| Cold walk in the walker alone, cycles per PTE read beyond the memory latency, with its start and result (`dv/unit/tlb_walk`, `test_walk_overhead`) | native Sv48 3.25, nested Sv48 over Sv48x4 3.04 | | 3 |
+| PTE reads in flight with hits served meanwhile (`four_walks_hits_under_misses`) | 4, 87 hits meanwhile | 2 | 4 (large) |
+| Local fence of any scope, worst of ten kinds and scopes (`local_fence_latency`) | 264 cycles | 136 cycles | 300 (large) |
+| Broadcast fence on four nodes with drains answered at once, worst of six (`broadcast_fence_latency`) | 281 cycles | 152 cycles | 350 |
+| Line and branch coverage of the TLB's RTL, TLB tests merged (`make coverage`) | 98.1% / 98.2% | 98.4% / 98.8% | 90% each |
+| Protocol models (`make model`) | fill pipeline: 704,486 states, no error; ring: 360,592 states, no error, 49 s | | under 5 minutes each |
+| Formal (`make formal`) | a marked walk or lookup installs nothing: no failure in 40 cycles from reset (bounded), covers reached; a SYNC returns within its bound: no violation to a depth of 20 cycles from reset on two stops (bounded, bound 14 cycles); the proof for every depth did not decide | | proofs at small sizes |
+| Synthesis (`make synth SYNTH_TOP=tlb`) | @SYNTH@ | not run | 400 MHz |
+
+Known issues of the translation block:
+
+- The refill pulse of a walk comes 5 cycles after its last PTE response
+  against the plan's 3 (`walk_overhead_native`, `walk_overhead_nested`,
+  known issues on both builds), after two attempts: the walker now gives its
+  result one cycle after the last response, and an earlier fill of walk
+  results in the L2 cut its lookup throughput and was taken back. The L2
+  fills a walk result three cycles after taking it.
+- `origin_reset_mid_own_broadcast`, large build, four nodes (known issue): a
+  read on node 1 stays unanswered for 3,000 cycles while broadcasts, resets
+  and context changes come and go, a possible hang. Its misses found the
+  four-entry walk table full 18 times out of 30 (a refused miss reserves
+  nothing, so others take each freed slot first), and the page, which
+  faults, was walked 9 times without the fault reaching the port (buffered
+  faults are cleared by every fence and context change). The cause is found
+  only in part and not fixed.
+- The ring's SYNC return bound is checked to 20 cycles from reset on two
+  stops only. The proof for every depth of three stops did not decide within
+  15 minutes, and the bounded check covers only SYNCs that start in the first
+  few cycles after reset. The same property runs as an assertion in
+  Verilator (three seeds of 200,000 cycles, no failure).
+- Mutants of the TLB's units (M60 to M79, drawn by `scripts/mutants.py`):
+  20 rows, M60 to M79, each run against its test (`scripts/mutants.py run`):
+  14 killed and 6 survivors recorded as open. M65 (the L2's ASID compare when
+  an install replaces an entry of the same page) survives because no test
+  installs one page under two ASIDs. M70 (walk-cache entries never valid)
+  survives because no walker test counts PTE reads. M68 (the order in which
+  a free walk slot is picked), M71 (the walk-cache level loop started two
+  levels high, whose extra reads fall outside the hit vector), M77 (the VMID
+  of a fence without one set to ones) and M79 (the unused operands of a SYNC
+  set to ones) may be equivalent, but no equivalence proof was run. A unit
+  row took 2 to 6 minutes alone, mostly in its build.
+- The TLB's suite takes about 18 minutes on two cores from a clean build,
+  14 of them in the four Verilator builds of the one-node and four-node
+  wrappers, against an aim of 5.
+- The walker's main file has about 1,000 lines, past the split guideline.
+  The PMP registers are read live by the walker rather than snapshotted at a
+  walk's start, and a guest physical address too wide for the G stage is
+  reported in its low 50 bits only. The walker's `o_walk_ready` depends on
+  `i_rst_n` combinationally, so that a walk can be taken in the first cycle
+  after reset.
+- The L2 does not know MXR, so a load of an execute-only G-stage page that
+  MXR allows walks each time its L2 entry is looked up.
+- The combined test leaves out resets in mid-traffic, PMP and context
+  changes within a program, the fetch port and broadcast fences. Its random
+  streams never change a PTE (only the T4 case does), they leave out pages
+  whose load and store answers differ, and loads younger than a pending
+  fence are held, so a load reading through a stale entry is not exercised.
+
+## Using Mudflat-LSU with Mudflat-TLB
+
+The LSU's DTLB ports connect to the TLB's data ports port for port: the
+LSU's `o_tlb_req_valid`, `o_tlb_req_vpn` and `o_tlb_req_store` to the TLB's
+`i_data_req_*`, and the TLB's `o_data_resp_hit`, `_ppn`, `_page_fault`,
+`_access_fault`, `_guest_fault`, `_gpa` and `_gpa_implicit` and
+`o_data_refill` to the LSU's `i_tlb_resp_*` and `i_tlb_refill`. Port p is
+load pipe p and the last port is the store pipe. The large LSU (two load
+pipes, three DTLB ports) goes with the large TLB (three data ports) in the
+performance core, and the small LSU (one load pipe, two ports) with the
+small TLB in the efficiency core. Both come from the define
+`MFL_BUILD_SMALL`, so one core's file lists are the LSU's and the TLB's lists
+of the same build. The TLB's PTE reads go to the same coherent L2 as the
+LSU's misses, and the core keeps the fence contract: it sends a fence at the
+ROB head once its older stores have reached the L1, and flushes and
+refetches everything younger when the fence is done.
+
+`dv/combined` checks the pair in both builds (`make test`,
+`dv/combined/test_combined.py`): page tables live in the L2 model's memory
+and PTE reads are served from it coherently (a line that the L1 holds dirty
+is probed), Sv39 and Sv48 streams with superpages and faults, guest streams
+under two-stage translation (Sv39 over Sv39x4, Sv48 over Sv48x4, G-stage
+only), many pages that force DTLB misses under load traffic, SFENCE.VMA and
+HFENCE forms inside the streams, and the case of review finding T4 (a store
+writes a new PTE for page X, `sfence.vma X` follows, and a younger store to
+X reaches the new page). Every load value, exception cause, tval and htval
+is checked against the two reference models. All 12 tests pass on both
+builds.
