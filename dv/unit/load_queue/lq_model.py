@@ -223,6 +223,10 @@ class LoadQueueModel:
         self.checks = []
         self.matches = set()
         self.oldest = None
+        self.oldest_seen = None  # last cycle's oldest pointer
+        self.oldest_asked = False  # the oldest load has asked with its flag
+        self.oldest_now = None  # this cycle's oldest pointer, for the wake levels
+        self.unasked_now = False
 
     @property
     def ptr_mod(self):
@@ -464,6 +468,12 @@ class LoadQueueModel:
         order_next = self._ordering_next(inp)
         pred_hits = self._prediction_hits(inp)
         open_entries = [idx for idx in self.age_order() if self.entries[idx].state != "completed"]
+        self.oldest_now, self.unasked_now = self.oldest, self._oldest_unasked()
+        if self.miss_req and inp.miss_req_ready and self.miss_req["oldest"]:
+            self.oldest_asked = True
+        elif self._oldest_changed():
+            self.oldest_asked = False
+        self.oldest_seen = self.oldest
         self.oldest = self.entries[open_entries[0]].ptr if open_entries else None
 
         # Retire
@@ -764,10 +774,19 @@ class LoadQueueModel:
         if entry.wait == WAIT_MSHR:
             return not (inp.mshr_busy >> entry.mshr) & 1
         if entry.wait == WAIT_MSHR_ANY:
-            return self._mshr_released(inp)
+            # A load refused while younger asks again once as the oldest
+            oldest = self.oldest_now
+            oldest_entry = None if oldest is None else self.entries[oldest % self.cfg.lq]
+            return self._mshr_released(inp) or (self.unasked_now and oldest_entry is entry)
         if entry.wait == WAIT_BARRIER:
             return not self.behind_barrier(inp, entry)
         raise ModelError("sleeping entry without a reason")
+
+    def _oldest_changed(self):
+        return self.oldest_seen is None or self.oldest_seen != self.oldest
+
+    def _oldest_unasked(self):
+        return self.oldest is not None and (self._oldest_changed() or not self.oldest_asked)
 
     def _mshr_released(self, inp):
         """Some MSHR's busy bit falls in this cycle, or no MSHR is busy."""

@@ -235,9 +235,10 @@ async def test_sleep_wake(dut):
         await bench.step()
         await bench.run(8)
 
-    # Every MSHR busy, then one frees
+    # Every MSHR busy, then one frees. An older load that is never issued
+    # stays the oldest, because the oldest load asks once more by itself.
     bench.mshr_busy = ALL_BUSY
-    load, = await alloc(bench, ["load"])
+    _, load = await alloc(bench, ["load", "load"])
     await issue(bench, load, [dict(outcome=LD_SLEEP, wait=WAIT_MSHR_ANY), done])
     await expect_quiet(bench, load, 4)
     bench.mshr_busy = ALL_BUSY & ~(1 << (CFG.mshrs - 1))
