@@ -344,11 +344,15 @@ M75    ``mfl_tlb_walk_split``  data     killed    125
 =====  ======================  =======  ========  ========
 
 The times are each row's pytest time, build included, with three rows at a
-time on six cores. M76 to M79, the shootdown and ring rows, had not finished when these notes were
-written, so their results and the rows' total time on two cores are not yet
-known.
+time on six cores. The shootdown and ring rows ran later against
+``test_tlb_four_nodes``, four at a time on five cores: M76 and M78 were
+killed, and M77 and M79 survived. The rows' total time on two cores was not
+measured.
 
-The four survivors are open in the table, each with its reason:
+The six survivors are open in the table, each with its reason. M77 sets the
+VMID of a fence without one to all ones and M79 the unused operands of a
+SYNC, which no user reads, so both may be equivalent, but no equivalence
+proof was run. The other four:
 
 * M65 (``==`` for ``!=`` on the ASID in the L2's same-page compare). An
   install of one page in a second ASID replaces the first ASID's entry, and
