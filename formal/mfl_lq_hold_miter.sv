@@ -64,6 +64,7 @@ module mfl_lq_hold_miter
     input logic i_line_event_invalid,
     input logic [SQ_ENTRIES-1:0] i_sq_data_valid,
     input logic [SQ_PTR_W-1:0] i_sq_head_ptr,
+    input logic [SQ_PTR_W-1:0] i_sq_tail_ptr,
     input logic i_tlb_refill,
     input logic [MSHRS-1:0] i_mshr_busy,
     input logic i_miss_req_ready,

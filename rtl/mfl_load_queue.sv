@@ -108,6 +108,7 @@ module mfl_load_queue
     // WAKE SOURCES
     input logic [SQ_ENTRIES-1:0] i_sq_data_valid,
     input logic [  SQ_PTR_W-1:0] i_sq_head_ptr,
+    input logic [  SQ_PTR_W-1:0] i_sq_tail_ptr,
     input logic                  i_tlb_refill,
     input logic [     MSHRS-1:0] i_mshr_busy,
 
@@ -317,11 +318,6 @@ module mfl_load_queue
   logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] upd_snapshot;
   logic [LOAD_PIPES-1:0]               narrow_ok;
   logic [LOAD_PIPES-1:0]               page_replay;
-  logic                                lq_empty;
-  logic [  LQ_IDX_W-1:0]               youngest_idx;
-
-  assign lq_empty = tail_r == head_r;
-  assign youngest_idx = tail_r[LQ_IDX_W-1:0] - LQ_IDX_W'(1);
 
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -339,9 +335,8 @@ module mfl_load_queue
       .i_sta_search_valid(i_sta_search_valid),
       .i_sta_search_slot (i_sta_search_sq_ptr[SQ_IDX_W-1:0]),
       .i_sq_head_ptr     (i_sq_head_ptr),
+      .i_sq_tail_ptr     (i_sq_tail_ptr),
       .i_flush_valid     (i_flush_valid),
-      .i_lq_empty        (lq_empty),
-      .i_youngest_sq_ptr (sq_ptr_r[youngest_idx]),
       .i_upd_wait_sq_ptr (i_upd_wait_sq_ptr),
       .i_upd_snapshot    (upd_snapshot),
       .o_narrow_ok       (narrow_ok)

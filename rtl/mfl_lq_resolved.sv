@@ -14,9 +14,8 @@ module mfl_lq_resolved
     input logic                i_sta_search_valid,
     input logic [SQ_IDX_W-1:0] i_sta_search_slot,
     input logic [SQ_PTR_W-1:0] i_sq_head_ptr,
+    input logic [SQ_PTR_W-1:0] i_sq_tail_ptr,
     input logic                i_flush_valid,
-    input logic                i_lq_empty,
-    input logic [SQ_PTR_W-1:0] i_youngest_sq_ptr,
 
     // PAGE REPLAYS
     input  logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] i_upd_wait_sq_ptr,
@@ -50,10 +49,10 @@ module mfl_lq_resolved
   // bound moved down to that store. This skips the stores between the two, so
   // it is allowed only if each of them had its address at the select, and they
   // are then known not to overlap the load. A bit is set by the store-resolve
-  // search and cleared when the head passes the slot. After a flush, only the
-  // slots older than the youngest surviving load keep their bits. That clear
-  // may come a cycle late, because no load allocated after the flush has
-  // reached its E2 update by then.
+  // search and cleared when the head passes the slot. In the cycle after a
+  // flush, the slots from the new SQ tail on are cleared and a surviving store
+  // keeps its bit. The late clear is safe because only younger loads can skip
+  // a removed slot, and none allocated after the flush has reached E2 yet.
   logic [SQ_ENTRIES-1:0] search_slot;
   logic [SQ_ENTRIES-1:0] resolved_r;
   logic [SQ_ENTRIES-1:0] resolved_now;
@@ -68,7 +67,7 @@ module mfl_lq_resolved
       search_slot[slot] = i_sta_search_valid && i_sta_search_slot == SQ_IDX_W'(slot);
       resolved_now[slot] = resolved_r[slot] || search_slot[slot];
       drained[slot] = slot_from(SQ_IDX_W'(slot), sq_head_prev_r, i_sq_head_ptr);
-      kept[slot] = !i_lq_empty && slot_from(SQ_IDX_W'(slot), i_sq_head_ptr, i_youngest_sq_ptr);
+      kept[slot] = slot_from(SQ_IDX_W'(slot), i_sq_head_ptr, i_sq_tail_ptr);
       resolved_nxt[slot] = search_slot[slot] ||
           (resolved_r[slot] && !drained[slot] && !(flush_prev_r && !kept[slot]));
     end
