@@ -121,6 +121,7 @@ class Bench:
         self.info = {}
         self.sq_head = 0
         self.sq_tail = 0
+        self.sq_rob = {}
         self.sq_valid = [0] * cfg.sq
         self.sq_ready = [0] * cfg.sq
         self.preds = {}
@@ -317,6 +318,7 @@ class Bench:
         dut.i_sta_search_ssit_idx.value = search.ssit
         dut.i_sq_data_valid.value = inp.sq_data_valid
         dut.i_sq_head_ptr.value = inp.sq_head_ptr
+        dut.i_sq_tail_ptr.value = inp.sq_tail_ptr
         dut.i_sq_barrier_valid.value = inp.sq_barrier_valid
         dut.i_sq_barrier_ptr.value = inp.sq_barrier_ptr
         dut.i_seq_slot_req.value = inp.seq_slot_req
@@ -359,6 +361,7 @@ class Bench:
         inp.line_event = (bits(50), bits(1)) if bits(1) else None
         inp.sq_barrier_valid = bits(1)
         inp.sq_barrier_ptr = bits(cfg.sq_idx_w + 1)
+        inp.sq_tail_ptr = bits(cfg.sq_idx_w + 1)
         inp.seq_slot_req = bits(1)
 
     # STIMULUS
@@ -374,6 +377,7 @@ class Bench:
         plan, self.pending = self.pending, {}
 
         inp.sq_head_ptr = self.sq_ptr(self.sq_head)
+        inp.sq_tail_ptr = self.sq_ptr(self.sq_tail)
         inp.sq_data_valid = pack(self.sq_valid, 1)
         inp.sq_st_ready = pack(self.sq_ready, 1)
         inp.tlb_refill = plan.get("tlb_refill", int(rng.random() < k.tlb_refill))
@@ -510,6 +514,7 @@ class Bench:
                     self.barriers[self.sq_tail] = self.rob_next
                 self.sq_valid[self.sq_tail % cfg.sq] = 0
                 self.sq_ready[self.sq_tail % cfg.sq] = 0
+                self.sq_rob[self.sq_tail] = self.rob_next
                 self.sq_tail += 1
                 self.rob_next += 1
                 inp.alloc_kind[lane] = uop
@@ -742,6 +747,11 @@ class Bench:
             self.rob_next = self.flush_abs
             self.barriers = {pos: rob for pos, rob in self.barriers.items()
                              if rob < self.flush_abs}
+            # The SQ tail moves back to the oldest removed store
+            removed = [pos for pos in range(self.sq_head, self.sq_tail)
+                       if self.sq_rob.get(pos, -1) >= self.flush_abs]
+            if removed:
+                self.sq_tail = removed[0]
 
         # Store queue: drain up to the oldest load's snapshot, data arrives at
         # random. A barrier completes at the head once every older load has

@@ -183,6 +183,7 @@ class Inputs:
     search: Search = None
     sq_data_valid: int = 0
     sq_head_ptr: int = 0
+    sq_tail_ptr: int = 0
     tlb_refill: int = 0
     mshr_busy: int = 0
     miss_req_ready: int = 0
@@ -464,7 +465,6 @@ class LoadQueueModel:
             self.events["slot_refused_after_grant"] += 1
         killed = {idx for idx in self.age_order() if self._killed(inp, self.entries[idx].rob)}
         start_state = {idx: self.entries[idx].state for idx in self.age_order()}
-        youngest = self.entries[self.age_order()[-1]] if self.occupancy else None
         order_next = self._ordering_next(inp)
         pred_hits = self._prediction_hits(inp)
         open_entries = [idx for idx in self.age_order() if self.entries[idx].state != "completed"]
@@ -606,7 +606,7 @@ class LoadQueueModel:
                 continue
             self._wake(inp, entry)
 
-        self._track_resolved(inp, youngest)
+        self._track_resolved(inp)
         self._apply_holds_and_marks(inp, allocated, pred_hits, order_next)
         self.mshr_busy_prev = inp.mshr_busy
 
@@ -693,19 +693,22 @@ class LoadQueueModel:
                 hold |= 1 << idx
         self.hold = hold
 
-    def _track_resolved(self, inp, youngest):
-        """Resolved bits per SQ slot: set by a search, cleared when the head
-        passes the slot, and a cycle after a flush cleared for every slot that
-        is not older than the youngest load left in the queue."""
+    def _track_resolved(self, inp):
+        """Resolved bits per SQ slot: set by a search and kept while the store
+        is in the SQ. A store leaves when the head passes it or when a flush
+        removes it, which the SQ tail shows in the cycle after the flush."""
         drained = set(self._slots_from(self.sq_head_prev, inp.sq_head_ptr))
-        kept = set()
-        if youngest is not None:
-            kept = set(self._slots_from(inp.sq_head_ptr, youngest.sq_ptr))
+        kept = set(self._slots_from(inp.sq_head_ptr, inp.sq_tail_ptr))
         for slot in range(self.cfg.sq):
-            if slot in drained or (self.flush_prev and slot not in kept):
-                if self.resolved[slot] and self.flush_prev and slot not in kept:
-                    self.events["resolved_flush_clear"] += 1
+            if not self.resolved[slot]:
+                continue
+            if slot in drained:
                 self.resolved[slot] = False
+            elif self.flush_prev and slot not in kept:
+                self.events["resolved_flush_clear"] += 1
+                self.resolved[slot] = False
+            elif self.flush_prev:
+                self.events["resolved_kept_in_flush"] += 1
         if inp.search is not None:
             self.resolved[self._sq_idx(inp.search.sq_ptr)] = True
         self.sq_head_prev = inp.sq_head_ptr

@@ -557,17 +557,20 @@ async def test_page_replay(dut):
     await expect_replay(bench, fourth, 3)
     expect_bound(fourth, 7, "bound at the head")
 
-    # After a flush, slots younger than the youngest surviving load lose their
-    # resolved bits, so a later load may not skip them
+    # Stores that a flush removes lose their resolved bits, so a later load
+    # may not skip the stores allocated to their slots
     survivor, = await alloc(bench, ["load"])
     flushed, = await alloc(bench, ["store", "store", "load"])
     await resolve(7, flushed)
     await resolve(8, flushed)
     cleared = bench.model.events["resolved_flush_clear"]
-    bench.pending["flush"] = bench.entry_rob(flushed)
+    bench.pending["flush"] = bench.sq_rob[7]
     await bench.run(3)
     if bench.model.events["resolved_flush_clear"] != cleared + 2:
-        bench.fail("flush did not clear the resolved bits of the two younger stores")
+        bench.fail("flush did not clear the resolved bits of the two removed stores")
+    if bench.sq_tail != 7:
+        bench.fail(f"SQ tail at {bench.sq_tail} after the flush, expected 7")
+    await alloc(bench, ["store", "store"])
     late, = await alloc(bench, ["load"])
     await issue(bench, late, [page_replay(6), page_replay(6), done])
     await expect_quiet(bench, late, 3)
@@ -584,6 +587,44 @@ async def test_page_replay(dut):
 
     require_events(bench, ["narrowed", "narrow_refused_head", "narrow_refused_unresolved",
                            "wake_recheck", "bound_read", "bound_dropped_at_head"])
+    await drain(bench)
+
+
+# PAGE REPLAY AFTER A FLUSH
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_page_replay_after_flush(dut):
+    bench = await start(dut, 1111, quiet_knobs())
+
+    def page_replay(store):
+        return dict(outcome=LD_REPLAY, wait=WAIT_SQ_DRAIN, wait_sq_ptr=bench.sq_ptr(store))
+
+    # Stores 2 and 3 resolve, then a flush removes every load younger than the
+    # survivor and leaves the stores. Their bits stay set, so a load allocated
+    # after the flush that selects store 1 on another page replays at once
+    # with its search narrowed to below store 1.
+    survivor, = await alloc(bench, ["load"])
+    await alloc(bench, ["store", "store", "store", "store"])
+    flushed, = await alloc(bench, ["load"])
+    for store in (2, 3):
+        bench.pending["search"] = Search(dword=0, mask=0, sq_ptr=bench.sq_ptr(store),
+                                         lq_ptr=bench.model.entries[flushed].ptr,
+                                         rob=bench.rob(bench.entry_rob(flushed) - 1))
+        await bench.step()
+    bench.pending["flush"] = bench.entry_rob(flushed)
+    await bench.run(3)
+    if bench.state(flushed) is not None or bench.sq_tail != 4:
+        bench.fail("flush did not remove exactly the younger load")
+    if bench.model.events["resolved_kept_in_flush"] == 0:
+        bench.fail("no resolved store was kept through the flush")
+    load, = await alloc(bench, ["load"])
+    await issue(bench, load, [page_replay(1), dict(outcome=LD_DONE)])
+    await expect_replay(bench, load, 2)
+    pipe = bench.obs["replay_idx"].index(load)
+    if bench.obs["rd"]["sq_ptr"][pipe] != bench.sq_ptr(1):
+        bench.fail(f"replay of entry {load} searches below {bench.obs['rd']['sq_ptr'][pipe]:#x}, "
+                   f"expected store 1")
+    if bench.state(survivor) != "unissued":
+        bench.fail("flush removed the older load")
     await drain(bench)
 
 
@@ -1047,7 +1088,8 @@ async def test_barrier_flush(dut):
 
     # The SQ clears its flop two cycles after the flush. A load allocated in
     # the first cycle after the flush is held until then.
-    load, = await alloc(bench, ["load"])
+    # The store takes the barrier's slot, so the load's snapshot is past it.
+    load, = await alloc(bench, ["store", "load"])
     await expect_hold(bench, load, "1000")
     if held(bench, older_load):
         bench.fail("load older than the flushed barrier is held")
