@@ -13,7 +13,7 @@ IDLE_CYCLES = 8
 # Ports that only carry a value while their valid is asserted. Every other
 # output, the valids, readies, cancels, free counts, holds and allocation
 # indices, must be known once reset is released.
-PAYLOAD = re.compile(r"_(rob_id|dest|data|tval|cause|exc|addr|source|opcode|param|vpn|store|beat)$")
+PAYLOAD = re.compile(r"_(rob_id|dest|data|tval|htval|cause|exc|addr|source|opcode|param|vpn|store|beat)$")
 HANDSHAKE = re.compile(r"_(valid|ready)$")
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+);")
 
