@@ -75,11 +75,14 @@ Port                 Dir  Width                     Meaning
 ``o_lq_hold``        out  ``LQ_ENTRIES``            per-entry hold bits, registered
 ===================  ===  ========================  =========================================
 
-Rename sends up to four micro-ops a cycle in program order, lane 0 oldest.
+Rename sends up to four micro-ops a cycle in program order. Valid lanes need
+not be contiguous, and a lower lane holds an older micro-op.
 A LOAD takes an LQ entry, and an STA, AMO, SC, LR or FENCE takes an SQ entry.
 An STD takes no entry but names the SQ entry of its store. Rename sends each
 store's STA (or AMO or SC) and its STD as adjacent memory micro-ops, the STD
-immediately after, in the same group or at the start of the next one. LR and
+immediately after, in the same group or at the start of the next one. That
+next group may come after the STA has completed or retired, and the store is
+then committed when its STD retires. LR and
 FENCE have no STD. The indices are returned combinationally in the same
 cycle, the LQ index for a LOAD lane and the SQ index for the other kinds. The
 other index outputs of a lane carry no meaning.
@@ -92,8 +95,11 @@ rename must send it again after the flush if it still wants it.
 
 The scheduler must not select a load whose hold bit is set, because that load
 is known to wait. The bits come from flops and include the previous cycle's
-allocation, so a load allocated in cycle t may be held from t+1. A load is
-held while:
+allocation, so a load allocated in cycle t may be held from t+1. A load
+allocated in the same cycle as a FENCE, AMO, LR or SC, or in the next cycle,
+is held from the third cycle after the barrier's allocation. If it is issued
+earlier, it still does not read memory before the barrier completes. A load
+is held while:
 
 * its PC has a valid store-set entry and its prediction, written two cycles
   after allocation, is not there yet
@@ -114,7 +120,7 @@ leaves free. A load of the trained pair that is allocated after the ordering
 flush is held on its new prediction, unless its training waited behind an
 earlier one. If a training has not finished 32 cycles after it started,
 both free counts read zero while it completes: at most three cycles for one
-training and never more than two in a row. While one ordering flush is learned one
+training and never more than two consecutive cycles. While one ordering flush is learned one
 more waits, and a third that arrives meanwhile is not learned.
 
 While the oldest unfinished load waits for an older store that covers it in
@@ -178,11 +184,12 @@ the load in program order that writes the byte, or else the byte in memory.
 A byte, half or word is extended to 64 bits by zero, sign or NaN-box (all
 ones above the loaded width).
 
-Loads must be naturally aligned. A misaligned load completes with cause 4,
-ahead of translation, and a page or access fault from the DTLB with cause 13
-or 5, and a guest-page fault with cause 21. ``o_ld_cmpl_tval`` is then the
-virtual address, no data is delivered, and the wakeup of that pass is
-cancelled. ``o_ld_cmpl_htval`` is the guest physical address of a
+Loads must be naturally aligned. A misaligned load completes with cause 4
+and sends no DTLB request. A page or access fault from the DTLB completes
+with cause 13 or 5, and a guest-page fault with cause 21. A faulting or
+misaligned load completes four cycles after its pass entered the pipe (t+4
+for the issue pass), ``o_ld_cmpl_tval`` is the virtual address, no data is
+delivered, and the wakeup of that pass is cancelled. ``o_ld_cmpl_htval`` is the guest physical address of a
 guest-page fault shifted right by two (see `Guest-page faults`_), and zero
 with any other completion.
 
@@ -229,8 +236,9 @@ once. An STA issued in cycle t that translates on its first try completes at
 t+4. One that misses in the DTLB waits inside the LSU for a refill, runs
 again with ``o_sta_issue_ready`` low in its re-entry cycle, and completes
 four cycles after it re-enters. An STD issued in cycle t completes at t+1. A
-misaligned store completes with cause 6, a page or access fault with cause
-15 or 7 and a guest-page fault with cause 23, with the virtual address as
+misaligned STA sends no DTLB request and completes at t+4 with cause 6. A
+page or access fault completes the STA with cause 15 or 7 and a guest-page
+fault with cause 23. Each of these carries the virtual address as
 tval and, for a guest-page fault, the htval value on ``o_sta_cmpl_htval``. A store whose STA faulted is never
 seen by loads and never reaches memory, and the ROB must flush it.
 
@@ -370,8 +378,9 @@ Port                     Dir  Width               Meaning
 ``i_rob_head_rob_id``    in   ``ROB_ID_W``        its ROB id
 =======================  ===  ==================  ====================================
 
-The ROB retires memory micro-ops in program order, up to four a cycle, lane 0
-oldest, each no earlier than the cycle after its own completion without
+The ROB retires memory micro-ops in program order, up to four a cycle. Valid
+lanes need not be contiguous, and a lower lane holds an older micro-op. Each
+retires no earlier than the cycle after its own completion without
 exception. STA and STD retire separately. A retire in a flush cycle is
 honoured.
 
@@ -496,6 +505,8 @@ Port                Dir  Width              Meaning
   order. Clean lines are dropped silently, so the L2's directory can show a
   copy that the L1 no longer holds.
 * The L2 must take C and E and answer A whatever it is waiting for on B.
+* Once ``o_l2a_valid`` or ``o_l2c_valid`` is high, it stays high with its
+  payload unchanged until the transfer.
 
 Probes
 ~~~~~~
@@ -523,7 +534,9 @@ probe for a line between a grant for it and the CompAck, and it sends no grant
 for a line while a probe for that line to this L1 is unanswered (from B valid
 until the answer's last beat). A probe to a line with a read outstanding
 therefore finds it Invalid and is answered ProbeAck, and the read is granted
-after the answer.
+after the answer. After applying a probe, the L1 may send a read or an
+Upgrade for the line before the probe's answer has left on C. The L2 must act
+on such a request only after the answer.
 
 * A line held in a writeback buffer is answered ProbeAck without data. If its
   Writeback has not left yet, the ProbeAck follows it on C, so the L2 has the
@@ -557,7 +570,10 @@ requester's next attempt on the line, whether the attempt used it or not, or
 once that load has left the LQ, and at the latest 32 cycles after the fill.
 Which grants wait is decided when the request is allocated an MSHR. Every
 other grant is acknowledged when the fill completes. Either way the CompAck
-comes at most 32 + ``MSHRS`` + 2 cycles after the fill completes. While a
+leaves on E at most 38 + ``MSHRS`` cycles after the last beat of the grant on
+D (54 cycles in the large build, 42 in the small), plus any cycles in which
+the fill waits to enter the controller behind another fill, an operation on
+its set or an atomic's write. While a
 grant waits for its CompAck, the L1 sends no other request for the line.
 
 Where requests meet
