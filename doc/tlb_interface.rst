@@ -200,8 +200,9 @@ Port                       Dir  Width       Meaning
 ``o_fence_done``           out  1           one-cycle pulse, the fence is complete
 =========================  ===  ==========  ================================================
 
-One fence is accepted at a time, and ``o_fence_ready`` is low from the
-acceptance until the cycle after its done pulse. For HFENCE.VVMA the core
+One fence is accepted at a time, and ``o_fence_ready`` is low from the cycle
+after the acceptance through the done pulse and high again in the next cycle,
+unless a remote INVAL is waiting at the node or being applied. For HFENCE.VVMA the core
 gives the current hgatp VMID with ``i_fence_vmid_valid`` high, and an
 SFENCE.VMA executed with V set must be sent as an HFENCE.VVMA. For
 HFENCE.GVMA, ``i_fence_vmid_valid`` is high when rs2 is not x0.
