@@ -344,10 +344,15 @@ Step                                           Cycles
 Walk accepted to its first PTE request         3
 PTE response to the walk's next PTE request    3
 Last PTE response to ``o_done_valid``          1
+The same, final address by G-stage TLB hit     3
 =============================================  =========
 
-``make test`` runs the walker testbench, which measures these figures with a
-memory of fixed latency 20 and no backpressure. A cold native Sv48 walk
+The first ``o_done_valid`` row holds for a leaf that ends the walk. A final
+address translated by a G-stage TLB hit passes through the lookup and check
+stages first. ``make test`` runs the walker testbench, which measures the
+other figures on cold walks with a memory of fixed latency 20 and no
+backpressure, so the G-stage TLB hit figure is taken from the stage count and
+not measured. A cold native Sv48 walk
 reads 4 PTEs in 93 cycles, and a cold Sv48 walk over Sv48x4 with 4 KiB
 G-stage pages reads 24 PTEs in 553 cycles. The largest gap from a response
 to the next request is 3 cycles in both, which meets the three cycles per
