@@ -95,8 +95,9 @@ The E1 select compares only the page offset, because a 44-bit compare over
 48 stores does not fit next to the select. On a page-number mismatch the load
 replays with its search bound moved to the mismatched store, so the next pass
 selects only among older stores. This needs every store between the two to
-have its address (a resolved bit per SQ slot) and the mismatched store to be
-younger than the SQ head when the outcome is written. Otherwise the load
+have its address (a resolved bit per SQ slot, which a store keeps until it
+leaves the SQ by its drain or by a flush that removes it) and the mismatched
+store to be younger than the SQ head when the outcome is written. Otherwise the load
 sleeps until that store leaves or a store in the range resolves, and runs
 with its own bound. The original bound returns once the head passes the
 narrowed one.
@@ -382,7 +383,15 @@ Oldest load
 ~~~~~~~~~~~
 
 The oldest unfinished load's miss must finish within L2 latency plus 24
-cycles, so it goes first wherever misses compete:
+cycles, so it goes first wherever misses compete. The count starts at the
+later of the load's issue and the cycle it becomes the oldest unfinished
+load, and ends at its completion. L2 latency runs from the acceptance on A of
+the read for the load's line to the last beat of its grant on D. The bound
+leaves out the waits that the core or the DTLB controls: the cycles before
+the STD of an older store that covers the load has issued, before the STA or
+STD of its predicted store has issued, before an older FENCE, AMO, LR or SC
+has completed, and before a DTLB miss is refilled. Waits on the LSU's own
+drains, replays and misses count. The rules are:
 
 * The last free MSHR is kept for the oldest load and the one before it for
   the CSB.
