@@ -192,6 +192,47 @@ Every test of `make test` runs on both builds.
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
 | Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 54 rows. The last run of every row was made with 52 of them: 46 killed, 4 proved equivalent (M07, M41, M49, M57, outside CI), 2 waived (M19, M26). M38 and M39, whose lines stand twice in their file and which the apply step now finds by line number, were run alone (`scripts/mutants.py run --ids M38 M39`): M38 killed, M39 survived and is open. Every row applies to a copy of the RTL, which then passes Verilator lint on both builds (`scripts/mutants.py check`: 54 of 54) | | every survivor tested, proved or waived (at most two) |
 
+The oldest-load rows count from the later of the load's issue and the cycle
+it becomes the oldest unfinished load to its completion. Their targets add 24
+to the L2 latency named in the row, which is the L2 model's delay from the
+acceptance of a read on A to the first beat of its grant. That is one cycle
+less than the L2 latency that *Mudflat-LSU microarchitecture*, Oldest load,
+defines, which ends at the grant's last beat.
+
+The throughput and flush-rate rows run these streams of `dv/top/test_perf.py`,
+all but `store_miss_stream` on lines that are in the L1. Unless a stream says
+otherwise, the core model sends and retires four micro-ops a cycle, every
+load, STA and STD may issue from the cycle after its allocation, and a store
+whose STA falls in lane 3 sends its STD at the start of the next group (the
+figures without the split keep every store in one group).
+
+- `throughput_loop_static_pairs_64`, `_256`, `_1024`: 10,000 ops of a loop
+  whose body of 64, 256 or 1,024 ops is drawn once, two thirds of it loads
+  (rounded) and the rest stores. A fifth of the body's loads (rounded up)
+  read a word or doubleword of a store at most eight positions before them
+  in the body, the same store on every pass. The other loads read random
+  doublewords of 64 lines, and the stores write the doublewords of 64 other
+  lines in one shuffled order. No op depends on another, the PCs are fixed
+  by position, and each of three seeds runs from a reset, so the predictor's
+  training is counted.
+- `throughput_aliasing_stream`: 10,000 ops over the same lines, each a load
+  with probability 2/3 and otherwise a store. A fifth of the loads read a
+  word or doubleword of a store drawn at random from the last four stores
+  at most eight ops back (or the last store). The PCs repeat every 1,024 ops
+  and no op depends on another. The run without aliasing draws the same kind
+  of stream with no aliasing loads.
+- `ordering_flush_rate`: 4,000 ops of a loop with a 12-op body, counted after
+  the first 1,008. A body position is a store with probability 1/2 when the
+  position before it is a load, and a load otherwise. A load with a store
+  among the four positions before it reads, with probability 1/2, a word or
+  doubleword of the latest store. Each store's address depends on the load
+  just before it. Rename sends one or two micro-ops a cycle, the ROB retires
+  one to four, and a store that ends a full group is split across two groups
+  with probability 1/2.
+- `store_miss_stream`: from a reset, 400 stores to one doubleword of each of
+  400 lines that are not in the L1, and 512 stores to the eight doublewords
+  of each of 64 such lines in address order, with L2 latency 30.
+
 The layout and synthesis figures apply the port budgets of `syn/constraint.sdc`:
 a maximum delay of 30 % of the period and a minimum of 5 % outside the block
 on every port, so an input-to-output path has 1 ns.
@@ -481,7 +522,7 @@ Measured results, each from its test in `make test` (`dv/tlb`) unless named:
 | L1 hit answered (`l1_hit_next_cycle`) | next cycle | next cycle | next cycle |
 | L2 hit, refill pulse after the L1 miss answer (`l2_hit_refill_by_fifth_cycle`) | 4 cycles | 4 cycles | by the fifth |
 | Walk, PTE response to the next PTE request, native and nested (`walk_overhead_native`, `walk_overhead_nested`) | 3 cycles | 3 cycles | 3 |
-| Walk, last PTE response to the refill pulse (same tests) | 5 cycles | 5 cycles | 3 |
+| Walk, last PTE response to the refill pulse (same tests) | 5 cycles, and 7 when a nested walk's final G-stage step hits the G-stage TLB (from the RTL's stages, not measured by these tests) | 5 cycles, 7 in the same case | 3 |
 | Cold walk in the walker alone, cycles per PTE read beyond the memory latency, with its start and result (`dv/unit/tlb_walk`, `test_walk_overhead`) | native Sv48 3.25, nested Sv48 over Sv48x4 3.04 | | 3 |
 | PTE reads in flight with hits served meanwhile (`four_walks_hits_under_misses`) | 4, 87 hits meanwhile | 2 | 4 (large) |
 | Local fence of any scope, worst of ten kinds and scopes (`local_fence_latency`) | 264 cycles | 136 cycles | 300 (large) |
@@ -499,6 +540,10 @@ Known issues of the translation block:
   result one cycle after the last response, and an earlier fill of walk
   results in the L2 cut its lookup throughput and was taken back. The L2
   fills a walk result three cycles after taking it.
+  A nested walk whose last PTE read is the VS-stage leaf and whose final
+  G-stage step hits the G-stage TLB gives its pulse 7 cycles after that
+  response, because the final address passes through the walker's lookup
+  and check stages first. These tests do not measure that case.
 - `origin_reset_mid_own_broadcast`, large build, four nodes (known issue): a
   read on node 1 stays unanswered for 3,000 cycles while broadcasts, resets
   and context changes come and go, a possible hang. Its misses found the
