@@ -272,7 +272,9 @@ module mfl_l1d_decide
   assign o_wb_alloc_line = i_wbread ? i_line : {evict_tag, set};
 
   assign o_evict_line = {evict_tag, set};
-  assign o_rd_way = (i_probe || i_atom) ? i_hit_way : (i_wbread ? i_way : evict_way);
+  // C3 reads the hit way only for an operation that uses its line in C2. An
+  // atomic that misses reads its victim like any other miss.
+  assign o_rd_way = (i_probe || o_atom_run) ? i_hit_way : (i_wbread ? i_way : evict_way);
 
   // The oldest load sleeping on another load's MSHR moves it to the front.
   assign o_promote_valid = i_miss && i_oldest && !i_hit && i_mshr_hit;
@@ -342,6 +344,9 @@ module mfl_l1d_decide
   probe_hit_upgrade_only_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       probe_hit && i_mshr_hit |-> i_hit_state == MESI_S);
+  victim_read_way_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      victim_buffered |-> o_rd_way == evict_way);
   events_apart_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(evict && probe_state_write));
 

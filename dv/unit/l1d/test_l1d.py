@@ -1890,6 +1890,32 @@ async def test_atomic_eviction_clears_reservation(dut):
 
 
 @cocotb.test()
+async def test_atomic_miss_dirty_victim(dut):
+    """An LR or AMO that misses into a set of dirty lines writes back its
+    victim with the victim's own data, which the L2 model compares with the
+    line's stores. The miss before it is a store's, as in a set that is
+    being replaced."""
+    env = await setup(dut, seed=65, exclusive_p=1.0, latency=(2, 6))
+    ways = env.cfg["ways"]
+    for index, kind in enumerate((UOP_AMO, UOP_LR)):
+        set_index = 54 + index
+        lines = await fill_set(env, set_index, ways, 0x3100 + 0x40 * index, dirty=True)
+        await env.store(make_line(0x3130 + 0x40 * index, set_index), bytes([0x55] * LINE_BYTES),
+                        FULL_MASK)
+        await env.tick(200)
+        written = len(env.l2.c_log)
+        line = make_line(0x3131 + 0x40 * index, set_index)
+        _, tries = await env.atom(kind, dword_of(line, 1), 0xFF, AMO_ADD, 3)
+        if statuses(tries) != [ATOM_MSHR, ATOM_DONE]:
+            raise TbError(f"atomic to an absent line answered {statuses(tries)}")
+        await env.wait_until(lambda: len(env.l2.c_log) > written, 100, "Writeback of the victim")
+        victim = env.l2.c_log[written][1]
+        if victim not in lines + [make_line(0x3130 + 0x40 * index, set_index)]:
+            raise TbError(f"Writeback of {victim:#x}, which was not in the set")
+    await finish(env)
+
+
+@cocotb.test()
 async def test_atomic_resv_clear(dut):
     env = await setup(dut, seed=59, exclusive_p=1.0)
     line = make_line(0x2A00, 45)
