@@ -104,6 +104,10 @@ module mfl_load_queue
     input  logic                   i_line_event_invalid,
     output logic                   o_oldest_valid,
     output logic [   LQ_PTR_W-1:0] o_oldest_ptr,
+    output logic                   o_oldest_wait_valid,
+    output logic [LINE_ADDR_W-1:0] o_oldest_wait_line,
+    output logic                   o_oldest_wait_asleep,
+    output logic [ MSHR_IDX_W-1:0] o_oldest_wait_mshr,
 
     // WAKE SOURCES
     input logic [SQ_ENTRIES-1:0] i_sq_data_valid,
@@ -581,6 +585,35 @@ module mfl_load_queue
   logic [LQ_ENTRIES-1:0]                  open_entry;
   logic [LQ_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_line;
   logic                                   miss_accept;
+  logic [LQ_ENTRIES-1:0]                  line_wait_r;
+  logic [LQ_ENTRIES-1:0]                  line_wait;
+  logic [LQ_ENTRIES-1:0]                  mshr_wait;
+  logic [LQ_ENTRIES-1:0][ MSHR_IDX_W-1:0] entry_mshr;
+
+  // A load answered present or named an MSHR waits for its line until its
+  // next pass updates it. A held load is left out, because a barrier it waits
+  // behind may need the store buffer to take that way.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_wait_r <= '0;
+    end else begin
+      for (int i = 0; i < LQ_ENTRIES; i++) begin
+        if (kill[i] || alloc_hit[i] || upd_hit[i]) begin
+          line_wait_r[i] <= 1'b0;
+        end else if (state_r[i] == ENTRY_MISS_WAIT && answer_hit[i]) begin
+          line_wait_r[i] <= i_miss_resp_status == MISS_PRESENT || i_miss_resp_status == MISS_MSHR;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      line_wait[i] = line_wait_r[i] && !hold[i];
+      mshr_wait[i] = line_wait[i] && state_r[i] == ENTRY_SLEEP;
+      entry_mshr[i] = mshr_r[i];
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
@@ -614,23 +647,31 @@ module mfl_load_queue
       entry_line[o_oldest_ptr[LQ_IDX_W-1:0]] == line_lost_r;
 
   mfl_lq_miss #(
-      .LQ_ENTRIES(LQ_ENTRIES)
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .MSHRS     (MSHRS)
   ) u_miss (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_miss_cand      (miss_cand),
-      .i_open           (open_entry),
-      .i_kill           (kill),
-      .i_entry_ptr      (entry_ptr),
-      .i_entry_line     (entry_line),
-      .i_head_idx       (head_idx),
-      .o_miss_req_valid (o_miss_req_valid),
-      .i_miss_req_ready (i_miss_req_ready),
-      .o_miss_req_idx   (o_miss_req_idx),
-      .o_miss_req_line  (o_miss_req_line),
-      .o_miss_req_oldest(o_miss_req_oldest),
-      .o_oldest_valid   (o_oldest_valid),
-      .o_oldest_ptr     (o_oldest_ptr)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_miss_cand         (miss_cand),
+      .i_open              (open_entry),
+      .i_kill              (kill),
+      .i_entry_ptr         (entry_ptr),
+      .i_entry_line        (entry_line),
+      .i_line_wait         (line_wait),
+      .i_mshr_wait         (mshr_wait),
+      .i_entry_mshr        (entry_mshr),
+      .i_head_idx          (head_idx),
+      .o_miss_req_valid    (o_miss_req_valid),
+      .i_miss_req_ready    (i_miss_req_ready),
+      .o_miss_req_idx      (o_miss_req_idx),
+      .o_miss_req_line     (o_miss_req_line),
+      .o_miss_req_oldest   (o_miss_req_oldest),
+      .o_oldest_valid      (o_oldest_valid),
+      .o_oldest_ptr        (o_oldest_ptr),
+      .o_oldest_wait_valid (o_oldest_wait_valid),
+      .o_oldest_wait_line  (o_oldest_wait_line),
+      .o_oldest_wait_asleep(o_oldest_wait_asleep),
+      .o_oldest_wait_mshr  (o_oldest_wait_mshr)
   );
 
   assign miss_accept = o_miss_req_valid && i_miss_req_ready;

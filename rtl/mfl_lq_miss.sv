@@ -3,8 +3,10 @@ module mfl_lq_miss
   import mfl_pkg::*;
 #(
     parameter  int LQ_ENTRIES = BUILD_CFG.lq_entries,
+    parameter  int MSHRS      = BUILD_CFG.mshrs,
     localparam int LQ_IDX_W   = $clog2(LQ_ENTRIES),
-    localparam int LQ_PTR_W   = LQ_IDX_W + 1
+    localparam int LQ_PTR_W   = LQ_IDX_W + 1,
+    localparam int MSHR_IDX_W = $clog2(MSHRS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -15,6 +17,9 @@ module mfl_lq_miss
     input logic [LQ_ENTRIES-1:0]                  i_kill,
     input logic [LQ_ENTRIES-1:0][   LQ_PTR_W-1:0] i_entry_ptr,
     input logic [LQ_ENTRIES-1:0][LINE_ADDR_W-1:0] i_entry_line,
+    input logic [LQ_ENTRIES-1:0]                  i_line_wait,
+    input logic [LQ_ENTRIES-1:0]                  i_mshr_wait,
+    input logic [LQ_ENTRIES-1:0][ MSHR_IDX_W-1:0] i_entry_mshr,
     input logic [  LQ_IDX_W-1:0]                  i_head_idx,
 
     // MISS REQUEST
@@ -26,7 +31,13 @@ module mfl_lq_miss
 
     // OLDEST UNFINISHED LOAD
     output logic                o_oldest_valid,
-    output logic [LQ_PTR_W-1:0] o_oldest_ptr
+    output logic [LQ_PTR_W-1:0] o_oldest_ptr,
+
+    // OLDEST LOAD'S LINE
+    output logic                   o_oldest_wait_valid,
+    output logic [LINE_ADDR_W-1:0] o_oldest_wait_line,
+    output logic                   o_oldest_wait_asleep,
+    output logic [ MSHR_IDX_W-1:0] o_oldest_wait_mshr
 );
 
   // CANDIDATES
@@ -134,6 +145,34 @@ module mfl_lq_miss
   assign o_oldest_valid = oldest_valid_r;
   assign o_oldest_ptr   = oldest_ptr_r;
 
+  // OLDEST LOAD'S LINE
+  // Registered with the oldest pointer, so the controller learns in the same
+  // cycle which load is the oldest and which line and MSHR it waits for.
+  logic                   wait_valid_r;
+  logic [LINE_ADDR_W-1:0] wait_line_r;
+  logic                   wait_asleep_r;
+  logic [ MSHR_IDX_W-1:0] wait_mshr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_valid_r  <= 1'b0;
+      wait_asleep_r <= 1'b0;
+    end else begin
+      wait_valid_r  <= open_found && i_line_wait[oldest_open_idx];
+      wait_asleep_r <= open_found && i_mshr_wait[oldest_open_idx];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wait_line_r <= i_entry_line[oldest_open_idx];
+    wait_mshr_r <= i_entry_mshr[oldest_open_idx];
+  end
+
+  assign o_oldest_wait_valid  = wait_valid_r;
+  assign o_oldest_wait_line   = wait_line_r;
+  assign o_oldest_wait_asleep = wait_asleep_r;
+  assign o_oldest_wait_mshr   = wait_mshr_r;
+
   // ASSERTIONS
   a_request_is_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -141,6 +180,9 @@ module mfl_lq_miss
 
   a_oldest_is_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_found |-> i_open[oldest_open_idx]);
+
+  a_asleep_waits_for_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_asleep_r |-> wait_valid_r);
 
   a_second_pick_after_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_found[1] |-> miss_found[0]);

@@ -187,6 +187,10 @@ class Bench:
             "miss_oldest": int(dut.o_miss_req_oldest.value),
             "oldest_valid": int(dut.o_oldest_valid.value),
             "oldest_ptr": int(dut.o_oldest_ptr.value),
+            "oldest_wait_valid": int(dut.o_oldest_wait_valid.value),
+            "oldest_wait_line": int(dut.o_oldest_wait_line.value),
+            "oldest_wait_asleep": int(dut.o_oldest_wait_asleep.value),
+            "oldest_wait_mshr": int(dut.o_oldest_wait_mshr.value),
             "grant": int(dut.o_seq_slot_grant.value),
         }
 
@@ -231,6 +235,12 @@ class Bench:
                 (exp["oldest"] is not None and got["oldest_ptr"] != exp["oldest"]):
             self.fail(f"oldest {got['oldest_valid']}/{got['oldest_ptr']:#x}, "
                       f"model {exp['oldest']}")
+        wait = exp["oldest_wait"]
+        if got["oldest_wait_valid"] != int(wait is not None) or (wait is not None and (
+                got["oldest_wait_line"], got["oldest_wait_asleep"]) != (wait[0], int(wait[1]))) or (
+                wait is not None and wait[1] and got["oldest_wait_mshr"] != wait[2]):
+            self.fail(f"oldest load's wait {got['oldest_wait_valid']}/{got['oldest_wait_line']:#x}/"
+                      f"{got['oldest_wait_asleep']}/{got['oldest_wait_mshr']}, model {wait}")
         for pipe in range(self.cfg.pipes):
             if exp["replay_valid"][pipe] and got["replay_idx"][pipe] != exp["replay_idx"][pipe]:
                 self.fail(f"replay idx of pipe {pipe} is {got['replay_idx'][pipe]}, "

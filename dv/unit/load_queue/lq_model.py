@@ -112,6 +112,7 @@ class Entry:
     pending: bool = False
     predicted: bool = False
     early_sent: bool = False  # the oldest load has asked for its line while it waits for a drain
+    line_wait: bool = False  # answered present or named an MSHR, not yet updated since
     store_ptr: int = 0
     mark: bool = False
 
@@ -223,6 +224,7 @@ class LoadQueueModel:
         self.checks = []
         self.matches = set()
         self.oldest = None
+        self.oldest_wait = None  # (line, asleep, mshr) of the oldest load waiting for its line
         self.oldest_seen = None  # last cycle's oldest pointer
         self.oldest_asked = False  # the oldest load has asked with its flag
         self.oldest_now = None  # this cycle's oldest pointer, for the wake levels
@@ -246,6 +248,7 @@ class LoadQueueModel:
             "free": self.free,
             "hold": self.hold,
             "oldest": self.oldest,
+            "oldest_wait": self.oldest_wait,
             "replay_valid": [int(r is not None) for r in self.replay],
             "replay_idx": list(self.replay),
             "issue_ready": [int(r is None and not (pipe == 0 and self.grant))
@@ -475,6 +478,11 @@ class LoadQueueModel:
             self.oldest_asked = False
         self.oldest_seen = self.oldest
         self.oldest = self.entries[open_entries[0]].ptr if open_entries else None
+        self.oldest_wait = None
+        if open_entries:
+            first = self.entries[open_entries[0]]
+            if first.line_wait and not (self.hold >> open_entries[0]) & 1:
+                self.oldest_wait = (first.line, first.state == "sleeping", first.mshr)
 
         # Retire
         rank = 0
@@ -556,10 +564,11 @@ class LoadQueueModel:
                 if entry is not None and idx not in killed:
                     self.events["answer_to_reused_entry"] += 1
             elif status == MISS_PRESENT:
-                entry.state = "eligible"
+                entry.state, entry.line_wait = "eligible", True
                 self.events["answer_present"] += 1
             elif status == MISS_MSHR:
                 entry.state, entry.wait, entry.mshr = "sleeping", WAIT_MSHR, mshr
+                entry.line_wait = True
                 self.events["answer_mshr"] += 1
             elif status == MISS_FULL:
                 entry.wait = WAIT_MSHR_ANY
@@ -726,6 +735,7 @@ class LoadQueueModel:
         entry.executed = upd.outcome == LD_DONE
         entry.recheck = False
         entry.early_sent = False
+        entry.line_wait = False
         if upd.outcome in (LD_DONE, LD_FAULT):
             entry.state = "completed"
         elif upd.outcome == LD_REPLAY and upd.wait == WAIT_SQ_DRAIN:

@@ -358,6 +358,47 @@ async def test_miss_flow(dut):
     await drain(bench)
 
 
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_oldest_wait(dut):
+    """The oldest load's line and MSHR are given while it sleeps on the MSHR,
+    after its wake and after a present answer, until its next pass. A load
+    named an MSHR before it became the oldest is given once it is."""
+    bench = await start(dut, 405, quiet_knobs())
+    first, second, third = await alloc(bench, ["load"] * 3)
+    lines = {}
+    for n, idx in enumerate((second, third)):
+        ppn, va = address(0xA00 + n, 0x40 * n + 5)
+        lines[idx] = (ppn << 6) | ((va >> 6) & 0x3F)
+        await issue(bench, idx, [dict(outcome=LD_SLEEP, wait=WAIT_MISS, ppn=ppn, va=va,
+                                      size=3, mask=0xFF), dict(outcome=LD_DONE)])
+    bench.mshr_busy = 1 << 2
+    bench.answer_plan[second] = (MISS_MSHR, 2)
+    bench.pending["miss_ready"] = 1
+    await bench.step()
+    await bench.run(6)
+    if bench.obs["oldest_wait_valid"]:
+        bench.fail("a wait is given while the oldest load has not issued")
+
+    def seen(line, asleep):
+        obs = bench.obs
+        return obs["oldest_wait_valid"] and obs["oldest_wait_line"] == line and \
+            obs["oldest_wait_asleep"] == asleep and (not asleep or obs["oldest_wait_mshr"] == 2)
+
+    await issue(bench, first, [dict(outcome=LD_DONE)])
+    await bench.run_until(lambda: seen(lines[second], 1), 10, "the oldest load asleep on MSHR 2")
+    bench.mshr_busy = 0
+    await bench.run_until(lambda: seen(lines[second], 0), 4, "the oldest load woken")
+    await bench.run_until(lambda: bench.state(second) == "completed", 10, "the replay")
+    bench.answer_plan[third] = (MISS_PRESENT, 0)
+    bench.pending["miss_ready"] = 1
+    await bench.run_until(lambda: seen(lines[third], 0), 10, "the oldest load answered present")
+    await bench.run_until(lambda: bench.state(third) == "completed", 10, "the replay")
+    await bench.run(3)
+    if bench.obs["oldest_wait_valid"]:
+        bench.fail("a wait is given after the last load completed")
+    await drain(bench)
+
+
 # REPLAY PICK ORDER AND ISSUE CLAIM
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_replay_order(dut):
