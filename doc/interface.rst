@@ -613,6 +613,9 @@ Probe and an AMO or SC to the same line        The probe waits until the write i
                                                takes the new data.
 Probe and the reserved line                    The probe waits while the LR window is open, then
                                                clears the reservation, so a later SC fails.
+Younger miss or store-buffer write and the     The line is not evicted before that load's next
+line that the oldest load waits for, after a   pass. The miss or write takes another way or is
+present answer or its MSHR's fill              refused and sent again.
 Oldest load's miss and the reserved line, all  The miss evicts the reserved line at once, the
 other ways of its set reserved                 reservation and window end, and the next SC fails.
 Flush and an AMO or succeeding SC              Removed in or before the announcement cycle: no

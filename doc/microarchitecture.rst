@@ -317,7 +317,12 @@ or while it is younger than a pending barrier. The hold bits are registered
 from the next state.
 
 The LQ drives ``lq_oldest_valid`` and ``lq_oldest_ptr`` from flops: the
-oldest unfinished load, whose miss requests are flagged oldest.
+oldest unfinished load, whose miss requests are flagged oldest. In the same
+flops it gives that load's wait (``lq_oldest_wait_valid``,
+``lq_oldest_wait_line``). A load waits for its line from a MISS_PRESENT or
+MISS_MSHR answer until its next pass updates it, unless it is held.
+``lq_oldest_wait_asleep`` and ``lq_oldest_wait_mshr`` add the MSHR while the
+load still sleeps on it.
 
 The oldest unfinished load asleep on WAIT_SQ_DRAIN is a miss candidate once.
 Its request is flagged oldest and its answer is ignored, because the entry
@@ -402,6 +407,20 @@ cycles, so it goes first wherever misses compete:
   reserved (``window_yield``). The eviction clears the reservation. Otherwise
   the oldest load would wait for the window to end or for another miss's
   fill.
+* The line that the oldest load waits for is kept from every victim choice
+  until its next pass. C1 compares ``lq_oldest_wait_line`` with the set's
+  tags. A MISS_PRESENT answer to the oldest load's request also keeps its
+  way for four cycles, until the LQ names the line. A held load's line is not
+  kept, because a barrier ahead of it may need that way for the store buffer.
+* A busy MSHR that the oldest load sleeps on moves to the front and may
+  take the last writeback buffer, like one it joins as the oldest, because
+  the load may have joined or allocated it before it was the oldest. Its
+  CompAck is not held for that load, since the line is kept by the rule
+  above and a held CompAck keeps the MSHR from the next oldest load's miss.
+
+A load that becomes the oldest after its MSHR's CompAck has left and before
+its replay is kept only from the next cycle, so a victim chosen in C1 in
+that cycle can still take its line.
 
 Probes
 ~~~~~~

@@ -46,6 +46,10 @@ module mfl_l1d
     output logic         [      MSHRS-1:0] o_mshr_busy,
     input  logic                           i_oldest_valid,
     input  logic         [   LQ_PTR_W-1:0] i_oldest_lq_ptr,
+    input  logic                           i_oldest_wait_valid,
+    input  logic         [LINE_ADDR_W-1:0] i_oldest_wait_line,
+    input  logic                           i_oldest_wait_asleep,
+    input  logic         [ MSHR_IDX_W-1:0] i_oldest_wait_mshr,
 
     // LINE EVENTS
     output logic                   o_line_event_valid,
@@ -304,6 +308,8 @@ module mfl_l1d
       .i_miss_req_idx        (i_miss_req_idx),
       .i_miss_req_line       (i_miss_req_line),
       .i_miss_req_oldest     (i_miss_req_oldest),
+      .i_keep_valid          (i_oldest_wait_valid),
+      .i_keep_line           (i_oldest_wait_line),
       .i_csb_wr_valid        (i_csb_wr_valid),
       .i_csb_wr_head         (i_csb_wr_head),
       .o_csb_wr_ready        (o_csb_wr_ready),
@@ -544,6 +550,8 @@ module mfl_l1d
       .i_alloc_victim_line (evict_line),
       .i_promote_valid     (promote_valid),
       .i_promote_mshr      (c2_mshr_hit_idx),
+      .i_sleep_valid       (i_oldest_wait_asleep),
+      .i_sleep_mshr        (i_oldest_wait_mshr),
       .i_wb_alloc_valid    (wb_alloc_valid),
       .i_wb_alloc_mshr     (wb_alloc_mshr),
       .i_wb_alloc_line     (wb_alloc_line),

@@ -42,6 +42,10 @@ module mfl_l1d_ctrl
     input  logic [LINE_ADDR_W-1:0] i_miss_req_line,
     input  logic                   i_miss_req_oldest,
 
+    // OLDEST LOAD'S LINE
+    input logic                   i_keep_valid,
+    input logic [LINE_ADDR_W-1:0] i_keep_line,
+
     // STORE BUFFER WRITES
     input  logic                   i_csb_wr_valid,
     input  logic                   i_csb_wr_head,
@@ -444,6 +448,7 @@ module mfl_l1d_ctrl
   logic [ L1D_WAYS-1:0] c1_hit_ways;
   logic [WAY_IDX_W-1:0] c1_hit_way;
   logic [ L1D_WAYS-1:0] c1_open_ways;
+  logic [ L1D_WAYS-1:0] c1_keep_ways;
   logic                 window_yield;
 
   // The LR window gives up its way when it is the only one the oldest load's
@@ -451,8 +456,53 @@ module mfl_l1d_ctrl
   // oldest load's bound, and the eviction ends the window so the SC fails.
   assign window_yield = c1_valid_r && (c1_op_r == OP_MISS) && c1_oldest_r
       && ((i_mshr_lookup_reserved | window_ways) == '1);
-  assign o_lookup_reserved = i_mshr_lookup_reserved | (window_yield ? '0 : window_ways);
+  assign o_lookup_reserved = i_mshr_lookup_reserved | (window_yield ? '0 : window_ways)
+      | c1_keep_ways;
   assign c1_open_ways = ~o_lookup_reserved;
+
+  // OLDEST LOAD'S LINE KEPT FROM VICTIMS
+  // The line that the oldest load waits for is no victim until its next pass.
+  // The load queue names it from the cycle after the load became the oldest,
+  // or the answer reached its entry. A present answer to the oldest load is
+  // also kept here for the cycles until the load queue names its line.
+  localparam int PRESENT_KEEP_CYCLES = 4;
+  localparam int PRESENT_KEEP_W = $clog2(PRESENT_KEEP_CYCLES + 1);
+
+  logic [PRESENT_KEEP_W-1:0] present_keep_count_r;
+  logic [     SET_IDX_W-1:0] present_keep_set_r;
+  logic [     WAY_IDX_W-1:0] present_keep_way_r;
+  logic                      present_answer;
+
+  assign present_answer = c2_valid_r && c2_op_r == OP_MISS && c2_oldest_r && c2_hit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      present_keep_count_r <= '0;
+    end else if (present_answer) begin
+      present_keep_count_r <= PRESENT_KEEP_W'(PRESENT_KEEP_CYCLES);
+    end else if (present_keep_count_r != '0) begin
+      present_keep_count_r <= present_keep_count_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (present_answer) begin
+      present_keep_set_r <= c2_line_r[SET_IDX_W-1:0];
+      present_keep_way_r <= c2_hit_way_r;
+    end
+  end
+
+  always_comb begin
+    for (int way = 0; way < L1D_WAYS; way++) begin
+      c1_keep_ways[way] = i_keep_valid
+          && i_keep_line[SET_IDX_W-1:0] == c1_line_r[SET_IDX_W-1:0]
+          && i_lookup_state[way] != MESI_I
+          && i_tag_rd_tags[way] == i_keep_line[LINE_ADDR_W-1:SET_IDX_W];
+    end
+    if (present_keep_count_r != '0 && present_keep_set_r == c1_line_r[SET_IDX_W-1:0]) begin
+      c1_keep_ways[present_keep_way_r] = 1'b1;
+    end
+  end
 
   always_comb begin
     c1_hit_way = '0;

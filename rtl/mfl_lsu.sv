@@ -199,6 +199,10 @@ module mfl_lsu
   logic                                                              line_event_invalid;
   logic                                                              lq_oldest_valid;
   logic           [    LQ_PTR_W-1:0]                                 lq_oldest_ptr;
+  logic                                                              lq_oldest_wait_valid;
+  logic           [ LINE_ADDR_W-1:0]                                 lq_oldest_wait_line;
+  logic                                                              lq_oldest_wait_asleep;
+  logic           [  MSHR_IDX_W-1:0]                                 lq_oldest_wait_mshr;
 
   // LOAD QUEUE AND LOAD PIPES
   logic           [  LOAD_PIPES-1:0]                                 lq_issue_ready;
@@ -539,6 +543,10 @@ module mfl_lsu
       .i_line_event_invalid      (line_event_invalid),
       .o_oldest_valid            (lq_oldest_valid),
       .o_oldest_ptr              (lq_oldest_ptr),
+      .o_oldest_wait_valid       (lq_oldest_wait_valid),
+      .o_oldest_wait_line        (lq_oldest_wait_line),
+      .o_oldest_wait_asleep      (lq_oldest_wait_asleep),
+      .o_oldest_wait_mshr        (lq_oldest_wait_mshr),
       .i_sq_data_valid           (sq_data_valid),
       .i_sq_head_ptr             (sq_head_ptr),
       .i_tlb_refill              (i_tlb_refill),
@@ -909,6 +917,10 @@ module mfl_lsu
       .o_mshr_busy         (mshr_busy),
       .i_oldest_valid      (lq_oldest_valid),
       .i_oldest_lq_ptr     (lq_oldest_ptr),
+      .i_oldest_wait_valid (lq_oldest_wait_valid),
+      .i_oldest_wait_line  (lq_oldest_wait_line),
+      .i_oldest_wait_asleep(lq_oldest_wait_asleep),
+      .i_oldest_wait_mshr  (lq_oldest_wait_mshr),
       .o_line_event_valid  (line_event_valid),
       .o_line_event_line   (line_event_line),
       .o_line_event_invalid(line_event_invalid),

@@ -41,9 +41,11 @@ module mfl_mshr
     input logic                      i_alloc_victim_dirty,
     input logic    [LINE_ADDR_W-1:0] i_alloc_victim_line,
 
-    // OLDEST LOAD MERGE IN C2
+    // OLDEST LOAD MERGE IN C2, AND THE MSHR IT SLEEPS ON
     input logic                  i_promote_valid,
     input logic [MSHR_IDX_W-1:0] i_promote_mshr,
+    input logic                  i_sleep_valid,
+    input logic [MSHR_IDX_W-1:0] i_sleep_mshr,
 
     // WRITEBACK BUFFER ALLOCATION IN C2 AND DATA IN C4
     input logic                   i_wb_alloc_valid,
@@ -295,7 +297,15 @@ module mfl_mshr
 
   // SERVICE ORDER
   // Victim reads, requests and fill completions go in allocation order, except
-  // that an MSHR named by the oldest load's request moves to the front.
+  // that an MSHR named by the oldest load's request moves to the front. So
+  // does a busy MSHR that the oldest load sleeps on, in a cycle with no
+  // allocation or merge, because it may have been named before that load was
+  // the oldest.
+  logic sleep_promote;
+
+  assign sleep_promote = i_sleep_valid && busy_r[i_sleep_mshr] && !i_alloc_valid
+      && !i_promote_valid;
+
   function automatic logic [MSHRS-1:0] first_of(input logic [MSHRS-1:0] candidates,
                                                 input logic [MSHRS-1:0][MSHRS-1:0] ahead);
     logic [MSHRS-1:0] first;
@@ -334,6 +344,10 @@ module mfl_mshr
           if (i_promote_valid && i_promote_mshr == MSHR_IDX_W'(mshr)) begin
             ahead_nxt[mshr][other] = 1'b1;
           end else if (i_promote_valid && i_promote_mshr == MSHR_IDX_W'(other)) begin
+            ahead_nxt[mshr][other] = 1'b0;
+          end else if (sleep_promote && i_sleep_mshr == MSHR_IDX_W'(mshr)) begin
+            ahead_nxt[mshr][other] = 1'b1;
+          end else if (sleep_promote && i_sleep_mshr == MSHR_IDX_W'(other)) begin
             ahead_nxt[mshr][other] = 1'b0;
           end
         end else begin
@@ -424,7 +438,8 @@ module mfl_mshr
         wb_buffered_nxt[mshr]     = 1'b0;
         wbread_inflight_nxt[mshr] = 1'b0;
       end
-      if (i_promote_valid && i_promote_mshr == MSHR_IDX_W'(mshr)) begin
+      if ((i_promote_valid && i_promote_mshr == MSHR_IDX_W'(mshr))
+          || (sleep_promote && i_sleep_mshr == MSHR_IDX_W'(mshr))) begin
         prio_nxt[mshr] = 1'b1;
       end
       wait_nxt[mshr] = wait_nxt[mshr] & ~o_wb_sent;

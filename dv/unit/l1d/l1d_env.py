@@ -534,6 +534,7 @@ class L1dEnv:
         self.line_gone = {}  # line -> cycle of the event that made it Invalid
         self.event_log = []  # (cycle, line, invalid)
         self.oldest_ptr = None  # LQ pointer driven as the oldest unfinished load
+        self.oldest_wait = None  # (line, asleep, mshr) driven as the oldest load's wait
         self.b_wait = 0  # cycles the probe on B has waited for ready with C ready
         self.b_wait_max = 0
         self.atom_queue = []
@@ -588,6 +589,7 @@ class L1dEnv:
         self.busy = 0
         self.line_gone = {}
         self.oldest_ptr = None
+        self.oldest_wait = None
         for op in self.atom_queue + ([self.atom_current] if self.atom_current else []):
             op.status = "reset"
             op.done = True
@@ -813,6 +815,10 @@ class L1dEnv:
         dut.i_csb_wr_head.value = 0
         dut.i_oldest_valid.value = 0
         dut.i_oldest_lq_ptr.value = 0
+        dut.i_oldest_wait_valid.value = 0
+        dut.i_oldest_wait_line.value = 0
+        dut.i_oldest_wait_asleep.value = 0
+        dut.i_oldest_wait_mshr.value = 0
         dut.i_atom_req_valid.value = 0
         dut.i_atom_req_kind.value = UOP_LR
         dut.i_atom_req_dword.value = 0
@@ -1132,6 +1138,11 @@ class L1dEnv:
         dut.i_data_rd_lq_ptr.value = pack(rd_ptr, self.cfg["lq"].bit_length())
         dut.i_oldest_valid.value = int(self.oldest_ptr is not None)
         dut.i_oldest_lq_ptr.value = self.oldest_ptr or 0
+        wait_line, asleep, wait_mshr = self.oldest_wait or (0, False, 0)
+        dut.i_oldest_wait_valid.value = int(self.oldest_wait is not None)
+        dut.i_oldest_wait_line.value = wait_line
+        dut.i_oldest_wait_asleep.value = int(asleep)
+        dut.i_oldest_wait_mshr.value = wait_mshr
 
         # miss requests and store buffer writes
         self.driving_miss = self.miss_queue[0] if self.miss_queue else None

@@ -1579,6 +1579,116 @@ async def test_oldest_fill_way_kept_from_victims(dut):
     await finish(env)
 
 
+async def set_with_victim(env, set_index, base_tag, victim_index):
+    """Fill a set with clean lines and point its PLRU at one of them."""
+    ways = env.cfg["ways"]
+    lines = await fill_set(env, set_index, ways, base_tag)
+    by_way = await way_map(env, lines)
+    victim_way = sorted(by_way)[victim_index]
+    for way in plru_victim_touches(victim_way, ways):
+        if (await env.load(0, by_way[way], 0)).result != "hit":
+            raise TbError(f"{by_way[way]:#x} expected present")
+    return by_way, by_way[victim_way]
+
+
+def evictions(env, since):
+    return [entry[1] for entry in env.event_log if entry[0] >= since and entry[2]]
+
+
+@cocotb.test()
+async def test_oldest_present_line_kept(dut):
+    """A store buffer write right behind the oldest load's MISS_PRESENT answer
+    does not evict that line before the load replays, although the line is
+    the PLRU victim of its set."""
+    env = await setup(dut, seed=66, exclusive_p=1.0)
+    set_index = 58
+    _, kept = await set_with_victim(env, set_index, 0x3200, 1)
+    since = env.cycle
+    present = env.issue_miss(kept, oldest=True, idx=5)
+    write = env.issue_csb(make_line(0x3240, set_index), new_data(env), FULL_MASK)
+    await env.finish_request(present)
+    await env.finish_request(write)
+    if present.status != MISS_PRESENT or write.status != CSB_WR_MSHR:
+        raise TbError(f"answers {present.status} and {write.status}")
+    await env.tick(2)
+    evicted = evictions(env, since)
+    if kept in evicted:
+        raise TbError(f"the write evicted {kept:#x} right after it was answered present")
+    if len(evicted) != 1:
+        raise TbError(f"eviction events {evicted} for one write")
+    await env.wait_until(lambda: not env.mshr_busy(write.mshr), 200, "fill of the write")
+    await finish(env)
+
+
+async def crowd_set(env, set_index, tags, count):
+    """Misses of younger loads to new lines of one set, each waited for."""
+    for _ in range(count):
+        request = await env.miss(make_line(next(tags), set_index))
+        if request.status == MISS_MSHR:
+            mshr = request.mshr
+            await env.wait_until(lambda: not env.mshr_busy(mshr), 300, "MSHR clear")
+        else:
+            await env.tick(4)
+
+
+@cocotb.test()
+async def test_oldest_wait_line_kept(dut):
+    """The line that the load queue names for the oldest load is no victim of
+    younger misses or store buffer writes. Once it is no longer named, the
+    same traffic evicts it."""
+    env = await setup(dut, seed=67, exclusive_p=1.0)
+    ways = env.cfg["ways"]
+    set_index = 59
+    _, kept = await set_with_victim(env, set_index, 0x3300, 2)
+    tags = iter(range(0x3340, 0x3400))
+    env.oldest_wait = (kept, False, 0)
+    since = env.cycle
+    await crowd_set(env, set_index, tags, 2 * ways)
+    await env.store(make_line(next(tags), set_index), new_data(env), FULL_MASK)
+    if kept in evictions(env, since):
+        raise TbError(f"{kept:#x} evicted while named as the oldest load's line")
+    if len(evictions(env, since)) < ways:
+        raise TbError(f"{len(evictions(env, since))} evictions, the traffic is too light")
+    env.oldest_wait = None
+    since = env.cycle
+    await crowd_set(env, set_index, tags, 2 * ways)
+    if kept not in evictions(env, since):
+        raise TbError(f"{kept:#x} never evicted once no longer named")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_oldest_sleep_mshr_first(dut):
+    """A store buffer write's MSHR that the oldest load sleeps on sends its
+    ReadUnique ahead of a younger load's MSHR allocated before it, as if the
+    oldest load had joined it as the oldest."""
+    env = await setup(dut, seed=68)
+    env.l2.a_ready_p = 0.0
+    lines = [make_line(0xE40 + n, 60 + n) for n in range(3)]
+    requests = []
+    for n, line in enumerate(lines[:2]):
+        requests.append(await env.finish_request(env.issue_miss(line, idx=20 + n)))
+    data = new_data(env)
+    requests.append(await env.csb(lines[2], data, FULL_MASK))
+    if [request.status for request in requests] != [MISS_MSHR, MISS_MSHR, CSB_WR_MSHR]:
+        raise TbError(f"answers {[request.status for request in requests]}")
+    env.oldest_ptr = 22
+    env.oldest_wait = (lines[2], True, requests[2].mshr)
+    await env.tick(4)
+    env.l2.a_ready_p = 1.0
+    await wait_for_a(env, lines[1])
+    await wait_for_a(env, lines[2])
+    order = [a_requests(env, line)[0][0] for line in lines]
+    if not order[0] < order[2] < order[1]:
+        raise TbError(f"A requests taken at {order}, the slept-on ReadUnique not ahead of the "
+                      "younger load's read")
+    await env.wait_until(lambda: not env.mshr_busy(requests[2].mshr), 200, "fill of the write")
+    env.oldest_wait = None
+    env.oldest_ptr = None
+    await env.store(lines[2], data, FULL_MASK)
+    await finish(env)
+
+
 # ATOMICS
 
 
