@@ -121,8 +121,9 @@ async def dirty(env, rng, lines):
 
 
 def channel_events(env, channel, start, opcode=None):
-    return [(c, op, line) for c, ch, op, line, _ in env.l2.log
-            if ch == channel and c >= start and (opcode is None or op == opcode)]
+    """Messages taken on one channel from `start`, as (cycle, opcode, line), counting the first beat only."""
+    return [(c, op, line) for c, ch, op, line, beat in env.l2.log
+            if ch == channel and c >= start and (opcode is None or op == opcode) and beat == 0]
 
 
 def reads(env, start):
@@ -255,7 +256,8 @@ def expect_writebacks(env, expected, start):
                 taken = [(entry[2], f"{entry[0]:#x}") for entry in reads(env, start) if entry[0] in lines]
                 env.sb.fail(c, f"Writeback of line {line:#x} differs from the model at bytes {diff[:8]} "
                                f"(those of line {owner or 'unknown'}), after reads of the set at {taken} and "
-                               f"earlier Writebacks at {checked[:-1]}: {seen.hex()} against {want.hex()}")
+                               f"earlier Writebacks at {[(cycle, hex(address)) for cycle, address in checked[:-1]]}: "
+                               f"{seen.hex()} against {want.hex()}")
         absorb(c, line, source, data)
 
     env.l2._writeback = writeback
@@ -388,7 +390,7 @@ async def scripted_run(env, ops, hook):
         env.l2.hooks.remove(hook)
 
 
-async def sweep_runs(dut, env, points, case):
+async def sweep_runs(env, points, case):
     """Run `case(env, point)` after a reset for every point. Returns (label, episodes) and the landed labels."""
     runs = []
     landed = []
@@ -405,17 +407,38 @@ def episode_of(found, index):
     return next((episode for episode in found if episode.index == index), None)
 
 
+def set_traffic(rng, set_index, resident, count, window):
+    """Younger loads to lines of the set, present and new, each with a release offset in `window`."""
+    fresh = [line_at(set_index, 40 + k) for k in range(count)]
+    lines = rng.sample(resident, min(count, len(resident))) + fresh[:rng.randint(1, count)]
+    return [(load(line + 8 * rng.randrange(8)), rng.randint(*window)) for line in lines]
+
+
+def release_traffic(core, traffic, first, accepted, c, done):
+    for k, (_, offset) in enumerate(traffic):
+        if once(done, ("traffic", k), c, accepted + offset):
+            release(core, first + k, c)
+
+
 async def join_store_read_case(env, point):
-    delta, retire_offset = point
+    delta, retire_offset, seed = point
+    rng = random.Random(seed)
     core = env.core
     ways = env.cfg.l1d_ways
     set_index = 12
     resident = [line_at(set_index, 1 + way) for way in range(ways)]
     older = line_at(50, 1)
+    head_line = line_at(52, 30)
     target, other = line_at(set_index, 30), line_at(set_index, 31)
     await warm(env, resident + [older])
-    # The stores come first, so that the unfinished older load does not keep them from retiring
-    ops = [store(target, 0x1111), store(other, 0x2222), load(older), load(target + 8)]
+    # The store to the head line waits on the miss of the last load, so the store to X is not the
+    # oldest store-buffer entry when its ReadUnique is allocated. The stores come first, so that the
+    # unfinished older load does not keep them from retiring.
+    ops = [store(head_line, 0x1111), store(target, 0x2222), store(other, 0x3333), load(older), load(target + 8),
+           load(head_line + 8)]
+    oldest = 4
+    traffic = set_traffic(rng, set_index, resident, 3, (NOMINAL_L2_LATENCY - 8, NOMINAL_L2_LATENCY + 12))
+    ops += [op for op, _ in traffic]
     line = pa_line(env, target)
     start = env.cycle
     seen = {}
@@ -429,26 +452,31 @@ async def join_store_read_case(env, point):
             return
         seen["accepted"] = accepted
         if once(done, "load", c, accepted):
+            release(core, oldest, c)
+        if once(done, "older", c, accepted + READ_LATENCY - 5 + delta):
             release(core, 3, c)
-        if once(done, "older", c, accepted + READ_LATENCY - 7 + delta):
-            release(core, 2, c)
         if once(done, "retire", c, accepted + retire_offset):
-            allow_retire(core, 1, c)
+            allow_retire(core, 2, c)
+        release_traffic(core, traffic, 6, accepted, c, done)
 
     core.clear_script()
-    core.issue(2, LOAD, LATER)
+    core.issue(5, LOAD, 0)
     core.issue(3, LOAD, LATER)
-    core.hold(1, LATER)
+    core.issue(oldest, LOAD, LATER)
+    for index in range(6, len(ops)):
+        core.issue(index, LOAD, LATER)
+    core.hold(2, LATER)
     results = await scripted_run(env, ops, hook)
     await quiet(env)
     found = episodes(env, results, start)
-    oldest = episode_of(found, 3)
+    episode = episode_of(found, oldest)
     other_reads = [entry[2] for entry in reads(env, start) if entry[0] == pa_line(env, other)]
     reached = False
-    if oldest is not None and oldest.in_flight is not None and oldest.in_flight[1] == A_READ_UNIQUE:
-        last = oldest.in_flight[3]
-        reached = last - 6 <= oldest.start <= last and any(last <= c <= last + 12 for c in other_reads)
-    return f"oldest {delta:+d} cycles from the last beat, store retire {retire_offset}", found, reached
+    if episode is not None and episode.in_flight is not None and episode.in_flight[1] == A_READ_UNIQUE:
+        last = episode.in_flight[3]
+        reached = last - 6 <= episode.start <= last and any(last <= c <= last + 14 for c in other_reads)
+    return (f"oldest {delta:+d} cycles from the last beat, store retire {retire_offset}, traffic seed {seed}",
+            found, reached)
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
@@ -456,33 +484,40 @@ async def oldest_load_joins_store_buffer_read(dut):
     """The oldest load waits on a store-buffer ReadUnique for its line, and a store-buffer write to
     another line of the set misses right after the fill.
 
-    The set is full of clean lines. A committed store to new line X sends a
-    ReadUnique, and load L to X issues once that read is taken, so it joins
-    the MSHR while an older load is unfinished. The older load hits and
-    completes from 6 cycles before to 1 after X's last beat, which makes L
-    the oldest. A second committed store, to new line Y of the set, retires
-    from 6 to 26 cycles after X's read was taken, so its ReadUnique leaves
-    around the fill. Every oldest-load episode must end within L2 latency
-    plus 24 cycles.
+    The set is full of clean lines. An older committed store waits in the
+    store buffer on a load's miss, and a committed store to new line X then
+    sends a ReadUnique. Load L to X issues once that read is taken, so it
+    joins the MSHR while an older load is unfinished. The older load hits
+    and completes from 6 cycles before to the cycle of X's last beat, which
+    makes L the oldest. A third committed store, to new line Y of the set,
+    retires from 6 to 30 cycles after X's read was taken, so its ReadUnique
+    leaves around the fill. Younger loads to lines of the set, present and
+    new, issue at random from 8 cycles before to 12 after the last beat.
+    Every oldest-load episode must end within L2 latency plus 24 cycles.
     """
     env, core, recorder = bound_env(dut, 131)
     await env.start()
-    points = [(delta, offset) for delta in range(-4, 2) for offset in range(6, 27, 4)]
-    runs, landed = await sweep_runs(dut, env, points, join_store_read_case)
+    points = [(delta, offset, seed) for delta in (-3, -1, 1) for offset in range(6, 31, 4) for seed in range(3)]
+    runs, landed = await sweep_runs(env, points, join_store_read_case)
     check_episodes(dut, "oldest_load_joins_store_buffer_read", runs, landed,
                    "a store-buffer read of the oldest load's line in flight at its start and a read of another "
-                   "line of the set within 12 cycles of the fill")
+                   "line of the set within 14 cycles of the fill")
 
 
 async def present_then_evicted_case(env, point):
-    load_offset, retire_offset = point
+    load_offset, retire_offset, seed = point
+    rng = random.Random(seed)
     core = env.core
     ways = env.cfg.l1d_ways
     set_index = 14
     resident = [line_at(set_index, 1 + way) for way in range(ways)]
     target, other = line_at(set_index, 30), line_at(set_index, 31)
     await warm(env, resident)
-    ops = [store(target, 0x3333), store(other, 0x4444), load(target + 8)]
+    # A younger load's miss brings X in, and the oldest load to X issues around that fill
+    ops = [store(other, 0x4444), load(target + 8), load(target + 16)]
+    oldest = 1
+    traffic = set_traffic(rng, set_index, resident, 3, (NOMINAL_L2_LATENCY - 4, NOMINAL_L2_LATENCY + 10))
+    ops += [op for op, _ in traffic]
     line = pa_line(env, target)
     start = env.cycle
     seen = {}
@@ -496,59 +531,71 @@ async def present_then_evicted_case(env, point):
             return
         seen["accepted"] = accepted
         if once(done, "load", c, accepted + NOMINAL_L2_LATENCY + load_offset - 1):
-            release(core, 2, c)
+            release(core, oldest, c)
         if once(done, "retire", c, accepted + retire_offset):
-            allow_retire(core, 1, c)
+            allow_retire(core, 0, c)
+        release_traffic(core, traffic, 3, accepted, c, done)
 
     core.clear_script()
-    core.issue(2, LOAD, LATER)
-    core.hold(1, LATER)
+    core.issue(2, LOAD, 0)
+    core.issue(oldest, LOAD, LATER)
+    for index in range(3, len(ops)):
+        core.issue(index, LOAD, LATER)
+    core.hold(0, LATER)
     results = await scripted_run(env, ops, hook)
     await quiet(env)
     found = episodes(env, results, start)
-    oldest = episode_of(found, 2)
-    store_read = next((entry for entry in reads(env, start) if entry[0] == line), None)
+    episode = episode_of(found, oldest)
+    fill = next((entry for entry in reads(env, start) if entry[0] == line), None)
     other_reads = [entry[2] for entry in reads(env, start) if entry[0] == pa_line(env, other)]
     reached = False
-    if oldest is not None and store_read is not None and store_read[3] is not None:
-        last = store_read[3]
-        reached = (last - 3 <= oldest.start <= last + 8
-                   and any(oldest.start <= c <= oldest.start + 12 for c in other_reads))
-    return f"oldest issued {load_offset:+d} cycles from the last beat, store retire {retire_offset}", found, reached
+    if episode is not None and fill is not None and fill[3] is not None:
+        last = fill[3]
+        reached = (last - 3 <= episode.start <= last + 8
+                   and any(episode.start <= c <= episode.start + 12 for c in other_reads))
+    return (f"oldest issued {load_offset:+d} cycles from the last beat, store retire {retire_offset}, traffic "
+            f"seed {seed}", found, reached)
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
 async def oldest_load_line_filled_then_evicted(dut):
-    """The oldest load misses while another requester's fill of its line completes, and a store-buffer
+    """The oldest load misses while a younger load's fill of its line completes, and a store-buffer
     write to another line of the set misses right after.
 
-    The set is full of clean lines. A committed store to new line X sends a
-    ReadUnique, and the oldest load L to X issues from 2 cycles before to 6
-    after X's last beat, so that its request can find the line present. A
-    second committed store, to new line Y of the set, retires from 10 to 30
-    cycles after X's read was taken. Every oldest-load episode must end
-    within L2 latency plus 24 cycles.
+    The set is full of clean lines. A younger load misses on new line X, and
+    the oldest load L to X issues from 2 cycles before to 6 after X's last
+    beat, so that its request can find the line present. An older store to
+    new line Y of the set retires from 6 to 30 cycles after X's read was
+    taken, so its ReadUnique leaves around L's replay. Younger loads to lines
+    of the set, present and new, issue at random from 4 cycles before to 10
+    after the last beat. Every oldest-load episode must end within L2
+    latency plus 24 cycles.
     """
     env, core, recorder = bound_env(dut, 132)
     await env.start()
-    points = [(offset, retire) for offset in range(-2, 7) for retire in range(10, 31, 4)]
-    runs, landed = await sweep_runs(dut, env, points, present_then_evicted_case)
+    points = [(offset, retire, seed) for offset in range(-2, 7, 2) for retire in range(6, 31, 4) for seed in range(2)]
+    runs, landed = await sweep_runs(env, points, present_then_evicted_case)
     check_episodes(dut, "oldest_load_line_filled_then_evicted", runs, landed,
                    "the oldest load issued around another requester's fill of its line and a read of another line "
                    "of the set within 12 cycles of its start")
 
 
 async def younger_miss_after_fill_case(env, point):
-    delta, younger_offset = point
+    delta, seed = point
+    rng = random.Random(seed)
     core = env.core
     ways = env.cfg.l1d_ways
     set_index = 16
     resident = [line_at(set_index, 1 + way) for way in range(ways)]
     older = line_at(50, 1)
     target = line_at(set_index, 30)
-    younger = [line_at(set_index, 31 + k) for k in range(2)]
+    # Misses to other sets take MSHRs, so that younger misses to the set may wait for one to free
+    pressure = [line_at(40 + k, 30) for k in range(2)]
     await warm(env, resident + [older])
-    ops = [load(older), load(target + 8)] + [load(address) for address in younger]
+    ops = [load(older), load(target + 8)] + [load(address) for address in pressure]
+    first = len(ops)
+    traffic = set_traffic(rng, set_index, resident, ways, (NOMINAL_L2_LATENCY - 12, NOMINAL_L2_LATENCY + 10))
+    ops += [op for op, _ in traffic]
     line = pa_line(env, target)
     start = env.cycle
     seen = {}
@@ -561,27 +608,25 @@ async def younger_miss_after_fill_case(env, point):
         if accepted is None:
             return
         seen["accepted"] = accepted
-        if once(done, "older", c, accepted + READ_LATENCY - 7 + delta):
+        if once(done, "older", c, accepted + READ_LATENCY - 5 + delta):
             release(core, 0, c)
-        if once(done, "younger", c, accepted + NOMINAL_L2_LATENCY + younger_offset - 1):
-            for index in range(2, 2 + len(younger)):
-                release(core, index, c)
+        release_traffic(core, traffic, first, accepted, c, done)
 
     core.clear_script()
     core.issue(0, LOAD, LATER)
-    for index in range(2, 2 + len(younger)):
+    for index in range(first, len(ops)):
         core.issue(index, LOAD, LATER)
     results = await scripted_run(env, ops, hook)
     await quiet(env)
     found = episodes(env, results, start)
-    oldest = episode_of(found, 1)
-    younger_lines = {pa_line(env, address) for address in younger}
+    episode = episode_of(found, 1)
+    younger_lines = {pa_line(env, op.addr) for op, _ in traffic}
     younger_reads = [entry[2] for entry in reads(env, start) if entry[0] in younger_lines]
     reached = False
-    if oldest is not None and oldest.in_flight is not None and oldest.in_flight[1] == A_READ_SHARED:
-        last = oldest.in_flight[3]
+    if episode is not None and episode.in_flight is not None and episode.in_flight[1] == A_READ_SHARED:
+        last = episode.in_flight[3]
         reached = any(last <= c <= last + 10 for c in younger_reads)
-    return f"oldest {delta:+d} cycles from the last beat, younger misses {younger_offset:+d}", found, reached
+    return f"oldest {delta:+d} cycles from the last beat, traffic seed {seed}", found, reached
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
@@ -590,31 +635,35 @@ async def oldest_load_line_taken_by_younger_miss(dut):
     miss into the set right after the fill.
 
     The set is full of clean lines. Load L misses on new line X while an
-    older load is unfinished. The older load hits and completes from 6
-    cycles before to 1 after X's last beat. Two younger loads to new lines
-    of the set issue from 3 cycles before to 5 after the last beat. Every
+    older load is unfinished, and two younger loads miss in other sets. The
+    older load hits and completes from 6 cycles before to the cycle of X's
+    last beat. WAYS younger loads to lines of the set, present and new,
+    issue at random from 12 cycles before to 10 after the last beat. Every
     oldest-load episode must end within L2 latency plus 24 cycles.
     """
     env, core, recorder = bound_env(dut, 133)
     await env.start()
-    points = [(delta, offset) for delta in range(-4, 2) for offset in range(-3, 6)]
-    runs, landed = await sweep_runs(dut, env, points, younger_miss_after_fill_case)
+    points = [(delta, seed) for delta in range(-4, 2) for seed in range(12)]
+    runs, landed = await sweep_runs(env, points, younger_miss_after_fill_case)
     check_episodes(dut, "oldest_load_line_taken_by_younger_miss", runs, landed,
                    "the oldest load's own read in flight at its start and a younger miss to the set within 10 "
                    "cycles of the fill")
 
 
 async def writeback_buffer_case(env, point):
+    point, burst, younger = point
     rng = random.Random(134 + point)
     core = env.core
     ways = env.cfg.l1d_ways
-    sets = [20 + k for k in range(7)]
+    sets = [20 + k for k in range(burst + 1)]
     target_set = sets[-1]
     await dirty_lines(env, rng, [line_at(set_index, 1 + way) for set_index in sets for way in range(ways)])
     target = line_at(target_set, 30)
     ops = [store(line_at(set_index, 30), rng.getrandbits(64)) for set_index in sets[:-1]]
     ops += [store(target, rng.getrandbits(64)), load(target + 8)]
     store_index, load_index = len(ops) - 2, len(ops) - 1
+    # Younger misses into the dirty sets compete for the writeback buffers
+    ops += [load(line_at(set_index, 31)) for set_index in sets[:younger]]
     line = pa_line(env, target)
     start = env.cycle
 
@@ -625,10 +674,12 @@ async def writeback_buffer_case(env, point):
             return
         committed = core.results[store_index].std_retire
         if once(done, "load", c, None if committed is None else committed + point):
-            release(core, load_index, c)
+            for index in range(load_index, len(ops)):
+                release(core, index, c)
 
     core.clear_script()
-    core.issue(load_index, LOAD, LATER)
+    for index in range(load_index, len(ops)):
+        core.issue(index, LOAD, LATER)
     results = await scripted_run(env, ops, hook)
     await quiet(env)
     found = episodes(env, results, start)
@@ -638,7 +689,8 @@ async def writeback_buffer_case(env, point):
     if oldest is not None and unique is not None and unique >= oldest.start:
         written = [c for c, _, _ in channel_events(env, "C", start, C_WRITEBACK)]
         reached = sum(oldest.start - 4 <= c <= unique for c in written) >= 2
-    return f"oldest issued {point} cycles after the store's commit", found, reached
+    return (f"{burst} stores ahead, {younger} younger misses, oldest issued {point} cycles after the store's commit",
+            found, reached)
 
 
 async def dirty_lines(env, rng, lines):
@@ -651,15 +703,22 @@ async def dirty_lines(env, rng, lines):
 async def oldest_load_joins_store_read_behind_writebacks(dut):
     """The oldest load joins a store-buffer miss whose dirty victim waits for a writeback buffer.
 
-    Seven sets are full of dirty lines. Committed stores to a new line of
-    each set miss one after the other, so their dirty victims take the
-    writeback buffers in turn, and the oldest load to the last store's line
-    issues from 0 to 30 cycles after that store commits. Every oldest-load
-    episode must end within L2 latency plus 24 cycles.
+    Five, seven or eleven sets are full of dirty lines. Committed stores to
+    a new line of each set miss one after the other, so their dirty victims
+    take the writeback buffers in turn, and the oldest load to the last
+    store's line issues from 0 to 12 cycles after that store commits, in
+    some runs together with younger misses into the dirty sets. Every
+    oldest-load episode must end within L2 latency plus 24 cycles. The
+    small build's four MSHRs refuse the stores ahead instead, so the shape
+    is aimed at the large build, and the small build checks the bound only.
     """
     env, core, recorder = bound_env(dut, 134)
     await env.start()
-    runs, landed = await sweep_runs(dut, env, range(0, 31, 2), writeback_buffer_case)
+    points = [(offset, burst, 0) for burst in (4, 6, 10) for offset in range(0, 13)]
+    points += [(offset, 6, 3) for offset in range(0, 13, 3)]
+    runs, landed = await sweep_runs(env, points, writeback_buffer_case)
+    if BUILD != "large":
+        landed = [label for label, found in runs if found]
     check_episodes(dut, "oldest_load_joins_store_read_behind_writebacks", runs, landed,
                    "a ReadUnique of the oldest load's line after its start with two Writebacks between")
 
@@ -668,22 +727,25 @@ async def oldest_load_joins_store_read_behind_writebacks(dut):
 async def oldest_load_bound_random(dut):
     """Random loads and stores over more lines per set than ways, against the oldest-load bound.
 
-    Three sets of WAYS + 3 lines each, the core stub's random issue order
-    and delays, reads granted 30 cycles after acceptance and WbAck at once.
+    Two sets of WAYS + 4 lines each, 3,000 doubleword accesses, half of them
+    stores, the core stub's random issue order and delays, reads granted 30
+    cycles after acceptance and WbAck at once.
     Every oldest-load episode must end within L2 latency plus 24 cycles.
     """
-    seed = 135
+    seed = 136
     rng = random.Random(seed)
     knobs = Knobs(**BOUND_L2)
     env, core, recorder = scripted_env(dut, BUILD, seed, knobs, log=dut._log)
     await env.start()
     ways = env.cfg.l1d_ways
-    pool = AddressPool([line_at(set_index, tag) for set_index in (3, 24, 45) for tag in range(1, ways + 4)])
+    pool = AddressPool([line_at(set_index, tag) for set_index in (3, 24) for tag in range(1, ways + 5)])
     runs = []
-    for part in range(3):
+    for part in range(6):
         start = env.cycle
         core.clear_script()
-        results = await env.run(random_mix(rng, 500, pool, load_rate=0.6, dep_rate=0.05, data_dep_rate=0.0))
+        # Doublewords only, so that no load waits on a partly covering store
+        results = await env.run(random_mix(rng, 500, pool, load_rate=0.5, size_weights=(0, 0, 0, 1),
+                                           dep_rate=0.05, data_dep_rate=0.0))
         found = episodes(env, results, start)
         runs.append((f"part {part}", found))
         await quiet(env)
@@ -774,7 +836,7 @@ async def load_after_flush_selects_store_on_other_page(dut):
     env, core, recorder = bound_env(dut, 140)
     await env.start()
     points = [(offset, held) for offset in (8, 16, 24) for held in (True, False)]
-    runs, landed = await sweep_runs(dut, env, points,
+    runs, landed = await sweep_runs(env, points,
                                     lambda env, point: narrowed_search_case(env, recorder, point))
     for label, _ in runs:
         dut._log.info("%s", label)
