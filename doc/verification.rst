@@ -437,6 +437,55 @@ with ``MissingPorts`` on a block without the guest-page fault ports:
        page of any kind, with misaligned accesses, DTLB misses, flushes,
        interrupts, mispredicted paths, the agent and a reset.
 
+Repair tests (``dv/top/test_top_repairs.py``) check atomic victim data, the
+oldest-load bound where a load's line can leave the L1 before its replay, and
+the narrowed search after an ordering flush. The bound tests grant reads 30
+cycles after acceptance with back-to-back beats, send WbAck at once, keep A
+and C ready and send no probe. An oldest-load episode starts at the later of
+the load's issue and the completion of the last older load of its program
+and ends with its data. Its L2 latency runs from the acceptance of a read of
+its line to the last beat of that grant, at least 31 cycles, and every
+episode of every run must end within that latency plus 24 cycles. The log
+lists each episode over its bound with the reads of its line and set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and pass criterion
+   * - ``amo_miss_writes_back_own_victim``, ``lr_miss_writes_back_own_victim``
+     - Every way of a set dirty, a FENCE, a store miss to a new line of the
+       set, then an AMO or LR miss to another, in three sets. Each Writeback
+       carries the model's bytes of its own line, and two dirty lines leave.
+   * - ``random_atomics_in_full_sets``
+     - 700 loads and stores with atomics at 8% on two sets of WAYS + 3
+       lines. Values, Writeback bytes and final memory.
+   * - ``oldest_load_joins_store_buffer_read``
+     - The oldest load joins a store-buffer ReadUnique that is not held for
+       it, and a store-buffer write to another line of the set misses around
+       the fill, with younger loads to the set.
+   * - ``oldest_load_line_filled_then_evicted``
+     - The oldest load issues around a younger load's fill of its line, with
+       a store-buffer write and younger loads to the set.
+   * - ``oldest_load_line_taken_by_younger_miss``
+     - The oldest load sleeps on its own miss, allocated before it was the
+       oldest, and younger loads miss into the set around the fill.
+   * - ``oldest_load_joins_store_read_behind_writebacks``
+     - Store-buffer misses into dirty sets, the oldest load joins the last
+       one. The shape is aimed at the large build.
+   * - ``oldest_load_bound_random``
+     - 3,000 doubleword loads and stores on two sets of WAYS + 4 lines, in
+       random issue order.
+   * - ``load_after_flush_selects_store_on_other_page``
+     - After an ordering flush the oldest load selects a 1-byte store at its
+       page offset on another physical page, 21 (large) or 7 (small) entries
+       behind the SQ head, with three resolved stores between them. The load
+       returns memory within the bound.
+
+Each directed bound test also fails when no run of its sweep reached the
+shape it aims at, as seen at the ports.
+
 Unit testbenches
 ----------------
 

@@ -13,7 +13,7 @@ import cocotb  # noqa: E402
 
 from env import AddressPool, Knobs, MemOp, random_mix  # noqa: E402
 from env.config import (  # noqa: E402
-    A_READ_SHARED, A_READ_UNIQUE, AMO_ADD, AMO_XOR, C_WRITEBACK, D_GRANT, D_GRANT_DATA, EXT_SIGN,
+    A_READ_SHARED, A_READ_UNIQUE, AMO_ADD, C_WRITEBACK, D_GRANT, D_GRANT_DATA, EXT_SIGN,
     EXT_ZERO, LINE_BYTES, LOAD, PAGE_BYTES, STA,
 )
 from env.streams import with_atomics  # noqa: E402
@@ -90,9 +90,9 @@ def set_of(line):
     return line % 64
 
 
-def release(core, index, c, kind=LOAD):
-    """Issue the micro-op of op `index` from the cycle after `c`."""
-    core.issue_at[(index, kind)] = (c + 1 - core.t0, 0)
+def release(core, index, c):
+    """Issue the load of op `index` from the cycle after `c`."""
+    core.issue_at[(index, LOAD)] = (c + 1 - core.t0, 0)
 
 
 def allow_retire(core, index, c):
@@ -111,13 +111,6 @@ async def warm(env, addresses):
     env.core.clear_script()
     await env.run([load(address) for address in addresses])
     await env.idle(8)
-
-
-async def dirty(env, rng, lines):
-    """Make every line of `lines` dirty in the L1, with a store to each of its doublewords."""
-    env.core.clear_script()
-    await env.run([store(line + 8 * k, rng.getrandbits(64)) for line in lines for k in range(8)] + [fence()])
-    await env.idle(16)
 
 
 def channel_events(env, channel, start, opcode=None):
@@ -650,6 +643,13 @@ async def oldest_load_line_taken_by_younger_miss(dut):
                    "cycles of the fill")
 
 
+async def dirty_lines(env, rng, lines):
+    """Make every line of `lines` dirty in the L1 with one doubleword store, then drain."""
+    env.core.clear_script()
+    await env.run([store(line + 8 * rng.randrange(8), rng.getrandbits(64)) for line in lines] + [fence()])
+    await quiet(env)
+
+
 async def writeback_buffer_case(env, point):
     point, burst, younger = point
     rng = random.Random(134 + point)
@@ -691,12 +691,6 @@ async def writeback_buffer_case(env, point):
         reached = sum(oldest.start - 4 <= c <= unique for c in written) >= 2
     return (f"{burst} stores ahead, {younger} younger misses, oldest issued {point} cycles after the store's commit",
             found, reached)
-
-
-async def dirty_lines(env, rng, lines):
-    env.core.clear_script()
-    await env.run([store(line + 8 * rng.randrange(8), rng.getrandbits(64)) for line in lines] + [fence()])
-    await quiet(env)
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
@@ -788,11 +782,11 @@ async def narrowed_search_case(env, recorder, point):
     selected = len(ops) - 1
     ops += [store(address, rng.getrandbits(64)) for address in between]
     ops += [load(violated), load(load_page + 0x024, 2, EXT_SIGN)]
-    victim, oldest = len(ops) - 2, len(ops) - 1
+    flushed, oldest = len(ops) - 2, len(ops) - 1
     start = env.cycle
 
     core.clear_script()
-    core.issue(victim, LOAD, 0)
+    core.issue(flushed, LOAD, 0)
     core.issue(late, STA, sta_offset)
     if hold_survivor:
         core.hold(survivor, sta_offset + 12)
@@ -810,7 +804,7 @@ async def narrowed_search_case(env, recorder, point):
         distance = cfg.sq_entries - recorder.obs[flush].sq_free - 1 - len(between)
         resolved = all(results[k].complete is not None and results[k].complete < flush
                        for k in [selected] + list(range(selected + 1, selected + 1 + len(between))))
-        reached = (resolved and results[victim].attempts >= 2 and results[oldest].attempts >= 2
+        reached = (resolved and results[flushed].attempts >= 2 and results[oldest].attempts >= 2
                    and distance >= (15 if cfg.name == "large" else 4))
     result = results[oldest]
     assert result.value == result.expect.value, f"{label}: the load returned {result.value:#x}"
