@@ -424,12 +424,19 @@ async def join_store_read_case(env, point):
     head_line = line_at(52, 30)
     target, other = line_at(set_index, 30), line_at(set_index, 31)
     await warm(env, resident + [older])
-    # The store to the head line waits on the miss of the last load, so the store to X is not the
-    # oldest store-buffer entry when its ReadUnique is allocated. The stores come first, so that the
-    # unfinished older load does not keep them from retiring.
-    ops = [store(head_line, 0x1111), store(target, 0x2222), store(other, 0x3333), load(older), load(target + 8),
-           load(head_line + 8)]
-    oldest = 4
+    # The store to the head line waits on the miss of a younger load, so the store to X is not the
+    # oldest store-buffer entry when its ReadUnique is allocated. Stores to lines of the set retire
+    # together around the fill, the present ones moving the replacement order and the new one (Y)
+    # choosing a victim. The stores come first, so that the unfinished older load does not keep
+    # them from retiring.
+    written = rng.sample(resident, rng.randint(0, ways)) + [other]
+    ops = [store(head_line, 0x1111), store(target, 0x2222)]
+    held = len(ops)
+    ops += [store(address + 8 * rng.randrange(8), rng.getrandbits(64)) for address in written]
+    older_index = len(ops)
+    oldest = older_index + 1
+    ops += [load(older), load(target + 8), load(head_line + 8)]
+    first = len(ops)
     traffic = set_traffic(rng, set_index, resident, 3, (NOMINAL_L2_LATENCY - 8, NOMINAL_L2_LATENCY + 12))
     ops += [op for op, _ in traffic]
     line = pa_line(env, target)
@@ -447,29 +454,30 @@ async def join_store_read_case(env, point):
         if once(done, "load", c, accepted):
             release(core, oldest, c)
         if once(done, "older", c, accepted + READ_LATENCY - 5 + delta):
-            release(core, 3, c)
+            release(core, older_index, c)
         if once(done, "retire", c, accepted + retire_offset):
-            allow_retire(core, 2, c)
-        release_traffic(core, traffic, 6, accepted, c, done)
+            allow_retire(core, held, c)
+        release_traffic(core, traffic, first, accepted, c, done)
 
     core.clear_script()
-    core.issue(5, LOAD, 0)
-    core.issue(3, LOAD, LATER)
+    core.issue(oldest + 1, LOAD, 0)
+    core.issue(older_index, LOAD, LATER)
     core.issue(oldest, LOAD, LATER)
-    for index in range(6, len(ops)):
+    for index in range(first, len(ops)):
         core.issue(index, LOAD, LATER)
-    core.hold(2, LATER)
+    core.hold(held, LATER)
     results = await scripted_run(env, ops, hook)
     await quiet(env)
     found = episodes(env, results, start)
     episode = episode_of(found, oldest)
-    other_reads = [entry[2] for entry in reads(env, start) if entry[0] == pa_line(env, other)]
+    set_lines = {pa_line(env, address) for address in resident + [other]}
+    set_reads = [entry[2] for entry in reads(env, start) if entry[0] in set_lines]
     reached = False
     if episode is not None and episode.in_flight is not None and episode.in_flight[1] == A_READ_UNIQUE:
         last = episode.in_flight[3]
-        reached = last - 6 <= episode.start <= last and any(last <= c <= last + 14 for c in other_reads)
-    return (f"oldest {delta:+d} cycles from the last beat, store retire {retire_offset}, traffic seed {seed}",
-            found, reached)
+        reached = last - 6 <= episode.start <= last and any(last <= c <= last + 14 for c in set_reads)
+    return (f"oldest {delta:+d} cycles from the last beat, {len(written)} stores to the set retiring "
+            f"{retire_offset} cycles after X's read, traffic seed {seed}", found, reached)
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
@@ -482,10 +490,11 @@ async def oldest_load_joins_store_buffer_read(dut):
     sends a ReadUnique. Load L to X issues once that read is taken, so it
     joins the MSHR while an older load is unfinished. The older load hits
     and completes from 6 cycles before to the cycle of X's last beat, which
-    makes L the oldest. A third committed store, to new line Y of the set,
-    retires from 6 to 30 cycles after X's read was taken, so its ReadUnique
-    leaves around the fill. Younger loads to lines of the set, present and
-    new, issue at random from 8 cycles before to 12 after the last beat.
+    makes L the oldest. Stores to new line Y of the set and to some of its
+    present lines retire from 6 to 30 cycles after X's read was taken, so
+    that Y's ReadUnique leaves around the fill. Younger loads to lines of
+    the set, present and new, issue at random from 8 cycles before to 12
+    after the last beat.
     Every oldest-load episode must end within L2 latency plus 24 cycles.
     """
     env, core, recorder = bound_env(dut, 131)
