@@ -475,8 +475,9 @@ lists each episode over its bound with the reads of its line and set.
      - Store-buffer misses into dirty sets, the oldest load joins the last
        one. The shape is aimed at the large build.
    * - ``oldest_load_bound_random``
-     - 3,000 doubleword loads and stores on two sets of WAYS + 4 lines, in
-       random issue order.
+     - 3,000 word loads and stores on two sets of WAYS + 4 lines, in random
+       issue order. Each page uses a word offset of its own, so no load
+       meets a store at its page offset on another page.
    * - ``load_after_flush_selects_store_on_other_page``
      - After an ordering flush the oldest load selects a 1-byte store at its
        page offset on another physical page, 21 (large) or 7 (small) entries

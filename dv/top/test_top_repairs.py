@@ -152,7 +152,7 @@ class Episode:
         self.end = end
         self.l2_latency = l2_latency
         self.in_flight = in_flight        # read of the line on A and not yet granted at the start
-        self.rereads = rereads            # reads of the line taken on A after the start
+        self.rereads = rereads            # reads of the line taken on A from the start
         self.set_reads = set_reads        # reads of other lines of the set taken from the start
         self.writebacks = writebacks      # Writebacks taken on C from the start
 
@@ -174,7 +174,7 @@ class Episode:
             f"last beat {self.in_flight[3]}")
         return (f"load {self.index} of line {self.line:#x}: oldest from {self.start}, data {self.end}, "
                 f"{self.latency} cycles against {self.bound}; read in flight at the start: {flight}; its line "
-                f"read again at {[entry[2] for entry in self.rereads]}; other lines of the set read at "
+                f"read from the start at {[entry[2] for entry in self.rereads]}; other lines of the set read at "
                 f"{[entry[2] for entry in self.set_reads]}; Writebacks at {self.writebacks}")
 
 
@@ -726,29 +726,44 @@ async def oldest_load_joins_store_read_behind_writebacks(dut):
                    "a ReadUnique of the oldest load's line after its start with two Writebacks between")
 
 
+def set_conflict_stream(rng, count, sets, pages, load_rate=0.5):
+    """Word loads and stores to `pages` lines in each of `sets`, each page at a word of its own.
+
+    No two pages share a word offset, so no load meets a store at its page
+    offset on another page, and no load is partly covered by a store.
+    """
+    ops = []
+    for _ in range(count):
+        tag = rng.randrange(pages)
+        address = line_at(rng.choice(sets), 1 + tag) + 4 * tag
+        if rng.random() < load_rate:
+            ops.append(MemOp("load", address, 2, ext=EXT_SIGN))
+        else:
+            ops.append(MemOp("store", address, 2, data=rng.getrandbits(32)))
+    return ops
+
+
 @cocotb.test(timeout_time=TIMEOUT_MS * 40, timeout_unit="ms")
 async def oldest_load_bound_random(dut):
     """Random loads and stores over more lines per set than ways, against the oldest-load bound.
 
-    Two sets of WAYS + 4 lines each, 3,000 doubleword accesses, half of them
-    stores, the core stub's random issue order and delays, reads granted 30
-    cycles after acceptance and WbAck at once.
-    Every oldest-load episode must end within L2 latency plus 24 cycles.
+    Two sets of WAYS + 4 lines each, 3,000 word accesses, half of them
+    stores, each page at a word offset of its own, the core stub's random
+    issue order and delays, reads granted 30 cycles after acceptance and
+    WbAck at once. Every oldest-load episode must end within L2 latency
+    plus 24 cycles.
     """
-    seed = 136
+    seed = 137
     rng = random.Random(seed)
     knobs = Knobs(**BOUND_L2)
     env, core, recorder = scripted_env(dut, BUILD, seed, knobs, log=dut._log)
     await env.start()
-    ways = env.cfg.l1d_ways
-    pool = AddressPool([line_at(set_index, tag) for set_index in (3, 24) for tag in range(1, ways + 5)])
+    pages = env.cfg.l1d_ways + 4
     runs = []
     for part in range(6):
         start = env.cycle
         core.clear_script()
-        # Doublewords only, so that no load waits on a partly covering store
-        results = await env.run(random_mix(rng, 500, pool, load_rate=0.5, size_weights=(0, 0, 0, 1),
-                                           dep_rate=0.05, data_dep_rate=0.0))
+        results = await env.run(set_conflict_stream(rng, 500, (3, 24), pages))
         found = episodes(env, results, start)
         runs.append((f"part {part}", found))
         await quiet(env)
@@ -759,8 +774,10 @@ async def oldest_load_bound_random(dut):
             1 for episode in every if episode.in_flight is not None and episode.in_flight[1] == A_READ_UNIQUE),
         "own or joined load read in flight at the start": sum(
             1 for episode in every if episode.in_flight is not None and episode.in_flight[1] == A_READ_SHARED),
-        "line read again after the start": sum(1 for episode in every if episode.rereads
-                                               and (episode.in_flight is not None or len(episode.rereads) > 1)),
+        "line read again after a read in flight at the start": sum(
+            1 for episode in every if episode.rereads and episode.in_flight is not None),
+        "line read from 8 cycles after the start": sum(
+            1 for episode in every if any(entry[2] >= episode.start + 8 for entry in episode.rereads)),
         "other lines of the set read during the episode": sum(1 for episode in every if episode.set_reads),
     }
     dut._log.info("episode shapes: %s", shapes)
