@@ -443,9 +443,10 @@ the narrowed search after an ordering flush. The bound tests grant reads 30
 cycles after acceptance with back-to-back beats, send WbAck at once, keep A
 and C ready and send no probe. An oldest-load episode starts at the later of
 the load's issue and the completion of the last older load of its program
-and ends with its data. Its L2 latency runs from the acceptance of a read of
-its line to the last beat of that grant, at least 31 cycles, and every
-episode of every run must end within that latency plus 24 cycles. The log
+and ends with its data. Its L2 latency is the longest time from the
+acceptance of a read of its line to that grant's last beat, among the reads
+that overlap the episode, and at least 31 cycles. Every episode of every run
+must end within that latency plus 24 cycles. The log
 lists each episode over its bound with the reads of its line and set.
 
 .. list-table::
