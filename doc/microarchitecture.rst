@@ -394,7 +394,8 @@ cycles, so it goes first wherever misses compete:
 * Any other miss, and every CSB write, must leave one way of its set
   unreserved or is refused (``MISS_FULL``, ``CSB_WR_RETRY``).
 * The last free writeback buffer is kept for the oldest load, which alone
-  falls back to a clean victim.
+  falls back to a clean victim. A victim whose Writeback the oldest load's
+  MSHR waits for (its own line, evicted just before) may take it too.
 * Victim reads, A requests and fill completions go in allocation order with
   the oldest load's MSHR first.
 * While the oldest load's line owes its CompAck, no deferred victim read of

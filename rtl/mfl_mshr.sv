@@ -368,11 +368,26 @@ module mfl_mshr
   logic                  send_any;
   logic [MSHR_IDX_W-1:0] send_pick;
 
+  // A victim whose Writeback an MSHR with priority waits for may take the
+  // last free buffer too, since that MSHR's read cannot leave before it.
+  logic [     MSHRS-1:0] prio_victim;
+
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      prio_victim[mshr] = prio_r[mshr];
+      for (int other = 0; other < MSHRS; other++) begin
+        if (prio_r[other] && wait_r[other][mshr]) begin
+          prio_victim[mshr] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       fill_cand[mshr] = fill_ready_r[mshr] && !fill_inflight_r[mshr];
       wbread_cand[mshr] = wb_pending_r[mshr] && !wb_buffered_r[mshr] && !wbread_inflight_r[mshr]
-          && !oldest_read_ways[way_r[mshr]];
+          && !oldest_read_ways[way_r[mshr]] && (o_wb_spare || prio_victim[mshr]);
       // A dirty victim still in the data RAM holds the request back, because
       // the fill would overwrite it.
       send_cand[mshr] = send_r[mshr] && (wait_r[mshr] == '0)
@@ -394,9 +409,9 @@ module mfl_mshr
   assign o_fill_req_state     = fill_state_r[fill_pick];
   assign o_fill_req_tag_write = fill_tag_write_r[fill_pick];
 
-  assign o_wbread_req_valid   = wbread_any && (prio_r[wbread_pick] ? o_wb_free : o_wb_spare);
+  assign o_wbread_req_valid   = wbread_any && o_wb_free;
   assign o_wbread_req_mshr    = wbread_pick;
-  assign o_wbread_req_prio    = prio_r[wbread_pick];
+  assign o_wbread_req_prio    = prio_victim[wbread_pick];
   assign o_wbread_req_line    = victim_line_r[wbread_pick];
   assign o_wbread_req_way     = way_r[wbread_pick];
 
@@ -792,7 +807,7 @@ module mfl_mshr
       i_promote_valid |-> busy_r[i_promote_mshr]);
   wb_last_kept_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wb_alloc_valid && !(i_alloc_valid ? i_alloc_oldest : prio_r[i_wb_alloc_mshr])
+      i_wb_alloc_valid && !(i_alloc_valid ? i_alloc_oldest : prio_victim[i_wb_alloc_mshr])
       |-> o_wb_spare);
 
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_entry_checks
