@@ -95,11 +95,15 @@ is known to wait. The bits come from flops and include the previous cycle's
 allocation, so a load allocated in cycle t may be held from t+1. A load is
 held while:
 
-* its PC has a valid store-set entry and its prediction, written two cycles
-  after allocation, is not there yet
+* its PC has a valid store-set entry or a near miss, and its prediction,
+  written two cycles after allocation, is not there yet
 * its predicted store (the last store of its set allocated before it) is
   still in the SQ and lacks its data or its address, or an older store of the
   same set still in the SQ lacks its address
+* its PC has no valid store-set entry but an earlier load of its PC was a
+  near miss, and the youngest SQ entry older than it is still in the SQ and
+  lacks its data or its address, or an older store of that entry's set still
+  in the SQ lacks its address
 * a FENCE, AMO, LR or SC allocated before it has not completed
 
 A flush releases every load still waiting for its prediction, and such a
@@ -109,13 +113,17 @@ replays obey the same bits. A hold changes only when a load runs, never its
 value.
 
 The predictor learns from the ordering flushes that a store's address
-causes. Training uses the predictor's RAMs only in cycles that allocation
-leaves free. A load of the trained pair that is allocated after the ordering
-flush is held on its new prediction, unless its training waited behind an
-earlier one. If a training has not finished 32 cycles after it started,
-both free counts read zero while it completes: at most three cycles for one
-training and never more than two in a row. While one ordering flush is learned one
-more waits, and a third that arrives meanwhile is not learned.
+causes, and from near misses: a load that took its data from an older store
+in the SQ, or waits on one, without having been held on that store. Training
+uses the predictor's RAMs only in cycles that allocation leaves free. A load
+of the trained pair that is allocated after the ordering flush is held on
+its new prediction, unless its training waited behind an earlier one. If
+the training of an ordering flush has not finished 32 cycles after it
+started, both free counts read zero while it completes: at most three cycles
+for one training and never more than two in a row. A near miss's training
+makes them read zero only while an ordering flush waits behind it, for at
+most three cycles. While one pair is learned one ordering flush waits, and
+a near miss or a further flush that arrives meanwhile is not learned.
 
 While the oldest unfinished load waits for an older store that covers it in
 part to leave the SQ, the LSU asks once for the load's line. If the line is

@@ -250,7 +250,8 @@ periodic clear of the valid bits takes one cycle, at the end of every 2^20-th
 cycle after reset (``SSIT_CLEAR_PERIOD_W``).
 
 In allocation cycle A each lane reads its PC's row from its copy, and
-``ss_alloc_hold`` is the valid bit of each LOAD lane's PC. In A+1 the LFST is
+``ss_alloc_hold`` is the valid bit or the near-miss bit of each LOAD lane's
+PC. In A+1 the LFST is
 read and written in lane order, so a load after a store of its set in one
 group sees that store. In A+2 the predictions go to the LQ and the links to
 the previous store of each set go to the SQ. An LFST entry is dropped in the
@@ -263,6 +264,26 @@ the store to one id: a new one (the store's index modulo 64) if neither has
 a valid entry, the existing one if one has, and the smaller if both have.
 Training reads both rows, merges the id and writes the two new rows to every
 copy. It uses a copy only in a cycle in which no allocation lane reads it.
+
+A pair whose timing collides only now and then would be learned only at its
+first flush, so near misses train as well. A near miss is a load that, in
+its E2, took its data from an older SQ entry or went to sleep on one
+(WAIT_STD, or WAIT_SQ_DRAIN on a partial cover) without having been held on
+that entry. ``mfl_lq_order`` registers the first such load of the cycle (pipe
+0 first) with the load's SSIT index and the store's, which it keeps per SQ
+slot from the store's resolve search, and sends the pair to the predictor in
+the next cycle. A load that reads a store after the store has left the SQ
+is not a near miss.
+
+A near miss has two effects:
+
+* It sets the load index's near-miss bit, one of 1,024 flops cleared with
+  the valid bits. A LOAD lane whose PC has the near-miss bit and no valid
+  entry is held and predicted on the youngest SQ entry older than it (its
+  SQ snapshot minus one) instead of on an LFST entry.
+* It starts a training like a violation's, but only when no training runs,
+  the buffer is empty and no violation arrives in the same cycle. Otherwise
+  it is dropped, and the load's next near miss asks again.
 
 =====  ==================================================================
 Step   Work
@@ -284,8 +305,11 @@ ordering flush when no other training runs. The rotation ``rot`` (a flop)
 puts the lowest copy still to be written under lane 3, which short groups
 leave idle most often. A training that has not finished 32 cycles after
 it started raises ``ss_alloc_block``, which zeroes both free counts, so the
-read takes one blocked cycle and the writes at most two. A request that arrives during
-training waits in a one-entry buffer, and one that finds it full is dropped.
+read takes one blocked cycle and the writes at most two. A near miss's training
+raises it only while a violation waits in the buffer, so on its own it waits
+for idle copies without a limit and costs no allocation cycle. A violation
+that arrives during training waits in a one-entry buffer, and one that finds
+it full is dropped.
 
 Each SQ entry keeps its link to the older store of its set and two readiness
 flops, updated every cycle. The address chain is set when the entry has its

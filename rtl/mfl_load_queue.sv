@@ -97,6 +97,9 @@ module mfl_load_queue
     output logic                    o_violation_train,
     output logic [  SSIT_IDX_W-1:0] o_violation_load_ssit_idx,
     output logic [  SSIT_IDX_W-1:0] o_violation_store_ssit_idx,
+    output logic                    o_near_train_valid,
+    output logic [  SSIT_IDX_W-1:0] o_near_train_load_ssit_idx,
+    output logic [  SSIT_IDX_W-1:0] o_near_train_store_ssit_idx,
 
     // LINE EVENTS FROM THE L1 AND THE OLDEST LOAD
     input  logic                   i_line_event_valid,
@@ -473,6 +476,8 @@ module mfl_load_queue
 
   // HOLD BITS
   logic [LQ_ENTRIES-1:0] hold;
+  logic [LQ_ENTRIES-1:0] predicted;
+  logic [LQ_ENTRIES-1:0][SQ_PTR_W-1:0] predicted_sq_ptr;
   logic [LQ_ENTRIES-1:0] alloc_hold;
 
   always_comb begin
@@ -500,7 +505,9 @@ module mfl_load_queue
       .i_sq_st_ready     (i_sq_st_ready),
       .i_sq_head_ptr     (i_sq_head_ptr),
       .i_behind_barrier  (hold_barrier),
-      .o_hold            (hold)
+      .o_hold            (hold),
+      .o_predicted       (predicted),
+      .o_predicted_sq_ptr(predicted_sq_ptr)
   );
 
   // REPLAY PICK
@@ -685,42 +692,51 @@ module mfl_load_queue
       .SQ_ENTRIES(SQ_ENTRIES),
       .ROB_ID_W  (ROB_ID_W)
   ) u_order (
-      .i_clk                     (i_clk),
-      .i_rst_n                   (i_rst_n),
-      .i_entry_valid             (entry_valid),
-      .i_executed                (executed_r),
-      .i_alloc_hit               (alloc_hit),
-      .i_kill                    (kill),
-      .i_entry_ptr               (entry_ptr),
-      .i_rob_id                  (rob_id_r),
-      .i_ssit_idx                (ssit_r),
-      .i_dword                   (entry_dword),
-      .i_mask                    (mask_r),
-      .i_fwd_valid               (fwd_valid_r),
-      .i_fwd_sq_ptr              (fwd_sq_ptr_r),
-      .i_head_idx                (head_idx),
-      .i_flush_valid             (i_flush_valid),
-      .i_flush_rob_id            (i_flush_rob_id),
-      .i_upd_valid               (i_upd_valid),
-      .i_upd_idx                 (i_upd_idx),
-      .i_upd_outcome             (i_upd_outcome),
-      .i_upd_line                (upd_line),
-      .i_sta_search_valid        (i_sta_search_valid),
-      .i_sta_search_dword        (i_sta_search_dword),
-      .i_sta_search_mask         (i_sta_search_mask),
-      .i_sta_search_sq_ptr       (i_sta_search_sq_ptr),
-      .i_sta_search_lq_idx       (i_sta_search_lq_ptr[LQ_IDX_W-1:0]),
-      .i_sta_search_rob_id       (i_sta_search_rob_id),
-      .i_sta_search_ssit_idx     (i_sta_search_ssit_idx),
-      .i_search_older            (search_older),
-      .i_line_event_valid        (i_line_event_valid),
-      .i_line_event_line         (i_line_event_line),
-      .i_line_event_invalid      (i_line_event_invalid),
-      .o_violation_valid         (o_violation_valid),
-      .o_violation_rob_id        (o_violation_rob_id),
-      .o_violation_train         (o_violation_train),
-      .o_violation_load_ssit_idx (o_violation_load_ssit_idx),
-      .o_violation_store_ssit_idx(o_violation_store_ssit_idx)
+      .i_clk                      (i_clk),
+      .i_rst_n                    (i_rst_n),
+      .i_entry_valid              (entry_valid),
+      .i_executed                 (executed_r),
+      .i_alloc_hit                (alloc_hit),
+      .i_kill                     (kill),
+      .i_entry_ptr                (entry_ptr),
+      .i_rob_id                   (rob_id_r),
+      .i_ssit_idx                 (ssit_r),
+      .i_dword                    (entry_dword),
+      .i_mask                     (mask_r),
+      .i_fwd_valid                (fwd_valid_r),
+      .i_fwd_sq_ptr               (fwd_sq_ptr_r),
+      .i_predicted                (predicted),
+      .i_predicted_sq_ptr         (predicted_sq_ptr),
+      .i_head_idx                 (head_idx),
+      .i_flush_valid              (i_flush_valid),
+      .i_flush_rob_id             (i_flush_rob_id),
+      .i_upd_valid                (i_upd_valid),
+      .i_upd_idx                  (i_upd_idx),
+      .i_upd_outcome              (i_upd_outcome),
+      .i_upd_wait                 (i_upd_wait),
+      .i_upd_wait_sq_ptr          (i_upd_wait_sq_ptr),
+      .i_upd_fwd_valid            (i_upd_fwd_valid),
+      .i_upd_fwd_sq_ptr           (i_upd_fwd_sq_ptr),
+      .i_upd_line                 (upd_line),
+      .i_sta_search_valid         (i_sta_search_valid),
+      .i_sta_search_dword         (i_sta_search_dword),
+      .i_sta_search_mask          (i_sta_search_mask),
+      .i_sta_search_sq_ptr        (i_sta_search_sq_ptr),
+      .i_sta_search_lq_idx        (i_sta_search_lq_ptr[LQ_IDX_W-1:0]),
+      .i_sta_search_rob_id        (i_sta_search_rob_id),
+      .i_sta_search_ssit_idx      (i_sta_search_ssit_idx),
+      .i_search_older             (search_older),
+      .i_line_event_valid         (i_line_event_valid),
+      .i_line_event_line          (i_line_event_line),
+      .i_line_event_invalid       (i_line_event_invalid),
+      .o_violation_valid          (o_violation_valid),
+      .o_violation_rob_id         (o_violation_rob_id),
+      .o_violation_train          (o_violation_train),
+      .o_violation_load_ssit_idx  (o_violation_load_ssit_idx),
+      .o_violation_store_ssit_idx (o_violation_store_ssit_idx),
+      .o_near_train_valid         (o_near_train_valid),
+      .o_near_train_load_ssit_idx (o_near_train_load_ssit_idx),
+      .o_near_train_store_ssit_idx(o_near_train_store_ssit_idx)
   );
 
   // EARLY REQUEST FLAGS

@@ -31,7 +31,9 @@ module mfl_lq_hold
     // PENDING BARRIER
     input logic [LQ_ENTRIES-1:0] i_behind_barrier,
 
-    output logic [LQ_ENTRIES-1:0] o_hold
+    output logic [LQ_ENTRIES-1:0]               o_hold,
+    output logic [LQ_ENTRIES-1:0]               o_predicted,
+    output logic [LQ_ENTRIES-1:0][SQ_PTR_W-1:0] o_predicted_sq_ptr
 );
 
   localparam int SQ_SLOTS = 2 ** SQ_IDX_W;
@@ -120,6 +122,8 @@ module mfl_lq_hold
   end
 
   assign o_hold = hold_r;
+  assign o_predicted = predicted_r;
+  assign o_predicted_sq_ptr = store_ptr_r;
 
   // ASSERTIONS
   // A store SQ_ENTRIES behind the snapshot has its index and the other wrap.

@@ -1,4 +1,4 @@
-// Ordering checks of the load queue: the store-resolve search and the load-load check.
+// Ordering checks of the load queue: store-resolve search, load-load check and near misses.
 module mfl_lq_order
   import mfl_pkg::*;
 #(
@@ -26,6 +26,8 @@ module mfl_lq_order
     input logic [LQ_ENTRIES-1:0][ DWORD_BYTES-1:0] i_mask,
     input logic [LQ_ENTRIES-1:0]                   i_fwd_valid,
     input logic [LQ_ENTRIES-1:0][    SQ_PTR_W-1:0] i_fwd_sq_ptr,
+    input logic [LQ_ENTRIES-1:0]                   i_predicted,
+    input logic [LQ_ENTRIES-1:0][    SQ_PTR_W-1:0] i_predicted_sq_ptr,
     input logic [  LQ_IDX_W-1:0]                   i_head_idx,
     input logic                                    i_flush_valid,
     input logic [  ROB_ID_W-1:0]                   i_flush_rob_id,
@@ -34,6 +36,10 @@ module mfl_lq_order
     input logic        [LOAD_PIPES-1:0]                  i_upd_valid,
     input logic        [LOAD_PIPES-1:0][   LQ_IDX_W-1:0] i_upd_idx,
     input ld_outcome_e [LOAD_PIPES-1:0]                  i_upd_outcome,
+    input ld_wait_e    [LOAD_PIPES-1:0]                  i_upd_wait,
+    input logic        [LOAD_PIPES-1:0][   SQ_PTR_W-1:0] i_upd_wait_sq_ptr,
+    input logic        [LOAD_PIPES-1:0]                  i_upd_fwd_valid,
+    input logic        [LOAD_PIPES-1:0][   SQ_PTR_W-1:0] i_upd_fwd_sq_ptr,
     input logic        [LOAD_PIPES-1:0][LINE_ADDR_W-1:0] i_upd_line,
 
     // STORE-RESOLVE SEARCH
@@ -56,7 +62,12 @@ module mfl_lq_order
     output logic [  ROB_ID_W-1:0] o_violation_rob_id,
     output logic                  o_violation_train,
     output logic [SSIT_IDX_W-1:0] o_violation_load_ssit_idx,
-    output logic [SSIT_IDX_W-1:0] o_violation_store_ssit_idx
+    output logic [SSIT_IDX_W-1:0] o_violation_store_ssit_idx,
+
+    // NEAR MISS
+    output logic                  o_near_train_valid,
+    output logic [SSIT_IDX_W-1:0] o_near_train_load_ssit_idx,
+    output logic [SSIT_IDX_W-1:0] o_near_train_store_ssit_idx
 );
 
   localparam int ROB_IDX_W = ROB_ID_W - 1;
@@ -259,6 +270,75 @@ module mfl_lq_order
   assign o_violation_train = store_valid && !take_load;
   assign o_violation_load_ssit_idx = violator_ssit_idx;
   assign o_violation_store_ssit_idx = i_sta_search_ssit_idx;
+
+  // NEAR MISS
+  // A load that took its data from an older store, or sleeps on one, without
+  // having been held on that store was saved only by timing. The pair is sent
+  // for training at once rather than at the flush that a later pass may
+  // cause. Each SQ slot keeps its store's SSIT index from the resolve search,
+  // which comes before any load can find the store. The lowest pipe wins.
+  localparam int SQ_SLOTS = 2 ** SQ_IDX_W;
+
+  logic [  SQ_SLOTS-1:0][SSIT_IDX_W-1:0] store_ssit_r;
+  logic [LOAD_PIPES-1:0]                 near;
+  logic [LOAD_PIPES-1:0][  SQ_PTR_W-1:0] near_sq_ptr;
+  logic                                  near_found;
+  logic [SSIT_IDX_W-1:0]                 near_load_ssit_idx;
+  logic [SSIT_IDX_W-1:0]                 near_store_ssit_idx;
+  logic                                  near_valid_r;
+  logic [SSIT_IDX_W-1:0]                 near_load_ssit_idx_r;
+  logic [SSIT_IDX_W-1:0]                 near_store_ssit_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_sta_search_valid) begin
+      store_ssit_r[i_sta_search_sq_ptr[SQ_IDX_W-1:0]] <= i_sta_search_ssit_idx;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      logic forwarded;
+      logic sleeps_on_store;
+      logic held_on_store;
+      forwarded = i_upd_outcome[p] == LD_DONE && i_upd_fwd_valid[p];
+      sleeps_on_store = i_upd_outcome[p] == LD_SLEEP &&
+          (i_upd_wait[p] == WAIT_STD || i_upd_wait[p] == WAIT_SQ_DRAIN);
+      near_sq_ptr[p] = forwarded ? i_upd_fwd_sq_ptr[p] : i_upd_wait_sq_ptr[p];
+      held_on_store = i_predicted[i_upd_idx[p]] &&
+          i_predicted_sq_ptr[i_upd_idx[p]] == near_sq_ptr[p];
+      near[p] = i_upd_valid[p] && !held_on_store && (forwarded || sleeps_on_store);
+    end
+  end
+
+  always_comb begin
+    near_found = 1'b0;
+    near_load_ssit_idx = '0;
+    near_store_ssit_idx = '0;
+    for (int p = LOAD_PIPES - 1; p >= 0; p--) begin
+      if (near[p]) begin
+        near_found = 1'b1;
+        near_load_ssit_idx = i_ssit_idx[i_upd_idx[p]];
+        near_store_ssit_idx = store_ssit_r[near_sq_ptr[p][SQ_IDX_W-1:0]];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      near_valid_r <= 1'b0;
+    end else begin
+      near_valid_r <= near_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    near_load_ssit_idx_r  <= near_load_ssit_idx;
+    near_store_ssit_idx_r <= near_store_ssit_idx;
+  end
+
+  assign o_near_train_valid = near_valid_r;
+  assign o_near_train_load_ssit_idx = near_load_ssit_idx_r;
+  assign o_near_train_store_ssit_idx = near_store_ssit_idx_r;
 
   // ASSERTIONS
   logic store_flushed;

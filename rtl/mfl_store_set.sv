@@ -1,4 +1,4 @@
-// Store-set predictor: SSIT and LFST lookup at allocation and training on violations.
+// Store-set predictor: SSIT and LFST lookup, and training on violations and near misses.
 module mfl_store_set
   import mfl_pkg::*;
 #(
@@ -30,6 +30,9 @@ module mfl_store_set
     input logic                  i_train_valid,
     input logic [SSIT_IDX_W-1:0] i_train_load_ssit_idx,
     input logic [SSIT_IDX_W-1:0] i_train_store_ssit_idx,
+    input logic                  i_near_train_valid,
+    input logic [SSIT_IDX_W-1:0] i_near_train_load_ssit_idx,
+    input logic [SSIT_IDX_W-1:0] i_near_train_store_ssit_idx,
 
     // PREDICTIONS TO THE LQ
     output logic [ALLOC_LANES-1:0]               o_ld_pred_valid,
@@ -69,6 +72,13 @@ module mfl_store_set
     return a[SQ_IDX_W-1:0] < b[SQ_IDX_W-1:0];
   endfunction
 
+  function automatic logic [SQ_PTR_W-1:0] sq_retreat(input logic [SQ_PTR_W-1:0] ptr);
+    if (ptr[SQ_IDX_W-1:0] == '0) begin
+      return {~ptr[SQ_IDX_W], SQ_IDX_W'(SQ_ENTRIES - 1)};
+    end
+    return ptr - 1'b1;
+  endfunction
+
   function automatic logic [SSID_W-1:0] slot_id(input logic [ROW_W-1:0] row,
                                                 input logic [SLOT_W-1:0] slot);
     return row[slot*SSID_W+:SSID_W];
@@ -79,8 +89,10 @@ module mfl_store_set
   logic [ ALLOC_LANES-1:0]                 lane_store;
   logic [ ALLOC_LANES-1:0][SSIT_IDX_W-1:0] lane_ssit_idx;
   logic [ ALLOC_LANES-1:0]                 lane_known;
+  logic [ ALLOC_LANES-1:0]                 lane_near;
   logic [ ALLOC_LANES-1:0]                 lane_in_pair;
   logic [SSIT_ENTRIES-1:0]                 ssit_valid_r;
+  logic [SSIT_ENTRIES-1:0]                 near_seen_r;
 
   always_comb begin
     for (int lane = 0; lane < ALLOC_LANES; lane++) begin
@@ -88,16 +100,20 @@ module mfl_store_set
       lane_store[lane]    = i_sq_alloc_valid[lane] && i_alloc_kind[lane] == UOP_STA;
       lane_ssit_idx[lane] = ssit_index(i_alloc_pc[lane]);
       lane_known[lane]    = ssit_valid_r[lane_ssit_idx[lane]] || lane_in_pair[lane];
+      lane_near[lane]     = near_seen_r[lane_ssit_idx[lane]] && !lane_known[lane];
     end
   end
 
-  assign o_alloc_hold = lane_load & lane_known;
+  assign o_alloc_hold = lane_load & (lane_known | lane_near);
 
   // TRAINING
   // A request trains one pair at a time: both rows are read, the id is merged,
   // and the new rows are written to every copy. Each read and write uses a copy
   // that no allocation lane reads in that cycle, so training costs no
-  // allocation cycles unless a step has waited TRAIN_WAIT_LIMIT cycles.
+  // allocation cycles unless a step of a violation's training has waited
+  // TRAIN_WAIT_LIMIT cycles. A near miss starts only an idle sequence with an
+  // empty buffer and no violation in its cycle, and its steps wait without a
+  // limit until a violation is buffered behind them.
   localparam int TRAIN_WAIT_LIMIT = 32;
   localparam int AGE_W = $clog2(TRAIN_WAIT_LIMIT + 1);
 
@@ -115,6 +131,9 @@ module mfl_store_set
   logic         [      AGE_W-1:0]            train_age_nxt;
   logic                                      block_r;
   logic                                      block_nxt;
+  logic                                      near_r;
+  logic                                      near_nxt;
+  logic                                      pend_valid_nxt;
 
   // Request buffer
   logic                                      pend_valid_r;
@@ -122,6 +141,7 @@ module mfl_store_set
   logic         [ SSIT_IDX_W-1:0]            pend_store_idx_r;
   logic                                      train_start;
   logic                                      take_direct;
+  logic                                      take_near;
   logic                                      buffer_in;
   logic         [ SSIT_IDX_W-1:0]            start_load_idx;
   logic         [ SSIT_IDX_W-1:0]            start_store_idx;
@@ -205,17 +225,33 @@ module mfl_store_set
   // REQUEST BUFFER
   // A request that arrives while a pair trains waits in one buffer entry, and
   // one that finds the entry taken is dropped.
-  assign train_start = train_state_r == TRAIN_IDLE && (pend_valid_r || i_train_valid);
-  assign take_direct = train_start && !pend_valid_r;
+  assign take_near = train_state_r == TRAIN_IDLE && !pend_valid_r && !i_train_valid &&
+      i_near_train_valid;
+  assign train_start = train_state_r == TRAIN_IDLE &&
+      (pend_valid_r || i_train_valid || i_near_train_valid);
+  assign take_direct = train_start && !pend_valid_r && !take_near;
   assign buffer_in = i_train_valid && !take_direct && (!pend_valid_r || train_start);
-  assign start_load_idx = pend_valid_r ? pend_load_idx_r : i_train_load_ssit_idx;
-  assign start_store_idx = pend_valid_r ? pend_store_idx_r : i_train_store_ssit_idx;
+
+  always_comb begin
+    if (pend_valid_r) begin
+      start_load_idx  = pend_load_idx_r;
+      start_store_idx = pend_store_idx_r;
+    end else if (take_near) begin
+      start_load_idx  = i_near_train_load_ssit_idx;
+      start_store_idx = i_near_train_store_ssit_idx;
+    end else begin
+      start_load_idx  = i_train_load_ssit_idx;
+      start_store_idx = i_train_store_ssit_idx;
+    end
+  end
+
+  assign pend_valid_nxt = buffer_in || (pend_valid_r && !train_start);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r <= 1'b0;
     end else begin
-      pend_valid_r <= buffer_in || (pend_valid_r && !train_start);
+      pend_valid_r <= pend_valid_nxt;
     end
   end
 
@@ -293,13 +329,14 @@ module mfl_store_set
   // leaves every copy idle, so the sequence ends within three more blocks.
   always_comb begin
     train_age_nxt = train_age_r;
+    near_nxt = train_start ? take_near : near_r;
     if (train_start) begin
       train_age_nxt = '0;
     end else if (train_state_r != TRAIN_IDLE && train_age_r != AGE_W'(TRAIN_WAIT_LIMIT)) begin
       train_age_nxt = train_age_r + 1'b1;
     end
     block_nxt = (train_state_nxt == TRAIN_READ || train_state_nxt == TRAIN_WRITE) &&
-        train_age_nxt == AGE_W'(TRAIN_WAIT_LIMIT);
+        train_age_nxt == AGE_W'(TRAIN_WAIT_LIMIT) && (!near_nxt || pend_valid_nxt);
   end
 
   always_ff @(posedge i_clk) begin
@@ -307,12 +344,14 @@ module mfl_store_set
       train_state_r <= TRAIN_IDLE;
       train_age_r   <= '0;
       block_r       <= 1'b0;
+      near_r        <= 1'b0;
       load_rd_r     <= 1'b0;
       store_rd_r    <= 1'b0;
     end else begin
       train_state_r <= train_state_nxt;
       train_age_r   <= train_age_nxt;
       block_r       <= block_nxt;
+      near_r        <= near_nxt;
       load_rd_r     <= load_rd;
       store_rd_r    <= store_rd;
     end
@@ -454,6 +493,24 @@ module mfl_store_set
     end
   end
 
+  // NEAR-MISS BITS
+  // A load index with a near miss and no set yet is held on the youngest
+  // older SQ entry. The bit is set by every near-miss request, taken for
+  // training or not, so a load is covered from its next allocation on.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      near_seen_r <= '0;
+    end else begin
+      for (int entry = 0; entry < SSIT_ENTRIES; entry++) begin
+        if (i_near_train_valid && i_near_train_load_ssit_idx == SSIT_IDX_W'(entry)) begin
+          near_seen_r[entry] <= 1'b1;
+        end else if (clear_now) begin
+          near_seen_r[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // SSIT RAM COPIES
   logic [ALLOC_LANES-1:0]                 ram_en;
   logic [ALLOC_LANES-1:0]                 ram_we;
@@ -494,6 +551,7 @@ module mfl_store_set
   // The lanes read in the allocation cycle arrive here with their RAM data.
   // A flush in this cycle drops the whole group.
   logic [ALLOC_LANES-1:0]               s1_load_r;
+  logic [ALLOC_LANES-1:0]               s1_near_r;
   logic [ALLOC_LANES-1:0]               s1_store_r;
   logic [ALLOC_LANES-1:0][  SLOT_W-1:0] s1_slot_r;
   logic [ALLOC_LANES-1:0]               s1_in_pair_r;
@@ -504,10 +562,12 @@ module mfl_store_set
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_load_r  <= '0;
+      s1_near_r  <= '0;
       s1_store_r <= '0;
       flush_r    <= 1'b0;
     end else begin
-      s1_load_r  <= lane_load & lane_known;
+      s1_load_r  <= lane_load & (lane_known | lane_near);
+      s1_near_r  <= lane_load & lane_near;
       s1_store_r <= lane_store & lane_known;
       flush_r    <= i_flush_valid;
     end
@@ -602,9 +662,11 @@ module mfl_store_set
   end
 
   always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < ALLOC_LANES; lane++) begin
+      pred_store_valid_r[lane] <= seen_valid[lane] || s1_near_r[lane];
+      pred_sq_ptr_r[lane] <= s1_near_r[lane] ? sq_retreat(s1_sq_ptr_r[lane]) : seen_ptr[lane];
+    end
     pred_lq_ptr_r      <= s1_lq_ptr_r;
-    pred_store_valid_r <= seen_valid;
-    pred_sq_ptr_r      <= seen_ptr;
     link_sq_ptr_r      <= s1_sq_ptr_r;
     link_prev_valid_r  <= seen_valid;
     link_prev_sq_ptr_r <= seen_ptr;
@@ -628,13 +690,19 @@ module mfl_store_set
   a_block_only_after_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       block_r |-> train_age_r == AGE_W'(TRAIN_WAIT_LIMIT) &&
-      (train_state_r == TRAIN_READ || train_state_r == TRAIN_WRITE))
+      (train_state_r == TRAIN_READ || train_state_r == TRAIN_WRITE) && (!near_r || pend_valid_r))
   else $error("allocation blocked before training had waited its limit");
 
   a_training_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      train_start |-> ##[3:TRAIN_WAIT_LIMIT+4] train_done)
+      train_start && !take_near |-> ##[3:TRAIN_WAIT_LIMIT+4] train_done)
   else $error("training did not end within its bound");
+
+  a_near_ends_once_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      near_r && pend_valid_r && train_state_r != TRAIN_IDLE |->
+      ##[0:TRAIN_WAIT_LIMIT+4] train_state_r == TRAIN_IDLE)
+  else $error("near-miss training did not end after a violation was buffered");
 
   a_train_port_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

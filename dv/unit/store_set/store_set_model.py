@@ -34,6 +34,9 @@ def idle_inputs():
         "train_valid": 0,
         "train_load_ssit_idx": 0,
         "train_store_ssit_idx": 0,
+        "near_valid": 0,
+        "near_load_ssit_idx": 0,
+        "near_store_ssit_idx": 0,
     }
 
 
@@ -51,6 +54,7 @@ class StoreSetModel:
         """Reset clears the valid bits, the LFST, every group in flight and
         training. The ids stay in the RAM but mean nothing without a valid bit."""
         self.valid = set()
+        self.near = set()  # load indices with a near miss
         self.lfst = {}
         self.cycle = 0
         self.pending = None  # group allocated in the previous cycle
@@ -65,12 +69,17 @@ class StoreSetModel:
         self.trains = 0
         self.merges = []
         self.bypasses = 0
+        self.near_predictions = 0
+        self.near_trains = 0
 
     # OUTPUTS OF THE CURRENT CYCLE
     def block(self):
-        """Allocation is blocked while a read or write step has waited its limit."""
+        """Allocation is blocked while a read or write step has waited its limit,
+        and for a near miss's training only while a request is buffered."""
         train = self.train
         if train is None or train["phase"] not in ("read", "write"):
+            return False
+        if train["near"] and self.waiting is None:
             return False
         return self.cycle - train["start"] - 1 >= TRAIN_WAIT_LIMIT
 
@@ -84,6 +93,10 @@ class StoreSetModel:
     def known(self, index):
         return index in self.valid or self.in_pair(index)
 
+    def near_only(self, index):
+        """A load index with a near miss and no set is held on the youngest older SQ entry."""
+        return index in self.near and not self.known(index)
+
     def lane_uses(self, inputs, lane):
         kind = inputs["alloc_kind"][lane]
         load = inputs["lq_alloc_valid"][lane] and kind == LOAD
@@ -94,7 +107,8 @@ class StoreSetModel:
         hold = []
         for lane in range(ALLOC_LANES):
             load, _ = self.lane_uses(inputs, lane)
-            hold.append(int(load and self.known(ssit_index(inputs["alloc_pc"][lane]))))
+            index = ssit_index(inputs["alloc_pc"][lane])
+            hold.append(int(load and (self.known(index) or self.near_only(index))))
         out = {"alloc_hold": hold, "alloc_block": int(self.block())}
         presented = self.presented or {}
         out["ld_pred"] = presented.get("ld_pred", [None] * ALLOC_LANES)
@@ -120,13 +134,18 @@ class StoreSetModel:
             for lane, (kind, ssid, lq_pos, sq_pos) in enumerate(self.pending):
                 if kind is None:
                     continue
-                if isinstance(ssid, dict):
+                if ssid == "near":
+                    pass
+                elif isinstance(ssid, dict):
                     ssid = ssid["ssid"]
                     self.pair_lookups += 1
                 prev = view.get(ssid)
-                if ssid in lfst_writes:
+                if ssid != "near" and ssid in lfst_writes:
                     self.bypasses += 1
-                if kind == LOAD:
+                if kind == LOAD and ssid == "near":
+                    presented["ld_pred"][lane] = (lq_pos, sq_pos - 1)
+                    self.near_predictions += 1
+                elif kind == LOAD:
                     presented["ld_pred"][lane] = (lq_pos, prev)
                 else:
                     presented["st_link"][lane] = (sq_pos, prev)
@@ -146,6 +165,9 @@ class StoreSetModel:
                     ssid = self.train if self.in_pair(index) else self.ids[copy][index]
                     group.append((LOAD if load else STA, ssid,
                                   inputs["lq_alloc_pos"][lane], inputs["sq_alloc_pos"][lane]))
+                elif load and self.near_only(index):
+                    group.append((LOAD, "near", inputs["lq_alloc_pos"][lane],
+                                  inputs["sq_alloc_pos"][lane]))
                 else:
                     group.append((None, None, None, None))
 
@@ -164,7 +186,8 @@ class StoreSetModel:
         idle = [copy for copy in range(ALLOC_LANES)
                 if not any(self.lane_uses(inputs, (copy - self.rot) % ALLOC_LANES))]
         done = None
-        starting = self.train is None and (self.waiting is not None or inputs["train_valid"])
+        starting = self.train is None and (self.waiting is not None or inputs["train_valid"]
+                                           or inputs["near_valid"])
         train = self.train
         if train is not None:
             if train["phase"] == "read":
@@ -214,13 +237,19 @@ class StoreSetModel:
         # Requests: one waits in the buffer while a pair trains, others drop.
         direct = starting and self.waiting is None
         request = (inputs["train_valid"], inputs["train_load_ssit_idx"], inputs["train_store_ssit_idx"])
+        near = direct and not request[0]
         if starting:
-            load_idx, store_idx = (request[1], request[2]) if direct else self.waiting
+            if near:
+                load_idx, store_idx = inputs["near_load_ssit_idx"], inputs["near_store_ssit_idx"]
+            else:
+                load_idx, store_idx = (request[1], request[2]) if direct else self.waiting
             self.waiting = None
             same_row = ssit_row(load_idx) == ssit_row(store_idx)
             self.train = {"start": self.cycle, "phase": "read", "load": load_idx, "store": store_idx,
-                          "same_row": same_row, "load_need": True, "store_need": not same_row}
+                          "same_row": same_row, "load_need": True, "store_need": not same_row,
+                          "near": near}
             self.trains += 1
+            self.near_trains += near
         if request[0] and not direct:
             if self.waiting is None:
                 self.waiting = (request[1], request[2])
@@ -231,6 +260,9 @@ class StoreSetModel:
         # copy is written, which wins over the clear.
         if self.cycle % self.clear_period == self.clear_period - 1:
             self.valid = set()
+            self.near = set()
+        if inputs["near_valid"]:
+            self.near.add(inputs["near_load_ssit_idx"])
         if done is not None:
             self.valid |= {done["load"], done["store"]}
             self.merges.append((done["load"], done["store"], done["ssid"]))

@@ -10,7 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from store_set_model import (ALLOC_LANES, AMO, FENCE, LOAD, LR, SC, SSID_W, STA, STD,
-                             StoreSetModel, idle_inputs, ssit_index, ssit_row)
+                             TRAIN_WAIT_LIMIT, StoreSetModel, idle_inputs, ssit_index, ssit_row)
 
 PARAMETERS = json.loads(os.environ["SS_PARAMETERS"])
 LQ_N = PARAMETERS["LQ_ENTRIES"]
@@ -78,7 +78,8 @@ class Harness:
             inputs[name] = [rng.getrandbits(16) for _ in range(ALLOC_LANES)]
         inputs["alloc_kind"] = [rng.randrange(7) for _ in range(ALLOC_LANES)]
         for name in ("flush_valid", "train_valid", "train_load_ssit_idx",
-                     "train_store_ssit_idx", "sq_head_pos", "sq_tail_pos"):
+                     "train_store_ssit_idx", "near_valid", "near_load_ssit_idx",
+                     "near_store_ssit_idx", "sq_head_pos", "sq_tail_pos"):
             inputs[name] = rng.getrandbits(10)
         return inputs
 
@@ -103,6 +104,9 @@ class Harness:
         dut.i_train_valid.value = inputs["train_valid"] & 1
         dut.i_train_load_ssit_idx.value = inputs["train_load_ssit_idx"] & 0x3FF
         dut.i_train_store_ssit_idx.value = inputs["train_store_ssit_idx"] & 0x3FF
+        dut.i_near_train_valid.value = inputs["near_valid"] & 1
+        dut.i_near_train_load_ssit_idx.value = inputs["near_load_ssit_idx"] & 0x3FF
+        dut.i_near_train_store_ssit_idx.value = inputs["near_store_ssit_idx"] & 0x3FF
 
     def read(self):
         dut = self.dut
@@ -209,6 +213,8 @@ class Harness:
         self.cover["training dropped"] = self.model.dropped_trains
         self.cover["blocked cycle"] = self.model.blocked_cycles
         self.cover["pair lookup"] = self.model.pair_lookups
+        self.cover["near-miss prediction"] = self.model.near_predictions
+        self.cover["near-miss training"] = self.model.near_trains
         for item in needed:
             assert self.cover[item] > 0, f"stimulus never reached: {item}"
         self.dut._log.info("compared %d port values over %d cycles; %s", self.checks,
@@ -251,6 +257,11 @@ class Script:
         inputs["train_valid"] = 1
         inputs["train_load_ssit_idx"] = load_idx
         inputs["train_store_ssit_idx"] = store_idx
+
+    def near(self, inputs, load_idx, store_idx):
+        inputs["near_valid"] = 1
+        inputs["near_load_ssit_idx"] = load_idx
+        inputs["near_store_ssit_idx"] = store_idx
 
     async def flush(self, new_tail):
         """Flush cycle, then the cycle in which the SQ shows its new tail."""
@@ -522,6 +533,84 @@ async def training_starved(dut):
     h.finish(500, needed=("blocked cycle",))
 
 
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def near_miss_hold_then_set(dut):
+    """A near miss holds its load on the youngest older SQ entry from the next
+    allocation on, and once its training has written every copy the load is
+    predicted on its own store's set instead."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    inputs = s.inputs()
+    s.near(inputs, LOAD_B, STORE_B)
+    s.alloc(inputs, [(LOAD, pc_for(LOAD_B))])
+    got = await h.cycle(inputs)
+    expect(got["alloc_hold"][0] == 0, "load held in the cycle of its own near miss")
+    inputs = s.inputs()
+    stores = s.alloc(inputs, [(STA, pc_for(STORE_B)), (STD, 0), (STA, pc_for(OTHER)),
+                              (LOAD, pc_for(LOAD_B))])
+    got = await h.cycle(inputs)
+    expect(got["alloc_hold"][3] == 1, "load not held after its near miss")
+    await h.cycle()
+    got = await h.cycle()
+    expect(got["pred_valid"][3] == 1 and got["pred_store_valid"][3] == 1 and
+           got["pred_sq_ptr"][3] == sq_ptr(stores[2]),
+           "near-miss load not predicted on the youngest older store")
+    for _ in range(16):
+        await h.cycle()
+    expect({LOAD_B, STORE_B} <= h.model.valid, "near-miss training did not finish")
+    inputs = s.inputs()
+    stores = s.alloc(inputs, [(STA, pc_for(STORE_B)), (STD, 0), (STA, pc_for(OTHER)),
+                              (LOAD, pc_for(LOAD_B))])
+    await h.cycle(inputs)
+    await h.cycle()
+    got = await h.cycle()
+    expect(got["pred_store_valid"][3] == 1 and got["pred_sq_ptr"][3] == sq_ptr(stores[0]),
+           "trained load not predicted on its own store")
+    h.finish(200, needed=("near-miss prediction", "near-miss training"))
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def near_miss_never_blocks(dut):
+    """A near miss's training waits for idle copies without blocking
+    allocation, and yields to a violation: the violation is buffered, the
+    near miss's steps then block allocation, and both pairs are trained."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    inputs = s.inputs()
+    s.near(inputs, LOAD_B, STORE_B)
+    await h.cycle(inputs)
+    full = [(LOAD, pc_for(OTHER)), (STA, pc_for(OTHER)), (LOAD, pc_for(OTHER)), (STA, pc_for(OTHER))]
+    blocked = 0
+    for cycle in range(40):
+        await s.drain(2)
+        inputs = s.inputs()
+        s.alloc(inputs, full)
+        if cycle == 8:
+            # Dropped, since a pair is training
+            s.near(inputs, LOAD_A, OTHER)
+        got = await h.cycle(inputs)
+        blocked += got["alloc_block"]
+    expect(blocked == 0 and h.model.train is not None, "near-miss training blocked allocation")
+    inputs = s.inputs()
+    s.train(inputs, LOAD_A, STORE_A)
+    await h.cycle(inputs)
+    blocked_at = []
+    for cycle in range(2 * TRAIN_WAIT_LIMIT + 8):
+        await s.drain(2)
+        inputs = s.inputs()
+        if not h.model.block():
+            s.alloc(inputs, full)
+        got = await h.cycle(inputs)
+        if got["alloc_block"]:
+            blocked_at.append(cycle)
+    trained = [(load, store) for load, store, _ in h.model.merges]
+    expect(blocked_at, "a violation behind a waiting near miss never got the copies")
+    expect(trained == [(LOAD_B, STORE_B), (LOAD_A, STORE_A)], f"pairs trained: {trained}")
+    h.finish(500, needed=("blocked cycle", "near-miss training"))
+
+
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def periodic_clear(dut):
     """The valid bits clear every 2^CLEAR_PERIOD_W cycles, so a trained load
@@ -635,7 +724,7 @@ async def reset_with_trained_tables(dut):
 KINDS = (LOAD, LOAD, LOAD, STA, STA, STD, LR, AMO, SC, FENCE)
 
 
-async def random_run(dut, seed, cycles, train_rate, flush_rate, reset_rate=0.0):
+async def random_run(dut, seed, cycles, train_rate, flush_rate, reset_rate=0.0, near_rate=0.0):
     h = Harness(dut)
     await h.start()
     s = Script(h)
@@ -669,6 +758,8 @@ async def random_run(dut, seed, cycles, train_rate, flush_rate, reset_rate=0.0):
             s.alloc(inputs, lanes)
         if rng.random() < train_rate:
             s.train(inputs, ssit_index(rng.choice(pool)), ssit_index(rng.choice(pool)))
+        if near_rate and rng.random() < near_rate:
+            s.near(inputs, ssit_index(rng.choice(pool)), ssit_index(rng.choice(pool)))
         await h.cycle(inputs)
     return h
 
@@ -684,6 +775,14 @@ async def random_mixed(dut):
 async def random_heavy_training(dut):
     h = await random_run(dut, seed=12, cycles=4000, train_rate=0.3, flush_rate=0.01)
     h.finish(30000, needed=("training dropped",))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def random_near_misses(dut):
+    h = await random_run(dut, seed=14, cycles=4000, train_rate=0.02, flush_rate=0.02,
+                         near_rate=0.15)
+    h.finish(30000, needed=("near-miss prediction", "near-miss training", "prediction with store",
+                            "training dropped"))
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
