@@ -93,6 +93,7 @@ class Knobs:
     oldest_first_rate: float = 0.5    # the oldest candidate is chosen rather than a random one
     issue_delay: tuple = (1, 6)       # allocation to operands ready, per load or STA
     std_delay: tuple = (1, 10)        # allocation to data ready, per STD
+    sta_delay: tuple = None           # allocation to address ready, per STA, None for issue_delay
     issue_in_flush_rate: float = 0.3  # micro-ops that the flush removes may still issue in its cycle
 
     # Retire and flushes

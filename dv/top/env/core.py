@@ -624,7 +624,7 @@ class CoreStub:
                 if kind in RESULT_KINDS:
                     uop.dest = self.free_dests.popleft()
                     self.by_dest[uop.dest] = uop
-                delay = knobs.issue_delay
+                delay = knobs.sta_delay if kind == STA and knobs.sta_delay is not None else knobs.issue_delay
             uop.ready_at = c + max(1, rng.randint(*delay))
             self.sb.allocated(c, uop, self)
             self.rob.append(uop)

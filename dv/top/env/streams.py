@@ -252,16 +252,18 @@ def with_atomics(rng, ops, lines, rate=0.04, pair_share=0.7, fault_lines=(), mis
 
 
 def static_pair_loop(rng, count, body_ops, load_lines, store_lines, alias_share=0.2, load_share=2 / 3,
-                     distance=8, pc_base=0x2000):
+                     distance=8, recent_stores=None, pc_base=0x2000):
     """`count` operations of a loop of `body_ops` operations whose aliasing pairs are fixed by PC.
 
     The body is drawn once. `load_share` of its positions (rounded) are
     loads, and `alias_share` of those (rounded up) read a word or doubleword
-    of a store at most `distance` positions before them in the body. Every
-    other load reads a random doubleword of `load_lines`. Stores take the
-    doublewords of `store_lines` in one shuffled order, one after the other,
-    so the addresses move on each iteration and a load meets no store but
-    its own pair. No operation depends on another.
+    of a store at most `distance` positions before them in the body, or,
+    with `recent_stores`, of one of the last `recent_stores` stores before
+    them in the body.
+    Every other load reads a random doubleword of `load_lines`. Stores take
+    the doublewords of `store_lines` in one shuffled order, one after the
+    other, so the addresses move on each iteration and a load meets no store
+    but its own pair. No operation depends on another.
     """
     load_count = round(load_share * body_ops)
     kinds = ["load"] * load_count + ["store"] * (body_ops - load_count)
@@ -269,15 +271,20 @@ def static_pair_loop(rng, count, body_ops, load_lines, store_lines, alias_share=
     body = [[kind, None, 3, 0] for kind in kinds]
     stores = [k for k, slot in enumerate(body) if slot[0] == "store"]
     loads = [k for k, slot in enumerate(body) if slot[0] == "load"]
-    candidates = [k for k in loads if any(k - distance <= s < k for s in stores)]
+
+    def partners(k):
+        if recent_stores:
+            return [s for s in stores if s < k][-recent_stores:]
+        return [s for s in stores if k - distance <= s < k]
+
+    candidates = [k for k in loads if partners(k)]
     wanted = math.ceil(alias_share * len(loads))
     if wanted > len(candidates):
         raise ValueError(f"a body of {body_ops} operations has {len(candidates)} loads near a store, "
                          f"{wanted} needed")
     for k in rng.sample(candidates, wanted):
         size = rng.choice((2, 3))
-        body[k][1:] = [rng.choice([s for s in stores if k - distance <= s < k]), size,
-                       rng.randrange(0, 8, 1 << size)]
+        body[k][1:] = [rng.choice(partners(k)), size, rng.randrange(0, 8, 1 << size)]
 
     slots = [line + 8 * k for line in store_lines for k in range(8)]
     rng.shuffle(slots)

@@ -1,3 +1,4 @@
+import math
 import random
 
 import pytest
@@ -41,3 +42,19 @@ def test_static_pair_loop(body, seed):
         addresses = {ops[k + n * body].addr for n in range(10_000 // body)}
         if op.is_store or op.pc in pairs:
             assert len(addresses) == 10_000 // body
+
+
+@pytest.mark.parametrize("body", [64, 256, 1024])
+def test_static_pair_loop_recent_stores(body):
+    ops = static_pair_loop(random.Random(body), 10_000, body, LOAD_LINES, STORE_LINES, recent_stores=4)
+    first = ops[:body]
+    stores = [k for k, op in enumerate(first) if op.is_store]
+    loads = sum(op.is_load for op in first)
+
+    # Each aliasing load reads one of the last four stores before it
+    found = store_dependences(first, PageMap())
+    pairs = [(k, store) for k, store in enumerate(found) if store is not None]
+    assert len(pairs) == math.ceil(0.2 * loads)
+    for k, store in pairs:
+        assert store in [s for s in stores if s < k][-4:]
+        assert first[k].addr & ~7 == first[store].addr
