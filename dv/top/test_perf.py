@@ -581,11 +581,19 @@ def replay_split(ops, results, window):
 
 
 LOOP_BODIES = (64, 256, 1024)
-LOOP_SEEDS = (36, 37, 38)
+LOOP_SEEDS = (36, 37, 38, 39)
+LOOP_OPS = 10_000
+FLUSHES_COUNTED_FROM = 1_000  # ops before this one train the predictor
 
 
 async def loop_run(dut, env, recorder, name, seed, ops, body, label):
-    """One run of the loop from a reset, with the figures it prints. Returns loads and stores a cycle."""
+    """One run of the loop from a reset, with the figures it prints.
+
+    Returns loads and stores a cycle and the ordering flushes per 1,000
+    loads from op 1,000 on. Those count the loads of ops 1,000 onwards once
+    each, however often a flush sends one again, and the ordering flushes
+    whose flushed-from load is one of them.
+    """
     core = env.core
     clock = time.monotonic()
     load_lines = region(0, 64, 3)
@@ -614,6 +622,11 @@ async def loop_run(dut, env, recorder, name, seed, ops, body, label):
     repeats = len(profile.flushed) - len({ops[index].pc for index in profile.flushed})
     first_flush = min(profile.flushed, default=len(ops))
     carried = sum(result.held > 0 for result in results[:first_flush] if result.op.is_load)
+    late = [index for index in profile.flushed if index >= FLUSHES_COUNTED_FROM]
+    late_loads = sum(op.is_load for op in ops[FLUSHES_COUNTED_FROM:])
+    early_pcs = {ops[index].pc for index in profile.flushed if index < FLUSHES_COUNTED_FROM}
+    late_new = sum(ops[index].pc not in early_pcs for index in late)
+    rate = 1000 * len(late) / late_loads
 
     where = f"seed {seed} {label}"
     figure(dut, name, f"{where}: {load_rate:.3f} loads and {store_rate:.3f} stores a cycle ({loads} "
@@ -625,31 +638,37 @@ async def loop_run(dut, env, recorder, name, seed, ops, body, label):
     figure(dut, name, f"{where}: {profile.flush_text()}")
     figure(dut, name, f"{where}: replay passes per load, {replay_split(ops, results, env.cfg.sq_entries)}")
     figure(dut, name, f"{where}: {stall_shares(env, recorder, start)}")
+    figure(dut, name, f"{where}: {rate:.2f} ordering flushes per 1,000 loads from op {FLUSHES_COUNTED_FROM:,} "
+                      f"({len(late)} over {late_loads} loads, {late_new} of a load PC not flushed before op "
+                      f"{FLUSHES_COUNTED_FROM:,}; flushed ops {late[:12]}), target below {FLUSHES_PER_1000_LOADS:g}")
     figure(dut, name, f"{where}: {carried} loads held before the first ordering flush, "
                       f"{time.monotonic() - clock:.1f} s wall time")
-    return load_rate, store_rate
+    return load_rate, store_rate, rate
 
 
 async def loop_static_pairs(dut, body):
-    """Loads and stores a cycle on 10,000 ops of a loop whose aliasing pairs are fixed by PC, three seeds.
+    """Loads and stores a cycle and ordering flushes per 1,000 loads on a loop whose aliasing pairs are fixed by PC.
 
-    A fifth of the body's loads read a store at most eight ops before them.
-    The core stub allocates and retires four micro-ops a cycle and issues
-    each in the cycle after its allocation. The count starts at the first
-    op, so the predictor's training is part of every run.
+    Each seed draws 10,000 ops of a loop with two loads to a store. A fifth
+    of the body's loads read a store among the last four before them in the
+    body, the PCs are fixed by position in the body and every line is warm.
+    The core stub allocates four micro-ops a cycle, sending a store's STD at
+    the start of the next group when its STA falls in lane 3, and retires
+    four a cycle. Loads and STDs issue in the cycle after their allocation
+    and STAs two cycles after it. Throughput counts from the first op, so
+    the predictor's training is part of every run, and ordering flushes
+    count from op 1,000 on. Both targets are checked on every seed.
 
-    Rename packs groups as the interface allows, so a store whose STA falls
-    in lane 3 sends its STD at the start of the next group. That run is
-    measured against the target. A second run of each seed keeps every
-    store in one group, which leaves lane 3 empty in front of such a store,
-    and is reported only.
+    A second run of each seed keeps every store in one group, which leaves
+    lane 3 empty in front of such a store, and is reported only.
     """
     name = f"throughput_loop_static_pairs_{body}"
-    env, core, recorder = make(dut, body, full_width=True)
+    env, core, recorder = make(dut, body, EAGER.but(sta_delay=(2, 2)), full_width=True)
     await env.start()
     load_lines = region(0, 64, 3)
     store_lines = region(0, 64, 4)
     missed = []
+    rates = []
     started = time.monotonic()
     for run, seed in enumerate(LOOP_SEEDS):
         # Each run has PCs of its own, with another SSIT index order, so
@@ -657,25 +676,34 @@ async def loop_static_pairs(dut, body):
         measured = {}
         for split, base in ((True, 0x100_0000), (False, 0x200_0000)):
             pc_base = base + 0x2_5000 * (len(LOOP_SEEDS) * LOOP_BODIES.index(body) + run)
-            ops = static_pair_loop(random.Random(seed), 10_000, body, load_lines, store_lines, pc_base=pc_base)
+            ops = static_pair_loop(random.Random(seed), LOOP_OPS, body, load_lines, store_lines, recent_stores=4,
+                                   pc_base=pc_base)
             env.knobs.store_split_rate = 1.0 if split else 0.0
             label = "with stores split across groups" if split else "without split stores"
             measured[split] = await loop_run(dut, env, recorder, name, seed, ops, body, label)
-        load_rate, store_rate = measured[True]
-        figure(dut, name, f"seed {seed}: {load_rate:.3f} loads and {store_rate:.3f} stores a cycle with split "
-                          f"stores, {measured[False][0]:.3f} and {measured[False][1]:.3f} without")
+        load_rate, store_rate, rate = measured[True]
+        rates.append((rate, seed))
+        figure(dut, name, f"seed {seed}: {load_rate:.3f} loads and {store_rate:.3f} stores a cycle and {rate:.2f} "
+                          f"ordering flushes per 1,000 loads from op {FLUSHES_COUNTED_FROM:,} with split stores, "
+                          f"{measured[False][0]:.3f}, {measured[False][1]:.3f} and {measured[False][2]:.2f} without")
 
         short = []
         if load_rate < LOADS_PER_CYCLE[BUILD]:
-            short.append(f"{load_rate:.3f} loads")
+            short.append(f"{load_rate:.3f} loads a cycle")
         if BUILD in STORES_PER_CYCLE and store_rate < STORES_PER_CYCLE[BUILD]:
-            short.append(f"{store_rate:.3f} stores")
+            short.append(f"{store_rate:.3f} stores a cycle")
+        if rate >= FLUSHES_PER_1000_LOADS:
+            short.append(f"{rate:.2f} ordering flushes per 1,000 loads")
         if short:
-            missed.append(f"seed {seed}: {' and '.join(short)} a cycle")
+            missed.append(f"seed {seed}: {', '.join(short)}")
 
     targets = f"{LOADS_PER_CYCLE[BUILD]} loads" + (
         f" and {STORES_PER_CYCLE[BUILD]} stores" if BUILD in STORES_PER_CYCLE else "")
-    figure(dut, name, f"{len(missed)} of {len(LOOP_SEEDS)} runs with split stores below {targets} a cycle, "
+    worst, worst_seed = max(rates)
+    figure(dut, name, f"worst {worst:.2f} ordering flushes per 1,000 loads from op {FLUSHES_COUNTED_FROM:,} "
+                      f"(seed {worst_seed}, target below {FLUSHES_PER_1000_LOADS:g})")
+    figure(dut, name, f"{len(missed)} of {len(LOOP_SEEDS)} runs with split stores below {targets} a cycle or at "
+                      f"or above {FLUSHES_PER_1000_LOADS:g} ordering flush per 1,000 loads, "
                       f"{time.monotonic() - started:.1f} s wall time")
     check_target(not missed, "; ".join(missed))
 
