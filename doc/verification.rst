@@ -352,9 +352,12 @@ Test                                Method                                      
 ``oldest_load_latency``             96 misses into sixteen sets of dirty        L2 latency plus 24
                                     lines, L2 latency 30                        cycles
 ``throughput_loop_static_pairs_N``  10,000 ops of a loop of N = 64, 256 or      as
-                                    1,024 ops whose aliasing pairs are fixed    ``throughput_aliasing_stream``
-                                    by PC, three seeds, counted from the
-                                    first op
+                                    1,024 ops whose aliasing pairs are fixed    ``throughput_aliasing_stream``,
+                                    by PC, each aliasing load on one of the     and below 1 ordering
+                                    last four stores, STAs two cycles after     flush per 1,000 loads
+                                    allocation, four seeds. Throughput          from op 1,000 on
+                                    counted from the first op, flushes from
+                                    op 1,000
 ``store_miss_stream``               400 stores to one doubleword of each of     none in the
                                     400 absent lines, and 512 stores filling    requirements, reported
                                     64 absent lines, L2 latency 30              only
@@ -369,9 +372,12 @@ The throughput measurements let the stub split a store across two groups,
 as the interface allows, and are checked against the target with it. Each
 also runs its stream again with every store kept in one group, which leaves
 lane 3 empty in front of a store whose STA would fall there, and reports
-that figure without a target. The loop tests profile every ordering flush
-from the issue of the store that it names (the older overlapping store whose
-STA completed last before the request) to the request, which is the LSU's
+that figure without a target. The loop tests count ordering flushes from op
+1,000 on: the loads of ops 1,000 to 9,999, each counted once however often a
+flush sends it again, and the ordering flushes whose flushed-from load is
+one of them. They also profile every ordering flush from the issue of the
+store that it names (the older overlapping store whose STA completed last
+before the request) to the request, which is the LSU's
 share, then to the flush and to the cycle in which rename has sent again
 every removed micro-op.
 

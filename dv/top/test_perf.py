@@ -640,7 +640,7 @@ async def loop_run(dut, env, recorder, name, seed, ops, body, label):
     figure(dut, name, f"{where}: {stall_shares(env, recorder, start)}")
     figure(dut, name, f"{where}: {rate:.2f} ordering flushes per 1,000 loads from op {FLUSHES_COUNTED_FROM:,} "
                       f"({len(late)} over {late_loads} loads, {late_new} of a load PC not flushed before op "
-                      f"{FLUSHES_COUNTED_FROM:,}; flushed ops {late[:12]}), target below {FLUSHES_PER_1000_LOADS:g}")
+                      f"{FLUSHES_COUNTED_FROM:,}; flushed ops {late}), target below {FLUSHES_PER_1000_LOADS:g}")
     figure(dut, name, f"{where}: {carried} loads held before the first ordering flush, "
                       f"{time.monotonic() - clock:.1f} s wall time")
     return load_rate, store_rate, rate

@@ -163,14 +163,15 @@ Every test of `make test` runs on both builds.
 |---|---|---|---|
 | Load-to-use on an L1 hit (`make test`, `dv/top/test_perf.py::load_to_use_hit`) | 4 cycles | 4 cycles | 4 |
 | Load-to-use on a covering store forward (`make test`, `load_to_use_forward`) | 4 cycles | 4 cycles | 4 |
-| Loads and stores a cycle, first 10,000 ops of an L1-hit loop whose aliasing pairs are fixed by PC (20% of the body's loads), 64-op body, worst of three seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.978 loads, 0.966 stores (1.940, 0.947 without the split) | 0.999 loads | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.922 loads, 0.955 stores (1.840, 0.915 without the split) | 0.993 loads | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.774 loads, 0.887 stores (seeds 1.774 to 1.828; 1.740 and 0.870 without the split) | 0.991 loads | 1.8 and 0.9 (large), 0.9 (small) |
+| Loads and stores a cycle, loop with aliasing pairs fixed by PC (stream below), 64-op body, worst of four seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.961 loads, 0.957 stores, seed 39 (1.853, 0.904 without the split) | 0.998 loads, seed 39 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.915 loads, 0.951 stores, seed 37 (1.822, 0.906 without the split) | 0.992 loads, seed 38 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.757 loads, 0.880 stores, seed 39 (seeds 1.757 to 1.789 loads; 1.684 and 0.843 without the split) | 0.992 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
+| Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 1.16, seed 37 / 5.34, seed 39 (missed on the 256- and 1,024-op bodies) | 0.00 / 0.00 / 0.00 | below 1 |
 | Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.565 loads, 0.807 stores, 121 ordering flushes (1.485, 0.765 without the split) | 0.992 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
 | The aliasing stream without aliasing (reported by `throughput_aliasing_stream`), on the tree before rename split stores | 1.859 loads, 0.927 stores, 0.009 replay passes a load | 0.995 loads | none |
 | Stores a cycle to lines not in the L1, one doubleword a line / an eight-doubleword memset, L2 latency 30 (`make test`, `store_miss_stream`) | 0.170 / 0.742 | 0.078 / 0.574 | none |
 | Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 0 | 0 | none |
-| Ordering flushes per 1,000 loads after 1,000 ops of recurring aliasing pairs (`make test`, `ordering_flush_rate`) | 0.0 | 0.0 | below 1 |
+| Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`). The full-width loops above miss the target, worst 5.34 in the large build (`throughput_loop_static_pairs_1024`, seed 39) | 0.0 | 0.0 | below 1 |
 | Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 50 cycles | 50 cycles | 54 |
 | The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 54 cycles | 50 cycles | 54 |
 | Oldest load whose line a younger miss has just written back, L2 latency 16 (`make test`, `oldest_load_after_writeback`) | 36 cycles | 36 cycles | 40 |
@@ -191,6 +192,23 @@ Every test of `make test` runs on both builds.
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
 | Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 54 rows. The last run of every row was made with 52 of them: 46 killed, 4 proved equivalent (M07, M41, M49, M57, outside CI), 2 waived (M19, M26). M38 and M39, whose lines stand twice in their file and which the apply step now finds by line number, were run alone (`scripts/mutants.py run --ids M38 M39`): M38 killed, M39 survived and is open. Every row applies to a copy of the RTL, which then passes Verilator lint on both builds (`scripts/mutants.py check`: 54 of 54) | | every survivor tested, proved or waived (at most two) |
+
+The throughput and ordering-flush figures come from the streams and core-stub
+settings below. Every line is warm (L1 hits), and every micro-op issues in
+the first cycle in which it is ready and its port is free, the oldest ready
+one first.
+
+| Test | Stream | Store read by an aliasing load | Ready to issue after allocation | Rename | Retire |
+|---|---|---|---|---|---|
+| `throughput_loop_static_pairs_N` | the first 10,000 ops of a loop of an N-op body, two loads to a store, PCs fixed by position in the body, seeds 36 to 39 | one of the last four stores before the load in the body, drawn once, for a fifth of the body's loads (rounded up) | loads and STDs 1 cycle, STAs 2 cycles | 4 micro-ops a cycle, a store whose STA falls in lane 3 sends its STD at the start of the next group; run again with every store in one group, reported only | 4 a cycle |
+| `throughput_aliasing_stream` | 10,000 ops, each a load with probability 2/3, PCs repeating every 1,024 ops, seed 33 | for a fifth of the loads at random, one of the last four stores at most eight ops before the load, at random (the last store if none is that close) | loads, STAs and STDs 1 cycle | as above | 4 a cycle |
+| `ordering_flush_rate` | 4,000 ops of a loop of a 12-op body, each op a load with probability one half and every store right after a load, PCs fixed by position in the body, seed 34 | the last store before the load, for half of the loads that have a store among the four body ops before them | loads and STDs 1 cycle, each STA in the cycle after the wakeup of the load before it, which gives its base | 1 or 2 micro-ops a cycle at random, a store split across two groups in half of the groups that end with an STA | 1 to 4 a cycle at random |
+
+Throughput counts every op from the first. The loops count ordering flushes
+from op 1,000 on: the loads of ops 1,000 to 9,999, each counted once however
+often a flush sends it again, and the ordering flushes whose flushed-from load
+is one of them. `ordering_flush_rate` counts every ordering flush over ops
+1,008 to 3,999.
 
 The layout and synthesis figures apply the port budgets of `syn/constraint.sdc`:
 a maximum delay of 30 % of the period and a minimum of 5 % outside the block
@@ -263,16 +281,18 @@ error, so this list stays current); any failed value check in them still
 fails.
 
 - `throughput_loop_static_pairs_1024`, large build: with rename splitting a
-  store across two groups as the interface allows, 1.774, 1.779 and 1.828
-  loads and 0.887, 0.889 and 0.917 stores a cycle on the three seeds, so two
-  seeds miss 1.8 and 0.9 (1.740 to 1.749 loads without the split). Two
-  earlier attempts cut replays and training stalls. The predictor learns each
-  pair on its first ordering flush, but the 1,024-op body has about 140
-  aliasing loads and 47 to 55 ordering flushes in the first 10,000 ops. On
-  two seeds they cost 558 and 577 cycles from the violating STA's issue to
+  store across two groups as the interface allows, 1.782, 1.789, 1.764 and
+  1.757 loads and 0.894, 0.894, 0.881 and 0.880 stores a cycle on the four
+  seeds, so every seed misses 1.8 and 0.9 (1.684 to 1.729 loads without the
+  split). Two earlier attempts cut replays and training stalls. The predictor
+  learns each pair on its first ordering flush, but the 1,024-op body has
+  about 137 aliasing loads and 48 to 61 ordering flushes in the first 10,000
+  ops, which cost 541 to 641 cycles a seed from the violating STA's issue to
   the refilled window. The LSU's share is 4 cycles a flush (STA issue to
-  flush request), and sending the removed micro-ops again takes 357 and 370
-  cycles, which is rename's share. The 64- and 256-op bodies meet the target.
+  flush request), and sending the removed micro-ops again takes 345 to 397
+  cycles, which is rename's share. The same runs give 2.67 to 5.34 ordering
+  flushes per 1,000 loads from op 1,000 against a target below 1. The 64- and
+  256-op bodies meet the throughput target.
 - `throughput_aliasing_stream`, large build: 1.565 loads and 0.807 stores a
   cycle with 121 ordering flushes. The stream draws each aliasing pair at
   random, so a load and the store it reads never recur together and no
