@@ -168,9 +168,9 @@ Every test of `make test` runs on both builds.
 | The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.757 loads, 0.880 stores, seed 39 (seeds 1.757 to 1.789 loads; 1.684 and 0.843 without the split) | 0.992 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
 | Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 1.16, seed 37 / 5.34, seed 39 (missed on the 256- and 1,024-op bodies) | 0.00 / 0.00 / 0.00 | below 1 |
 | Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.565 loads, 0.807 stores, 121 ordering flushes (1.485, 0.765 without the split) | 0.992 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
-| The aliasing stream without aliasing (reported by `throughput_aliasing_stream`), on the tree before rename split stores | 1.859 loads, 0.927 stores, 0.009 replay passes a load | 0.995 loads | none |
+| The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.953 loads, 0.974 stores, 0.009 replay passes a load | 0.995 loads | none |
 | Stores a cycle to lines not in the L1, one doubleword a line / an eight-doubleword memset, L2 latency 30 (`make test`, `store_miss_stream`) | 0.170 / 0.742 | 0.078 / 0.574 | none |
-| Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 0 | 0 | none |
+| Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 1, in one run (`throughput_loop_static_pairs_1024`, seed 38), 0 in the others | 0 | none |
 | Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`). The full-width loops above miss the target, worst 5.34 in the large build (`throughput_loop_static_pairs_1024`, seed 39) | 0.0 | 0.0 | below 1 |
 | Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 50 cycles | 50 cycles | 54 |
 | The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 54 cycles | 50 cycles | 54 |
