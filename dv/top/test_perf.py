@@ -654,8 +654,9 @@ async def loop_static_pairs(dut, body):
     body, the PCs are fixed by position in the body and every line is warm.
     The core stub allocates four micro-ops a cycle, sending a store's STD at
     the start of the next group when its STA falls in lane 3, and retires
-    four a cycle. Loads and STDs issue in the cycle after their allocation
-    and STAs two cycles after it. Throughput counts from the first op, so
+    four a cycle. Loads and STDs are ready in the cycle after their
+    allocation and STAs two cycles after it, and every port takes its oldest
+    ready micro-op. Throughput counts from the first op, so
     the predictor's training is part of every run, and ordering flushes
     count from op 1,000 on. Both targets are checked on every seed.
 
