@@ -656,9 +656,9 @@ async def loop_static_pairs(dut, body):
     the start of the next group when its STA falls in lane 3, and retires
     four a cycle. Loads and STDs are ready in the cycle after their
     allocation and STAs two cycles after it, and every port takes its oldest
-    ready micro-op. Throughput counts from the first op, so
-    the predictor's training is part of every run, and ordering flushes
-    count from op 1,000 on. Both targets are checked on every seed.
+    ready micro-op. Throughput counts from the first op, so the predictor's
+    training is part of every run, and ordering flushes count from op 1,000
+    on. Both targets are checked on every seed.
 
     A second run of each seed keeps every store in one group, which leaves
     lane 3 empty in front of such a store, and is reported only.
