@@ -101,7 +101,8 @@ held while:
   still in the SQ and lacks its data or its address, or an older store of the
   same set still in the SQ lacks its address
 * its PC has no valid store-set entry but an earlier load of its PC was a
-  near miss, and the youngest SQ entry older than it is still in the SQ and
+  near miss or caused an ordering flush, and the youngest SQ entry older
+  than it is still in the SQ and
   lacks its data or its address, or an older store of that entry's set still
   in the SQ lacks its address
 * a FENCE, AMO, LR or SC allocated before it has not completed

@@ -251,9 +251,8 @@ cycle after reset (``SSIT_CLEAR_PERIOD_W``).
 
 In allocation cycle A each lane reads its PC's row from its copy, and
 ``ss_alloc_hold`` is the valid bit or the near-miss bit of each LOAD lane's
-PC. In A+1 the LFST is
-read and written in lane order, so a load after a store of its set in one
-group sees that store. In A+2 the predictions go to the LQ and the links to
+PC. In A+1 the LFST is read and written in lane order, so a load after a
+store of its set in one group sees that store. In A+2 the predictions go to the LQ and the links to
 the previous store of each set go to the SQ. An LFST entry is dropped in the
 cycle after its store has left the SQ, so a pointer never aliases a younger
 store. A flush drops the group in its A+1 cycle and, in the next cycle,
@@ -266,21 +265,31 @@ Training reads both rows, merges the id and writes the two new rows to every
 copy. It uses a copy only in a cycle in which no allocation lane reads it.
 
 A pair whose timing collides only now and then would be learned only at its
-first flush, so near misses train as well. A near miss is a load that, in
-its E2, took its data from an older SQ entry or went to sleep on one
-(WAIT_STD, or WAIT_SQ_DRAIN on a partial cover) without having been held on
-that entry. ``mfl_lq_order`` registers the first such load of the cycle (pipe
-0 first) with the load's SSIT index and the store's, which it keeps per SQ
-slot from the store's resolve search, and sends the pair to the predictor in
-the next cycle. A load that reads a store after the store has left the SQ
-is not a near miss.
+first flush, so near misses train as well. ``mfl_lq_order`` finds two kinds:
+
+* A load that, in its E2, took its data from an older SQ entry or went to
+  sleep on one (WAIT_STD, or WAIT_SQ_DRAIN on a partial cover) without having
+  been held on that entry. The store is named by its SQ pointer.
+* A load asleep on WAIT_SQ_DRAIN whose dword and bytes the resolve search
+  of an older store hits, and which was not held on that store. Such a load
+  reads memory only after its store has drained, so it never meets the store
+  in the SQ.
+
+Each kind is registered (pipe 0 first, the lowest LQ entry first) and sent
+in the next cycle with the load's SSIT index and the store's SQ index. When
+both kinds are found in one cycle, the search's is dropped. The predictor keeps the SSIT index of every SQ slot from
+its allocation and looks the store up there. A load that reads a store only
+after the store has left the SQ, and was not asleep on it, is not a near
+miss.
 
 A near miss has two effects:
 
 * It sets the load index's near-miss bit, one of 1,024 flops cleared with
-  the valid bits. A LOAD lane whose PC has the near-miss bit and no valid
-  entry is held and predicted on the youngest SQ entry older than it (its
-  SQ snapshot minus one) instead of on an LFST entry.
+  the valid bits. A violation's training request sets it too, so a load
+  whose training is dropped is still covered. A LOAD lane whose PC has the
+  near-miss bit and no valid entry is held and predicted on the youngest SQ
+  entry older than it (its SQ snapshot minus one) instead of on an LFST
+  entry.
 * It starts a training like a violation's, but only when no training runs,
   the buffer is empty and no violation arrives in the same cycle. Otherwise
   it is dropped, and the load's next near miss asks again.
@@ -305,9 +314,9 @@ ordering flush when no other training runs. The rotation ``rot`` (a flop)
 puts the lowest copy still to be written under lane 3, which short groups
 leave idle most often. A training that has not finished 32 cycles after
 it started raises ``ss_alloc_block``, which zeroes both free counts, so the
-read takes one blocked cycle and the writes at most two. A near miss's training
-raises it only while a violation waits in the buffer, so on its own it waits
-for idle copies without a limit and costs no allocation cycle. A violation
+read takes one blocked cycle and the writes at most two. A near miss's
+training raises it only while a violation waits in the buffer, so on its own
+it waits for idle copies without a limit and costs no allocation cycle. A violation
 that arrives during training waits in a one-entry buffer, and one that finds
 it full is dropped.
 

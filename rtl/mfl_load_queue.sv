@@ -99,7 +99,7 @@ module mfl_load_queue
     output logic [  SSIT_IDX_W-1:0] o_violation_store_ssit_idx,
     output logic                    o_near_train_valid,
     output logic [  SSIT_IDX_W-1:0] o_near_train_load_ssit_idx,
-    output logic [  SSIT_IDX_W-1:0] o_near_train_store_ssit_idx,
+    output logic [    SQ_IDX_W-1:0] o_near_train_sq_idx,
 
     // LINE EVENTS FROM THE L1 AND THE OLDEST LOAD
     input  logic                   i_line_event_valid,
@@ -674,11 +674,13 @@ module mfl_load_queue
   // ORDERING CHECKS
   logic [LQ_ENTRIES-1:0][DWORD_ADDR_W-1:0] entry_dword;
   logic [LOAD_PIPES-1:0][ LINE_ADDR_W-1:0] upd_line;
+  logic [LQ_ENTRIES-1:0]                   drain_sleep;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       search_older[i] = entry_ptr[i] == i_sta_search_lq_ptr ||
           lq_older(i_sta_search_lq_ptr, entry_ptr[i]);
+      drain_sleep[i] = state_r[i] == ENTRY_SLEEP && wait_r[i] == WAIT_SQ_DRAIN;
       entry_dword[i] = {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:DWORD_OFFSET_W]};
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -692,51 +694,52 @@ module mfl_load_queue
       .SQ_ENTRIES(SQ_ENTRIES),
       .ROB_ID_W  (ROB_ID_W)
   ) u_order (
-      .i_clk                      (i_clk),
-      .i_rst_n                    (i_rst_n),
-      .i_entry_valid              (entry_valid),
-      .i_executed                 (executed_r),
-      .i_alloc_hit                (alloc_hit),
-      .i_kill                     (kill),
-      .i_entry_ptr                (entry_ptr),
-      .i_rob_id                   (rob_id_r),
-      .i_ssit_idx                 (ssit_r),
-      .i_dword                    (entry_dword),
-      .i_mask                     (mask_r),
-      .i_fwd_valid                (fwd_valid_r),
-      .i_fwd_sq_ptr               (fwd_sq_ptr_r),
-      .i_predicted                (predicted),
-      .i_predicted_sq_ptr         (predicted_sq_ptr),
-      .i_head_idx                 (head_idx),
-      .i_flush_valid              (i_flush_valid),
-      .i_flush_rob_id             (i_flush_rob_id),
-      .i_upd_valid                (i_upd_valid),
-      .i_upd_idx                  (i_upd_idx),
-      .i_upd_outcome              (i_upd_outcome),
-      .i_upd_wait                 (i_upd_wait),
-      .i_upd_wait_sq_ptr          (i_upd_wait_sq_ptr),
-      .i_upd_fwd_valid            (i_upd_fwd_valid),
-      .i_upd_fwd_sq_ptr           (i_upd_fwd_sq_ptr),
-      .i_upd_line                 (upd_line),
-      .i_sta_search_valid         (i_sta_search_valid),
-      .i_sta_search_dword         (i_sta_search_dword),
-      .i_sta_search_mask          (i_sta_search_mask),
-      .i_sta_search_sq_ptr        (i_sta_search_sq_ptr),
-      .i_sta_search_lq_idx        (i_sta_search_lq_ptr[LQ_IDX_W-1:0]),
-      .i_sta_search_rob_id        (i_sta_search_rob_id),
-      .i_sta_search_ssit_idx      (i_sta_search_ssit_idx),
-      .i_search_older             (search_older),
-      .i_line_event_valid         (i_line_event_valid),
-      .i_line_event_line          (i_line_event_line),
-      .i_line_event_invalid       (i_line_event_invalid),
-      .o_violation_valid          (o_violation_valid),
-      .o_violation_rob_id         (o_violation_rob_id),
-      .o_violation_train          (o_violation_train),
-      .o_violation_load_ssit_idx  (o_violation_load_ssit_idx),
-      .o_violation_store_ssit_idx (o_violation_store_ssit_idx),
-      .o_near_train_valid         (o_near_train_valid),
-      .o_near_train_load_ssit_idx (o_near_train_load_ssit_idx),
-      .o_near_train_store_ssit_idx(o_near_train_store_ssit_idx)
+      .i_clk                     (i_clk),
+      .i_rst_n                   (i_rst_n),
+      .i_entry_valid             (entry_valid),
+      .i_executed                (executed_r),
+      .i_alloc_hit               (alloc_hit),
+      .i_kill                    (kill),
+      .i_entry_ptr               (entry_ptr),
+      .i_rob_id                  (rob_id_r),
+      .i_ssit_idx                (ssit_r),
+      .i_dword                   (entry_dword),
+      .i_mask                    (mask_r),
+      .i_fwd_valid               (fwd_valid_r),
+      .i_fwd_sq_ptr              (fwd_sq_ptr_r),
+      .i_predicted               (predicted),
+      .i_drain_sleep             (drain_sleep),
+      .i_predicted_sq_ptr        (predicted_sq_ptr),
+      .i_head_idx                (head_idx),
+      .i_flush_valid             (i_flush_valid),
+      .i_flush_rob_id            (i_flush_rob_id),
+      .i_upd_valid               (i_upd_valid),
+      .i_upd_idx                 (i_upd_idx),
+      .i_upd_outcome             (i_upd_outcome),
+      .i_upd_wait                (i_upd_wait),
+      .i_upd_wait_sq_ptr         (i_upd_wait_sq_ptr),
+      .i_upd_fwd_valid           (i_upd_fwd_valid),
+      .i_upd_fwd_sq_ptr          (i_upd_fwd_sq_ptr),
+      .i_upd_line                (upd_line),
+      .i_sta_search_valid        (i_sta_search_valid),
+      .i_sta_search_dword        (i_sta_search_dword),
+      .i_sta_search_mask         (i_sta_search_mask),
+      .i_sta_search_sq_ptr       (i_sta_search_sq_ptr),
+      .i_sta_search_lq_idx       (i_sta_search_lq_ptr[LQ_IDX_W-1:0]),
+      .i_sta_search_rob_id       (i_sta_search_rob_id),
+      .i_sta_search_ssit_idx     (i_sta_search_ssit_idx),
+      .i_search_older            (search_older),
+      .i_line_event_valid        (i_line_event_valid),
+      .i_line_event_line         (i_line_event_line),
+      .i_line_event_invalid      (i_line_event_invalid),
+      .o_violation_valid         (o_violation_valid),
+      .o_violation_rob_id        (o_violation_rob_id),
+      .o_violation_train         (o_violation_train),
+      .o_violation_load_ssit_idx (o_violation_load_ssit_idx),
+      .o_violation_store_ssit_idx(o_violation_store_ssit_idx),
+      .o_near_train_valid        (o_near_train_valid),
+      .o_near_train_load_ssit_idx(o_near_train_load_ssit_idx),
+      .o_near_train_sq_idx       (o_near_train_sq_idx)
   );
 
   // EARLY REQUEST FLAGS

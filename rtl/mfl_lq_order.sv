@@ -27,6 +27,7 @@ module mfl_lq_order
     input logic [LQ_ENTRIES-1:0]                   i_fwd_valid,
     input logic [LQ_ENTRIES-1:0][    SQ_PTR_W-1:0] i_fwd_sq_ptr,
     input logic [LQ_ENTRIES-1:0]                   i_predicted,
+    input logic [LQ_ENTRIES-1:0]                   i_drain_sleep,
     input logic [LQ_ENTRIES-1:0][    SQ_PTR_W-1:0] i_predicted_sq_ptr,
     input logic [  LQ_IDX_W-1:0]                   i_head_idx,
     input logic                                    i_flush_valid,
@@ -67,7 +68,7 @@ module mfl_lq_order
     // NEAR MISS
     output logic                  o_near_train_valid,
     output logic [SSIT_IDX_W-1:0] o_near_train_load_ssit_idx,
-    output logic [SSIT_IDX_W-1:0] o_near_train_store_ssit_idx
+    output logic [  SQ_IDX_W-1:0] o_near_train_sq_idx
 );
 
   localparam int ROB_IDX_W = ROB_ID_W - 1;
@@ -275,25 +276,15 @@ module mfl_lq_order
   // A load that took its data from an older store, or sleeps on one, without
   // having been held on that store was saved only by timing. The pair is sent
   // for training at once rather than at the flush that a later pass may
-  // cause. Each SQ slot keeps its store's SSIT index from the resolve search,
-  // which comes before any load can find the store. The lowest pipe wins.
-  localparam int SQ_SLOTS = 2 ** SQ_IDX_W;
-
-  logic [  SQ_SLOTS-1:0][SSIT_IDX_W-1:0] store_ssit_r;
-  logic [LOAD_PIPES-1:0]                 near;
-  logic [LOAD_PIPES-1:0][  SQ_PTR_W-1:0] near_sq_ptr;
-  logic                                  near_found;
-  logic [SSIT_IDX_W-1:0]                 near_load_ssit_idx;
-  logic [SSIT_IDX_W-1:0]                 near_store_ssit_idx;
-  logic                                  near_valid_r;
-  logic [SSIT_IDX_W-1:0]                 near_load_ssit_idx_r;
-  logic [SSIT_IDX_W-1:0]                 near_store_ssit_idx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_sta_search_valid) begin
-      store_ssit_r[i_sta_search_sq_ptr[SQ_IDX_W-1:0]] <= i_sta_search_ssit_idx;
-    end
-  end
+  // cause. The lowest pipe wins.
+  logic [LOAD_PIPES-1:0]               near;
+  logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] near_sq_ptr;
+  logic                                near_found;
+  logic [SSIT_IDX_W-1:0]               near_load_ssit_idx;
+  logic [  SQ_IDX_W-1:0]               near_store_sq_idx;
+  logic                                near_valid_r;
+  logic [SSIT_IDX_W-1:0]               near_load_ssit_idx_r;
+  logic [  SQ_IDX_W-1:0]               near_store_sq_idx_r;
 
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -313,32 +304,68 @@ module mfl_lq_order
   always_comb begin
     near_found = 1'b0;
     near_load_ssit_idx = '0;
-    near_store_ssit_idx = '0;
+    near_store_sq_idx = '0;
     for (int p = LOAD_PIPES - 1; p >= 0; p--) begin
       if (near[p]) begin
         near_found = 1'b1;
         near_load_ssit_idx = i_ssit_idx[i_upd_idx[p]];
-        near_store_ssit_idx = store_ssit_r[near_sq_ptr[p][SQ_IDX_W-1:0]];
+        near_store_sq_idx = near_sq_ptr[p][SQ_IDX_W-1:0];
       end
     end
   end
 
+  // A load asleep on WAIT_SQ_DRAIN reads memory only after its store has
+  // drained, so it never meets the store in the SQ. The search of a resolving
+  // older store finds it instead, and a hit on its bytes is a near miss.
+  logic [LQ_ENTRIES-1:0] sleeper;
+  logic                  sleeper_found;
+  logic [SSIT_IDX_W-1:0] sleeper_ssit_idx;
+  logic                  sleeper_valid_r;
+  logic [SSIT_IDX_W-1:0] sleeper_ssit_idx_r;
+  logic [  SQ_IDX_W-1:0] sleeper_sq_idx_r;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic held_on_store;
+      held_on_store = i_predicted[i] && i_predicted_sq_ptr[i] == i_sta_search_sq_ptr;
+      sleeper[i] = i_entry_valid[i] && i_drain_sleep[i] && i_search_older[i] && !held_on_store &&
+          i_dword[i] == i_sta_search_dword && |(i_mask[i] & i_sta_search_mask);
+    end
+  end
+
+  always_comb begin
+    sleeper_found = 1'b0;
+    sleeper_ssit_idx = '0;
+    for (int i = LQ_ENTRIES - 1; i >= 0; i--) begin
+      if (sleeper[i]) begin
+        sleeper_found = 1'b1;
+        sleeper_ssit_idx = i_ssit_idx[i];
+      end
+    end
+  end
+
+  // NEAR-MISS REGISTERS
+  // A load's own near miss goes first, and a search's in the same cycle is dropped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      near_valid_r <= 1'b0;
+      near_valid_r    <= 1'b0;
+      sleeper_valid_r <= 1'b0;
     end else begin
-      near_valid_r <= near_found;
+      near_valid_r    <= near_found;
+      sleeper_valid_r <= i_sta_search_valid && sleeper_found;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    near_load_ssit_idx_r  <= near_load_ssit_idx;
-    near_store_ssit_idx_r <= near_store_ssit_idx;
+    near_load_ssit_idx_r <= near_load_ssit_idx;
+    near_store_sq_idx_r  <= near_store_sq_idx;
+    sleeper_ssit_idx_r   <= sleeper_ssit_idx;
+    sleeper_sq_idx_r     <= i_sta_search_sq_ptr[SQ_IDX_W-1:0];
   end
 
-  assign o_near_train_valid = near_valid_r;
-  assign o_near_train_load_ssit_idx = near_load_ssit_idx_r;
-  assign o_near_train_store_ssit_idx = near_store_ssit_idx_r;
+  assign o_near_train_valid = near_valid_r || sleeper_valid_r;
+  assign o_near_train_load_ssit_idx = near_valid_r ? near_load_ssit_idx_r : sleeper_ssit_idx_r;
+  assign o_near_train_sq_idx = near_valid_r ? near_store_sq_idx_r : sleeper_sq_idx_r;
 
   // ASSERTIONS
   logic store_flushed;

@@ -6,7 +6,8 @@ module mfl_store_set
     parameter int SQ_ENTRIES = BUILD_CFG.sq_entries,
     parameter int CLEAR_PERIOD_W = SSIT_CLEAR_PERIOD_W,
     localparam int LQ_PTR_W = $clog2(LQ_ENTRIES) + 1,
-    localparam int SQ_PTR_W = $clog2(SQ_ENTRIES) + 1
+    localparam int SQ_IDX_W = $clog2(SQ_ENTRIES),
+    localparam int SQ_PTR_W = SQ_IDX_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,7 +33,7 @@ module mfl_store_set
     input logic [SSIT_IDX_W-1:0] i_train_store_ssit_idx,
     input logic                  i_near_train_valid,
     input logic [SSIT_IDX_W-1:0] i_near_train_load_ssit_idx,
-    input logic [SSIT_IDX_W-1:0] i_near_train_store_ssit_idx,
+    input logic [  SQ_IDX_W-1:0] i_near_train_sq_idx,
 
     // PREDICTIONS TO THE LQ
     output logic [ALLOC_LANES-1:0]               o_ld_pred_valid,
@@ -47,7 +48,6 @@ module mfl_store_set
     output logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] o_st_link_prev_sq_ptr
 );
 
-  localparam int SQ_IDX_W = SQ_PTR_W - 1;
   localparam int ROW_SLOTS = 4;
   localparam int SLOT_W = $clog2(ROW_SLOTS);
   localparam int SSIT_ROWS = SSIT_ENTRIES / ROW_SLOTS;
@@ -105,6 +105,21 @@ module mfl_store_set
   end
 
   assign o_alloc_hold = lane_load & (lane_known | lane_near);
+
+  // STORE INDICES BY SQ SLOT
+  // A near miss names its store by SQ pointer. The index is written at
+  // allocation, before any load can find the store.
+  localparam int SQ_SLOTS = 2 ** SQ_IDX_W;
+
+  logic [SQ_SLOTS-1:0][SSIT_IDX_W-1:0] store_ssit_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < ALLOC_LANES; lane++) begin
+      if (i_sq_alloc_valid[lane]) begin
+        store_ssit_r[i_sq_alloc_ptr[lane][SQ_IDX_W-1:0]] <= lane_ssit_idx[lane];
+      end
+    end
+  end
 
   // TRAINING
   // A request trains one pair at a time: both rows are read, the id is merged,
@@ -238,7 +253,7 @@ module mfl_store_set
       start_store_idx = pend_store_idx_r;
     end else if (take_near) begin
       start_load_idx  = i_near_train_load_ssit_idx;
-      start_store_idx = i_near_train_store_ssit_idx;
+      start_store_idx = store_ssit_r[i_near_train_sq_idx];
     end else begin
       start_load_idx  = i_train_load_ssit_idx;
       start_store_idx = i_train_store_ssit_idx;
@@ -495,14 +510,15 @@ module mfl_store_set
 
   // NEAR-MISS BITS
   // A load index with a near miss and no set yet is held on the youngest
-  // older SQ entry. The bit is set by every near-miss request, taken for
-  // training or not, so a load is covered from its next allocation on.
+  // older SQ entry. The bit is set by every near miss and violation, trained
+  // or dropped, so a load is covered from its next allocation on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       near_seen_r <= '0;
     end else begin
       for (int entry = 0; entry < SSIT_ENTRIES; entry++) begin
-        if (i_near_train_valid && i_near_train_load_ssit_idx == SSIT_IDX_W'(entry)) begin
+        if (i_near_train_valid && i_near_train_load_ssit_idx == SSIT_IDX_W'(entry) ||
+            i_train_valid && i_train_load_ssit_idx == SSIT_IDX_W'(entry)) begin
           near_seen_r[entry] <= 1'b1;
         end else if (clear_now) begin
           near_seen_r[entry] <= 1'b0;

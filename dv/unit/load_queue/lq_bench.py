@@ -212,6 +212,9 @@ class Bench:
             "violation_train": int(dut.o_violation_train.value),
             "violation_load_ssit": int(dut.o_violation_load_ssit_idx.value),
             "violation_store_ssit": int(dut.o_violation_store_ssit_idx.value),
+            "near_valid": int(dut.o_near_train_valid.value),
+            "near_load_ssit": int(dut.o_near_train_load_ssit_idx.value),
+            "near_sq_idx": int(dut.o_near_train_sq_idx.value),
         }
 
     def fail(self, text):

@@ -941,6 +941,30 @@ async def test_violation_training(dut):
     await drain(bench)
 
 
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_near_miss(dut):
+    """A load that took its data from an older store without a prediction is
+    sent as a near miss in the cycle after its E2, with its own SSIT index and
+    the store's SQ index. A load that read the L1 is not."""
+    bench = await start(dut, 1516, quiet_knobs())
+    ppn, va = address(0x77, 0x31)
+    plain, forwarded = await alloc(bench, ["store", "load", "load"])
+    await issue(bench, plain, [dict(outcome=LD_DONE, ppn=ppn, va=va, size=3, mask=0xFF, fwd_valid=0)])
+    await bench.step()
+    if bench.obs["near_valid"]:
+        bench.fail("near miss sent for a load that read the L1")
+    store = bench.sq_ptr(0)
+    await issue(bench, forwarded, [dict(outcome=LD_DONE, ppn=ppn, va=va, size=3, mask=0xFF, fwd_valid=1,
+                                        fwd_sq_ptr=store)])
+    await bench.step()
+    obs = bench.obs
+    got = (obs["near_valid"], obs["near_load_ssit"], obs["near_sq_idx"])
+    want = (1, ssit_index(bench.info[forwarded]["pc"]), store & ((1 << bench.cfg.sq_idx_w) - 1))
+    if got != want:
+        bench.fail(f"near miss {got}, expected {want}")
+    await drain(bench)
+
+
 # BARRIERS
 def barrier_sleeping(bench, idx):
     entry = bench.model.entries[idx]

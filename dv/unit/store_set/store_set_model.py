@@ -36,7 +36,7 @@ def idle_inputs():
         "train_store_ssit_idx": 0,
         "near_valid": 0,
         "near_load_ssit_idx": 0,
-        "near_store_ssit_idx": 0,
+        "near_sq_slot": 0,
     }
 
 
@@ -44,9 +44,11 @@ class StoreSetModel:
     """The predictor's rules, cycle by cycle. SQ and LQ positions are absolute
     allocation counts, so age is integer order."""
 
-    def __init__(self, clear_period_w):
+    def __init__(self, clear_period_w, sq_entries):
         self.clear_period = 1 << clear_period_w
+        self.sq_entries = sq_entries
         self.ids = [{} for _ in range(ALLOC_LANES)]  # id per SSIT index, one table per RAM copy
+        self.store_index = {}  # SSIT index of the last allocation per SQ slot, kept over reset
         self.reset()
 
     # RESET
@@ -240,7 +242,8 @@ class StoreSetModel:
         near = direct and not request[0]
         if starting:
             if near:
-                load_idx, store_idx = inputs["near_load_ssit_idx"], inputs["near_store_ssit_idx"]
+                load_idx = inputs["near_load_ssit_idx"]
+                store_idx = self.store_index[inputs["near_sq_slot"]]
             else:
                 load_idx, store_idx = (request[1], request[2]) if direct else self.waiting
             self.waiting = None
@@ -263,6 +266,12 @@ class StoreSetModel:
             self.near = set()
         if inputs["near_valid"]:
             self.near.add(inputs["near_load_ssit_idx"])
+        if inputs["train_valid"]:
+            self.near.add(inputs["train_load_ssit_idx"])
+        for lane in range(ALLOC_LANES):
+            if inputs["sq_alloc_valid"][lane]:
+                slot = inputs["sq_alloc_pos"][lane] % self.sq_entries
+                self.store_index[slot] = ssit_index(inputs["alloc_pc"][lane])
         if done is not None:
             self.valid |= {done["load"], done["store"]}
             self.merges.append((done["load"], done["store"], done["ssid"]))

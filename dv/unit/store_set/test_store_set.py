@@ -54,7 +54,7 @@ class Harness:
 
     def __init__(self, dut):
         self.dut = dut
-        self.model = StoreSetModel(CLEAR_PERIOD_W)
+        self.model = StoreSetModel(CLEAR_PERIOD_W, SQ_N)
         self.cycle_count = 0
         self.checks = 0
         self.cover = Counter()
@@ -79,7 +79,7 @@ class Harness:
         inputs["alloc_kind"] = [rng.randrange(7) for _ in range(ALLOC_LANES)]
         for name in ("flush_valid", "train_valid", "train_load_ssit_idx",
                      "train_store_ssit_idx", "near_valid", "near_load_ssit_idx",
-                     "near_store_ssit_idx", "sq_head_pos", "sq_tail_pos"):
+                     "near_sq_slot", "sq_head_pos", "sq_tail_pos"):
             inputs[name] = rng.getrandbits(10)
         return inputs
 
@@ -106,7 +106,7 @@ class Harness:
         dut.i_train_store_ssit_idx.value = inputs["train_store_ssit_idx"] & 0x3FF
         dut.i_near_train_valid.value = inputs["near_valid"] & 1
         dut.i_near_train_load_ssit_idx.value = inputs["near_load_ssit_idx"] & 0x3FF
-        dut.i_near_train_store_ssit_idx.value = inputs["near_store_ssit_idx"] & 0x3FF
+        dut.i_near_train_sq_idx.value = inputs["near_sq_slot"] % SQ_N
 
     def read(self):
         dut = self.dut
@@ -258,10 +258,12 @@ class Script:
         inputs["train_load_ssit_idx"] = load_idx
         inputs["train_store_ssit_idx"] = store_idx
 
-    def near(self, inputs, load_idx, store_idx):
+    def near(self, inputs, load_idx, store_pos):
+        """A near miss of a load index on the store at SQ position `store_pos`,
+        which must have been allocated since the last reset."""
         inputs["near_valid"] = 1
         inputs["near_load_ssit_idx"] = load_idx
-        inputs["near_store_ssit_idx"] = store_idx
+        inputs["near_sq_slot"] = store_pos % SQ_N
 
     async def flush(self, new_tail):
         """Flush cycle, then the cycle in which the SQ shows its new tail."""
@@ -409,9 +411,9 @@ async def training_cases(dut):
             blocked += got["alloc_block"]
             held.append(got["alloc_hold"][lane])
         expect(blocked == 0, f"training {load_idx:#x}/{store_idx:#x} blocked {blocked} cycles")
-        # Reads in the cycle after the request, merge in the next, and the
-        # pair is looked up with the merged id from the merge cycle on.
-        expect(held == [0, 1, 1, 1, 1, 1, 1], f"training {load_idx:#x}/{store_idx:#x}: holds {held}")
+        # The request sets the load's near-miss bit, so the load is held from
+        # the next cycle, and from the merge cycle on with the merged id.
+        expect(held == [1, 1, 1, 1, 1, 1, 1], f"training {load_idx:#x}/{store_idx:#x}: holds {held}")
     expect(h.model.ids[0][LOAD_A] == STORE_A & 0x3F and h.model.ids[0][LOAD_B] == STORE_B & 0x3F,
            "model did not take new ids from the store index")
     # An existing id: a new load PC joins the set of STORE_B.
@@ -542,7 +544,10 @@ async def near_miss_hold_then_set(dut):
     await h.start()
     s = Script(h)
     inputs = s.inputs()
-    s.near(inputs, LOAD_B, STORE_B)
+    first = s.alloc(inputs, [(STA, pc_for(STORE_B)), (STD, 0)])
+    await h.cycle(inputs)
+    inputs = s.inputs()
+    s.near(inputs, LOAD_B, first[0])
     s.alloc(inputs, [(LOAD, pc_for(LOAD_B))])
     got = await h.cycle(inputs)
     expect(got["alloc_hold"][0] == 0, "load held in the cycle of its own near miss")
@@ -579,7 +584,10 @@ async def near_miss_never_blocks(dut):
     await h.start()
     s = Script(h)
     inputs = s.inputs()
-    s.near(inputs, LOAD_B, STORE_B)
+    first = s.alloc(inputs, [(STA, pc_for(STORE_B)), (STD, 0)])
+    await h.cycle(inputs)
+    inputs = s.inputs()
+    s.near(inputs, LOAD_B, first[0])
     await h.cycle(inputs)
     full = [(LOAD, pc_for(OTHER)), (STA, pc_for(OTHER)), (LOAD, pc_for(OTHER)), (STA, pc_for(OTHER))]
     blocked = 0
@@ -589,7 +597,7 @@ async def near_miss_never_blocks(dut):
         s.alloc(inputs, full)
         if cycle == 8:
             # Dropped, since a pair is training
-            s.near(inputs, LOAD_A, OTHER)
+            s.near(inputs, LOAD_A, h.sq_tail - 1)
         got = await h.cycle(inputs)
         blocked += got["alloc_block"]
     expect(blocked == 0 and h.model.train is not None, "near-miss training blocked allocation")
@@ -744,6 +752,7 @@ async def random_run(dut, seed, cycles, train_rate, flush_rate, reset_rate=0.0, 
             await s.flush(rng.randrange(h.sq_head, h.sq_tail + 1))
             continue
         inputs = s.inputs()
+        settled = h.sq_tail  # a near miss names a store allocated before this cycle
         if not h.model.block() and rng.random() < 0.7:
             lanes = []
             room = SQ_N - (h.sq_tail - h.sq_head)
@@ -758,8 +767,8 @@ async def random_run(dut, seed, cycles, train_rate, flush_rate, reset_rate=0.0, 
             s.alloc(inputs, lanes)
         if rng.random() < train_rate:
             s.train(inputs, ssit_index(rng.choice(pool)), ssit_index(rng.choice(pool)))
-        if near_rate and rng.random() < near_rate:
-            s.near(inputs, ssit_index(rng.choice(pool)), ssit_index(rng.choice(pool)))
+        if near_rate and settled > h.sq_head and rng.random() < near_rate:
+            s.near(inputs, ssit_index(rng.choice(pool)), rng.randrange(h.sq_head, settled))
         await h.cycle(inputs)
     return h
 
@@ -779,7 +788,7 @@ async def random_heavy_training(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def random_near_misses(dut):
-    h = await random_run(dut, seed=14, cycles=4000, train_rate=0.02, flush_rate=0.02,
+    h = await random_run(dut, seed=14, cycles=4000, train_rate=0.06, flush_rate=0.02,
                          near_rate=0.15)
     h.finish(30000, needed=("near-miss prediction", "near-miss training", "prediction with store",
                             "training dropped"))
