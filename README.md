@@ -78,10 +78,13 @@ there is no register header.
   page offset matches a lone older store on another page reads the L1 in the
   same pass.
 - A store-set predictor (1,024-entry SSIT in RAM macros, 64-entry LFST) read
-  at allocation and trained on ordering flushes, in cycles that allocation
-  leaves the SSIT copies idle, so training costs no allocation cycle. Loads that are known to wait
-  for a store of their set are held through registered per-entry hold bits,
-  so the scheduler does not spend pipe slots on them.
+  at allocation and trained on ordering flushes and on near misses (a load
+  that met an older store in the SQ without being held on it), in cycles
+  that allocation leaves the SSIT copies idle. A near miss's training never
+  blocks allocation on its own. A load of a PC with a near miss and no set
+  yet is held on the youngest older SQ entry. Loads that are known to wait
+  are held through registered per-entry hold bits, so the scheduler does
+  not spend pipe slots on them.
 - Partial flush to any ROB id in one cycle, precise misaligned, page-fault,
   access-fault and guest-page-fault exceptions with tval (causes 21 and 23,
   with the guest physical address shifted right by two beside tval as
@@ -163,15 +166,15 @@ Every test of `make test` runs on both builds.
 |---|---|---|---|
 | Load-to-use on an L1 hit (`make test`, `dv/top/test_perf.py::load_to_use_hit`) | 4 cycles | 4 cycles | 4 |
 | Load-to-use on a covering store forward (`make test`, `load_to_use_forward`) | 4 cycles | 4 cycles | 4 |
-| Loads and stores a cycle, loop with aliasing pairs fixed by PC (stream below), 64-op body, worst of four seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.961 loads, 0.957 stores, seed 39 (1.853, 0.904 without the split) | 0.998 loads, seed 39 | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.915 loads, 0.951 stores, seed 37 (1.822, 0.906 without the split) | 0.992 loads, seed 38 | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.757 loads, 0.880 stores, seed 39 (seeds 1.757 to 1.789 loads; 1.684 and 0.843 without the split) | 0.992 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
-| Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 1.16, seed 37 / 5.34, seed 39 (missed on the 256- and 1,024-op bodies) | 0.00 / 0.00 / 0.00 | below 1 |
-| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.565 loads, 0.807 stores, 121 ordering flushes (1.485, 0.765 without the split) | 0.992 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
-| The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.953 loads, 0.974 stores, 0.009 replay passes a load | 0.995 loads | none |
+| Loads and stores a cycle, loop with aliasing pairs fixed by PC (stream below), 64-op body, worst of four seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.975 loads, 0.964 stores, seed 39 (1.853, 0.904 without the split) | 0.998 loads, seed 39 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.950 loads, 0.969 stores, seed 38 (1.857, 0.923 without the split) | 0.992 loads, seed 38 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.848 loads, 0.927 stores, seed 36 (seeds 1.848 to 1.893 loads; 1.757 and 0.881 without the split) | 0.992 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
+| Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 0.00 / 0.83, seed 37 | 0.00 / 0.00 / 0.00 | below 1 |
+| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.615 loads, 0.832 stores, 101 ordering flushes (1.672, 0.862 without the split) | 0.990 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
+| The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.942 loads, 0.969 stores, 0.009 replay passes a load | 0.989 loads | none |
 | Stores a cycle to lines not in the L1, one doubleword a line / an eight-doubleword memset, L2 latency 30 (`make test`, `store_miss_stream`) | 0.170 / 0.742 | 0.078 / 0.574 | none |
-| Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 1, in one run (`throughput_loop_static_pairs_1024`, seed 38), 0 in the others | 0 | none |
-| Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`). The full-width loops above miss the target, worst 5.34 in the large build (`throughput_loop_static_pairs_1024`, seed 39) | 0.0 | 0.0 | below 1 |
+| Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 0 | 0 | none |
+| Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`) | 0.0 | 0.0 | below 1 |
 | Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 50 cycles | 50 cycles | 54 |
 | The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 54 cycles | 50 cycles | 54 |
 | Oldest load whose line a younger miss has just written back, L2 latency 16 (`make test`, `oldest_load_after_writeback`) | 36 cycles | 36 cycles | 40 |
@@ -280,21 +283,8 @@ Missed targets and failing tests. The measurement tests below run in
 error, so this list stays current); any failed value check in them still
 fails.
 
-- `throughput_loop_static_pairs_1024`, large build: with rename splitting a
-  store across two groups as the interface allows, 1.782, 1.789, 1.764 and
-  1.757 loads and 0.894, 0.894, 0.881 and 0.880 stores a cycle on the four
-  seeds, so every seed misses 1.8 and 0.9 (1.684 to 1.729 loads without the
-  split). Two earlier attempts cut replays and training stalls. The predictor
-  learns each pair on its first ordering flush, but the 1,024-op body has
-  about 137 aliasing loads and 48 to 61 ordering flushes in the first 10,000
-  ops, which cost 541 to 641 cycles a seed from the violating STA's issue to
-  the refilled window. The LSU's share is 4 cycles a flush (STA issue to
-  flush request), and sending the removed micro-ops again takes 345 to 397
-  cycles, which is rename's share. The same runs give 2.67 to 5.34 ordering
-  flushes per 1,000 loads from op 1,000 against a target below 1. The 64- and
-  256-op bodies meet the throughput target.
-- `throughput_aliasing_stream`, large build: 1.565 loads and 0.807 stores a
-  cycle with 121 ordering flushes. The stream draws each aliasing pair at
+- `throughput_aliasing_stream`, large build: 1.615 loads and 0.832 stores a
+  cycle with 101 ordering flushes. The stream draws each aliasing pair at
   random, so a load and the store it reads never recur together and no
   predictor indexed by PC can learn them. It is kept as a stress figure.
 - `oldest_load_partial_cover_late_commit`, both builds: the oldest load
@@ -394,7 +384,15 @@ Weaknesses found and left open:
 - The store-set predictor clears an LFST entry whose store a flush removes,
   so the set forgets its older surviving stores until its next store, and a
   violation that arrives while one pair trains and another waits is not
-  learned. Both cost only flushes.
+  learned (its load is still held on the youngest older SQ entry). Both cost
+  only flushes.
+- A load that reads its store only after the store has left the SQ, and did
+  not sleep on it, is not a near miss, so a pair whose first runs all go
+  that way is still learned at a flush. On the 1,024-op loop the large build
+  gives 5 ordering flushes from op 1,000 on seed 37 (0.83 per 1,000 loads),
+  the most that stays below the target. The hold of a near-miss load on the
+  youngest older SQ entry covers an older store only when that store
+  resolves first.
 - A probe marks loads that took their data from the SQ as well, which is
   safe but can cost an ordering flush that was not needed.
 - A held CompAck is sent 32 cycles after its fill at the latest, and the
