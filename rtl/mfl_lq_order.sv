@@ -1,4 +1,4 @@
-// Ordering checks of the load queue: the store-resolve search and the load-load check.
+// Ordering checks of the load queue: store-resolve search, load-load check and near misses.
 module mfl_lq_order
   import mfl_pkg::*;
 #(
@@ -26,6 +26,9 @@ module mfl_lq_order
     input logic [LQ_ENTRIES-1:0][ DWORD_BYTES-1:0] i_mask,
     input logic [LQ_ENTRIES-1:0]                   i_fwd_valid,
     input logic [LQ_ENTRIES-1:0][    SQ_PTR_W-1:0] i_fwd_sq_ptr,
+    input logic [LQ_ENTRIES-1:0]                   i_predicted,
+    input logic [LQ_ENTRIES-1:0]                   i_drain_sleep,
+    input logic [LQ_ENTRIES-1:0][    SQ_PTR_W-1:0] i_predicted_sq_ptr,
     input logic [  LQ_IDX_W-1:0]                   i_head_idx,
     input logic                                    i_flush_valid,
     input logic [  ROB_ID_W-1:0]                   i_flush_rob_id,
@@ -34,6 +37,10 @@ module mfl_lq_order
     input logic        [LOAD_PIPES-1:0]                  i_upd_valid,
     input logic        [LOAD_PIPES-1:0][   LQ_IDX_W-1:0] i_upd_idx,
     input ld_outcome_e [LOAD_PIPES-1:0]                  i_upd_outcome,
+    input ld_wait_e    [LOAD_PIPES-1:0]                  i_upd_wait,
+    input logic        [LOAD_PIPES-1:0][   SQ_PTR_W-1:0] i_upd_wait_sq_ptr,
+    input logic        [LOAD_PIPES-1:0]                  i_upd_fwd_valid,
+    input logic        [LOAD_PIPES-1:0][   SQ_PTR_W-1:0] i_upd_fwd_sq_ptr,
     input logic        [LOAD_PIPES-1:0][LINE_ADDR_W-1:0] i_upd_line,
 
     // STORE-RESOLVE SEARCH
@@ -56,7 +63,12 @@ module mfl_lq_order
     output logic [  ROB_ID_W-1:0] o_violation_rob_id,
     output logic                  o_violation_train,
     output logic [SSIT_IDX_W-1:0] o_violation_load_ssit_idx,
-    output logic [SSIT_IDX_W-1:0] o_violation_store_ssit_idx
+    output logic [SSIT_IDX_W-1:0] o_violation_store_ssit_idx,
+
+    // NEAR MISS
+    output logic                  o_near_train_valid,
+    output logic [SSIT_IDX_W-1:0] o_near_train_load_ssit_idx,
+    output logic [  SQ_IDX_W-1:0] o_near_train_sq_idx
 );
 
   localparam int ROB_IDX_W = ROB_ID_W - 1;
@@ -259,6 +271,101 @@ module mfl_lq_order
   assign o_violation_train = store_valid && !take_load;
   assign o_violation_load_ssit_idx = violator_ssit_idx;
   assign o_violation_store_ssit_idx = i_sta_search_ssit_idx;
+
+  // NEAR MISS
+  // A load that took its data from an older store, or sleeps on one, without
+  // having been held on that store was saved only by timing. The pair is sent
+  // for training at once rather than at the flush that a later pass may
+  // cause. The lowest pipe wins.
+  logic [LOAD_PIPES-1:0]               near;
+  logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] near_sq_ptr;
+  logic                                near_found;
+  logic [SSIT_IDX_W-1:0]               near_load_ssit_idx;
+  logic [  SQ_IDX_W-1:0]               near_store_sq_idx;
+  logic                                near_valid_r;
+  logic [SSIT_IDX_W-1:0]               near_load_ssit_idx_r;
+  logic [  SQ_IDX_W-1:0]               near_store_sq_idx_r;
+
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      logic forwarded;
+      logic sleeps_on_store;
+      logic held_on_store;
+      forwarded = i_upd_outcome[p] == LD_DONE && i_upd_fwd_valid[p];
+      sleeps_on_store = i_upd_outcome[p] == LD_SLEEP &&
+          (i_upd_wait[p] == WAIT_STD || i_upd_wait[p] == WAIT_SQ_DRAIN);
+      near_sq_ptr[p] = forwarded ? i_upd_fwd_sq_ptr[p] : i_upd_wait_sq_ptr[p];
+      held_on_store = i_predicted[i_upd_idx[p]] &&
+          i_predicted_sq_ptr[i_upd_idx[p]] == near_sq_ptr[p];
+      near[p] = i_upd_valid[p] && !held_on_store && (forwarded || sleeps_on_store);
+    end
+  end
+
+  always_comb begin
+    near_found = 1'b0;
+    near_load_ssit_idx = '0;
+    near_store_sq_idx = '0;
+    for (int p = LOAD_PIPES - 1; p >= 0; p--) begin
+      if (near[p]) begin
+        near_found = 1'b1;
+        near_load_ssit_idx = i_ssit_idx[i_upd_idx[p]];
+        near_store_sq_idx = near_sq_ptr[p][SQ_IDX_W-1:0];
+      end
+    end
+  end
+
+  // A load asleep on WAIT_SQ_DRAIN reads memory only after its store has
+  // drained, so it never meets the store in the SQ. The search of a resolving
+  // older store finds it instead, and a hit on its bytes is a near miss.
+  logic [LQ_ENTRIES-1:0] sleeper;
+  logic                  sleeper_found;
+  logic [SSIT_IDX_W-1:0] sleeper_ssit_idx;
+  logic                  sleeper_valid_r;
+  logic [SSIT_IDX_W-1:0] sleeper_ssit_idx_r;
+  logic [  SQ_IDX_W-1:0] sleeper_sq_idx_r;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic held_on_store;
+      held_on_store = i_predicted[i] && i_predicted_sq_ptr[i] == i_sta_search_sq_ptr;
+      sleeper[i] = i_entry_valid[i] && i_drain_sleep[i] && i_search_older[i] && !held_on_store &&
+          i_dword[i] == i_sta_search_dword && |(i_mask[i] & i_sta_search_mask);
+    end
+  end
+
+  always_comb begin
+    sleeper_found = 1'b0;
+    sleeper_ssit_idx = '0;
+    for (int i = LQ_ENTRIES - 1; i >= 0; i--) begin
+      if (sleeper[i]) begin
+        sleeper_found = 1'b1;
+        sleeper_ssit_idx = i_ssit_idx[i];
+      end
+    end
+  end
+
+  // NEAR-MISS REGISTERS
+  // A load's own near miss goes first, and a search's in the same cycle is dropped.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      near_valid_r    <= 1'b0;
+      sleeper_valid_r <= 1'b0;
+    end else begin
+      near_valid_r    <= near_found;
+      sleeper_valid_r <= i_sta_search_valid && sleeper_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    near_load_ssit_idx_r <= near_load_ssit_idx;
+    near_store_sq_idx_r  <= near_store_sq_idx;
+    sleeper_ssit_idx_r   <= sleeper_ssit_idx;
+    sleeper_sq_idx_r     <= i_sta_search_sq_ptr[SQ_IDX_W-1:0];
+  end
+
+  assign o_near_train_valid = near_valid_r || sleeper_valid_r;
+  assign o_near_train_load_ssit_idx = near_valid_r ? near_load_ssit_idx_r : sleeper_ssit_idx_r;
+  assign o_near_train_sq_idx = near_valid_r ? near_store_sq_idx_r : sleeper_sq_idx_r;
 
   // ASSERTIONS
   logic store_flushed;

@@ -179,6 +179,9 @@ module mfl_lsu
   logic                                                              violation_train;
   logic           [  SSIT_IDX_W-1:0]                                 violation_load_ssit_idx;
   logic           [  SSIT_IDX_W-1:0]                                 violation_store_ssit_idx;
+  logic                                                              near_train_valid;
+  logic           [  SSIT_IDX_W-1:0]                                 near_train_load_ssit_idx;
+  logic           [    SQ_IDX_W-1:0]                                 near_train_sq_idx;
 
   // STORE-SET PREDICTION
   logic           [ ALLOC_LANES-1:0]                                 ss_alloc_hold;
@@ -434,30 +437,33 @@ module mfl_lsu
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES)
   ) u_store_set (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_alloc_kind          (i_alloc_kind),
-      .i_alloc_pc            (i_alloc_pc),
-      .i_lq_alloc_valid      (lq_alloc_valid),
-      .i_lq_alloc_ptr        (lq_alloc_ptr),
-      .i_sq_alloc_valid      (sq_alloc_valid),
-      .i_sq_alloc_ptr        (sq_alloc_ptr),
-      .i_flush_valid         (i_flush_valid),
-      .i_sq_head_ptr         (sq_head_ptr),
-      .i_sq_tail_ptr         (sq_tail_ptr),
-      .i_train_valid         (violation_valid & violation_train),
-      .i_train_load_ssit_idx (violation_load_ssit_idx),
-      .i_train_store_ssit_idx(violation_store_ssit_idx),
-      .o_alloc_hold          (ss_alloc_hold),
-      .o_alloc_block         (ss_alloc_block),
-      .o_ld_pred_valid       (ss_ld_pred_valid),
-      .o_ld_pred_lq_ptr      (ss_ld_pred_lq_ptr),
-      .o_ld_pred_store_valid (ss_ld_pred_store_valid),
-      .o_ld_pred_sq_ptr      (ss_ld_pred_sq_ptr),
-      .o_st_link_valid       (ss_st_link_valid),
-      .o_st_link_sq_ptr      (ss_st_link_sq_ptr),
-      .o_st_link_prev_valid  (ss_st_link_prev_valid),
-      .o_st_link_prev_sq_ptr (ss_st_link_prev_sq_ptr)
+      .i_clk                     (i_clk),
+      .i_rst_n                   (i_rst_n),
+      .i_alloc_kind              (i_alloc_kind),
+      .i_alloc_pc                (i_alloc_pc),
+      .i_lq_alloc_valid          (lq_alloc_valid),
+      .i_lq_alloc_ptr            (lq_alloc_ptr),
+      .i_sq_alloc_valid          (sq_alloc_valid),
+      .i_sq_alloc_ptr            (sq_alloc_ptr),
+      .i_flush_valid             (i_flush_valid),
+      .i_sq_head_ptr             (sq_head_ptr),
+      .i_sq_tail_ptr             (sq_tail_ptr),
+      .i_train_valid             (violation_valid & violation_train),
+      .i_train_load_ssit_idx     (violation_load_ssit_idx),
+      .i_train_store_ssit_idx    (violation_store_ssit_idx),
+      .i_near_train_valid        (near_train_valid),
+      .i_near_train_load_ssit_idx(near_train_load_ssit_idx),
+      .i_near_train_sq_idx       (near_train_sq_idx),
+      .o_alloc_hold              (ss_alloc_hold),
+      .o_alloc_block             (ss_alloc_block),
+      .o_ld_pred_valid           (ss_ld_pred_valid),
+      .o_ld_pred_lq_ptr          (ss_ld_pred_lq_ptr),
+      .o_ld_pred_store_valid     (ss_ld_pred_store_valid),
+      .o_ld_pred_sq_ptr          (ss_ld_pred_sq_ptr),
+      .o_st_link_valid           (ss_st_link_valid),
+      .o_st_link_sq_ptr          (ss_st_link_sq_ptr),
+      .o_st_link_prev_valid      (ss_st_link_prev_valid),
+      .o_st_link_prev_sq_ptr     (ss_st_link_prev_sq_ptr)
   );
 
   // LOAD QUEUE
@@ -538,6 +544,9 @@ module mfl_lsu
       .o_violation_train         (violation_train),
       .o_violation_load_ssit_idx (violation_load_ssit_idx),
       .o_violation_store_ssit_idx(violation_store_ssit_idx),
+      .o_near_train_valid        (near_train_valid),
+      .o_near_train_load_ssit_idx(near_train_load_ssit_idx),
+      .o_near_train_sq_idx       (near_train_sq_idx),
       .i_line_event_valid        (line_event_valid),
       .i_line_event_line         (line_event_line),
       .i_line_event_invalid      (line_event_invalid),

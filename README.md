@@ -78,10 +78,13 @@ there is no register header.
   page offset matches a lone older store on another page reads the L1 in the
   same pass.
 - A store-set predictor (1,024-entry SSIT in RAM macros, 64-entry LFST) read
-  at allocation and trained on ordering flushes, in cycles that allocation
-  leaves the SSIT copies idle, so training costs no allocation cycle. Loads that are known to wait
-  for a store of their set are held through registered per-entry hold bits,
-  so the scheduler does not spend pipe slots on them.
+  at allocation and trained on ordering flushes and on near misses (a load
+  that met an older store in the SQ without being held on it), in cycles
+  that allocation leaves the SSIT copies idle. A near miss's training never
+  blocks allocation on its own. A load of a PC with a near miss and no set
+  yet is held on the youngest older SQ entry. Loads that are known to wait
+  are held through registered per-entry hold bits, so the scheduler does
+  not spend pipe slots on them.
 - Partial flush to any ROB id in one cycle, precise misaligned, page-fault,
   access-fault and guest-page-fault exceptions with tval (causes 21 and 23,
   with the guest physical address shifted right by two beside tval as
@@ -163,14 +166,15 @@ Every test of `make test` runs on both builds.
 |---|---|---|---|
 | Load-to-use on an L1 hit (`make test`, `dv/top/test_perf.py::load_to_use_hit`) | 4 cycles | 4 cycles | 4 |
 | Load-to-use on a covering store forward (`make test`, `load_to_use_forward`) | 4 cycles | 4 cycles | 4 |
-| Loads and stores a cycle, first 10,000 ops of an L1-hit loop whose aliasing pairs are fixed by PC (20% of the body's loads), 64-op body, worst of three seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.978 loads, 0.966 stores (1.940, 0.947 without the split) | 0.999 loads | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.922 loads, 0.955 stores (1.840, 0.915 without the split) | 0.993 loads | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.774 loads, 0.887 stores (seeds 1.774 to 1.828; 1.740 and 0.870 without the split) | 0.991 loads | 1.8 and 0.9 (large), 0.9 (small) |
-| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.565 loads, 0.807 stores, 121 ordering flushes (1.485, 0.765 without the split) | 0.992 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
-| The aliasing stream without aliasing (reported by `throughput_aliasing_stream`), on the tree before rename split stores | 1.859 loads, 0.927 stores, 0.009 replay passes a load | 0.995 loads | none |
+| Loads and stores a cycle, loop with aliasing pairs fixed by PC (stream below), 64-op body, worst of four seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.975 loads, 0.964 stores, seed 39 (1.853, 0.904 without the split) | 0.998 loads, seed 39 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.950 loads, 0.969 stores, seed 38 (1.857, 0.923 without the split) | 0.992 loads, seed 38 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.848 loads, 0.927 stores, seed 36 (seeds 1.848 to 1.893 loads; 1.757 and 0.881 without the split) | 0.992 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
+| Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 0.00 / 0.83, seed 37 | 0.00 / 0.00 / 0.00 | below 1 |
+| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.615 loads, 0.832 stores, 101 ordering flushes (1.672, 0.862 without the split) | 0.990 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
+| The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.942 loads, 0.969 stores, 0.009 replay passes a load | 0.989 loads | none |
 | Stores a cycle to lines not in the L1, one doubleword a line / an eight-doubleword memset, L2 latency 30 (`make test`, `store_miss_stream`) | 0.170 / 0.742 | 0.078 / 0.574 | none |
 | Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 0 | 0 | none |
-| Ordering flushes per 1,000 loads after 1,000 ops of recurring aliasing pairs (`make test`, `ordering_flush_rate`) | 0.0 | 0.0 | below 1 |
+| Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`) | 0.0 | 0.0 | below 1 |
 | Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 50 cycles | 50 cycles | 54 |
 | The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 54 cycles | 50 cycles | 54 |
 | Oldest load whose line a younger miss has just written back, L2 latency 16 (`make test`, `oldest_load_after_writeback`) | 36 cycles | 36 cycles | 40 |
@@ -199,39 +203,26 @@ acceptance of a read on A to the first beat of its grant. That is one cycle
 less than the L2 latency that *Mudflat-LSU microarchitecture*, Oldest load,
 defines, which ends at the grant's last beat.
 
-The throughput and flush-rate rows run these streams of `dv/top/test_perf.py`,
-all but `store_miss_stream` on lines that are in the L1. Unless a stream says
-otherwise, the core model sends and retires four micro-ops a cycle, every
-load, STA and STD may issue from the cycle after its allocation, and a store
-whose STA falls in lane 3 sends its STD at the start of the next group (the
-figures without the split keep every store in one group).
+The throughput and ordering-flush figures come from the streams and core-stub
+settings below. Every line is warm (L1 hits), and every micro-op issues in
+the first cycle in which it is ready and its port is free, the oldest ready
+one first.
 
-- `throughput_loop_static_pairs_64`, `_256`, `_1024`: 10,000 ops of a loop
-  whose body of 64, 256 or 1,024 ops is drawn once, two thirds of it loads
-  (rounded) and the rest stores. A fifth of the body's loads (rounded up)
-  read a word or doubleword of a store at most eight positions before them
-  in the body, the same store on every pass. The other loads read random
-  doublewords of 64 lines, and the stores write the doublewords of 64 other
-  lines in one shuffled order. No op depends on another, the PCs are fixed
-  by position, and each of three seeds runs from a reset, so the predictor's
-  training is counted.
-- `throughput_aliasing_stream`: 10,000 ops over the same lines, each a load
-  with probability 2/3 and otherwise a store. A fifth of the loads read a
-  word or doubleword of a store drawn at random from the last four stores
-  at most eight ops back (or the last store). The PCs repeat every 1,024 ops
-  and no op depends on another. The run without aliasing draws the same kind
-  of stream with no aliasing loads.
-- `ordering_flush_rate`: 4,000 ops of a loop with a 12-op body, counted after
-  the first 1,008. A body position is a store with probability 1/2 when the
-  position before it is a load, and a load otherwise. A load with a store
-  among the four positions before it reads, with probability 1/2, a word or
-  doubleword of the latest store. Each store's address depends on the load
-  just before it. Rename sends one or two micro-ops a cycle, the ROB retires
-  one to four, and a store that ends a full group is split across two groups
-  with probability 1/2.
-- `store_miss_stream`: from a reset, 400 stores to one doubleword of each of
-  400 lines that are not in the L1, and 512 stores to the eight doublewords
-  of each of 64 such lines in address order, with L2 latency 30.
+| Test | Stream | Store read by an aliasing load | Ready to issue after allocation | Rename | Retire |
+|---|---|---|---|---|---|
+| `throughput_loop_static_pairs_N` | the first 10,000 ops of a loop of an N-op body, two loads to a store, PCs fixed by position in the body, seeds 36 to 39 | one of the last four stores before the load in the body, drawn once, for a fifth of the body's loads (rounded up) | loads and STDs 1 cycle, STAs 2 cycles | 4 micro-ops a cycle, a store whose STA falls in lane 3 sends its STD at the start of the next group; run again with every store in one group, reported only | 4 a cycle |
+| `throughput_aliasing_stream` | 10,000 ops, each a load with probability 2/3, PCs repeating every 1,024 ops, seed 33 | for a fifth of the loads at random, one of the last four stores at most eight ops before the load, at random (the last store if none is that close) | loads, STAs and STDs 1 cycle | as above | 4 a cycle |
+| `ordering_flush_rate` | 4,000 ops of a loop of a 12-op body, each op a load with probability one half and every store right after a load, PCs fixed by position in the body, seed 34 | the last store before the load, for half of the loads that have a store among the four body ops before them | loads and STDs 1 cycle, each STA in the cycle after the wakeup of the load before it, which gives its base | 1 or 2 micro-ops a cycle at random, a store split across two groups in half of the groups that end with an STA | 1 to 4 a cycle at random |
+
+Throughput counts every op from the first. The loops count ordering flushes
+from op 1,000 on: the loads of ops 1,000 to 9,999, each counted once however
+often a flush sends it again, and the ordering flushes whose flushed-from load
+is one of them. `ordering_flush_rate` counts every ordering flush over ops
+1,008 to 3,999.
+
+`store_miss_stream` stores, from a reset, to one doubleword of each of 400
+lines that are not in the L1, and then to the eight doublewords of each of
+64 such lines in address order (512 stores), with L2 latency 30.
 
 The layout and synthesis figures apply the port budgets of `syn/constraint.sdc`:
 a maximum delay of 30 % of the period and a minimum of 5 % outside the block
@@ -303,19 +294,8 @@ Missed targets and failing tests. The measurement tests below run in
 error, so this list stays current); any failed value check in them still
 fails.
 
-- `throughput_loop_static_pairs_1024`, large build: with rename splitting a
-  store across two groups as the interface allows, 1.774, 1.779 and 1.828
-  loads and 0.887, 0.889 and 0.917 stores a cycle on the three seeds, so two
-  seeds miss 1.8 and 0.9 (1.740 to 1.749 loads without the split). Two
-  earlier attempts cut replays and training stalls. The predictor learns each
-  pair on its first ordering flush, but the 1,024-op body has about 140
-  aliasing loads and 47 to 55 ordering flushes in the first 10,000 ops. On
-  two seeds they cost 558 and 577 cycles from the violating STA's issue to
-  the refilled window. The LSU's share is 4 cycles a flush (STA issue to
-  flush request), and sending the removed micro-ops again takes 357 and 370
-  cycles, which is rename's share. The 64- and 256-op bodies meet the target.
-- `throughput_aliasing_stream`, large build: 1.565 loads and 0.807 stores a
-  cycle with 121 ordering flushes. The stream draws each aliasing pair at
+- `throughput_aliasing_stream`, large build: 1.615 loads and 0.832 stores a
+  cycle with 101 ordering flushes. The stream draws each aliasing pair at
   random, so a load and the store it reads never recur together and no
   predictor indexed by PC can learn them. It is kept as a stress figure.
 - `oldest_load_partial_cover_late_commit`, both builds: the oldest load
@@ -415,7 +395,15 @@ Weaknesses found and left open:
 - The store-set predictor clears an LFST entry whose store a flush removes,
   so the set forgets its older surviving stores until its next store, and a
   violation that arrives while one pair trains and another waits is not
-  learned. Both cost only flushes.
+  learned (its load is still held on the youngest older SQ entry). Both cost
+  only flushes.
+- A load that reads its store only after the store has left the SQ, and did
+  not sleep on it, is not a near miss, so a pair whose first runs all go
+  that way is still learned at a flush. On the 1,024-op loop the large build
+  gives 5 ordering flushes from op 1,000 on seed 37 (0.83 per 1,000 loads),
+  the most that stays below the target. The hold of a near-miss load on the
+  youngest older SQ entry covers an older store only when that store
+  resolves first.
 - A probe marks loads that took their data from the SQ as well, which is
   safe but can cost an ordering flush that was not needed.
 - A held CompAck is sent 32 cycles after its fill at the latest, and the
