@@ -34,7 +34,6 @@ BASE = 0x8000_0000
 # is kept current.
 KNOWN_ISSUES = {
     ("throughput_aliasing_stream", "large"): "below 1.8 loads and 0.9 stores a cycle",
-    ("throughput_loop_static_pairs_1024", "large"): "below 1.8 loads and 0.9 stores a cycle",
 }
 
 
