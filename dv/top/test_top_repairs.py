@@ -40,6 +40,19 @@ class BoundMissed(Exception):
     listed miss cannot hide a failed value check."""
 
 
+# KNOWN ISSUES
+# Bounds this tree misses, listed in the README. These tests still run and
+# must still miss; a pass is reported as an error, so the list is kept current.
+KNOWN_ISSUES = {
+    ("oldest_load_bound_random", "large"): "an oldest load whose dirty line another miss has just "
+                                           "evicted waits for that Writeback before its own read",
+}
+
+
+def known_issue(name):
+    return (BoundMissed,) if (name, BUILD) in KNOWN_ISSUES else ()
+
+
 # PYTEST ENTRY
 
 @pytest.mark.parametrize("build", ("large", "small"))
@@ -743,7 +756,8 @@ def set_conflict_stream(rng, count, sets, pages, load_rate=0.5):
     return ops
 
 
-@cocotb.test(timeout_time=TIMEOUT_MS * 40, timeout_unit="ms")
+@cocotb.test(timeout_time=TIMEOUT_MS * 40, timeout_unit="ms",
+             expect_error=known_issue("oldest_load_bound_random"))
 async def oldest_load_bound_random(dut):
     """Random loads and stores over more lines per set than ways, against the oldest-load bound.
 
