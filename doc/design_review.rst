@@ -12,7 +12,11 @@ page, the store-answer bypass, SSIT training on idle copies, the oldest
 load's early line request, and the atomics and victim changes of release
 1.0. Findings 7.x come from a review, made before its RTL, of the ownership
 prefetch that the microarchitecture document specifies and the RTL does not
-have yet. Cases that held are not listed.
+have yet. Findings 8.x come from a review of the oldest load's line keep,
+near-miss training of the store-set predictor, the translation block's
+context-change marks, registered fence done, refused-miss holds and fence
+removal of buffered faults, made after their RTL from the documents alone.
+Cases that held are not listed.
 
 .. list-table::
    :header-rows: 1
@@ -300,6 +304,55 @@ have yet. Cases that held are not listed.
      - low
      - The two documents are aligned when the RTL lands.
      - document change
+   * - 8.1
+     - The oldest load sleeps on an MSHR that it joined while younger, so its
+       CompAck is not held. After the fill, a younger miss in another set
+       evicts a dirty line of the same way, and its C3 read takes the load's
+       E2 grant. The lost-grant pass clears the load's wait, a younger miss
+       to the load's set then takes the line as its PLRU victim, and the load
+       misses again, about two L2 round trips against L2 latency plus 24.
+     - medium
+     - Open. Keep the wait through a pass that only lost its grant or
+       collided on a bank, or hold off a controller read of the waited
+       line's way in the oldest load's E2.
+     - none yet
+   * - 8.2
+     - The origin's core reset ends while the SYNC of its abandoned broadcast
+       is parked at a draining node. A broadcast accepted in the first cycle
+       after waits for the busy stop, its local steps finish, the old SYNC
+       comes home and pulses ``o_sync_home``, and the new fence reports done
+       before its INVAL has left the origin.
+     - high as written
+     - Open. The stop drops the home pulse of a SYNC whose broadcast a node
+       reset abandoned, or the sequencer counts the pulse only after the stop
+       has taken its broadcast.
+     - none yet
+   * - 8.3
+     - A one-cycle core reset comes while a PTE read is in the request flop
+       with ready high. The read is accepted in the reset cycle, because only
+       ``o_fence_ready`` and ``o_ring_valid`` are forced low by reset, and
+       its response after the reset is taken by the new walk that reuses
+       its tag.
+     - high as written
+     - Open. Force ``o_pte_req_valid`` and ``o_drain_req`` low by
+       ``i_rst_n`` as the resets section states.
+     - none yet
+   * - 8.4
+     - Every port holds a refused miss of ASID 1, and the core flushes them
+       and switches to ASID 2. The freed walks are all kept for the dead
+       holds, so every ASID 2 miss is refused until the holds lapse after 32
+       cycles outside a stop.
+     - low
+     - Open. Drop every hold at a context change and at a fence's done.
+     - none yet
+   * - 8.5
+     - A held miss comes back while no walk is free. The interface ends its
+       hold when it comes back, so it is held again behind younger holds,
+       and the microarchitecture keeps its place, so a model written from
+       the interface expects another port to get the next walk.
+     - low
+     - Open. State one rule in the interface.
+     - none yet
 
 Mudflat-TLB plan
 ----------------
