@@ -93,13 +93,16 @@ module mfl_tlb
   localparam int SATP_ID_LSB = 44;  // ASID, or VMID in hgatp
 
   // CONTEXT REGISTERS
-  // Every unit sees the context from these flops, and the change pulse comes
+  // Every unit sees the context from these flops, and the change pulses come
   // in the first cycle in which they hold the new value.
   tlb_ctx_t      ctx_r;
   tlb_ctx_t      ctx_nxt;
   tlb_pmp_regs_t pmp_r;
   tlb_pmp_regs_t pmp_nxt;
+  logic          tag_change;
+  logic          walk_change;
   logic          ctx_change_r;
+  logic          walk_change_r;  // a field that walk results depend on
 
   always_comb begin
     ctx_nxt.priv       = i_priv;
@@ -123,15 +126,30 @@ module mfl_tlb
     pmp_nxt.addr       = i_pmpaddr;
   end
 
+  // Privilege, V, ASID and VMID are held in every miss and fault tag, so
+  // only a change of the other fields drops the walks in flight.
+  assign tag_change = ctx_nxt.priv != ctx_r.priv || ctx_nxt.virt != ctx_r.virt ||
+      ctx_nxt.data_priv != ctx_r.data_priv || ctx_nxt.data_virt != ctx_r.data_virt ||
+      ctx_nxt.satp_asid != ctx_r.satp_asid || ctx_nxt.vsatp_asid != ctx_r.vsatp_asid ||
+      ctx_nxt.hgatp_vmid != ctx_r.hgatp_vmid;
+  assign walk_change = ctx_nxt.satp_mode != ctx_r.satp_mode ||
+      ctx_nxt.satp_ppn != ctx_r.satp_ppn || ctx_nxt.vsatp_mode != ctx_r.vsatp_mode ||
+      ctx_nxt.vsatp_ppn != ctx_r.vsatp_ppn || ctx_nxt.hgatp_mode != ctx_r.hgatp_mode ||
+      ctx_nxt.hgatp_ppn != ctx_r.hgatp_ppn || ctx_nxt.sum != ctx_r.sum ||
+      ctx_nxt.mxr != ctx_r.mxr || ctx_nxt.vs_sum != ctx_r.vs_sum ||
+      ctx_nxt.vs_mxr != ctx_r.vs_mxr || pmp_nxt != pmp_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctx_r        <= '0;
-      pmp_r        <= '0;
-      ctx_change_r <= 1'b0;
+      ctx_r         <= '0;
+      pmp_r         <= '0;
+      ctx_change_r  <= 1'b0;
+      walk_change_r <= 1'b0;
     end else begin
-      ctx_r        <= ctx_nxt;
-      pmp_r        <= pmp_nxt;
-      ctx_change_r <= ctx_nxt != ctx_r || pmp_nxt != pmp_r;
+      ctx_r         <= ctx_nxt;
+      pmp_r         <= pmp_nxt;
+      ctx_change_r  <= tag_change || walk_change;
+      walk_change_r <= walk_change;
     end
   end
 
@@ -178,6 +196,7 @@ module mfl_tlb
   tlb_fault_t                 fill_fault;
   logic                       fence_stop;
   logic                       fence_mark;
+  logic                       l2_mark;
   logic                       fence_apply;
   tlb_fence_t                 fence;
   logic                       l2_idle;
@@ -230,10 +249,15 @@ module mfl_tlb
     end
   end
 
-  assign o_data_refill  = data_refill_r;
+  assign o_data_refill = data_refill_r;
   assign o_fetch_refill = fetch_refill_r;
 
   // L2 TLB
+  // A change that walk results depend on marks the L2's walks and results in
+  // flight as a fence does, so that none of them is filled after the fault
+  // buffers are cleared.
+  assign l2_mark = fence_mark || walk_change_r;
+
   logic                           walk_valid;
   logic                           walk_ready;
   logic       [TLB_WALK_ID_W-1:0] walk_id;
@@ -278,7 +302,7 @@ module mfl_tlb
       .i_done_gpa_implicit(done_gpa_implicit),
       .i_done_entry       (done_entry),
       .i_fence_stop       (fence_stop),
-      .i_fence_mark       (fence_mark),
+      .i_fence_mark       (l2_mark),
       .o_idle             (l2_idle),
       .i_fence_apply      (fence_apply),
       .i_fence            (fence),
@@ -306,6 +330,7 @@ module mfl_tlb
       .o_done_gpa_implicit(done_gpa_implicit),
       .o_done_entry       (done_entry),
       .i_ctx              (ctx_r),
+      .i_ctx_change       (walk_change_r),
       .i_pmp              (pmp_r),
       .o_pte_req_valid    (o_pte_req_valid),
       .i_pte_req_ready    (i_pte_req_ready),
@@ -390,11 +415,18 @@ module mfl_tlb
   a_fill_has_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_valid |-> |fill_ports);
 
+  a_walk_change_seen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_change_r |-> ctx_change_r);
+
+  // A reset clears the context flops without a pulse, so the cycle after it
+  // is not compared.
   a_context_change_seen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && (ctx_r != $past(
       ctx_r
   ) || pmp_r != $past(
       pmp_r
-  ) |-> ctx_change_r);
+  )) |-> ctx_change_r);
 
 endmodule

@@ -28,6 +28,7 @@ module mfl_tlb_walk
 
     // CONTEXT
     input tlb_ctx_t      i_ctx,
+    input logic          i_ctx_change,  // SUM, MXR, a mode, a root or PMP changed
     input tlb_pmp_regs_t i_pmp,
 
     // PAGE-TABLE READS
@@ -974,7 +975,10 @@ module mfl_tlb_walk
       if (resp_ctx_nxt.state == WALK_DONE) result_nxt[resp_index] = resp_result;
     end
     if (done_take) ctx_nxt[done_index].state = WALK_FREE;
-    if (i_fence_mark) begin
+
+    // A context change marks the walks as a fence does. They took SUM, MXR,
+    // the modes and the roots at their start, and no fault tag holds these.
+    if (i_fence_mark || i_ctx_change) begin
       for (int w = 0; w < WALKS; w++) begin
         if (ctx_nxt[w].state != WALK_FREE) ctx_nxt[w].marked = 1'b1;
       end

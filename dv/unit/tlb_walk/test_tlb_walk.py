@@ -183,6 +183,8 @@ class Harness:
         self.free_ids = list(range(4))
         self.mark_pulse = False
         self.apply_pulse = False
+        self.ctx_pulse = False
+        self.must_mark = set()  # walks in flight at a context change
         self.fence = {}
         self.trace = []
         self.max_in_flight = 0
@@ -211,6 +213,7 @@ class Harness:
         dut.i_fence_mark.value = 0
         dut.i_fence_apply.value = 0
         dut.i_fence.value = 0
+        dut.i_ctx_change.value = 0
 
     def apply_context(self):
         ctx = self.ctx
@@ -291,6 +294,12 @@ class Harness:
         self.mark_pulse = False
         self.apply_pulse = False
 
+        # Context change, seen with the new context in the same cycle
+        dut.i_ctx_change.value = int(self.ctx_pulse)
+        if self.ctx_pulse:
+            self.must_mark.update(self.outstanding)
+        self.ctx_pulse = False
+
     def drive_walk(self):
         """Drives the first pending walk, which the next edge accepts."""
         dut = self.dut
@@ -312,6 +321,10 @@ class Harness:
         marked = int(dut.o_done_marked.value)
         fault = int(dut.o_done_fault.value)
         self.results.append((miss, marked, fault, self.cycle - start))
+        if walk_id in self.must_mark:
+            self.must_mark.discard(walk_id)
+            assert marked, f"walk {walk_id} ({miss}) in flight at a context change returned unmarked"
+            return
         if marked:
             assert may_be_marked, f"walk {walk_id} ({miss}) returned marked without a mark"
             return
@@ -617,6 +630,48 @@ async def test_stale_context(dut):
         h.send(miss, may_be_marked=True)
     await h.drain()
     assert all(r[1] for r in h.results), "a stale miss returned a result"
+
+
+@cocotb.test()
+async def test_context_change(dut):
+    """SUM, MXR and PMP changes with walks in flight. Each walk in flight at a change
+    returns marked, and each later walk is checked under the new context."""
+    rng = random.Random(19)
+    h = Harness(dut, rng)
+    await h.start()
+    open_pmp(h.pmp, rng)
+    root, vpns = build_native(h, MODE_SV39, 40, bad_rate=0.3)
+    vs_root, g_root, gvpns = build_guest(h, MODE_SV39, MODE_SV39, 20, bad_rate=0.3)
+    h.ctx = Context(satp_mode=MODE_SV39, satp_asid=3, satp_ppn=root, vsatp_mode=MODE_SV39,
+                    vsatp_asid=4, vsatp_ppn=vs_root, hgatp_mode=MODE_SV39, hgatp_vmid=5,
+                    hgatp_ppn=g_root)
+    h.apply_context()
+    h.latency = (8, 25)
+    changes = 0
+    for round_index in range(10):
+        for vpn in rng.sample(vpns, 6):
+            h.send(Miss(vpn=vpn, access=random_access(rng), regime=REGIME_SATP,
+                        priv=rng.choice([PRIV_S, PRIV_U]), asid=3))
+        for vpn in rng.sample(gvpns, 4):
+            h.send(Miss(vpn=vpn, access=random_access(rng), regime=REGIME_VS,
+                        priv=rng.choice([PRIV_S, PRIV_U]), asid=4, vmid=5))
+        for _ in range(rng.randrange(10, 60)):
+            await h.step()
+        field = ("sum", "mxr", "vs_sum", "vs_mxr", "pmp")[round_index % 5]
+        if field == "pmp":
+            open_pmp(h.pmp, rng, boundaries=round_index // 5 % 2 == 1)
+        else:
+            setattr(h.ctx, field, 1 - getattr(h.ctx, field))
+        h.apply_context()
+        if h.outstanding:
+            changes += 1
+        h.ctx_pulse = True
+        await h.step()
+        await h.drain()
+    marked = sum(1 for r in h.results if r[1])
+    dut._log.info(f"context change: {changes} changes with walks in flight, {marked} marked, "
+                  f"{h.checks} results checked")
+    assert changes >= 8 and marked >= changes and not h.must_mark
 
 
 async def measure(h, miss, latency):
