@@ -104,17 +104,20 @@ module mfl_tlb_shoot
   logic home_nxt;
   logic turn_remote_r;
   logic turn_remote_nxt;
+  logic done_r;  // done pulse, a cycle after the completion
 
   // ARBITRATION
   // A local fence and a remote INVAL take turns, so neither waits for more
   // than one of the other.
   logic seq_idle;
+  logic own_busy;
   logic local_take;
   logic remote_take;
 
   assign seq_idle = seq_r == SEQ_IDLE;
-  assign o_fence_ready = i_rst_n && seq_idle && !own_r && !(i_inval_valid && turn_remote_r);
-  assign o_inval_ready = i_rst_n && seq_idle && !(i_fence_valid && !own_r && !turn_remote_r);
+  assign own_busy = own_r || done_r;
+  assign o_fence_ready = i_rst_n && seq_idle && !own_busy && !(i_inval_valid && turn_remote_r);
+  assign o_inval_ready = i_rst_n && seq_idle && !(i_fence_valid && !own_busy && !turn_remote_r);
   assign local_take = i_fence_valid && o_fence_ready;
   assign remote_take = i_inval_valid && o_inval_ready;
 
@@ -175,7 +178,8 @@ module mfl_tlb_shoot
   // OWN FENCE
   // The SYNC of a broadcast that a core reset abandoned can return while the
   // next broadcast waits for the ring stop, so a return counts only once the
-  // broadcast is on the ring.
+  // broadcast is on the ring. The done pulse is registered because a SYNC
+  // return comes from this cycle's ring input.
   logic local_finished;
   logic own_complete;
 
@@ -184,7 +188,7 @@ module mfl_tlb_shoot
   assign o_bcast = bcast_r;
   assign own_complete = own_r && (own_local_r || local_finished) &&
       (!own_ring_r && !bcast_wait_r || home_r || i_sync_home && own_ring_r);
-  assign o_fence_done = own_complete;
+  assign o_fence_done = done_r;
 
   always_comb begin
     own_nxt = own_r;
@@ -230,6 +234,7 @@ module mfl_tlb_shoot
       own_ring_r <= 1'b0;
       home_r <= 1'b0;
       turn_remote_r <= 1'b0;
+      done_r <= 1'b0;
     end else begin
       seq_r <= seq_nxt;
       remote_r <= remote_nxt;
@@ -239,6 +244,7 @@ module mfl_tlb_shoot
       own_ring_r <= own_ring_nxt;
       home_r <= home_nxt;
       turn_remote_r <= turn_remote_nxt;
+      done_r <= own_complete;
     end
   end
 
@@ -255,7 +261,10 @@ module mfl_tlb_shoot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(local_take && remote_take));
 
   a_done_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fence_done |-> own_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_complete |-> own_r);
+
+  a_ready_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fence_done |-> !o_fence_ready);
 
   a_bcast_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
