@@ -12,6 +12,10 @@ import runner  # noqa: E402
 WRAPPER = ["dv/tlb/mfl_tlb_cluster.sv"]
 MODULES = {"test_tlb": 1, "test_tlb_ring": 4}
 
+# The repair tests run on both wrappers, each test on the one its decorator names
+REPAIRS = "test_tlb_repairs"
+REPAIR_NODES = {"one_node": 1, "four_nodes": 4}
+
 # Tests that fail on the current RTL, each with its reason. They run on their
 # own and must still fail, so that a fixed one leaves this list.
 KNOWN_ISSUES = {
@@ -58,17 +62,32 @@ def cocotb_tests(module):
     if module == "test_tlb_l2":
         return re.findall(r"^@cocotb.test\(\)\nasync def (\w+)\(dut\)", L2_TESTS.read_text(), re.M)
     text = (HERE / f"{module}.py").read_text()
+    if module == REPAIRS:
+        return [name for _, name in repair_tests()]
     return re.findall(r"^@test\nasync def (\w+)\(dut\)", text, re.M)
+
+
+def repair_tests():
+    text = (HERE / f"{REPAIRS}.py").read_text()
+    return [(REPAIR_NODES[decorator], name)
+            for decorator, name in re.findall(r"^@(\w+)\nasync def (\w+)\(dut\)", text, re.M)]
+
+
+def nodes_of(module, name=None):
+    if module != REPAIRS:
+        return MODULES[module]
+    return dict((test, nodes) for nodes, test in repair_tests())[name]
 
 
 def known(module, build):
     return [name for (where, name, which) in KNOWN_ISSUES if where == module and which == build]
 
 
-def run(module, build, testcase=None, skip=()):
-    runner.run("tlb" if MODULES[module] == 1 else "tlb_ring", "mfl_tlb_cluster", module, HERE,
-               build=build, parameters={"NODES": MODULES[module]}, block="tlb", testbench=WRAPPER,
-               testcase=testcase, extra_env={"MFL_TLB_SKIP": ",".join(skip)})
+def run(module, build, testcase=None, skip=(), nodes=None):
+    nodes = nodes or nodes_of(module, testcase)
+    runner.run("tlb" if nodes == 1 else "tlb_ring", "mfl_tlb_cluster", module, HERE,
+               build=build, parameters={"NODES": nodes}, block="tlb", testbench=WRAPPER,
+               testcase=testcase, extra_env={"MFL_TLB_SKIP": ",".join(skip), "MFL_TLB_NODES": str(nodes)})
 
 
 @pytest.mark.parametrize("build", runner.BUILDS)
@@ -79,6 +98,13 @@ def test_tlb_one_node(build):
 @pytest.mark.parametrize("build", runner.BUILDS)
 def test_tlb_four_nodes(build):
     run("test_tlb_ring", build, skip=known("test_tlb_ring", build))
+
+
+@pytest.mark.parametrize("nodes", sorted({nodes for nodes, _ in repair_tests()}))
+@pytest.mark.parametrize("build", runner.BUILDS)
+def test_tlb_repairs(build, nodes):
+    skip = [name for name in known(REPAIRS, build) if nodes_of(REPAIRS, name) == nodes]
+    run(REPAIRS, build, skip=skip, nodes=nodes)
 
 
 @pytest.mark.parametrize("module, name, build", [

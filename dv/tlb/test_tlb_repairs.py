@@ -1,0 +1,373 @@
+import os
+
+import cocotb
+from cocotb.handle import Immediate
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+from page_tables import LEAF_RW
+from tlb_env import Access, Knobs, TestbenchError, TlbEnv
+from tlb_model import (
+    EXEC, HFENCE_GVMA, MODE_SV39, MODE_SV48, PAGE_SHIFT, PRIV_M, PRIV_S, PTE_A, PTE_U, PTE_V,
+    PTE_X, READ, SFENCE_VMA, WRITE, fence_request, translate,
+)
+from tlb_stimulus import RandomTraffic, context, mappings_for, scenario
+
+TIMEOUT_MS = 60000
+NODE_W = 3       # ring message: kind bit, origin, fence operands
+RING_SYNC = 1
+
+# The pytest entry runs this module on the one-node and the four-node wrapper
+NODES = int(os.environ.get("MFL_TLB_NODES", "1"))
+SKIP = set(filter(None, os.environ.get("MFL_TLB_SKIP", "").split(",")))
+
+
+def register(nodes, function):
+    if nodes != NODES:
+        return function
+    return cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms", skip=function.__name__ in SKIP)(function)
+
+
+def one_node(function):
+    return register(1, function)
+
+
+def four_nodes(function):
+    return register(4, function)
+
+
+async def make(dut, seed, name, modes=(MODE_SV39, MODE_SV39, MODE_SV39), knobs=None, faults=True):
+    env = TlbEnv(dut, seed, nodes=NODES, knobs=knobs)
+    env.test_name = name
+    system = scenario(env, modes, faults=faults)
+    await env.start()
+    return env, system
+
+
+async def answered(env, items, limit, what):
+    if not await env.run(limit, until=lambda: all(item.done for item in items)):
+        late = [item for item in items if not item.done]
+        raise TestbenchError(f"{env.test_name}: {what}: {len(late)} accesses unanswered after {limit} cycles, "
+                             f"first va {late[0].vpn << PAGE_SHIFT:#x} ({late[0].name})")
+
+
+async def fence_done(env, node, fence, limit=1000):
+    item = env.fence(node, fence)
+    if not await env.run(limit, until=lambda: item["done"] is not None):
+        raise TestbenchError(f"{env.test_name}: local fence not done after {limit} cycles")
+
+
+# CORE RESET OF ANY LENGTH
+
+async def resets_in_steady_context(dut, seed, name, resets):
+    """Traffic under one guest context (satp Bare, vsatp Sv48, hgatp Sv48x4) with core resets of the
+    given lengths, each followed by an access on every port in its first cycle after."""
+    knobs = Knobs(request_rate=1.0, pte_long_rate=0.0)
+    env, system = await make(dut, seed, name, (MODE_SV48, MODE_SV48, MODE_SV48), knobs)
+    node = env.nodes[0]
+    traffic = RandomTraffic(env, system, new_rate=0.5, context_rate=0.0, write_rate=0.0, fence_rate=0.0,
+                            pmp_rate=0.0)
+    ctx = context(system, ("vs", PRIV_S), ("bare", PRIV_S))
+    env.set_context(node, ctx)
+    env.hooks.append(traffic)
+
+    for cycles, cluster in resets:
+        await env.run(150)
+        env.reset_node(node, cycles)
+        if cluster:
+            env.reset_ring(cycles)
+        await env.run(cycles)
+
+        # an access on every port in the first cycle after, next to what is left
+        first = env.cycle + 1
+        items = []
+        for port in node.ports:
+            access = EXEC if port.fetch else env.rng.choice([READ, WRITE])
+            mapping = env.rng.choice(mappings_for(system, ctx, access))
+            item = Access(mapping.va >> PAGE_SHIFT, access, "after reset", first_cycle=first)
+            port.live.append(item)
+            items.append(item)
+        await env.run(1)
+        if node.in_reset:
+            raise TestbenchError(f"{name}: reset still active in cycle {env.cycle}")
+        await answered(env, items, 800, f"reset of {cycles} cycles{' with the cluster' if cluster else ''}")
+        sent = {port for cycle, port, _, _ in node.answers if cycle == first + 1}
+        if len(sent) != len(node.ports):
+            raise TestbenchError(f"{name}: ports {sorted(sent)} only sent a request in the first cycle after")
+
+    env.hooks.remove(traffic)
+    dut._log.info("%s: %d resets, answers checked %d", name, len(resets), env.checked)
+
+
+@one_node
+async def core_reset_of_one_cycle(dut):
+    """A core reset of exactly one cycle under traffic, three times."""
+    await resets_in_steady_context(dut, 111, "core_reset_of_one_cycle", [(1, False)] * 3)
+
+
+@one_node
+async def core_and_cluster_reset_of_one_cycle(dut):
+    """Core and cluster reset together for exactly one cycle under traffic, three times."""
+    await resets_in_steady_context(dut, 112, "core_and_cluster_reset_of_one_cycle", [(1, True)] * 3)
+
+
+@one_node
+async def core_resets_of_two_cycles_and_more(dut):
+    """Core resets of 2, 3 and 9 cycles, alone and with the cluster reset, under traffic."""
+    await resets_in_steady_context(dut, 113, "core_resets_of_two_cycles_and_more",
+                                   [(2, False), (2, True), (3, False), (3, True), (9, False), (9, True)])
+
+
+# SUM AND MXR CHANGED DURING A WALK
+
+WALK_KNOBS = dict(request_rate=1.0, pte_latency=(25, 25), pte_long_rate=0.0, pte_ready_rate=1.0)
+CHANGE_OFFSETS = (3, 30, 58)   # cycles from the walk's first PTE request
+
+
+async def change_during_walk(env, page, before, after, access=READ):
+    """Access `page` under `before`, switch to `after` while its walk runs, and check that the access
+    ends with the answer of `after`, once for each offset of the change."""
+    node = env.nodes[0]
+    vpn = page >> PAGE_SHIFT
+    old, _ = translate(env.memory, before, page, access)
+    new, _ = translate(env.memory, after, page, access)
+    if old == new:
+        raise TestbenchError(f"{env.test_name}: va {page:#x} gives {new} in both contexts")
+
+    for offset in CHANGE_OFFSETS:
+        env.set_context(node, before)
+        await fence_done(env, node, fence_request(SFENCE_VMA))
+        start = env.cycle + 1
+        state = {"walk": None, "change": None}
+
+        def change(env):
+            if state["walk"] is None:
+                reads = [cycle for cycle, kind, _, _ in node.pte_log if kind == "req" and cycle >= start]
+                if reads:
+                    state["walk"] = reads[0]
+            elif state["change"] is None and env.cycle >= state["walk"] + offset:
+                env.set_context(node, after)
+                state["change"] = env.cycle
+
+        env.hooks.append(change)
+        item = env.request(node, 0, vpn, access, f"change {offset} cycles into the walk")
+        await answered(env, [item], 600, f"va {page:#x}")
+        env.hooks.remove(change)
+
+        pulses = [cycle for cycle in node.refills["data"] if cycle >= start]
+        if state["change"] is None or not pulses or pulses[0] <= state["change"]:
+            raise TestbenchError(f"{env.test_name}: the context change in cycle {state['change']} did not come "
+                                 f"during the walk (refill pulses {pulses[:2]})")
+        answer = item.answers[-1][1]
+        if answer != new:
+            raise TestbenchError(f"{env.test_name}: va {page:#x}, change {offset} cycles into the walk: "
+                                 f"answered {answer}, the current context gives {new}")
+
+
+def s_context(system, **bits):
+    return system.context(priv=PRIV_S, data_priv=PRIV_S, satp=system.host.satp, hgatp=system.guest.hgatp,
+                          **bits)
+
+
+def vs_context(system, vsatp=None, **bits):
+    return system.context(priv=PRIV_M, data_priv=PRIV_S, data_virt=1, satp=system.host.satp,
+                          vsatp=system.vspace.satp if vsatp is None else vsatp, hgatp=system.guest.hgatp,
+                          **bits)
+
+
+def vs_page(system, flags):
+    space = system.vspace
+    va = space.region() + (system.rng.randrange(1 << 9) << PAGE_SHIFT)
+    space.tables.map(va, space.guest.data_pages(1), flags)
+    return va
+
+
+EXECUTE_ONLY = PTE_V | PTE_X | PTE_A
+
+
+@one_node
+async def s_mode_sum_set_during_walk(dut):
+    """S-mode load of a U page (VPN 0x40201) under Sv39 with SUM 0, SUM set while its walk runs."""
+    env, system = await make(dut, 121, "s_mode_sum_set_during_walk", knobs=Knobs(**WALK_KNOBS))
+    page = 0x40201 << PAGE_SHIFT
+    system.host.tables.map(page, system.frames.take(), LEAF_RW | PTE_U)
+    await change_during_walk(env, page, s_context(system, sum=0), s_context(system, sum=1))
+
+
+@one_node
+async def s_mode_mxr_set_during_walk(dut):
+    """S-mode load of an execute-only page with MXR 0, MXR set while its walk runs."""
+    env, system = await make(dut, 122, "s_mode_mxr_set_during_walk", knobs=Knobs(**WALK_KNOBS))
+    space = system.host
+    page = space.region() + (env.rng.randrange(1 << 9) << PAGE_SHIFT)
+    space.tables.map(page, system.frames.take(), EXECUTE_ONLY)
+    await change_during_walk(env, page, s_context(system, mxr=0), s_context(system, mxr=1))
+
+
+@one_node
+async def g_stage_mxr_set_during_walk(dut):
+    """Guest load with vsatp Bare of a page whose G-stage leaf is execute-only, mstatus.MXR set while its walk runs."""
+    env, system = await make(dut, 126, "g_stage_mxr_set_during_walk", knobs=Knobs(**WALK_KNOBS))
+    page = system.guest.data_pages(1, flags=EXECUTE_ONLY | PTE_U) << PAGE_SHIFT
+    await change_during_walk(env, page, vs_context(system, vsatp=0), vs_context(system, vsatp=0, mxr=1))
+
+
+@one_node
+async def vs_stage_mxr_set_during_walk(dut):
+    """Guest load of a VS-stage execute-only leaf, vsstatus.MXR set while its walk runs."""
+    env, system = await make(dut, 123, "vs_stage_mxr_set_during_walk", knobs=Knobs(**WALK_KNOBS))
+    page = vs_page(system, EXECUTE_ONLY)
+    await change_during_walk(env, page, vs_context(system), vs_context(system, vs_mxr=1))
+
+
+@one_node
+async def vs_leaf_with_mstatus_mxr_set_during_walk(dut):
+    """Guest load of a VS-stage execute-only leaf, mstatus.MXR set while its walk runs."""
+    env, system = await make(dut, 127, "vs_leaf_with_mstatus_mxr_set_during_walk", knobs=Knobs(**WALK_KNOBS))
+    page = vs_page(system, EXECUTE_ONLY)
+    await change_during_walk(env, page, vs_context(system), vs_context(system, mxr=1))
+
+
+@one_node
+async def vs_stage_sum_set_during_walk(dut):
+    """Guest S-mode load of a VS-stage U page, vsstatus.SUM set while its walk runs."""
+    env, system = await make(dut, 124, "vs_stage_sum_set_during_walk", knobs=Knobs(**WALK_KNOBS))
+    page = vs_page(system, LEAF_RW | PTE_U)
+    await change_during_walk(env, page, vs_context(system), vs_context(system, vs_sum=1))
+
+
+@one_node
+async def sum_and_mxr_cleared_during_walk(dut):
+    """The reverse changes: SUM and MXR cleared while the walk of a page they allow runs, so the access faults."""
+    env, system = await make(dut, 125, "sum_and_mxr_cleared_during_walk", knobs=Knobs(**WALK_KNOBS))
+    space = system.host
+    user = space.region() + (env.rng.randrange(1 << 9) << PAGE_SHIFT)
+    space.tables.map(user, system.frames.take(), LEAF_RW | PTE_U)
+    await change_during_walk(env, user, s_context(system, sum=1), s_context(system, sum=0))
+    execute = vs_page(system, EXECUTE_ONLY)
+    await change_during_walk(env, execute, vs_context(system, vs_mxr=1), vs_context(system))
+
+
+# FENCE DONE AGAINST THE RING INPUT
+
+@one_node
+async def fence_done_after_sync_returns(dut):
+    """One node with its ring output fed back. A broadcast's done pulse must come from flops, so it can
+    only follow a cycle in which the node took its own SYNC from the ring input."""
+    knobs = Knobs(pte_long_rate=0.0)
+    env, system = await make(dut, 131, "fence_done_after_sync_returns", knobs=knobs)
+    node = env.nodes[0]
+    tlb = dut.g_node[0].u_tlb
+    origin_lsb = len(tlb.o_ring_msg) - 1 - NODE_W
+    syncs = []
+
+    def watch_ring(env):
+        # outputs of this cycle, settled since the rising edge
+        msg = int(tlb.o_ring_msg.value)
+        if int(tlb.o_ring_valid.value) and int(tlb.o_ring_ready.value) and msg >> (origin_lsb + NODE_W) == RING_SYNC \
+                and (msg >> origin_lsb) & ((1 << NODE_W) - 1) == node.index:
+            syncs.append(env.cycle)
+
+    env.hooks.append(watch_ring)
+    traffic = RandomTraffic(env, system, new_rate=0.3, write_rate=0.0, fence_rate=0.0, pmp_rate=0.0)
+
+    # Every other broadcast starts with the TLB idle, so that its own application ends before the SYNC is back
+    busy = [fence_request(SFENCE_VMA, asid=system.host.asid), fence_request(HFENCE_GVMA)]
+    quiet = [fence_request(SFENCE_VMA), fence_request(SFENCE_VMA, addr=system.mappings[0].va)]
+    last_sync = []
+    for number in range(12):
+        if number % 2:
+            env.hooks.append(traffic)
+            await env.run(env.rng.randint(20, 60))
+            fence = busy[number // 2 % 2]
+        else:
+            await answered(env, [item for port in node.ports for item in port.live + port.queue], 1000, "traffic")
+            await env.run(env.rng.randint(2, 6))
+            fence = quiet[number // 2 % 2]
+        item = env.fence(node, fence, broadcast=True)
+        if not await env.run(1000, until=lambda: item["done"] is not None):
+            raise TestbenchError(f"broadcast {number} not done")
+        if traffic in env.hooks:
+            env.hooks.remove(traffic)
+        own = [cycle for cycle in syncs if item["accept"] <= cycle <= item["done"]]
+        if len(own) != 1:
+            raise TestbenchError(f"broadcast {number}: own SYNC taken in cycles {own} between acceptance "
+                                 f"{item['accept']} and done {item['done']}")
+        if own[0] >= item["done"]:
+            raise TestbenchError(f"broadcast {number}: o_fence_done in cycle {item['done']}, the cycle in which "
+                                 f"the ring input carried the node's own SYNC")
+        last_sync.append(item["done"] - own[0])
+    dut._log.info("done pulse cycles after the SYNC was taken: %s", last_sync)
+    if min(last_sync) > 2:
+        raise TestbenchError(f"no broadcast ended with its SYNC: {last_sync}")
+
+
+async def perturb(env, handles, outputs, before):
+    """Drive `handles` to random values and back within the cycle. Returns the outputs that moved and
+    those that stayed moved after the restore."""
+    held = [handle.value for handle in handles]
+    await Timer(1, "ps")
+    for handle, value in zip(handles, held):
+        flipped = int(value) ^ ((1 << len(handle)) - 1)
+        handle.value = Immediate(flipped if env.cycle % 2 else env.rng.getrandbits(len(handle)))
+    await ReadOnly()
+    moved = [handle._name for handle, value in zip(outputs, before) if str(handle.value) != value]
+    await Timer(1, "ps")
+    for handle, value in zip(handles, held):
+        handle.value = Immediate(value)
+    await ReadOnly()
+    kept = [handle._name for handle, value in zip(outputs, before) if str(handle.value) != value]
+    return moved, kept
+
+
+async def hold_outputs_against_inputs(dut, env, seen):
+    """After each rising edge, drive every input of the wrapper to new values (every bit flipped, or
+    random) and back within the cycle. No output may move, since every output comes from flops and the
+    ring input is not touched. The resets are left alone, because the handshakes of a block in reset
+    must refuse a transfer in the reset's first cycle. The first few cycles in which an output moves
+    are traced to the inputs one at a time."""
+    inputs = sorted((handle for handle in dut if handle._name.startswith("i_") and handle._name != "i_clk"
+                     and not handle._name.endswith("rst_n")), key=lambda handle: handle._name)
+    outputs = sorted((handle for handle in dut if handle._name.startswith("o_")), key=lambda handle: handle._name)
+    while True:
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        before = [str(handle.value) for handle in outputs]
+        moved, kept = await perturb(env, inputs, outputs, before)
+        seen["cycles"] += 1
+        if not moved and not kept:
+            continue
+        causes = {}
+        if len(seen["moved"]) < 4:
+            for handle in inputs:
+                single, stayed = await perturb(env, [handle], outputs, before)
+                if single or stayed:
+                    causes[handle._name] = (single, stayed)
+        seen["moved"].append((env.cycle, moved, kept, causes))
+
+
+@one_node
+async def outputs_hold_when_inputs_change_within_a_cycle(dut):
+    """Random traffic, context changes, fences, broadcasts and core resets on one node, with every input
+    changed and restored between the rising and the falling edge of each cycle."""
+    knobs = Knobs(pte_long_rate=0.0)
+    env, system = await make(dut, 132, "outputs_hold_when_inputs_change_within_a_cycle", knobs=knobs)
+    traffic = RandomTraffic(env, system, new_rate=0.4, context_rate=0.0, write_rate=0.004, fence_rate=0.004,
+                            broadcast_rate=0.5, reset_rate=0.003)
+    traffic.broadcast = lambda: env.rng.random() < traffic.broadcast_rate
+    env.hooks.append(traffic)
+    seen = {"cycles": 0, "moved": []}
+    probe = cocotb.start_soon(hold_outputs_against_inputs(dut, env, seen))
+    await env.run(1500)
+    probe.cancel()
+    dut._log.info("cycles probed %d, fences %d, resets %d, answers checked %d", seen["cycles"], traffic.fences,
+                  traffic.resets, env.checked)
+    for cycle, moved, kept, causes in seen["moved"][:4]:
+        dut._log.info("cycle %d: moved %s, still moved after the restore %s, by input: %s", cycle, moved, kept,
+                      causes)
+    if seen["moved"]:
+        cycle, moved, kept, causes = seen["moved"][0]
+        raise TestbenchError(f"{len(seen['moved'])} cycles with an output that followed the inputs within the "
+                             f"cycle, first in cycle {cycle}: {', '.join(moved)}"
+                             + "".join(f"; {name} moves {', '.join(single)}" for name, (single, _) in causes.items()))
+    if seen["cycles"] < 1400:
+        raise TestbenchError(f"only {seen['cycles']} cycles probed")
