@@ -1,6 +1,7 @@
 import re
 import sys
 from pathlib import Path
+from xml.etree import ElementTree
 
 import pytest
 
@@ -16,19 +17,19 @@ MODULES = {"test_tlb": 1, "test_tlb_ring": 4}
 REPAIRS = "test_tlb_repairs"
 REPAIR_NODES = {"one_node": 1, "four_nodes": 4}
 
-# Tests that fail on the current RTL, each with its reason. They run on their
-# own and must still fail, so that a fixed one leaves this list.
+# Tests that fail on the current RTL, each with its reason and the failure
+# expected, a regular expression searched in the cocotb failure messages. They
+# run on their own and must fail that way, so that a fixed one leaves this list.
+PULSE_5 = "refill pulse 5 cycles after the last PTE response, the plan states 3"
+STARVED = "an access is walked again and again, each walk dropped by the next of back-to-back " \
+    "broadcast fences, also with the origin's resets left out"
 KNOWN_ISSUES = {
-    ("test_tlb", "walk_overhead_native", "large"):
-        "refill pulse 5 cycles after the last PTE response, the plan states 3",
-    ("test_tlb", "walk_overhead_nested", "large"):
-        "refill pulse 5 cycles after the last PTE response, the plan states 3",
-    ("test_tlb", "walk_overhead_native", "small"):
-        "refill pulse 5 cycles after the last PTE response, the plan states 3",
-    ("test_tlb", "walk_overhead_nested", "small"):
-        "refill pulse 5 cycles after the last PTE response, the plan states 3",
+    ("test_tlb", "walk_overhead_native", "large"): (PULSE_5, r"^native walk: .*last response to pulse 5$"),
+    ("test_tlb", "walk_overhead_nested", "large"): (PULSE_5, r"^nested walk: .*last response to pulse 5$"),
+    ("test_tlb", "walk_overhead_native", "small"): (PULSE_5, r"^native walk: .*last response to pulse 5$"),
+    ("test_tlb", "walk_overhead_nested", "small"): (PULSE_5, r"^nested walk: .*last response to pulse 5$"),
     ("test_tlb_ring", "origin_reset_mid_own_broadcast", "large"):
-        "a_bcast_held of mfl_tlb_shoot fails after the origin's core reset in mid-broadcast",
+        (STARVED, r"node \d: port \d: \w+ va 0x[0-9a-f]+ \(\w+\) unanswered for 3000 cycles"),
 }
 
 
@@ -107,11 +108,23 @@ def test_tlb_repairs(build, nodes):
     run(REPAIRS, build, skip=skip, nodes=nodes)
 
 
-@pytest.mark.parametrize("module, name, build", [
-    pytest.param(module, name, build, marks=pytest.mark.xfail(reason=reason, strict=True))
-    for (module, name, build), reason in sorted(KNOWN_ISSUES.items())])
+def results_file(module, name, build):
+    folder = "tlb" if nodes_of(module, name) == 1 else "tlb_ring"
+    return runner.BUILD_ROOT / folder / build / f"{module}.{name}" / "results.xml"
+
+
+@pytest.mark.parametrize("module, name, build", sorted(KNOWN_ISSUES))
 def test_tlb_known_issue(module, name, build):
-    run(module, build, testcase=name)
+    reason, expected = KNOWN_ISSUES[(module, name, build)]
+    results = results_file(module, name, build)
+    results.unlink(missing_ok=True)
+    # The cocotb runner exits on a failed test that it was asked for by name
+    with pytest.raises((AssertionError, SystemExit)):
+        run(module, build, testcase=name)
+    messages = [failure.get("message", "") for failure in ElementTree.parse(results).iter("failure")]
+    if not any(re.search(expected, message, re.M) for message in messages):
+        pytest.fail(f"{module}.{name} ({build}) failed otherwise than listed: {messages}")
+    pytest.xfail(reason)
 
 
 def test_known_issues_name_real_tests():
