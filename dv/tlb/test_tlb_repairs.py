@@ -371,3 +371,106 @@ async def outputs_hold_when_inputs_change_within_a_cycle(dut):
                              + "".join(f"; {name} moves {', '.join(single)}" for name, (single, _) in causes.items()))
     if seen["cycles"] < 1400:
         raise TestbenchError(f"only {seen['cycles']} cycles probed")
+
+
+# ORIGIN CORE RESET DURING ITS OWN BROADCAST
+
+# Reset points: the origin's fence (an ASID sweep whose local part outlasts the SYNC's trip, a fence
+# of everything whose local part ends first, or a fence of everything requested while the origin
+# applies another node's ASID sweep), cycles from its acceptance to the reset (from its request for
+# "behind"), the cycles from the acceptance of the origin's next broadcast to a second reset, and
+# whether the other nodes then sweep too
+RESET_POINTS = [("asid", 0, None, False), ("asid", 2, None, True), ("asid", 7, None, False),
+                ("asid", 20, 0, True), ("asid", 60, 30, False), ("asid", 100, 20, True),
+                ("all", 0, None, False), ("all", 1, 0, True), ("all", 3, None, False), ("all", 6, 10, True),
+                ("all", 12, None, False), ("behind", 1, None, True), ("behind", 8, 0, False),
+                ("behind", 30, None, True)]
+BROADCAST_BOUND = 1750    # five broadcasts of 350 cycles, the abandoned one included
+ACCESS_BOUND = 600        # from the end of the last broadcast, with no fence and no context change after it
+
+
+@four_nodes
+async def origin_core_reset_at_points_of_own_broadcast(dut):
+    """The origin's core reset alone at points of its own broadcast, then a broadcast from every node,
+    the origin's in its first cycle after. Every later broadcast must end within its bound, and then
+    every access within its own."""
+    knobs = Knobs(drain_delay=(0, 4), pte_long_rate=0.0)
+    env, system = await make(dut, 141, "origin_core_reset_at_points_of_own_broadcast", knobs=knobs)
+    traffic = RandomTraffic(env, system, new_rate=0.4, context_rate=0.0, write_rate=0.0, fence_rate=0.0,
+                            pmp_rate=0.0)
+    env.hooks.append(traffic)
+    quiet = {"since": None}
+
+    def bound_accesses(env):
+        if quiet["since"] is None:
+            return
+        for node in env.nodes:
+            for port in node.ports:
+                for item in port.live:
+                    if env.cycle - max(item.first_cycle, quiet["since"]) > ACCESS_BOUND:
+                        raise TestbenchError(
+                            f"{env.test_name} cycle {env.cycle}: node {node.index} port {port.index} "
+                            f"{('read', 'write', 'exec')[item.access]} va {item.vpn << PAGE_SHIFT:#x} ({item.name}) "
+                            f"sent first in cycle {item.first_cycle}, unanswered {ACCESS_BOUND} cycles after the "
+                            f"broadcasts ended in cycle {quiet['since']}, {len(item.answers)} misses")
+
+    async def reset_origin(origin, item, what):
+        if item["done"] is not None:
+            raise TestbenchError(f"{what}: the broadcast of node {origin.index} was done before the reset")
+        env.reset_node(origin, env.rng.randint(2, 10))
+        await env.run(origin.reset_until - env.cycle)
+
+    env.hooks.append(bound_accesses)
+    await env.run(200)
+    sweep = fence_request(SFENCE_VMA, asid=system.host.asid)
+    everything = fence_request(SFENCE_VMA)
+    light = [everything, fence_request(SFENCE_VMA, addr=system.mappings[0].va)]
+    for number, (kind, point, again, heavy) in enumerate(RESET_POINTS):
+        origin = env.nodes[number % NODES]
+        what = f"{kind} broadcast of node {origin.index}, reset after {point} cycles"
+        quiet["since"] = None
+        if kind == "behind":
+            first = env.fence(env.nodes[(number + 1) % NODES], sweep, broadcast=True)
+            if not await env.run(1000, until=lambda: first["accept"] is not None):
+                raise TestbenchError(f"{what}: the sweep ahead not accepted")
+            await env.run(6)
+            item = env.fence(origin, everything, broadcast=True)
+            await env.run(1 + point)
+        else:
+            first = None
+            item = env.fence(origin, sweep if kind == "asid" else everything, broadcast=True)
+            if not await env.run(1000, until=lambda: item["accept"] is not None):
+                raise TestbenchError(f"{what}: not accepted")
+            await env.run(point)
+        lost = [item]
+        await reset_origin(origin, item, what)
+
+        # a broadcast from every node, the origin's in its first cycle after the reset
+        if heavy:
+            items = [env.fence(node, fence_request(HFENCE_GVMA) if node is origin else sweep, broadcast=True)
+                     for node in env.nodes]
+        else:
+            items = [env.fence(node, light[(number + node.index) % 2], broadcast=True) for node in env.nodes]
+        if again is not None:
+            mine = items[origin.index]
+            if not await env.run(1000, until=lambda: mine["accept"] is not None):
+                raise TestbenchError(f"{what}: the next broadcast not accepted")
+            await env.run(again)
+            lost.append(mine)
+            await reset_origin(origin, mine, what + ", then again")
+            items[origin.index] = env.fence(origin, everything, broadcast=True)
+        waited = items + ([first] if first else [])
+        if not await env.run(BROADCAST_BOUND, until=lambda: all(item["done"] is not None for item in waited)):
+            late = [node.index for node, item in zip(env.nodes, items) if item["done"] is None]
+            raise TestbenchError(f"{what}: broadcasts of nodes {late} not done {BROADCAST_BOUND} cycles after "
+                                 "the reset")
+        if any(item["done"] is not None for item in lost):
+            raise TestbenchError(f"{what}: a broadcast reported done across the origin's reset")
+
+        # no fence for a while, so that every access must be answered
+        quiet["since"] = env.cycle
+        waiting = [item for node in env.nodes for port in node.ports for item in port.live + port.queue]
+        await answered(env, waiting, ACCESS_BOUND + 50, "accesses after the broadcasts")
+        dut._log.info("%s: later broadcasts took %s cycles, accesses done %d cycles after them", what,
+                      [item["done"] - item["request"] for item in items], env.cycle - quiet["since"])
+    dut._log.info("answers checked %d", env.checked)
