@@ -474,3 +474,57 @@ async def origin_core_reset_at_points_of_own_broadcast(dut):
         dut._log.info("%s: later broadcasts took %s cycles, accesses done %d cycles after them", what,
                       [item["done"] - item["request"] for item in items], env.cycle - quiet["since"])
     dut._log.info("answers checked %d", env.checked)
+
+
+# RING OUTPUT AGAINST THE RING INPUT
+
+@four_nodes
+async def ring_messages_leave_after_the_cycle_they_arrive(dut):
+    """Broadcasts from every node with drains of up to 20 cycles. A stop that passes a message on must
+    send it in a later cycle than the one in which it took it, because o_ring_valid and o_ring_msg come
+    from flops."""
+    knobs = Knobs(drain_delay=(0, 20))
+    env, system = await make(dut, 151, "ring_messages_leave_after_the_cycle_they_arrive", knobs=knobs)
+    stops = [dut.g_node[index].u_tlb for index in range(NODES)]
+    origin_lsb = len(stops[0].o_ring_msg) - 1 - NODE_W
+    taken = [[] for _ in range(NODES)]    # (cycle, message) taken and not yet passed on
+    passed = []
+
+    def origin(message):
+        return (message >> origin_lsb) & ((1 << NODE_W) - 1)
+
+    def watch(env):
+        for index, stop in enumerate(stops):
+            if int(stop.i_ring_valid.value) and int(stop.o_ring_ready.value):
+                message = int(stop.i_ring_msg.value)
+                if origin(message) != index:
+                    taken[index].append((env.cycle, message))
+            if int(stop.o_ring_valid.value) and int(stop.i_ring_ready.value):
+                message = int(stop.o_ring_msg.value)
+                if origin(message) == index:
+                    continue
+                entry = next((entry for entry in taken[index] if entry[1] == message), None)
+                if entry is None:
+                    raise TestbenchError(f"cycle {env.cycle}: node {index} sent a message of node {origin(message)} "
+                                         "that it never took")
+                if entry[0] >= env.cycle:
+                    raise TestbenchError(f"cycle {env.cycle}: node {index} sent a message of node {origin(message)} "
+                                         "in the cycle in which it took it")
+                taken[index].remove(entry)
+                passed.append(env.cycle - entry[0])
+
+    def keep_busy(env):
+        for node in env.nodes:
+            if not node.fences and node.fence is None and env.rng.random() < 0.05:
+                kind = env.rng.choice([SFENCE_VMA, HFENCE_GVMA])
+                env.fence(node, fence_request(kind), broadcast=True)
+
+    env.hooks += [watch, keep_busy]
+    traffic = RandomTraffic(env, system, new_rate=0.3, context_rate=0.0, write_rate=0.0, fence_rate=0.0,
+                            pmp_rate=0.0)
+    env.hooks.append(traffic)
+    await env.run(1200)
+    dut._log.info("messages passed on %d, cycles from taking to sending: min %s, max %s", len(passed),
+                  min(passed, default=None), max(passed, default=None))
+    if len(passed) < 40:
+        raise TestbenchError(f"only {len(passed)} messages passed on")
