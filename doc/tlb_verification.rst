@@ -102,7 +102,8 @@ Test plan
 ---------
 
 ``make test`` runs ``dv/tlb/test_top_tlb.py``: the tests of ``test_tlb.py``
-on one node and those of ``test_tlb_ring.py`` on four, on both builds.
+on one node, those of ``test_tlb_ring.py`` on four and those of
+``test_tlb_repairs.py`` on either, on both builds.
 
 ======================================================  ====  ==================================================
 Test                                                    Seed  Stimulus
@@ -131,6 +132,51 @@ Test                                                    Seed  Stimulus
 ``fence_sweep_over_shared_walks_and_full_miss_table`` checks the fill
 pipeline's rules at the TLB's ports: a fence over fills of a walk that two
 ports wait for, and a full miss table.
+
+Resets, context changes during a walk and outputs from flops
+-------------------------------------------------------------
+
+``dv/tlb/test_tlb_repairs.py`` runs on the one-node and the four-node
+simulators, each test on the wrapper that its decorator names. The walk tests
+answer every PTE read 25 cycles after its request and change the context 3,
+30 and 58 cycles after the walk's first read. The expected answer is the
+model's under the context in force when the access is sent again.
+
+===================================================  ====  ====================================================
+Test                                                 Seed  Stimulus and check
+===================================================  ====  ====================================================
+``core_reset_of_one_cycle``                          111   satp Bare, vsatp Sv48, hgatp Sv48x4, traffic, a core
+                                                           reset of one cycle, an access on every port in the
+                                                           first cycle after, answered within 800 cycles
+``core_and_cluster_reset_of_one_cycle``              112   the same with the cluster reset in the same cycle
+``core_resets_of_two_cycles_and_more``               113   the same with resets of 2, 3 and 9 cycles
+``s_mode_sum_set_during_walk``                       121   S-mode load of a U page (VPN 0x40201), SUM set
+``s_mode_mxr_set_during_walk``                       122   S-mode load of an execute-only page, MXR set
+``vs_stage_mxr_set_during_walk``                     123   execute-only VS leaf, vsstatus.MXR set
+``vs_stage_sum_set_during_walk``                     124   VS-stage U page from VS-mode, vsstatus.SUM set
+``sum_and_mxr_cleared_during_walk``                  125   SUM and vsstatus.MXR cleared, so the access faults
+``g_stage_mxr_set_during_walk``                      126   execute-only G-stage leaf under vsatp Bare, MXR set
+``vs_leaf_with_mstatus_mxr_set_during_walk``         127   execute-only VS leaf, mstatus.MXR set
+``fence_done_after_sync_returns``                    131   one node, 12 broadcasts, half of them with the TLB
+                                                           idle. ``o_fence_done`` must come in a later cycle
+                                                           than the one in which the node took its own SYNC
+``outputs_hold_when_inputs_change_within_a_cycle``   132   1,500 cycles of traffic, fences, broadcasts and
+                                                           resets. Every input but the clock and the resets
+                                                           is changed and restored between the rising and the
+                                                           falling edge, and no output may move
+``origin_core_reset_at_points_of_own_broadcast``     141   four nodes, the origin's core reset at 14 points of
+                                                           its own broadcast, then a broadcast from every
+                                                           node. Each is done within 1,750 cycles, and then
+                                                           every access within 600 cycles
+``ring_messages_leave_after_the_cycle_they_arrive``  151   four nodes, broadcasts from every node. A message
+                                                           passed on leaves in a later cycle than it was taken
+===================================================  ====  ====================================================
+
+The ring input of a block cannot be driven by the testbench in these
+simulators, because the wrappers join the ring inside and Verilator
+overwrites a value written to those nets. The outputs other than
+``o_fence_done`` and ``o_ring_*`` are therefore checked against every input
+except the ring input.
 
 Protocol model counterexamples
 ------------------------------
