@@ -10,7 +10,10 @@ exactly Mudflat-LSU's DTLB ports, so the LSU's ``o_tlb_req_*`` and
 
 We use one clock (``i_clk``, 400 MHz). Every input is sampled and every
 output is driven on its rising edge, and every valid/ready transfer takes
-place in a cycle with both high.
+place in a cycle with both high. Every output comes from a flop, except
+``o_ring_ready``, which may depend on ``i_ring_valid`` and ``i_ring_msg``.
+``o_fence_ready`` and ``o_ring_valid`` are also forced low by their reset
+inputs.
 
 Builds
 ------
@@ -278,10 +281,10 @@ application. It holds every other SYNC off the ring until every INVAL that
 reached the node before the SYNC has been applied and its drain request
 answered, and then sends it on. A SYNC is therefore overtaken by later
 messages, and never overtakes the INVAL of its own broadcast. The origin's
-fence is done when its SYNC has come back and its own application is
-finished. Local messages (the node's own INVAL and SYNC, and SYNCs that may
-leave) take turns with through traffic, so a node sends a local message
-after at most one forwarded one. ``o_ring_ready`` may depend on
+fence reports done in the cycle after its SYNC has come back and its own
+application has finished, whichever is later. Local messages (the node's own
+INVAL and SYNC, and SYNCs that may leave) take turns with through traffic, so
+a node sends a local message after at most one forwarded one. ``o_ring_ready`` may depend on
 ``i_ring_valid`` and ``i_ring_msg``, never on ``i_ring_ready``, and a ring
 stop holds up to three messages, so the ring never fills.
 
@@ -394,6 +397,13 @@ Requests meeting in the walker
 * A walk that starts after a fence is accepted and before it is applied.
   It is dropped, because it may use walk-cache entries that the fence
   removes.
+* A change of SUM, MXR, a translation mode or root, or a PMP register while
+  walks are in flight. Every walk in flight and every walk result in the L2
+  is dropped, as at a fence, and its requesters walk again under the new
+  context after the refill pulse. The change clears the fault buffers, so no
+  fault worked out under the old values is buffered afterwards. A change of
+  privilege, V, ASID or VMID alone drops nothing, because every miss and
+  fault tag holds them.
 * A context change with a miss still waiting for its walk. A walk whose
   miss is of a regime that the new context no longer translates, or whose
   ASID or VMID is no longer the current one, is dropped and reads no PTE.
@@ -419,6 +429,9 @@ the next.
   answered with it after the fence's L1 compare.
 * A walk result taken by the L2 in the cycle of a fence's acceptance. It is
   marked like one already in the L2.
+* A change of SUM, MXR, a mode, a root or a PMP register. The lookups,
+  walk results and walks in flight in the L2 are marked as at a fence and
+  answered ``FILL_RETRY``, but misses keep entering.
 * A walk result that the L2 installed just before a fence was accepted. The
   L2 entry is removed by the fence's invalidation if the fence names it, and
   the fill that follows is ``FILL_RETRY``.

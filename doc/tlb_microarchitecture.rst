@@ -87,7 +87,11 @@ Signal                          Connection
 ``o_fetch_refill``              The same for the fetch port.
 ``walk_*``, ``done_*``          L2 miss table to the walker and back.
 ``fence_stop``                  Shoot to the L2 (no new miss admitted).
-``fence_mark``                  Shoot to the L2 and the walker.
+``fence_mark``                  Shoot to the walker, and to the L2's mark input
+                                together with ``walk_change_r``.
+``ctx_change_r``                Context flops to every L1 (any field changed).
+``walk_change_r``               Context flops to the walker and the L2: SUM, MXR, a
+                                mode, a root or a PMP register changed.
 ``fence_apply``, ``fence``      Shoot to every L1, the L2 and the walker. The shoot
                                 unit converts the core's fence address to a page
                                 number.
@@ -424,11 +428,16 @@ Fences
 ~~~~~~
 
 A mark sets the marked bit of every context in use. A marked walk takes no
-further step. A context waiting for a PTE read keeps its tag until the
-response arrives, and then returns. Every marked result leaves with
-``o_done_marked`` high, and the L2 sends it as ``FILL_RETRY``. A walk
-accepted between a mark and its application is marked too, because it may
-use walk-cache entries that the fence removes.
+further step. The ``walk_change_r`` pulse marks them in the same way,
+because a walk takes SUM, MXR, the modes and the roots at its start, and no
+miss or fault tag holds them. The top also sends that pulse to the L2's mark
+input, so no result of an older walk is installed or buffered as a fault
+after the fault buffers are cleared. Privilege, V, ASID and VMID are in the
+tags, and a change of those alone marks nothing. A context waiting for a PTE
+read keeps its tag until the response arrives, and then returns. Every marked
+result leaves with ``o_done_marked`` high, and the L2 sends it as
+``FILL_RETRY``. A walk accepted between a mark and its application is marked
+too, because it may use walk-cache entries that the fence removes.
 
 =======================================  ================================================
 Fence at apply                           Removes
@@ -755,18 +764,21 @@ guest physical address shifted right by two, so its page is bits 61:10 of
 the operand. An ASID is kept only for SFENCE.VMA and HFENCE.VVMA, a VMID only
 for the two HFENCE kinds, and a field without its valid bit is zero.
 
-A local fence is done in the cycle its L2 invalidation ends. A broadcast
-fence is also offered to the ring stop at acceptance, and the sequencer runs
-the local steps at the same time. The fence is done once both the local
-steps are finished and the ring stop has reported the return of the
+A local fence is complete in the cycle its L2 invalidation ends. A
+broadcast fence is also offered to the ring stop at acceptance, and the
+sequencer runs the local steps at the same time. It is complete once both the
+local steps are finished and the ring stop has reported the return of the
 broadcast's SYNC. Until then the sequencer is free for remote INVALs, which
-it must take, because the other nodes' SYNCs wait for them.
+it must take, because the other nodes' SYNCs wait for them. ``o_fence_done``
+pulses from a flop in the cycle after completion, because the SYNC's return
+comes from that cycle's ring input. ``o_fence_ready`` stays low in the cycle
+of the pulse.
 
 A local fence takes three cycles to reach the apply when the L2 is idle,
-plus the L2's invalidation (the sweep of 256 sets in the large build). The
-top-level tests ``local_fence_latency`` and ``broadcast_fence_latency``
-(``make test``) measure the two targets. There is no unit testbench of the
-shootdown.
+the L2's invalidation (the sweep of 256 sets in the large build) and one
+cycle for the done pulse. The top-level tests ``local_fence_latency`` and
+``broadcast_fence_latency`` (``make test``) measure the two targets. There
+is no unit testbench of the shootdown.
 
 Ring stop
 ~~~~~~~~~

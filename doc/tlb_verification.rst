@@ -308,8 +308,8 @@ next request (12 reads)
 response to pulse
 ``four_walks_hits_under_misses``        4 reads in        2 reads in        4 (large)
                                         flight, 87 hits   flight, 166 hits
-``local_fence_latency``                 264 cycles        136 cycles        300 (large)
-``broadcast_fence_latency``             281 cycles        152 cycles        350
+``local_fence_latency``                 272 cycles        142 cycles        300 (large)
+``broadcast_fence_latency``             283 cycles        152 cycles        350
 ======================================  ================  ================  ==========
 
 From the miss answer to the refill pulse, a cold native walk of four reads
@@ -418,18 +418,32 @@ Known issues
 ------------
 
 These tests fail on the current RTL. The pytest entry runs each on its own
-and requires it to fail (``KNOWN_ISSUES`` in ``dv/tlb/test_top_tlb.py``), so
-a fixed one must leave the list.
+and requires it to fail with the message listed for it (``KNOWN_ISSUES`` in
+``dv/tlb/test_top_tlb.py``, a regular expression searched in the failure
+messages of the cocotb results file), so a fixed one must leave the list and
+a new failure of a listed test is reported.
 
 * ``walk_overhead_native`` and ``walk_overhead_nested``, both builds. The
   refill pulse comes 5 cycles after the last PTE response, where the plan
   states at most three. Each step between reads meets its three cycles.
   Both still failed on both builds in the coverage run of this revision,
   with 5 cycles, so all four stay on the list.
-* ``origin_reset_mid_own_broadcast``, large build. After the origin's core
-  reset in mid-broadcast, the concurrent assertion ``a_bcast_held`` of
-  ``mfl_tlb_shoot`` fails and stops the simulation. The small build passes
-  when the test runs on its own, but failed the same way once when it ran
-  after ``node_reset_mid_broadcast`` in one simulation.
+* ``origin_reset_mid_own_broadcast``, large build. An access is unanswered
+  for 3,000 cycles (a fetch of node 3 in the G regime on this RTL), and the
+  entry expects that cycle watchdog. The test keeps every node applying one
+  broadcast after another. We traced the same failure for a read of node 1
+  whose walk faults: each fence by ASID or VMID stopped new misses for about
+  265 cycles while the L2 swept its 256 sets, the windows between fences
+  were 10 to 30 cycles, and the page's walk started in most windows and was
+  dropped by the next fence's mark before it ended, because a mark drops
+  every walk and L2 walk slot in flight, whatever the fence's scope. The
+  same seed fails the same way with the origin's resets left out, so the
+  resets are not the cause. The small build passes, alone and after
+  ``node_reset_mid_broadcast`` in the four-node simulation.
+* ``ring_messages_leave_after_the_cycle_they_arrive``, large build. The
+  stops pass on 35 messages in the 1,200 cycles at seed 151, under the
+  test's floor of 40. No message leaves a stop in the cycle it was taken.
+  Seeds 152 to 154 give 43 to 55, so the run is near its floor on the large
+  build, where each INVAL costs a sweep of 256 sets at every node.
 * The four-node builds put the TLB's tests well past the 5 minutes we aim
   at for the block.

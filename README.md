@@ -484,8 +484,8 @@ Measured results, each from its test in `make test` (`dv/tlb`) unless named:
 | Walk, last PTE response to the refill pulse (same tests) | 5 cycles | 5 cycles | 3 |
 | Cold walk in the walker alone, cycles per PTE read beyond the memory latency, with its start and result (`dv/unit/tlb_walk`, `test_walk_overhead`) | native Sv48 3.25, nested Sv48 over Sv48x4 3.04 | | 3 |
 | PTE reads in flight with hits served meanwhile (`four_walks_hits_under_misses`) | 4, 87 hits meanwhile | 2 | 4 (large) |
-| Local fence of any scope, worst of ten kinds and scopes (`local_fence_latency`) | 264 cycles | 136 cycles | 300 (large) |
-| Broadcast fence on four nodes with drains answered at once, worst of six (`broadcast_fence_latency`) | 281 cycles | 152 cycles | 350 |
+| Local fence of any scope, worst of ten kinds and scopes (`local_fence_latency`) | 272 cycles | 142 cycles | 300 (large) |
+| Broadcast fence on four nodes with drains answered at once, worst of six (`broadcast_fence_latency`) | 283 cycles | 152 cycles | 350 |
 | Line and branch coverage of the TLB's RTL, TLB and combined tests merged (`make coverage`) | 98.1% / 98.2% | 98.4% / 98.8% | 90% each |
 | Protocol models (`make model`) | fill pipeline: 704,486 states, no error; ring: 360,592 states, no error, 49 s | | under 5 minutes each |
 | Formal (`make formal`) | a marked walk or lookup installs nothing: no failure in 40 cycles from reset (bounded), covers reached; a SYNC returns within its bound: no violation to a depth of 20 cycles from reset on two stops (bounded, bound 14 cycles); the proof for every depth did not decide | | proofs at small sizes |
@@ -499,14 +499,17 @@ Known issues of the translation block:
   result one cycle after the last response, and an earlier fill of walk
   results in the L2 cut its lookup throughput and was taken back. The L2
   fills a walk result three cycles after taking it.
-- `origin_reset_mid_own_broadcast`, large build, four nodes (known issue): a
-  read on node 1 stays unanswered for 3,000 cycles while broadcasts, resets
-  and context changes come and go, a possible hang. Its misses found the
-  four-entry walk table full 18 times out of 30 (a refused miss reserves
-  nothing, so others take each freed slot first), and the page, which
-  faults, was walked 9 times without the fault reaching the port (buffered
-  faults are cleared by every fence and context change). The cause is found
-  only in part and not fixed.
+- `origin_reset_mid_own_broadcast`, large build, four nodes (known issue): an
+  access stays unanswered for 3,000 cycles, a starvation under back-to-back
+  broadcast fences. Each fence by ASID or VMID stops new misses for about
+  265 cycles while the L2 sweeps its sets, the windows between fences are 10
+  to 30 cycles, and every mark drops every walk in flight whatever the
+  fence's scope, so a long walk is dropped before it ends, window after
+  window. The same seed fails the same way without the origin's resets. The
+  entry expects this cycle watchdog only.
+- `ring_messages_leave_after_the_cycle_they_arrive`, large build (known
+  issue): 35 messages are passed on in its 1,200 cycles at seed 151, under
+  the test's floor of 40. No message leaves in the cycle it was taken.
 - The ring's SYNC return bound is checked to 20 cycles from reset on two
   stops only. The proof for every depth of three stops did not decide within
   15 minutes, and the bounded check covers only SYNCs that start in the first
