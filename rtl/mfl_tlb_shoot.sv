@@ -261,7 +261,7 @@ module mfl_tlb_shoot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(local_take && remote_take));
 
   a_done_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_complete |-> own_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fence_done |-> $past(own_r) && !own_r);
 
   a_ready_after_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fence_done |-> !o_fence_ready);
