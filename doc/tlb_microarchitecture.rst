@@ -477,8 +477,9 @@ errors on chosen PTEs. Every result that is not marked is compared in full
 and Sv48 with faults of every kind, VS over Sv39x4 and Sv48x4, G-only and VS
 over a Bare G stage, Bare and M-mode fills with PMP (a locked entry for
 M-mode, superpages split by PMP regions), marks against walks in flight with
-page-table changes under each fence kind, misses of a stale context, the
-overhead figures above, four walks in flight, and a reset in mid-walk with a
+page-table changes under each fence kind, misses of a stale context, SUM,
+MXR and PMP changes with walks in flight (each of those walks must return
+marked), the overhead figures above, four walks in flight, and a reset in mid-walk with a
 walk in the first cycle after it. A directed test changes, for each fence
 kind, a pointer or G-stage leaf that the walker has cached and that the
 fence must remove, and checks that walks started before the application
