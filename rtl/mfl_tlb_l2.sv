@@ -132,6 +132,24 @@ module mfl_tlb_l2
     for_page.ppn = (entry.ppn & ~low[TLB_PPN_W-1:0]) | (vpn[TLB_PPN_W-1:0] & low[TLB_PPN_W-1:0]);
   endfunction
 
+  // Lowest set bit, with a prefix OR of logarithmic depth.
+  function automatic logic [SETS-1:0] lowest_set(logic [SETS-1:0] bits);
+    logic [SETS-1:0] below;
+    below = bits << 1;
+    for (int step = 1; step < SETS; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return bits & ~below;
+  endfunction
+
+  // Index of a one-hot set vector, as an OR tree per index bit.
+  function automatic logic [SET_W-1:0] set_index(logic [SETS-1:0] onehot);
+    set_index = '0;
+    for (int set = 0; set < SETS; set++) begin
+      set_index = set_index | ({SET_W{onehot[set]}} & SET_W'(set));
+    end
+  endfunction
+
   // Tree PLRU of four ways: bit 0 picks the half, bits 1 and 2 the way in it.
   function automatic logic [WAY_W-1:0] plru_victim(logic [2:0] tree);
     return tree[0] ? {1'b1, tree[2]} : {1'b0, tree[1]};
@@ -169,7 +187,6 @@ module mfl_tlb_l2
   // INVALIDATION STATE
   logic                                     inval_reading_r;
   logic       [        SET_W-1:0]           inval_set_r;
-  logic       [        SET_W-1:0]           inval_last_r;
   logic                                     inval_sweep_r;
   logic                                     inval_compare_r;
   logic       [        SET_W-1:0]           inval_compare_set_r;
@@ -235,6 +252,7 @@ module mfl_tlb_l2
       .o_walk_id       (o_walk_id),
       .o_walk_miss     (o_walk_miss),
       .o_outstanding   (table_outstanding),
+      .i_fence_stop    (i_fence_stop),
       .i_fence_mark    (i_fence_mark)
   );
 
@@ -511,10 +529,28 @@ module mfl_tlb_l2
 
   assign o_idle = !s1_r.valid && !s2_r.valid && !s3_r.valid;
 
+  // SWEEP ORDER
+  // A sweep reads only the sets that hold a valid entry, lowest first. No
+  // install is made during an invalidation and compares clear only sets
+  // behind the sweep, so the sets ahead of it keep their entries until read.
+  logic [ SETS-1:0] set_used;
+  logic [ SETS-1:0] used_above;
+  logic [SET_W-1:0] first_used;
+  logic [SET_W-1:0] next_used;
+
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      set_used[set] = |valid_r[set];
+    end
+    used_above = set_used & ~((SETS'(2) << inval_set_r) - 1'b1);
+    first_used = set_index(lowest_set(set_used));
+    next_used  = set_index(lowest_set(used_above));
+  end
+
   // INVALIDATION
   // A fence of everything clears the valid bits in one cycle. An address
   // fence reads its own set while no split entry is counted, and every other
-  // fence sweeps the sets one a cycle. The CAM is compared at the apply.
+  // fence sweeps the used sets one a cycle. The CAM is compared at the apply.
   logic everything;
   logic address_only;
   logic [WAYS-1:0] inval_clear;
@@ -547,7 +583,7 @@ module mfl_tlb_l2
       fence_done_r <= (i_fence_apply && everything) || last_compare;
       if (i_fence_apply && !everything) begin
         inval_reading_r <= 1'b1;
-      end else if (inval_read && inval_set_r == inval_last_r) begin
+      end else if (inval_read && (!inval_sweep_r || !(|used_above))) begin
         inval_reading_r <= 1'b0;
       end
       inval_compare_r <= inval_read;
@@ -556,13 +592,12 @@ module mfl_tlb_l2
 
   always_ff @(posedge i_clk) begin
     if (i_fence_apply) begin
-      inval_set_r   <= address_only ? set_of(i_fence.page) : '0;
-      inval_last_r  <= address_only ? set_of(i_fence.page) : SET_W'(SETS - 1);
+      inval_set_r   <= address_only ? set_of(i_fence.page) : first_used;
       inval_sweep_r <= !address_only;
       survivors_r   <= '0;
     end else begin
       if (inval_read) begin
-        inval_set_r <= inval_set_r + 1'b1;
+        inval_set_r <= next_used;
       end
       if (inval_compare_r) begin
         survivors_r <= survivors_r + set_survivors;

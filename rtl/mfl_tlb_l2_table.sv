@@ -35,8 +35,13 @@ module mfl_tlb_l2_table
     output logic      [ WALKS-1:0] o_outstanding, // walk sent, result not yet released
 
     // FENCE
+    input logic i_fence_stop,
     input logic i_fence_mark
 );
+
+  localparam int HOLD_CYCLES = 32;
+  localparam int HOLD_W = $clog2(HOLD_CYCLES + 1);
+  localparam int COUNT_W = $clog2((WALKS > PORTS ? WALKS : PORTS) + 1);
 
   // ENTRIES
   logic      [WALKS-1:0]            valid_r;
@@ -74,9 +79,115 @@ module mfl_tlb_l2_table
     end
   end
 
+  // HOLDS
+  // Each port keeps the first of its misses that found no free entry, and
+  // free entries go to the holds in age order. A miss that no hold names
+  // takes an entry only while more are free than there are holds, so that a
+  // refused miss is not overtaken at every freed entry by misses that arrive
+  // between its retries. A hold whose miss does not come back within
+  // HOLD_CYCLES cycles of having its entry kept lapses, because its access
+  // may have been flushed or its context changed.
+  logic      [  PORTS-1:0]              hold_valid_r;
+  tlb_miss_t [  PORTS-1:0]              hold_miss_r;
+  logic      [  PORTS-1:0][  PORTS-1:0] hold_older_r;  // row h: holds older than h
+  logic      [  PORTS-1:0][ HOLD_W-1:0] hold_wait_r;
+  logic      [  PORTS-1:0]              hold_claim;
+  logic      [  PORTS-1:0]              hold_ahead;
+  logic      [  PORTS-1:0]              claim_older;
+  logic      [  PORTS-1:0]              hold_served;
+  logic      [  PORTS-1:0]              hold_lapse;
+  logic      [COUNT_W-1:0]              free_count;
+  logic      [COUNT_W-1:0]              ahead_count;
+  logic      [  PORTS-1:0][COUNT_W-1:0] older_count;
+  logic                                 may_alloc;
+  logic                                 refuse;
+
+  always_comb begin
+    free_count = '0;
+    for (int w = 0; w < WALKS; w++) begin
+      free_count = free_count + COUNT_W'(!valid_r[w]);
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < PORTS; h++) begin
+      hold_claim[h]  = hold_valid_r[h] && same_walk(hold_miss_r[h], i_miss);
+      older_count[h] = '0;
+      for (int k = 0; k < PORTS; k++) begin
+        older_count[h] = older_count[h] + COUNT_W'(hold_valid_r[k] && hold_older_r[h][k]);
+      end
+      hold_served[h] = hold_valid_r[h] && free_count > older_count[h];
+    end
+  end
+
+  // The holds ahead of this miss: every other hold, or with a claim only
+  // those older than the claiming hold.
+  always_comb begin
+    claim_older = '0;
+    for (int h = 0; h < PORTS; h++) begin
+      if (hold_claim[h]) begin
+        claim_older = claim_older | hold_older_r[h];
+      end
+    end
+    hold_ahead  = hold_valid_r & ~hold_claim & (|hold_claim ? claim_older : '1);
+    ahead_count = '0;
+    for (int k = 0; k < PORTS; k++) begin
+      ahead_count = ahead_count + COUNT_W'(hold_ahead[k]);
+    end
+  end
+
+  assign may_alloc = free_count > ahead_count;
   assign merge = i_miss_valid && |merge_hit;
-  assign alloc = i_miss_valid && !(|merge_hit) && |alloc_onehot;
+  assign alloc = i_miss_valid && !(|merge_hit) && may_alloc;
+  assign refuse = i_miss_valid && !(|merge_hit) && !may_alloc;
   assign o_miss_taken = merge || alloc;
+
+  always_comb begin
+    for (int h = 0; h < PORTS; h++) begin
+      hold_lapse[h] = hold_served[h] && !i_fence_stop && hold_wait_r[h] == HOLD_W'(HOLD_CYCLES);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= '0;
+      hold_older_r <= '0;
+    end else begin
+      for (int h = 0; h < PORTS; h++) begin
+        if (refuse && i_miss_port[h] && !hold_valid_r[h]) begin
+          hold_valid_r[h] <= 1'b1;
+          for (int k = 0; k < PORTS; k++) begin
+            hold_older_r[h][k] <= hold_valid_r[k];
+            hold_older_r[k][h] <= 1'b0;
+          end
+        end else if (((merge || alloc) && hold_claim[h]) || hold_lapse[h]) begin
+          hold_valid_r[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_wait_r <= '0;
+    end else begin
+      for (int h = 0; h < PORTS; h++) begin
+        if (refuse && i_miss_port[h] && !hold_valid_r[h]) begin
+          hold_wait_r[h] <= '0;
+        end else if (hold_served[h] && !i_fence_stop && !hold_lapse[h]) begin
+          hold_wait_r[h] <= hold_wait_r[h] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int h = 0; h < PORTS; h++) begin
+      if (refuse && i_miss_port[h] && !hold_valid_r[h]) begin
+        hold_miss_r[h] <= i_miss;
+      end
+    end
+  end
 
   // WALK ISSUE
   logic [ WALKS-1:0] issue_onehot;
@@ -170,6 +281,17 @@ module mfl_tlb_l2_table
 
   a_one_waiting_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_miss_valid |-> $onehot(i_miss_port));
+
+  a_alloc_has_free_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> |alloc_onehot);
+
+  for (genvar h = 0; h < PORTS; h++) begin : g_hold_order
+    for (genvar k = 0; k < PORTS; k++) begin : g_older
+      a_older_hold_served_first :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          hold_served[h] && hold_valid_r[k] && hold_older_r[h][k] |-> hold_served[k]);
+    end
+  end
 
   a_walk_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -357,9 +357,13 @@ async def split_superpage_address_fence(dut):
     bench.fence_state = "accept"
     bench.fence_start = bench.cycle
     bench.fences_on = False
+    reads = 0
     while bench.fence_state != "idle":
         await bench.step()
-    assert bench.fence_cycles[-1] >= SETS, "an address fence with split entries did not sweep"
+        reads += int(dut.inval_read.value)
+    # a sweep reads every set that holds an entry, the address path one set
+    assert reads >= len({vpn % SETS for vpn in pieces}), (
+        f"an address fence with split entries read {reads} sets, so it did not sweep")
     bench.walk_log.clear()
     for vpn in pieces:
         await fill_for(bench, 1, vpn, 2)
