@@ -102,6 +102,19 @@ module mfl_tlb_l1
     endcase
   endfunction
 
+  // A fault as an entry for the fence compare. Its walk may have failed on
+  // any PTE above the page, so the address is compared at the largest leaf.
+  // It counts as not global, so that a fence of its ASID removes it.
+  function automatic tlb_entry_t fault_scope(tlb_miss_t tag);
+    fault_scope            = '0;
+    fault_scope.vpn        = tag.vpn;
+    fault_scope.regime     = tag.regime;
+    fault_scope.asid       = tag.asid;
+    fault_scope.vmid       = tag.vmid;
+    fault_scope.level      = TLB_LEVEL_W'(MAX_LEVEL);
+    fault_scope.leaf_level = TLB_LEVEL_W'(MAX_LEVEL);
+  endfunction
+
   // ACCESS CONTEXT
   tlb_priv_e                    access_priv;
   logic                         access_virt;
@@ -372,17 +385,27 @@ module mfl_tlb_l1
 
   // FAULT BUFFER WRITE
   // A fault replaces one of the same tag, else the first free slot, else the
-  // oldest. Clearing wins over a fault written in the same cycle, and its
-  // requester walks again.
+  // oldest. A fence apply removes the faults whose walks it could have
+  // changed, and a context change removes every fault. Either wins over a
+  // fault written in the same cycle, and its requester walks again.
   logic                     fault_write;
-  logic                     fault_clear;
+  logic                     fault_write_kept;
+  logic [FAULT_ENTRIES-1:0] fault_fenced;
   logic [FAULT_ENTRIES-1:0] fault_same;
   logic [FAULT_ENTRIES-1:0] fault_oldest;
   logic [FAULT_ENTRIES-1:0] fault_free_first;
   logic [FAULT_ENTRIES-1:0] fault_target;
 
   assign fault_write = i_fill_valid && i_fill_kind == FILL_FAULT;
-  assign fault_clear = i_fence_apply || i_ctx_change;
+  assign fault_write_kept = fault_write && !i_ctx_change && !(i_fence_apply && fence_removes(
+      fault_scope(i_fill_fault.tag), i_fence
+  ));
+
+  always_comb begin
+    for (int j = 0; j < FAULT_ENTRIES; j++) begin
+      fault_fenced[j] = i_fence_apply && fence_removes(fault_scope(fault_r[j].tag), i_fence);
+    end
+  end
 
   always_comb begin
     fault_free_first = '0;
@@ -407,17 +430,17 @@ module mfl_tlb_l1
     if (!i_rst_n) begin
       fault_valid_r <= '0;
       fault_older_r <= '0;
-    end else if (fault_clear) begin
+    end else if (i_ctx_change) begin
       fault_valid_r <= '0;
     end else begin
       for (int j = 0; j < FAULT_ENTRIES; j++) begin
-        if (fault_write && fault_target[j]) begin
+        if (fault_write_kept && fault_target[j]) begin
           fault_valid_r[j] <= 1'b1;
           for (int k = 0; k < FAULT_ENTRIES; k++) begin
             fault_older_r[j][k] <= 1'b0;
             fault_older_r[k][j] <= k != j;
           end
-        end else if (fault_answer && fault_select[j]) begin
+        end else if ((fault_answer && fault_select[j]) || fault_fenced[j]) begin
           fault_valid_r[j] <= 1'b0;
         end
       end
@@ -426,7 +449,7 @@ module mfl_tlb_l1
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < FAULT_ENTRIES; j++) begin
-      if (fault_write && fault_target[j]) begin
+      if (fault_write_kept && fault_target[j]) begin
         fault_r[j] <= i_fill_fault;
       end
     end

@@ -1,6 +1,7 @@
 """Cycle model of one L1 TLB port, from the interface and microarchitecture specifications."""
 
 from dataclasses import dataclass, field, replace
+from types import SimpleNamespace
 
 # Package encodings
 PRIV_U, PRIV_S, PRIV_M = 0, 1, 3
@@ -262,6 +263,12 @@ def fence_removes(entry, fence):
     return entry.regime in (REGIME_VS, REGIME_G) and vmid_ok
 
 
+def fault_scope(tag):
+    """A fault as the fence rules see it: its page under a 512 GiB leaf, not global."""
+    return SimpleNamespace(vpn=tag.vpn, regime=tag.regime, asid=tag.asid, vmid=tag.vmid, global_map=0,
+                           leaf_level=3)
+
+
 def overlaps(old, new):
     """Whether two entries could both match one request."""
     cut = ~low_mask(max(old.level, new.level))
@@ -373,7 +380,8 @@ class L1Model:
         new_faults = list(self.faults)
         if fault_used is not None:
             new_faults[fault_used] = None
-        if inp.fill_valid and inp.fill_kind == FILL_FAULT:
+        if inp.fill_valid and inp.fill_kind == FILL_FAULT and not inp.ctx_change and not (
+                inp.fence_apply and fence_removes(fault_scope(inp.fill_fault.tag), inp.fence)):
             same = [s for s, item in enumerate(self.faults) if item is not None and item[0].tag == inp.fill_fault.tag]
             free = [s for s, item in enumerate(self.faults) if item is None]
             if same:
@@ -385,7 +393,10 @@ class L1Model:
                 self.count("fault_replace_oldest")
             self.age += 1
             new_faults[target] = (inp.fill_fault, self.age)
-        if inp.fence_apply or inp.ctx_change:
+        if inp.fence_apply:
+            new_faults = [item if item is None or not fence_removes(fault_scope(item[0].tag), inp.fence)
+                          else None for item in new_faults]
+        if inp.ctx_change:
             new_faults = [None] * FAULT_ENTRIES
         self.faults = new_faults
 
