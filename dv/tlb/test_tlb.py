@@ -177,13 +177,13 @@ async def fault_rank(dut):
 async def random_traffic(dut):
     """Random contexts, accesses on every port, PTE writes with their fences, PMP changes, random fences."""
     env, system = await make(dut, 31, (MODE_SV39, MODE_SV48, MODE_SV39), name="random_traffic")
-    traffic = RandomTraffic(env, system, write_rate=0.0015, fence_rate=0.001, stop=env.cycle + 6000)
+    traffic = RandomTraffic(env, system, write_rate=0.004, fence_rate=0.003, stop=env.cycle + 6000)
     env.hooks.append(traffic)
     await env.run(6000)
     await settle(env)
     dut._log.info("random_traffic: %d answers checked, %d writes, %d fences", env.checked, traffic.writes,
                   traffic.fences)
-    if env.checked < 500:
+    if env.checked < 2000:
         raise TestbenchError(f"random_traffic: only {env.checked} answers checked")
 
 
@@ -193,7 +193,7 @@ async def fences_race_lookups_fills_and_walks(dut):
     knobs = Knobs(pte_latency=(1, 30), pte_long_rate=0.1)
     env, system = await make(dut, 41, (MODE_SV48, MODE_SV39, MODE_SV48), knobs=knobs,
                              name="fences_race_lookups_fills_and_walks")
-    traffic = RandomTraffic(env, system, new_rate=0.5, write_rate=0.004, fence_rate=0.004,
+    traffic = RandomTraffic(env, system, new_rate=0.5, write_rate=0.03, fence_rate=0.03,
                             stop=env.cycle + 5000)
     env.hooks.append(traffic)
     await env.run(5000)
@@ -202,7 +202,24 @@ async def fences_race_lookups_fills_and_walks(dut):
     kinds = {(f["fence"]["kind"], f["fence"]["addr_valid"], f["fence"]["asid_valid"]) for f in done}
     dut._log.info("fences done: %d, kinds and scopes: %d, answers checked %d", len(done), len(kinds),
                   env.checked)
-    if len(done) < 10:
+    if len(done) < 40:
+        raise TestbenchError(f"only {len(done)} fences completed")
+
+
+@test
+async def fences_race_at_answer_limit(dut):
+    """The fence race at the fence and write rates under which every access is answered in both builds."""
+    knobs = Knobs(pte_latency=(1, 30), pte_long_rate=0.1)
+    env, system = await make(dut, 42, (MODE_SV48, MODE_SV39, MODE_SV48), knobs=knobs,
+                             name="fences_race_at_answer_limit")
+    traffic = RandomTraffic(env, system, new_rate=0.5, write_rate=0.004, fence_rate=0.004,
+                            stop=env.cycle + 5000)
+    env.hooks.append(traffic)
+    await env.run(5000)
+    await settle(env)
+    done = [fence for fence in env.nodes[0].fence_log if fence.get("done")]
+    dut._log.info("fences done: %d, answers checked %d", len(done), env.checked)
+    if len(done) < 20:
         raise TestbenchError(f"only {len(done)} fences completed")
 
 

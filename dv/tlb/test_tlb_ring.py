@@ -47,7 +47,7 @@ async def ring_random_broadcasts(dut):
     """Concurrent broadcasts from every node with page-table writes, random drains and node resets."""
     knobs = Knobs(drain_delay=(0, 60))
     env, system = await make(dut, 91, "ring_random_broadcasts", knobs)
-    traffic = RandomTraffic(env, system, new_rate=0.3, write_rate=0.0008, fence_rate=0.0005,
+    traffic = RandomTraffic(env, system, new_rate=0.3, write_rate=0.01, fence_rate=0.01,
                             broadcast_rate=0.8, reset_rate=0.0005, stop=env.cycle + 5000)
     env.hooks.append(traffic)
     await env.run(5000)
@@ -57,7 +57,7 @@ async def ring_random_broadcasts(dut):
     drains = sum(len(node.drain_log) for node in env.nodes)
     dut._log.info("broadcasts done %d, drains %d, resets %d, answers checked %d", broadcasts, drains,
                   traffic.resets, env.checked)
-    if broadcasts < 8:
+    if broadcasts < 20:
         raise TestbenchError(f"only {broadcasts} broadcasts completed")
 
 

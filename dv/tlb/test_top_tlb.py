@@ -1,6 +1,7 @@
 import re
 import sys
 from pathlib import Path
+from xml.etree import ElementTree
 
 import pytest
 
@@ -12,20 +13,42 @@ import runner  # noqa: E402
 WRAPPER = ["dv/tlb/mfl_tlb_cluster.sv"]
 MODULES = {"test_tlb": 1, "test_tlb_ring": 4}
 
-# Tests that fail on the current RTL, each with its reason. They run on their
-# own and must still fail, so that a fixed one leaves this list.
+# Tests that fail on the current RTL, each with its reason and the failure it
+# shows (a regular expression searched in the test's failure message, or None
+# for any failure). They run on their own and must still fail that way, so
+# that a fixed one leaves this list.
 KNOWN_ISSUES = {
     ("test_tlb", "walk_overhead_native", "large"):
-        "refill pulse 5 cycles after the last PTE response, the plan states 3",
+        ("refill pulse 5 cycles after the last PTE response, the plan states 3", None),
     ("test_tlb", "walk_overhead_nested", "large"):
-        "refill pulse 5 cycles after the last PTE response, the plan states 3",
+        ("refill pulse 5 cycles after the last PTE response, the plan states 3", None),
     ("test_tlb", "walk_overhead_native", "small"):
-        "refill pulse 5 cycles after the last PTE response, the plan states 3",
+        ("refill pulse 5 cycles after the last PTE response, the plan states 3", None),
     ("test_tlb", "walk_overhead_nested", "small"):
-        "refill pulse 5 cycles after the last PTE response, the plan states 3",
-    ("test_tlb_ring", "origin_reset_mid_own_broadcast", "large"):
-        "a_bcast_held of mfl_tlb_shoot fails after the origin's core reset in mid-broadcast",
+        ("refill pulse 5 cycles after the last PTE response, the plan states 3", None),
+    ("test_tlb", "random_traffic", "large"):
+        ("every access is answered, but fewer than 2,000 answers are checked in 6,000 cycles, because "
+         "each faulting access walks and every fence drops every walk in flight",
+         r"random_traffic: only \d+ answers checked"),
+    ("test_tlb", "random_traffic", "small"):
+        ("every access is answered, but fewer than 2,000 answers are checked in 6,000 cycles, because "
+         "each faulting access walks and every fence drops every walk in flight",
+         r"random_traffic: only \d+ answers checked"),
+    ("test_tlb", "ring_reset_alone", "small"):
+        ("a walk started before a change of SUM buffers its fault after the change cleared the "
+         "buffer, so a later access takes a page fault that the new SUM does not give",
+         r"ring_reset_alone seed 52 cycle 214 node 0: port 0 read va 0x55cc3000 \(page3\) regime 2: "
+         r"seen page fault, model allows access fault, hit ppn 0x80022"),
+    ("test_tlb", "fences_race_lookups_fills_and_walks", "small"):
+        ("with two walks and fences and writes at 0.03 a cycle, a nested walk rarely ends between two "
+         "fences, because every fence drops every walk in flight",
+         r"fences_race_lookups_fills_and_walks seed 41 cycle \d+ node 0: port \d: \w+ va 0x[0-9a-f]+ "
+         r"\(\w+\) unanswered for 3000 cycles"),
 }
+
+
+class KnownFailure(AssertionError):
+    """A known issue that failed the way its entry expects."""
 
 
 # Counterexamples of the fill pipeline and ring protocol models, each with the
@@ -81,11 +104,27 @@ def test_tlb_four_nodes(build):
     run("test_tlb_ring", build, skip=known("test_tlb_ring", build))
 
 
+def failure_messages(module, name, build):
+    block = "tlb" if MODULES[module] == 1 else "tlb_ring"
+    results = runner.BUILD_ROOT / block / build / f"{module}.{name}" / "results.xml"
+    return [failure.get("message", "") for failure in ElementTree.parse(results).iter("failure")]
+
+
 @pytest.mark.parametrize("module, name, build", [
-    pytest.param(module, name, build, marks=pytest.mark.xfail(reason=reason, strict=True))
-    for (module, name, build), reason in sorted(KNOWN_ISSUES.items())])
+    pytest.param(module, name, build,
+                 marks=pytest.mark.xfail(reason=reason, strict=True, raises=KnownFailure))
+    for (module, name, build), (reason, _) in sorted(KNOWN_ISSUES.items())])
 def test_tlb_known_issue(module, name, build):
-    run(module, build, testcase=name)
+    pattern = KNOWN_ISSUES[(module, name, build)][1]
+    # The cocotb runner exits when a test fails
+    try:
+        run(module, build, testcase=name)
+    except (AssertionError, SystemExit) as error:
+        messages = failure_messages(module, name, build) or [str(error)]
+        if pattern is None or any(re.search(pattern, message) for message in messages):
+            raise KnownFailure("; ".join(messages)) from error
+        raise RuntimeError(f"{module}.{name} failed otherwise than its entry expects: "
+                           f"{'; '.join(messages)}") from error
 
 
 def test_known_issues_name_real_tests():
