@@ -361,8 +361,8 @@ finding was checked and the plan was changed before any RTL.
        survives a new mapping and its fence, and a store's fault answers an LR.
      - high
      - Buffered faults are tagged with regime, privilege, ASID, VMID and access
-       kind, answer only an exact match, and are cleared by every fence, INVAL
-       and context change.
+       kind, answer only an exact match, and are cleared by every context
+       change and by every fence or INVAL that could change them.
      - ``flushed_guest_fault_not_served_to_host``,
        ``fault_then_new_mapping_and_fence``, ``store_fault_not_served_to_load``
    * - T6

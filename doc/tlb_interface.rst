@@ -145,9 +145,12 @@ Fault buffer
 Faults are not installed as translations. Each port keeps the fault of its
 walk, tagged with the VPN, the regime, the privilege, the ASID, the VMID and
 the access kind. It answers only a request that matches every tag, once.
-Every fence applied, every INVAL applied and every change of a context input
-clears it. A fault of a flushed wrong-path access can therefore serve only an
-access that would fault the same way.
+Every change of a context input clears it. A fence or INVAL applied removes
+the faults that it would remove as translations of their page, regime, ASID
+and VMID, taken as not global and with the address compared at 512 GiB,
+because the walk may have failed on any PTE above the page. Other faults
+stay for the accesses that asked for them. A fault of a flushed wrong-path
+access can therefore serve only an access that would fault the same way.
 
 Context
 -------
@@ -363,10 +366,9 @@ the state from before it.
   entries and the fault buffer as they were before the fence, so it may hit
   a translation that the fence removes. The core flushes every access younger
   than the fence when ``o_fence_done`` arrives, so no such answer is used.
-* A fill in the cycle of a fence apply. An installed translation that the
-  fence names is dropped, and a fault is dropped with the rest of the fault
-  buffer. The miss is released and the refill pulse is sent either way, so
-  the requester walks again.
+* A fill in the cycle of a fence apply. An installed translation or a
+  fault that the fence names is dropped. The miss is released and the refill
+  pulse is sent either way, so the requester walks again.
 * A lookup in the cycle of a fill to its page. The lookup misses, because
   the entry or fault is written at the end of the cycle, and merges with the
   queued miss that the fill releases if their tags are equal. The refill
@@ -433,9 +435,34 @@ the next.
   that started it. A miss that arrives while the walk's result is already in
   the L2 is still answered by that fill.
 * A miss that finds every walk in use. It is answered ``FILL_RETRY`` and
-  tries again after the pulse, so L2 hits are still served.
+  tries again after the pulse, so L2 hits are still served. Each port holds
+  one refused miss at a time until it comes back, and walks that end go to
+  the held misses in the order in which they were held. A miss that no hold
+  names takes a walk only while more walks are free than misses are held. A
+  held miss therefore gets its walk once ``DATA_PORTS`` + 1 walks have ended
+  after it was held, if it is sent again within 16 cycles of each refill
+  pulse. A hold whose miss has not come back 32 cycles after a walk became
+  free for it is dropped, and cycles of a fence's stop are not counted.
 * A store that hits an L2 entry with D clear in either stage, or an access
   that the entry's G-stage leaf refuses (MXR is not applied here). It walks
   like a miss, and the walk's entry replaces the old one.
 * An address fence while the L2 holds 4 KiB pieces of a larger S or VS leaf.
-  The fence sweeps every set and removes every piece of the leaf it names.
+  The fence sweeps the L2 and removes every piece of the leaf it names.
+
+Forward progress
+----------------
+
+A request that misses and is sent again after every refill pulse is
+answered once a walk started for its own tag runs from its start to its
+fill with no fence accepted, no INVAL applied and no context input changed
+meanwhile, and the request comes back before its L1 replaces the entry or
+the fault. Every fence and INVAL drops every walk in flight,
+whatever it names, so fences that follow each other more closely than a walk
+lasts can keep a request unanswered. Every access is answered within 3,000
+cycles, with contexts changed at 0.004 a cycle and PTE reads answered within
+30 cycles (one in ten within 120), when fences and page-table writes are
+requested at up to 0.004 a cycle each while no fence is in progress. The
+random tests of *Mudflat-TLB verification* also answer every access at 0.03
+a cycle each on one node in the large build and at 0.01 each on four nodes
+in both builds. The small build, with two walks, leaves a nested walk's
+access unanswered at 0.03.

@@ -158,10 +158,13 @@ Fault buffer
 
 The buffer holds four tagged faults. A ``FILL_FAULT`` writes the entry of the
 same tag if there is one, else the lowest free entry, else the oldest (by a
-4 x 4 age matrix). Every fence apply and every context-change pulse clears
-the buffer, and a clear wins over a fault written in the same cycle (the
-requester then walks again). The buffer does not answer in the cycle of a
-context-change pulse, because the request already sees the new context.
+4 x 4 age matrix). Every context-change pulse clears the buffer. A fence
+apply removes each fault that the fence compare (see `Fence compare`_) would
+remove as an entry of the fault's page, regime, ASID and VMID with
+``global_map`` clear and a leaf of level 3, because the walk may have failed
+on any PTE above the page. Both win over a fault written in the same cycle
+(the requester then walks again). The buffer does not answer in the cycle of
+a context-change pulse, because the request already sees the new context.
 
 Miss queue
 ~~~~~~~~~~
@@ -564,9 +567,19 @@ regime, ASID and VMID, whatever its access, or takes a free entry, which
 starts a walk with its own miss. Misses are merged on that key because the
 L1 releases its misses on it. A walk result reads the waiting ports in its
 stage 3 and frees the entry, and the fill goes to every waiting port with
-the walk's miss. A lookup that finds the table full is answered
+the walk's miss. A lookup that finds no entry for it is answered
 ``FILL_RETRY``, so hits are still served while every walk is in use. Walk
 requests go out lowest entry first, and the walk id is the entry number.
+
+Each port has one hold: the key of its first miss that was refused, with an
+age matrix over the holds and a wait counter. Free entries are kept for the
+holds in age order. A miss that matches a hold may allocate while more
+entries are free than there are older holds, and any other miss only while
+more are free than there are holds. A hold ends when a miss of its key
+merges or allocates, or when it has had an entry kept for it for 32 cycles
+outside a fence's stop, since its access may have been flushed or may now
+miss under another context. Without the holds, misses that arrived between
+a refused miss's retries took every freed entry first.
 
 ============  ===================================================
 Fill kind     When
@@ -610,15 +623,20 @@ SFENCE.VMA without address and ASID           Every valid bit and the CAM cleare
                                               at the apply, done in the next cycle.
 SFENCE.VMA or HFENCE.VVMA with an address,    One set read, compared and cleared,
 no split entry counted                        done three cycles after the apply.
-Any other                                     Every set read, one a cycle, done
-                                              ``SETS`` + 2 cycles after the apply.
+Any other                                     Every set that holds an entry read,
+                                              one a cycle, done two cycles after
+                                              the last read.
 ============================================  ====================================
 
 The CAM is compared with every fence at the apply, matching the address at
 the size of each entry's S or VS leaf. The match rule is the L1's. A set is
 read in one cycle and its matching ways are cleared at the end of the next,
-so the sweep keeps the RAM port busy every cycle. A read that would meet a
-stage-1 install waits one cycle.
+so the sweep keeps the RAM port busy every cycle. The sweep starts at the
+lowest set with a valid bit and steps to the next such set above it, found
+from the valid-bit flops by a prefix OR of logarithmic depth, and ends after
+the highest. No install is made during an invalidation and a compare clears
+only the set behind the sweep, so the sets ahead keep their valid bits until
+they are read. A read that would meet a stage-1 install waits one cycle.
 
 A split entry is a 4 KiB entry whose S or VS leaf is larger. A flop counter
 counts them. It is incremented by every split install (saturating above the
@@ -650,7 +668,7 @@ was read, dead once that fence's L1 compare has run. The model checks:
 
 ``make model`` runs it (704,486 states, 20 to 60 s on two threads) and the
 same model with a walk table of one entry, where a miss finds the table full
-(334,882 states). It leaves out the superpage CAM, stores and the D rule, faults of
+(334,882 states). It leaves out the holds of refused misses, the superpage CAM, stores and the D rule, faults of
 different accesses, a sweep over more than one set, split entries, several
 outstanding misses per port and the fill-bus ports beyond two.
 
@@ -763,7 +781,7 @@ broadcast's SYNC. Until then the sequencer is free for remote INVALs, which
 it must take, because the other nodes' SYNCs wait for them.
 
 A local fence takes three cycles to reach the apply when the L2 is idle,
-plus the L2's invalidation (the sweep of 256 sets in the large build). The
+plus the L2's invalidation (a sweep of up to 256 sets in the large build). The
 top-level tests ``local_fence_latency`` and ``broadcast_fence_latency``
 (``make test``) measure the two targets. There is no unit testbench of the
 shootdown.

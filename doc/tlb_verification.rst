@@ -111,10 +111,14 @@ Test                                                    Seed  Stimulus
                                                               context, with its intended answer
 ``fault_rank``                                          21    six walks with two faults each
 ``random_traffic``                                      31    6,000 cycles of random contexts, accesses, PTE
-                                                              writes with their fences, PMP changes and fences
-                                                              (at least 500 answers checked)
-``fences_race_lookups_fills_and_walks``                 41    fences of every kind and scope at 0.8% a cycle
-                                                              against slow, reordered memory
+                                                              writes with their fences (0.004 a cycle), PMP
+                                                              changes and fences (0.003 a cycle), at least
+                                                              2,000 answers checked
+``fences_race_lookups_fills_and_walks``                 41    fences of every kind and scope and PTE writes
+                                                              with their fences at 0.03 a cycle each against
+                                                              slow, reordered memory, at least 40 fences done
+``fences_race_at_answer_limit``                         42    the same at 0.004 a cycle each, at least 20
+                                                              fences done
 ``fence_sweep_over_shared_walks_and_full_miss_table``   71    more missed pages than walks, two ports on one
                                                               walk, a fence swept over 14 offsets
 ``core_reset_mid_traffic``                              51    eight core resets in random traffic, each followed
@@ -122,7 +126,9 @@ Test                                                    Seed  Stimulus
 ``ring_reset_alone``                                    52    cluster reset alone under traffic, then a
                                                               broadcast in its first cycle after
 ``ring_random_broadcasts``                              91    four nodes, broadcasts from every node, PTE
-                                                              writes, drains of 0 to 60 cycles, node resets
+                                                              writes with their fences and fences at 0.01 a
+                                                              cycle each, drains of 0 to 60 cycles, node
+                                                              resets, at least 20 broadcasts done
 ``origin_reset_mid_own_broadcast``                      95    four nodes, the origin's core reset while its
                                                               broadcast is on the ring, then broadcasts from
                                                               every node in its first cycle after
@@ -131,6 +137,15 @@ Test                                                    Seed  Stimulus
 ``fence_sweep_over_shared_walks_and_full_miss_table`` checks the fill
 pipeline's rules at the TLB's ports: a fence over fills of a walk that two
 ports wait for, and a full miss table.
+
+The rates of the random tests are the chance in a cycle with no fence in
+progress at the node. Every page-table write is followed by a covering
+fence nine times in ten. The fence tests check forward progress at the
+ports: the 3,000-cycle watchdog fails an access that is not answered, and
+the floor on fences or broadcasts done fails a run whose fences did not
+get through. ``fences_race_at_answer_limit`` runs at the traffic under
+which *Mudflat-TLB interface* (Forward progress) states that every access
+is answered in both builds.
 
 Protocol model counterexamples
 ------------------------------
@@ -262,9 +277,30 @@ next request (12 reads)
 response to pulse
 ``four_walks_hits_under_misses``        4 reads in        2 reads in        4 (large)
                                         flight, 87 hits   flight, 166 hits
-``local_fence_latency``                 264 cycles        136 cycles        300 (large)
-``broadcast_fence_latency``             281 cycles        152 cycles        350
+``local_fence_latency``                 28 cycles         33 cycles         300 (large)
+``broadcast_fence_latency``             41 cycles         35 cycles         350
 ======================================  ================  ================  ==========
+
+The L2 of ``local_fence_latency`` and ``broadcast_fence_latency`` holds
+entries in few of its sets, and a sweep reads only the sets that hold an
+entry, so neither test measures the sweep of a full L2. That sweep reads
+every set and is done ``SETS`` + 2 cycles after the apply (258 in the large
+build), which no test measures.
+
+The random tests of the test plan gave these counts on the RTL of this
+revision, each run alone through the runner of ``dv/tlb/test_top_tlb.py``.
+In ``make test`` each passed or failed in the same way.
+
+==========================================  ===========================  ===========================  ==============
+Test                                        Large                        Small                        Floor
+==========================================  ===========================  ===========================  ==============
+``random_traffic``                          832 answers, 48 fences       588 answers, 45 fences       2,000 answers
+``fences_race_lookups_fills_and_walks``     195 fences, 437 answers      an access unanswered for     40 fences
+                                                                         3,000 cycles
+``fences_race_at_answer_limit``             41 fences, 1,024 answers     37 fences, 175 answers       20 fences
+``ring_random_broadcasts``                  96 broadcasts, 2,980         93 broadcasts, 1,360         20 broadcasts
+                                            answers                      answers
+==========================================  ===========================  ===========================  ==============
 
 From the miss answer to the refill pulse, a cold native walk of four reads
 costs 5.25 cycles per read beyond the memory latency in both builds, and the
@@ -373,17 +409,29 @@ Known issues
 
 These tests fail on the current RTL. The pytest entry runs each on its own
 and requires it to fail (``KNOWN_ISSUES`` in ``dv/tlb/test_top_tlb.py``), so
-a fixed one must leave the list.
+a fixed one must leave the list. ``origin_reset_mid_own_broadcast`` passed on
+both builds in ``make test`` on this revision and left it.
 
 * ``walk_overhead_native`` and ``walk_overhead_nested``, both builds. The
   refill pulse comes 5 cycles after the last PTE response, where the plan
   states at most three. Each step between reads meets its three cycles.
-  Both still failed on both builds in the coverage run of this revision,
-  with 5 cycles, so all four stay on the list.
-* ``origin_reset_mid_own_broadcast``, large build. After the origin's core
-  reset in mid-broadcast, the concurrent assertion ``a_bcast_held`` of
-  ``mfl_tlb_shoot`` fails and stops the simulation. The small build passes
-  when the test runs on its own, but failed the same way once when it ran
-  after ``node_reset_mid_broadcast`` in one simulation.
+  All four failed in ``make test`` on this revision.
+* ``random_traffic``, both builds. Every access is answered, but fewer
+  answers than the floor of 2,000 are checked (832 large, 588 small). Each
+  faulting access walks, since a fault is answered once, and every fence
+  drops every walk in flight, so the walks (four or two) are the limit.
+* ``fences_race_lookups_fills_and_walks``, small build. A nested walk's
+  access is unanswered for 3,000 cycles. With two walks and fences at 0.03
+  a cycle, a nested walk rarely runs from start to end between two fences.
+  ``fences_race_at_answer_limit`` passes at 0.004 a cycle on both builds.
+* ``ring_reset_alone``, small build. A walk that started under SUM clear
+  buffers its page fault after a change to SUM set has cleared the fault
+  buffer, and the next access to the page takes the fault, which the model
+  does not allow.
 * The four-node builds put the TLB's tests well past the 5 minutes we aim
   at for the block.
+
+The entries of ``random_traffic``, ``fences_race_lookups_fills_and_walks``
+and ``ring_reset_alone`` expect the failure that they name (a pattern of the
+failure message), and any other failure of the test fails the entry. The
+walk-overhead entries take any failure.

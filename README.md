@@ -459,17 +459,20 @@ Features:
   NAPOT, L bit, 4 KiB granularity) on every PTE read and final page. Svade:
   A and D are checked, never written. Svnapot and Svpbmt bits are reserved.
 - Faults ranked as the privileged architecture ranks them, buffered per port
-  with a tag of regime, privilege, ASID, VMID and access kind, answered once
-  and cleared by every fence and context change.
+  with a tag of regime, privilege, ASID, VMID and access kind, answered once,
+  cleared by every context change and removed by the fences that could
+  change them.
 - Miss queues of four entries merged by page, an L2 miss table that starts
-  one walk per page for every waiting port, and hits served under misses.
+  one walk per page for every waiting port, and hits served under misses. A
+  miss that finds every walk in use is held for its port, and freed walks go
+  to the held misses in the order in which they were refused.
 - Native, nested, G-stage-only, Bare and M-mode walks, per-stage walk caches
   and a G-stage TLB, and tagged PTE reads answered in any order.
 - SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA with every operand combination,
   local or broadcast. An accepted fence stops the L2's intake and marks every
   lookup, fill and walk in flight, and a marked result installs nothing. An
   address fence looks up one L2 set unless split entries exist, and a fence
-  by ASID or VMID sweeps the L2 one set a cycle.
+  by ASID or VMID sweeps the L2's used sets one a cycle.
 - A ring stop with INVAL and SYNC messages, parked SYNCs per origin,
   injection that cannot starve, and a reset of its own that keeps the ring
   moving while its core is in reset.
@@ -484,8 +487,12 @@ Measured results, each from its test in `make test` (`dv/tlb`) unless named:
 | Walk, last PTE response to the refill pulse (same tests) | 5 cycles | 5 cycles | 3 |
 | Cold walk in the walker alone, cycles per PTE read beyond the memory latency, with its start and result (`dv/unit/tlb_walk`, `test_walk_overhead`) | native Sv48 3.25, nested Sv48 over Sv48x4 3.04 | | 3 |
 | PTE reads in flight with hits served meanwhile (`four_walks_hits_under_misses`) | 4, 87 hits meanwhile | 2 | 4 (large) |
-| Local fence of any scope, worst of ten kinds and scopes (`local_fence_latency`) | 264 cycles | 136 cycles | 300 (large) |
-| Broadcast fence on four nodes with drains answered at once, worst of six (`broadcast_fence_latency`) | 281 cycles | 152 cycles | 350 |
+| Local fence of any scope, worst of ten kinds and scopes, on an L2 with entries in few sets (`local_fence_latency`) | 28 cycles | 33 cycles | 300 (large) |
+| Broadcast fence on four nodes with drains answered at once, worst of six, same kind of L2 (`broadcast_fence_latency`) | 41 cycles | 35 cycles | 350 |
+| Random traffic, answers checked in 6,000 cycles (`random_traffic`, run alone) | 832 | 588 | test floor 2,000 |
+| Fences done under fences and PTE writes at 0.03 a cycle each (`fences_race_lookups_fills_and_walks`, run alone) | 195, every access answered | an access unanswered for 3,000 cycles | test floor 40, every access answered |
+| The same at 0.004 a cycle each (`fences_race_at_answer_limit`, run alone) | 41, every access answered | 37, every access answered | test floor 20, every access answered |
+| Broadcasts done on four nodes, fences and PTE writes at 0.01 a cycle each (`ring_random_broadcasts`, run alone) | 96, every access answered | 93, every access answered | test floor 20, every access answered |
 | Line and branch coverage of the TLB's RTL, TLB and combined tests merged (`make coverage`) | 98.1% / 98.2% | 98.4% / 98.8% | 90% each |
 | Protocol models (`make model`) | fill pipeline: 704,486 states, no error; ring: 360,592 states, no error, 49 s | | under 5 minutes each |
 | Formal (`make formal`) | a marked walk or lookup installs nothing: no failure in 40 cycles from reset (bounded), covers reached; a SYNC returns within its bound: no violation to a depth of 20 cycles from reset on two stops (bounded, bound 14 cycles); the proof for every depth did not decide | | proofs at small sizes |
@@ -499,14 +506,27 @@ Known issues of the translation block:
   result one cycle after the last response, and an earlier fill of walk
   results in the L2 cut its lookup throughput and was taken back. The L2
   fills a walk result three cycles after taking it.
-- `origin_reset_mid_own_broadcast`, large build, four nodes (known issue): a
-  read on node 1 stays unanswered for 3,000 cycles while broadcasts, resets
-  and context changes come and go, a possible hang. Its misses found the
-  four-entry walk table full 18 times out of 30 (a refused miss reserves
-  nothing, so others take each freed slot first), and the page, which
-  faults, was walked 9 times without the fault reaching the port (buffered
-  faults are cleared by every fence and context change). The cause is found
-  only in part and not fixed.
+- `random_traffic` (known issue, both builds): every access is answered,
+  but 832 (large) and 588 (small) answers are checked in 6,000 cycles
+  against the test's floor of 2,000. A faulting access walks every time,
+  because a fault is answered once, and every fence drops every walk in
+  flight, whatever it names, so the four (two) walks are the limit.
+- `fences_race_lookups_fills_and_walks`, small build (known issue): with two
+  walks and fences and PTE writes at 0.03 a cycle each, an access whose walk
+  is nested stays unanswered for 3,000 cycles, because such a walk rarely
+  ends between two fences. *Mudflat-TLB interface* (Forward progress) states
+  the traffic under which every access is answered, and
+  `fences_race_at_answer_limit` passes at it on both builds. The large build
+  passes the test at 0.03.
+- `ring_reset_alone`, small build (known issue): a walk that started under
+  SUM clear buffers its page fault after a change to SUM set has cleared the
+  fault buffer, so the next access takes a page fault that the new context
+  does not give.
+- A sweep of an L2 whose every set holds an entry takes 258 cycles after the
+  apply in the large build, and no test measures it, since the fence latency
+  tests fill few sets.
+- The L2 fill pipeline model does not include the holds of refused misses,
+  and the plan review has not covered them.
 - The ring's SYNC return bound is checked to 20 cycles from reset on two
   stops only. The proof for every depth of three stops did not decide within
   15 minutes, and the bounded check covers only SYNCs that start in the first
