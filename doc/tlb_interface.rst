@@ -439,10 +439,10 @@ the next.
   one refused miss at a time until it comes back, and walks that end go to
   the held misses in the order in which they were held. A miss that no hold
   names takes a walk only while more walks are free than misses are held. A
-  held miss therefore gets its walk once ``DATA_PORTS`` + 1 walks have ended
-  after it was held, if it is sent again within 16 cycles of each refill
-  pulse. A hold whose miss has not come back 32 cycles after a walk became
-  free for it is dropped, and cycles of a fence's stop are not counted.
+  held miss therefore gets a walk by the time ``DATA_PORTS`` + 1 walks have
+  ended after it was held, as long as it reaches the L2 again within 32
+  cycles of a walk becoming free for it. Otherwise its hold is dropped.
+  Cycles of a fence's stop are not counted.
 * A store that hits an L2 entry with D clear in either stage, or an access
   that the entry's G-stage leaf refuses (MXR is not applied here). It walks
   like a miss, and the walk's entry replaces the old one.
@@ -456,13 +456,15 @@ A request that misses and is sent again after every refill pulse is
 answered once a walk started for its own tag runs from its start to its
 fill with no fence accepted, no INVAL applied and no context input changed
 meanwhile, and the request comes back before its L1 replaces the entry or
-the fault. Every fence and INVAL drops every walk in flight,
-whatever it names, so fences that follow each other more closely than a walk
-lasts can keep a request unanswered. Every access is answered within 3,000
-cycles, with contexts changed at 0.004 a cycle and PTE reads answered within
-30 cycles (one in ten within 120), when fences and page-table writes are
-requested at up to 0.004 a cycle each while no fence is in progress. The
-random tests of *Mudflat-TLB verification* also answer every access at 0.03
-a cycle each on one node in the large build and at 0.01 each on four nodes
-in both builds. The small build, with two walks, leaves a nested walk's
-access unanswered at 0.03.
+the fault. Every fence and INVAL drops every walk in flight, whatever it
+names, so fences that follow each other more closely than a walk lasts can
+keep a request unanswered.
+
+Every access is answered within 3,000 cycles, with contexts changed at
+0.004 a cycle and PTE reads answered within 30 cycles (one in ten within
+120), when fences and page-table writes are requested at up to 0.004 a
+cycle each while no fence is in progress (``fences_race_at_answer_limit`` in
+*Mudflat-TLB verification*). The random tests there also answer every
+access at 0.03 a cycle each on one node in the large build and at 0.01 each
+on four nodes in both builds. The small build, with two walks, leaves a
+nested walk's access unanswered at 0.03.

@@ -668,8 +668,9 @@ was read, dead once that fence's L1 compare has run. The model checks:
 
 ``make model`` runs it (704,486 states, 20 to 60 s on two threads) and the
 same model with a walk table of one entry, where a miss finds the table full
-(334,882 states). It leaves out the holds of refused misses, the superpage CAM, stores and the D rule, faults of
-different accesses, a sweep over more than one set, split entries, several
+(334,882 states). It leaves out the holds of refused misses, the superpage
+CAM, stores and the D rule, faults of different accesses, a sweep over more
+than one set, split entries, several
 outstanding misses per port and the fill-bus ports beyond two.
 
 ``model/run.sh --counterexamples`` flips the rules one at a time in a copy
