@@ -739,7 +739,11 @@ Every fill is checked against the ports' outstanding misses (exactly one
 fill each) and against the page tables: no installed translation is older
 than a fence whose apply has passed. Directed tests measure the L2 hit
 latency on every port and check that an address fence on a split superpage
-removes its pieces by a sweep.
+removes its pieces by a sweep. ``refused_miss_takes_next_free_walk`` fills
+the walk table, has one miss refused, ends one walk and offers misses of
+other pages from a second port in every cycle, and requires the freed walk
+to go to the refused miss, which comes back eight cycles later. A copy of
+the table without the holds fails it.
 
 Shootdown
 ---------

@@ -529,3 +529,54 @@ async def full_walk_table(dut):
     for walk in bench.walks.values():
         walk[1] = bench.cycle
     await drain(bench, 500)
+
+
+@cocotb.test()
+async def refused_miss_takes_next_free_walk(dut):
+    """A miss refused by a full walk table gets the next walk that ends, although another port
+    offers misses of other pages in every cycle and is back at the L2 first."""
+    bench = await directed(dut, 26)
+    bench.hold_until = 1 << 40
+    for index, vpn in enumerate(bench.pool[:WALKS]):
+        remap(bench, vpn, 1)
+        bench.sending[index % PORTS] = read_miss(vpn, 1)
+        for _ in range(40):
+            await bench.step()
+            if bench.sending[index % PORTS] is None:
+                break
+    for _ in range(100):
+        if len(bench.walks) == WALKS:
+            break
+        await bench.step()
+    assert len(bench.walks) == WALKS, f"{len(bench.walks)} walks in flight, expected {WALKS}"
+
+    held = bench.pool[WALKS]
+    others = bench.pool[WALKS + 1:WALKS + 9]
+    for vpn in [held] + others:
+        remap(bench, vpn, 1)
+    retries = bench.stats["retry"]
+    await fill_for(bench, 0, held, 1, limit=50)
+    assert bench.stats["retry"] == retries + 1, "the miss that found every walk in use was not retried"
+
+    # one walk ends now, and port 0 comes back eight cycles later
+    first = min(bench.walks)
+    bench.walks[first][1] = bench.cycle
+    started = len(bench.walk_log)
+    for cycle in range(300):
+        if bench.sending[1] is None:
+            waiting = [vpn for vpn in others if miss_key(read_miss(vpn, 1)) not in bench.outstanding[1]]
+            bench.sending[1] = read_miss(waiting[cycle % len(waiting)], 1) if waiting else None
+        if cycle >= 8 and bench.sending[0] is None and not bench.outstanding[0]:
+            bench.sending[0] = read_miss(held, 1)
+        await bench.step()
+        if len(bench.walk_log) > started:
+            break
+    assert len(bench.walk_log) > started, "no walk started after one ended"
+    assert bench.walk_log[started] == held, (
+        f"the freed walk went to page {bench.walk_log[started]:#x}, not to the refused miss {held:#x}")
+
+    bench.sending[1] = None
+    bench.hold_until = None
+    for walk in bench.walks.values():
+        walk[1] = bench.cycle
+    await drain(bench, 1000)
