@@ -465,7 +465,7 @@ Features:
 - Miss queues of four entries merged by page, an L2 miss table that starts
   one walk per page for every waiting port, and hits served under misses. A
   miss that finds every walk in use is held for its port, and freed walks go
-  to the held misses in the order in which they were refused.
+  to the held misses in the order in which they were held.
 - Native, nested, G-stage-only, Bare and M-mode walks, per-stage walk caches
   and a G-stage TLB, and tagged PTE reads answered in any order.
 - SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA with every operand combination,
