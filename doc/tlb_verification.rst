@@ -419,7 +419,10 @@ both builds in ``make test`` on this revision and left it.
 * ``random_traffic``, both builds. Every access is answered, but fewer
   answers than the floor of 2,000 are checked (832 large, 588 small). Each
   faulting access walks, since a fault is answered once, and every fence
-  drops every walk in flight, so the walks (four or two) are the limit.
+  drops every walk in flight, so the walks (four or two) are the limit. A
+  copy of the RTL whose L1 answers a buffered fault until it is removed
+  checked 3,509 answers on the large build and 402 on the small one, one
+  run each, so that rule alone does not meet the floor.
 * ``fences_race_lookups_fills_and_walks``, small build. A nested walk's
   access is unanswered for 3,000 cycles. With two walks and fences at 0.03
   a cycle, a nested walk rarely runs from start to end between two fences.
