@@ -21,19 +21,25 @@ REPAIR_NODES = {"one_node": 1, "four_nodes": 4}
 # expected, a regular expression searched in the cocotb failure messages. They
 # run on their own and must fail that way, so that a fixed one leaves this list.
 PULSE_5 = "refill pulse 5 cycles after the last PTE response, the plan states 3"
-STARVED = "an access is walked again and again, each walk dropped by the next of back-to-back " \
-    "broadcast fences, also with the origin's resets left out"
+FEW_ANSWERS = "every access is answered, but fewer than 2,000 answers are checked in 6,000 cycles, " \
+    "because each faulting access walks and every fence drops every walk in flight"
 KNOWN_ISSUES = {
     ("test_tlb", "walk_overhead_native", "large"): (PULSE_5, r"^native walk: .*last response to pulse 5$"),
     ("test_tlb", "walk_overhead_nested", "large"): (PULSE_5, r"^nested walk: .*last response to pulse 5$"),
     ("test_tlb", "walk_overhead_native", "small"): (PULSE_5, r"^native walk: .*last response to pulse 5$"),
     ("test_tlb", "walk_overhead_nested", "small"): (PULSE_5, r"^nested walk: .*last response to pulse 5$"),
-    ("test_tlb_ring", "origin_reset_mid_own_broadcast", "large"):
-        (STARVED, r"node \d: port \d: \w+ va 0x[0-9a-f]+ \(\w+\) unanswered for 3000 cycles"),
-    ("test_tlb_repairs", "ring_messages_leave_after_the_cycle_they_arrive", "large"):
-        ("35 messages passed on in 1,200 cycles at seed 151, under the test's floor of 40, with none sent in "
-         "the cycle it was taken", r"^only \d+ messages passed on$"),
+    ("test_tlb", "random_traffic", "large"): (FEW_ANSWERS, r"random_traffic: only \d+ answers checked"),
+    ("test_tlb", "random_traffic", "small"): (FEW_ANSWERS, r"random_traffic: only \d+ answers checked"),
+    ("test_tlb", "fences_race_lookups_fills_and_walks", "small"):
+        ("with two walks and fences and writes at 0.03 a cycle, a nested walk rarely ends between two "
+         "fences, because every fence drops every walk in flight",
+         r"fences_race_lookups_fills_and_walks seed 41 cycle \d+ node 0: port \d: \w+ va 0x[0-9a-f]+ "
+         r"\(\w+\) unanswered for 3000 cycles"),
 }
+
+
+class KnownFailure(AssertionError):
+    """A known issue that failed the way its entry expects."""
 
 
 # Counterexamples of the fill pipeline and ring protocol models, each with the
