@@ -26,9 +26,10 @@ module mfl_tlb_mark_check
     input logic                       i_done_gpa_implicit,
     input tlb_entry_t                 i_done_entry,
 
-    // FENCE
+    // FENCE AND CONTEXT
     input logic       i_fence_go,
-    input tlb_fence_t i_fence
+    input tlb_fence_t i_fence,
+    input logic       i_ctx_change
 );
 
   typedef enum logic [1:0] {
@@ -41,17 +42,17 @@ module mfl_tlb_mark_check
   // SHOOTDOWN ORDER
   // Accept with stop and mark in one cycle, wait for the L2 to be idle, apply,
   // wait for the L2's done, release the stop.
-  seq_e             seq_r;
-  tlb_fence_t       fence_r;
-  logic             stop;
-  logic             mark;
-  logic             apply;
-  logic             idle;
-  logic             fence_done;
-  logic [WALKS-1:0] walk_busy_r;
+  seq_e                   seq_r;
+  tlb_fence_t             fence_r;
+  logic                   stop;
+  logic                   mark;
+  logic                   apply;
+  logic                   idle;
+  logic                   fence_done;
+  logic       [WALKS-1:0] walk_busy_r;
 
-  assign mark = seq_r == SEQ_IDLE && i_fence_go;
-  assign stop = mark || seq_r != SEQ_IDLE;
+  assign mark  = seq_r == SEQ_IDLE && i_fence_go;
+  assign stop  = mark || seq_r != SEQ_IDLE;
   assign apply = seq_r == SEQ_APPLY;
 
   always_ff @(posedge i_clk) begin
@@ -74,17 +75,17 @@ module mfl_tlb_mark_check
   end
 
   // L2
-  logic                       walk_valid;
-  logic            [WALK_W-1:0] walk_id;
-  logic                       done_ready;
-  logic            [ PORTS-1:0] miss_ready;
-  logic                       fill_valid;
-  logic            [ PORTS-1:0] fill_ports;
-  tlb_fill_kind_e             fill_kind;
-  tlb_miss_t                  fill_miss;
-  tlb_entry_t                 fill_entry;
-  tlb_fault_t                 fill_fault;
-  tlb_miss_t                  walk_miss;
+  logic                        walk_valid;
+  logic           [WALK_W-1:0] walk_id;
+  logic                        done_ready;
+  logic           [ PORTS-1:0] miss_ready;
+  logic                        fill_valid;
+  logic           [ PORTS-1:0] fill_ports;
+  tlb_fill_kind_e              fill_kind;
+  tlb_miss_t                   fill_miss;
+  tlb_entry_t                  fill_entry;
+  tlb_fault_t                  fill_fault;
+  tlb_miss_t                   walk_miss;
 
   mfl_tlb_l2 #(
       .PORTS        (PORTS),
@@ -118,6 +119,7 @@ module mfl_tlb_mark_check
       .i_done_entry       (i_done_entry),
       .i_fence_stop       (stop),
       .i_fence_mark       (mark),
+      .i_ctx_change       (i_ctx_change),
       .o_idle             (idle),
       .i_fence_apply      (apply),
       .i_fence            (mark ? i_fence : fence_r),
@@ -143,6 +145,7 @@ module mfl_tlb_mark_check
 
 `ifdef FORMAL
   // FORMAL RESET AND INPUT RULES
+  localparam logic [TLB_VPN_W-1:0] SCOPE_BITS = TLB_VPN_W'('h8040201);  // bits 27, 18, 9 and 0
   logic started_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
@@ -156,6 +159,16 @@ module mfl_tlb_mark_check
     if (i_done_valid) begin
       assume (i_done_id < WALK_W'(WALKS) && walk_busy_r[i_done_id[0]]);
     end
+
+    // One page-number bit per level, and two ASIDs and two VMIDs, give every
+    // outcome of the fence scope. With free values the run reached 32 of its
+    // 40 steps in 11 minutes.
+    for (int p = 0; p < PORTS; p++) begin
+      assume ((i_miss[p].vpn & ~SCOPE_BITS) == '0);
+      assume (i_miss[p].asid[TLB_ASID_W-1:1] == '0 && i_miss[p].vmid[TLB_VMID_W-1:1] == '0);
+    end
+    assume ((i_fence.page & ~SCOPE_BITS) == '0);
+    assume (i_fence.asid[TLB_ASID_W-1:1] == '0 && i_fence.vmid[TLB_VMID_W-1:1] == '0);
   end
 
   // REACHED CASES

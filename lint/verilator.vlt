@@ -54,3 +54,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_l2*.sv" -match "*function variable*
 // Fences name whole pages. Bits 9:0 of the fence address are inside the page
 // both for a VA and for a GPA shifted right by two.
 lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_shoot.sv" -match "*'i_fence_addr'*"
+
+// The fence scope of a walk reads the page, regime, ASID and VMID of its miss.
+// The access and privilege do not change what a fence removes.
+lint_off -rule UNUSEDSIGNAL -file "*/mfl_tlb_pkg.sv" -match "*'miss'*"

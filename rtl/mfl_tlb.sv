@@ -196,7 +196,6 @@ module mfl_tlb
   tlb_fault_t                 fill_fault;
   logic                       fence_stop;
   logic                       fence_mark;
-  logic                       l2_mark;
   logic                       fence_apply;
   tlb_fence_t                 fence;
   logic                       l2_idle;
@@ -249,14 +248,12 @@ module mfl_tlb
     end
   end
 
-  assign o_data_refill = data_refill_r;
+  assign o_data_refill  = data_refill_r;
   assign o_fetch_refill = fetch_refill_r;
 
   // L2 TLB
-  // A change that walk results depend on marks the L2's walks and results in
-  // flight as a fence does, so that none of them is filled after the fault
-  // buffers are cleared.
-  assign l2_mark = fence_mark || walk_change_r;
+  // A change that walk results depend on marks every walk and result in the
+  // L2, so that none of them is filled after the fault buffers are cleared.
 
   logic                           walk_valid;
   logic                           walk_ready;
@@ -302,7 +299,8 @@ module mfl_tlb
       .i_done_gpa_implicit(done_gpa_implicit),
       .i_done_entry       (done_entry),
       .i_fence_stop       (fence_stop),
-      .i_fence_mark       (l2_mark),
+      .i_fence_mark       (fence_mark),
+      .i_ctx_change       (walk_change_r),
       .o_idle             (l2_idle),
       .i_fence_apply      (fence_apply),
       .i_fence            (fence),

@@ -44,6 +44,7 @@ module mfl_tlb_l2
     // FENCE
     input  logic       i_fence_stop,
     input  logic       i_fence_mark,
+    input  logic       i_ctx_change,   // marks as a fence of everything, without a stop
     output logic       o_idle,
     input  logic       i_fence_apply,
     input  tlb_fence_t i_fence,
@@ -218,17 +219,28 @@ module mfl_tlb_l2
   end
 
   // MISS TABLE
-  logic                  table_miss_valid;
-  logic                  table_miss_taken;
-  logic                  table_release;
-  logic      [PORTS-1:0] table_ports;
-  tlb_miss_t             table_miss;
-  logic                  table_marked;
-  logic                  table_probe_marked;
-  logic      [WALKS-1:0] table_outstanding;
-  logic      [PORTS-1:0] s3_port_onehot;
+  logic                        table_miss_valid;
+  logic                        table_miss_taken;
+  logic                        table_release;
+  logic      [      PORTS-1:0] table_ports;
+  tlb_miss_t                   table_miss;
+  logic                        table_marked;
+  logic                        table_probe_marked;
+  logic      [      WALKS-1:0] table_outstanding;
+  logic      [      PORTS-1:0] s3_port_onehot;
+  logic      [TLB_LEVEL_W-1:0] release_level;
+  logic      [TLB_LEVEL_W-1:0] probe_level;
+  logic                        mark_any;
 
   assign s3_port_onehot = PORTS'(1) << s3_r.port;
+  assign mark_any = i_fence_mark || i_ctx_change;
+
+  // A fault is marked at the top level, because the walk may have failed on
+  // any PTE above the page.
+  assign release_level = s3_r.fault != FAULT_NONE ? TLB_LEVEL_W'(TLB_LEVELS - 1) :
+      s3_r.entry.leaf_level;
+  assign probe_level = i_done_fault != FAULT_NONE ? TLB_LEVEL_W'(TLB_LEVELS - 1) :
+      i_done_entry.leaf_level;
 
   mfl_tlb_l2_table #(
       .PORTS(PORTS),
@@ -242,10 +254,12 @@ module mfl_tlb_l2
       .o_miss_taken    (table_miss_taken),
       .i_release_valid (table_release),
       .i_release_id    (s3_r.walk_id),
+      .i_release_level (release_level),
       .o_release_ports (table_ports),
       .o_release_miss  (table_miss),
       .o_release_marked(table_marked),
       .i_probe_id      (i_done_id),
+      .i_probe_level   (probe_level),
       .o_probe_marked  (table_probe_marked),
       .o_walk_valid    (o_walk_valid),
       .i_walk_ready    (i_walk_ready),
@@ -253,7 +267,9 @@ module mfl_tlb_l2
       .o_walk_miss     (o_walk_miss),
       .o_outstanding   (table_outstanding),
       .i_fence_stop    (i_fence_stop),
-      .i_fence_mark    (i_fence_mark)
+      .i_fence_mark    (i_fence_mark),
+      .i_fence         (i_fence),
+      .i_ctx_change    (i_ctx_change)
   );
 
   // ARBITER
@@ -264,6 +280,7 @@ module mfl_tlb_l2
   logic              inval_read;
   logic              arbiter_free;
   logic              grant_done;
+  logic              done_waits;
   logic [ PORTS-1:0] grant_miss;
   logic [PORT_W-1:0] grant_port;
   logic              grant_any;
@@ -271,8 +288,12 @@ module mfl_tlb_l2
   assign s1_may_write = s1_r.valid && s1_r.done && !s1_r.marked && s1_r.fault == FAULT_NONE &&
       s1_r.entry.level == '0;
   assign inval_read = inval_reading_r && !s1_may_write;
+  // A walk result that the walker did not mark may lie outside the fence and
+  // install, so it waits while the stop is high. It would otherwise write the
+  // RAM during the invalidation.
+  assign done_waits = i_fence_stop && !i_done_marked && i_done_fault == FAULT_NONE;
   assign arbiter_free = !s1_may_write && !inval_reading_r && !inval_compare_r && !i_fence_apply;
-  assign grant_done = arbiter_free && i_done_valid;
+  assign grant_done = arbiter_free && i_done_valid && !done_waits;
 
   always_comb begin
     grant_miss = '0;
@@ -300,11 +321,11 @@ module mfl_tlb_l2
   always_comb begin
     arbitrated = '0;
     arbitrated.valid = grant_any;
-    arbitrated.marked = i_fence_mark;
+    arbitrated.marked = mark_any;
     if (grant_done) begin
       arbitrated.done = 1'b1;
       arbitrated.walk_id = i_done_id;
-      arbitrated.marked = i_fence_mark || i_done_marked || table_probe_marked;
+      arbitrated.marked = mark_any || i_done_marked || table_probe_marked;
       arbitrated.fault = i_done_fault;
       arbitrated.gpa = i_done_gpa;
       arbitrated.gpa_implicit = i_done_gpa_implicit;
@@ -384,7 +405,7 @@ module mfl_tlb_l2
   logic install_super;
   logic [SUPER_W-1:0] install_slot;
 
-  assign install_any = s1_r.valid && s1_r.done && !s1_r.marked && !i_fence_mark &&
+  assign install_any = s1_r.valid && s1_r.done && !s1_r.marked && !mark_any &&
       s1_r.fault == FAULT_NONE;
   assign install_ram = install_any && s1_r.entry.level == '0;
   assign install_super = install_any && s1_r.entry.level != '0;
@@ -501,7 +522,7 @@ module mfl_tlb_l2
     s1_ways_r <= valid_r[arbitrated_set];
 
     s2_r.done <= s1_r.done;
-    s2_r.marked <= s1_r.marked || i_fence_mark;
+    s2_r.marked <= s1_r.marked || mark_any;
     s2_r.port <= s1_r.port;
     s2_r.walk_id <= s1_r.walk_id;
     s2_r.miss <= s1_r.miss;
@@ -516,7 +537,7 @@ module mfl_tlb_l2
     s2_super_entry_r <= super_entry;
 
     s3_r.done <= s2_r.done;
-    s3_r.marked <= s2_r.marked || i_fence_mark;
+    s3_r.marked <= s2_r.marked || mark_any;
     s3_r.port <= s2_r.port;
     s3_r.walk_id <= s2_r.walk_id;
     s3_r.miss <= s2_r.miss;
@@ -674,18 +695,45 @@ module mfl_tlb_l2
 
   // MARK SHADOW
   // An independent record, from the handshakes alone, of which results were
-  // in flight at a mark. It feeds the property that a marked walk or lookup
-  // installs nothing, in the L2 or in an L1.
-  logic [WALKS-1:0] shadow_busy_r;
-  logic [WALKS-1:0] shadow_old_r;
-  logic             shadow_s1_r;
-  logic             shadow_s2_r;
-  logic             shadow_s3_r;
-  logic             shadow_done_old;
-  logic             installs;
-  logic             fills_translation;
+  // in flight at a mark and would be removed by its fence, with the fence's
+  // invalidation rule applied to the walk's miss at each leaf size. It feeds
+  // the property that such a walk or lookup installs nothing, in the L2 or in
+  // an L1. Every op in the pipeline counts at a mark, and every walk at a
+  // context change.
+  logic      [     WALKS-1:0]                 shadow_busy_r;
+  logic      [     WALKS-1:0][TLB_LEVELS-1:0] shadow_old_r;
+  tlb_miss_t [     WALKS-1:0]                 shadow_miss_r;
+  logic      [     WALKS-1:0][TLB_LEVELS-1:0] shadow_stale;
+  logic      [TLB_LEVELS-1:0]                 shadow_new_stale;
+  logic                                       shadow_s1_r;
+  logic                                       shadow_s2_r;
+  logic                                       shadow_s3_r;
+  logic                                       shadow_done_old;
+  logic                                       installs;
+  logic                                       fills_translation;
 
-  assign shadow_done_old = i_done_marked || shadow_old_r[i_done_id[INDEX_W-1:0]];
+  function automatic logic [TLB_LEVELS-1:0] shadow_levels(tlb_miss_t miss, tlb_fence_t fence);
+    tlb_entry_t entry;
+    entry = '0;
+    entry.vpn = miss.vpn;
+    entry.regime = miss.regime;
+    entry.asid = miss.asid;
+    entry.vmid = miss.vmid;
+    for (int level = 0; level < TLB_LEVELS; level++) begin
+      entry.leaf_level = TLB_LEVEL_W'(level);
+      shadow_levels[level] = fence_removes(entry, fence);
+    end
+  endfunction
+
+  always_comb begin
+    for (int w = 0; w < WALKS; w++) begin
+      shadow_stale[w] = i_ctx_change ? '1 :
+          i_fence_mark ? shadow_levels(shadow_miss_r[w], i_fence) : '0;
+    end
+    shadow_new_stale = i_ctx_change ? '1 : i_fence_mark ? shadow_levels(o_walk_miss, i_fence) : '0;
+  end
+
+  assign shadow_done_old = i_done_marked || shadow_old_r[i_done_id[INDEX_W-1:0]][probe_level];
   assign installs = install_ram || install_super;
   assign fills_translation = o_fill_valid && o_fill_kind != FILL_RETRY;
 
@@ -700,24 +748,32 @@ module mfl_tlb_l2
       for (int w = 0; w < WALKS; w++) begin
         if (o_walk_valid && i_walk_ready && o_walk_id == WALK_W'(w)) begin
           shadow_busy_r[w] <= 1'b1;
-          shadow_old_r[w]  <= i_fence_mark;
+          shadow_old_r[w]  <= shadow_new_stale;
         end else if (i_done_valid && o_done_ready && i_done_id == WALK_W'(w)) begin
           shadow_busy_r[w] <= 1'b0;
-          shadow_old_r[w]  <= 1'b0;
-        end else if (i_fence_mark && shadow_busy_r[w]) begin
-          shadow_old_r[w] <= 1'b1;
+          shadow_old_r[w]  <= '0;
+        end else if (shadow_busy_r[w]) begin
+          shadow_old_r[w] <= shadow_old_r[w] | shadow_stale[w];
         end
       end
-      shadow_s1_r <= grant_any && (i_fence_mark || (grant_done && shadow_done_old));
-      shadow_s2_r <= s1_r.valid && (shadow_s1_r || i_fence_mark);
-      shadow_s3_r <= s2_r.valid && (shadow_s2_r || i_fence_mark);
+      shadow_s1_r <= grant_any && (mark_any || (grant_done && shadow_done_old));
+      shadow_s2_r <= s1_r.valid && (shadow_s1_r || mark_any);
+      shadow_s3_r <= s2_r.valid && (shadow_s2_r || mark_any);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < WALKS; w++) begin
+      if (o_walk_valid && i_walk_ready && o_walk_id == WALK_W'(w)) begin
+        shadow_miss_r[w] <= o_walk_miss;
+      end
     end
   end
 
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      assert (!(installs && (shadow_s1_r || i_fence_mark)));
+      assert (!(installs && (shadow_s1_r || mark_any)));
       assert (!(fills_translation && shadow_s3_r));
     end
   end
@@ -725,8 +781,7 @@ module mfl_tlb_l2
 
   // ASSERTIONS
   a_marked_never_installs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      installs |-> !shadow_s1_r && !i_fence_mark);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) installs |-> !shadow_s1_r && !mark_any);
 
   a_marked_never_fills :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fills_translation |-> !shadow_s3_r);

@@ -17,15 +17,17 @@ module mfl_tlb_l2_table
     output logic                  o_miss_taken,  // merged or allocated, else the table is full
 
     // RELEASE, from the fill stage
-    input  logic                   i_release_valid,
-    input  logic      [WALK_W-1:0] i_release_id,
-    output logic      [ PORTS-1:0] o_release_ports,
-    output tlb_miss_t              o_release_miss,
-    output logic                   o_release_marked,
+    input  logic                        i_release_valid,
+    input  logic      [     WALK_W-1:0] i_release_id,
+    input  logic      [TLB_LEVEL_W-1:0] i_release_level,  // S or VS leaf level, top for a fault
+    output logic      [      PORTS-1:0] o_release_ports,
+    output tlb_miss_t                   o_release_miss,
+    output logic                        o_release_marked,
 
     // STATE OF ONE ENTRY, at the arbiter
-    input  logic [WALK_W-1:0] i_probe_id,
-    output logic              o_probe_marked,
+    input  logic [     WALK_W-1:0] i_probe_id,
+    input  logic [TLB_LEVEL_W-1:0] i_probe_level,
+    output logic                   o_probe_marked,
 
     // WALK REQUESTS
     output logic                   o_walk_valid,
@@ -35,8 +37,10 @@ module mfl_tlb_l2_table
     output logic      [ WALKS-1:0] o_outstanding, // walk sent, result not yet released
 
     // FENCE
-    input logic i_fence_stop,
-    input logic i_fence_mark
+    input logic       i_fence_stop,
+    input logic       i_fence_mark,
+    input tlb_fence_t i_fence,
+    input logic       i_ctx_change   // marks every entry
 );
 
   localparam int HOLD_CYCLES = 32;
@@ -44,11 +48,11 @@ module mfl_tlb_l2_table
   localparam int COUNT_W = $clog2((WALKS > PORTS ? WALKS : PORTS) + 1);
 
   // ENTRIES
-  logic      [WALKS-1:0]            valid_r;
-  logic      [WALKS-1:0]            issued_r;
-  logic      [WALKS-1:0]            marked_r;
-  tlb_miss_t [WALKS-1:0]            miss_r;
-  logic      [WALKS-1:0][PORTS-1:0] ports_r;
+  logic      [WALKS-1:0]                 valid_r;
+  logic      [WALKS-1:0]                 issued_r;
+  logic      [WALKS-1:0][TLB_LEVELS-1:0] marked_r;  // by leaf level of the result
+  tlb_miss_t [WALKS-1:0]                 miss_r;
+  logic      [WALKS-1:0][     PORTS-1:0] ports_r;
 
   // Misses of one page, regime, ASID and VMID share a walk, whatever the
   // access, because the L1 releases its misses on the same key.
@@ -218,8 +222,31 @@ module mfl_tlb_l2_table
   assign probe_index = i_probe_id[INDEX_W-1:0];
   assign o_release_ports = ports_r[release_index];
   assign o_release_miss = miss_r[release_index];
-  assign o_release_marked = marked_r[release_index];
-  assign o_probe_marked = marked_r[probe_index];
+  assign o_release_marked = marked_r[release_index][i_release_level];
+  assign o_probe_marked = marked_r[probe_index][i_probe_level];
+
+  // MARK SCOPE
+  // A fence marks the levels of result that it would remove, computed from
+  // the walk's miss. A context change marks them all.
+  logic [WALKS-1:0][TLB_LEVELS-1:0] mark_levels;
+  logic [TLB_LEVELS-1:0] alloc_levels;
+
+  always_comb begin
+    for (int w = 0; w < WALKS; w++) begin
+      mark_levels[w] = '0;
+      if (i_ctx_change) begin
+        mark_levels[w] = '1;
+      end else if (i_fence_mark && valid_r[w]) begin
+        mark_levels[w] = fence_walk_levels(miss_r[w], i_fence);
+      end
+    end
+    alloc_levels = '0;
+    if (i_ctx_change) begin
+      alloc_levels = '1;
+    end else if (i_fence_mark) begin
+      alloc_levels = fence_walk_levels(i_miss, i_fence);
+    end
+  end
 
   // UPDATE
   always_ff @(posedge i_clk) begin
@@ -232,7 +259,7 @@ module mfl_tlb_l2_table
         if (alloc && alloc_onehot[w]) begin
           valid_r[w]  <= 1'b1;
           issued_r[w] <= 1'b0;
-          marked_r[w] <= i_fence_mark;
+          marked_r[w] <= alloc_levels;
         end else begin
           if (i_release_valid && i_release_id == WALK_W'(w)) begin
             valid_r[w] <= 1'b0;
@@ -240,8 +267,8 @@ module mfl_tlb_l2_table
           if (o_walk_valid && i_walk_ready && issue_onehot[w]) begin
             issued_r[w] <= 1'b1;
           end
-          if (i_fence_mark && valid_r[w]) begin
-            marked_r[w] <= 1'b1;
+          if (valid_r[w]) begin
+            marked_r[w] <= marked_r[w] | mark_levels[w];
           end
         end
       end

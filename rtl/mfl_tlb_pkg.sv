@@ -53,6 +53,7 @@ package mfl_tlb_pkg;
   localparam int TLB_ASID_W = 16;
   localparam int TLB_VMID_W = 14;
   localparam int TLB_LEVEL_W = 2;  // 0: 4 KiB, 1: 2 MiB, 2: 1 GiB, 3: 512 GiB
+  localparam int TLB_LEVELS = 1 << TLB_LEVEL_W;
   localparam int TLB_VPN_PART_W = 9;
   localparam int TLB_PMP_ENTRIES = 16;
   localparam int TLB_PMPADDR_W = TLB_PA_W - 2;  // PA[55:2]
@@ -208,6 +209,34 @@ package mfl_tlb_pkg;
     logic                  vmid_valid;
     logic [TLB_VMID_W-1:0] vmid;
   } tlb_fence_t;
+
+  // WALK RESULTS A FENCE CAN MAKE STALE
+  // Bit l is set when the fence would remove a result of this miss whose S or
+  // VS leaf has level l. Every level is set when the fence names the miss's
+  // regime, ASID and VMID without an address, and none outside that scope.
+  function automatic logic [TLB_LEVELS-1:0] fence_walk_levels(tlb_miss_t miss, tlb_fence_t fence);
+    logic [TLB_LEVELS-1:0] page_ok;
+    logic [TLB_VPN_W-1:0] differ;
+    logic asid_ok;
+    logic vmid_ok;
+    differ = miss.vpn ^ fence.page;
+    for (int level = 0; level < TLB_LEVELS; level++) begin
+      page_ok[level] = !fence.page_valid || differ >> (TLB_VPN_PART_W * level) == '0;
+    end
+    asid_ok = !fence.asid_valid || miss.asid == fence.asid;
+    vmid_ok = !fence.vmid_valid || miss.vmid == fence.vmid;
+    unique case (fence.kind)
+      FENCE_HFENCE_VVMA: return (miss.regime == REGIME_VS && vmid_ok && asid_ok) ? page_ok : '0;
+      FENCE_HFENCE_GVMA:
+      return (miss.regime == REGIME_VS || miss.regime == REGIME_G) && vmid_ok ? '1 : '0;
+      default: begin
+        if (!fence.page_valid && !fence.asid_valid) begin
+          return '1;
+        end
+        return (miss.regime == REGIME_SATP && asid_ok) ? page_ok : '0;
+      end
+    endcase
+  endfunction
 
   // RING MESSAGE
   typedef struct packed {

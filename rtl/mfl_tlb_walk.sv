@@ -298,6 +298,7 @@ module mfl_tlb_walk
   logic         [      WALKS-1:0] free_vec;
   logic         [      WALKS-1:0] ready_vec;
   logic         [      WALKS-1:0] done_vec;
+  logic         [      WALKS-1:0] fence_hit;
 
   always_comb begin
     for (int w = 0; w < WALKS; w++) begin
@@ -307,8 +308,23 @@ module mfl_tlb_walk
     end
   end
 
+  // FENCE SCOPE
+  // A fence marks the walks whose result it could remove. The leaf of a walk
+  // lies at or below the table it reads next, so an address is compared at
+  // that level, or at the leaf's once the S or VS leaf is known.
+  always_comb begin
+    for (int w = 0; w < WALKS; w++) begin
+      logic [TLB_LEVEL_W-1:0] bound;
+      logic [ TLB_LEVELS-1:0] levels;
+      bound = ctx_r[w].s_done ? ctx_r[w].s_leaf_level : ctx_r[w].s_level;
+      levels = fence_walk_levels(ctx_r[w].miss, i_fence);
+      fence_hit[w] = i_fence_mark && ctx_r[w].state != WALK_FREE && levels[bound];
+    end
+  end
+
   // A walk that starts between a fence's mark and its application may use
-  // walk-cache entries that the fence removes, so it is marked as well.
+  // walk-cache entries that the fence removes, so it is marked as well when
+  // the fence names it.
   assign fence_pending_nxt = i_fence_mark || (fence_pending_r && !i_fence_apply);
 
   // WALK START
@@ -318,6 +334,7 @@ module mfl_tlb_walk
   walk_ctx_t                      start_ctx;
   walk_result_t                   start_result;
   logic                           start_fault;
+  logic         [ TLB_LEVELS-1:0] start_levels;
   logic         [    S_TAG_W-1:0] start_tag;
   logic                           s_cache_hit;
   logic         [TLB_LEVEL_W-1:0] s_cache_level;
@@ -340,12 +357,14 @@ module mfl_tlb_walk
     };
   end
 
+  assign start_levels = fence_walk_levels(i_walk_miss, i_fence);
+
   always_comb begin
     start_ctx = '0;
     start_result = '0;
     start_fault = 1'b0;
     start_ctx.state = WALK_READY;
-    start_ctx.marked = i_fence_mark || fence_pending_r;
+    start_ctx.marked = (i_fence_mark || fence_pending_r) && start_levels[TOP_LEVEL];
     start_ctx.id = i_walk_id;
     start_ctx.miss = i_walk_miss;
     start_ctx.g_sv48 = i_ctx.hgatp_mode == MODE_SV48;
@@ -802,8 +821,8 @@ module mfl_tlb_walk
     leaf_allowed = leaf_allowed && pte_accessed;
   end
 
-  assign install_ok = i_pte_resp_valid && !resp_ctx.marked && !i_fence_mark && !i_pte_resp_error &&
-      !pte_invalid && resp_level != '0;
+  assign install_ok = i_pte_resp_valid && !resp_ctx.marked && !fence_hit[resp_index] &&
+      !i_pte_resp_error && !pte_invalid && resp_level != '0;
 
   always_comb begin
     resp_ctx_nxt = resp_ctx;
@@ -876,7 +895,7 @@ module mfl_tlb_walk
   assign s_install_ppn = pte_ppn;
   assign s_install_global = resp_ctx.s_global || pte_global;
   assign g_install_valid = install_ok && !pte_leaf && resp_ctx.g_active;
-  assign gtlb_install_valid = i_pte_resp_valid && !resp_ctx.marked && !i_fence_mark &&
+  assign gtlb_install_valid = i_pte_resp_valid && !resp_ctx.marked && !fence_hit[resp_index] &&
       !i_pte_resp_error && !pte_invalid && pte_leaf && resp_ctx.g_active && !pte_misaligned &&
       pte_perm.u && pte_accessed;
 
@@ -976,11 +995,11 @@ module mfl_tlb_walk
     end
     if (done_take) ctx_nxt[done_index].state = WALK_FREE;
 
-    // A context change marks the walks as a fence does. They took SUM, MXR,
-    // the modes and the roots at their start, and no fault tag holds these.
-    if (i_fence_mark || i_ctx_change) begin
-      for (int w = 0; w < WALKS; w++) begin
-        if (ctx_nxt[w].state != WALK_FREE) ctx_nxt[w].marked = 1'b1;
+    // A context change marks every walk. They took SUM, MXR, the modes and
+    // the roots at their start, and no fault tag holds these.
+    for (int w = 0; w < WALKS; w++) begin
+      if (ctx_nxt[w].state != WALK_FREE && (i_ctx_change || fence_hit[w])) begin
+        ctx_nxt[w].marked = 1'b1;
       end
     end
   end

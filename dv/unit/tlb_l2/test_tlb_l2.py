@@ -80,6 +80,7 @@ class Bench:
         dut.i_done_entry.value = 0
         dut.i_fence_stop.value = 0
         dut.i_fence_mark.value = 0
+        dut.i_ctx_change.value = 0
         dut.i_fence_apply.value = 0
         dut.i_fence.value = 0
 
