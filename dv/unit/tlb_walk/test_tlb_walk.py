@@ -323,7 +323,8 @@ class Harness:
         self.results.append((miss, marked, fault, self.cycle - start))
         if walk_id in self.must_mark:
             self.must_mark.discard(walk_id)
-            assert marked, f"walk {walk_id} ({miss}) in flight at a context change returned unmarked"
+            assert marked, f"walk {walk_id} ({miss}) in flight at a context change or at a " \
+                "fence that names it returned unmarked"
             return
         if marked:
             assert may_be_marked, f"walk {walk_id} ({miss}) returned marked without a mark"
@@ -574,7 +575,16 @@ async def test_fence_and_mark(dut):
         {"kind": HFENCE_GVMA, "vmid_valid": 1, "vmid": 6},
         {"kind": HFENCE_GVMA},
     ]
-    for round_index in range(12):
+    def named(miss, fence):
+        asid_ok = not fence.get("asid_valid") or miss.asid == fence["asid"]
+        vmid_ok = not fence.get("vmid_valid") or miss.vmid == fence["vmid"]
+        if fence["kind"] == HFENCE_GVMA:
+            return miss.regime in (REGIME_VS, REGIME_G) and vmid_ok
+        if fence["kind"] == HFENCE_VVMA:
+            return miss.regime == REGIME_VS and vmid_ok and asid_ok
+        return not fence.get("asid_valid") or (miss.regime == REGIME_SATP and asid_ok)
+
+    for round_index in range(24):
         # Walks in flight, then a mark at a random point, then the application
         for vpn in rng.sample(vpns, 8):
             h.send(native(vpn), may_be_marked=True)
@@ -582,10 +592,14 @@ async def test_fence_and_mark(dut):
             h.send(guest(vpn), may_be_marked=True)
         for _ in range(rng.randrange(1, 40)):
             await h.step()
+        fence = fences[round_index % len(fences)]
+        h.fence = fence
         h.mark_pulse = True
         await h.step()
+        # Every walk still in flight at the mark's edge that the fence names
+        h.must_mark.update(walk_id for walk_id, record in h.outstanding.items()
+                           if named(record[0], fence))
         # Page tables change under the fence: rewrite non-leaf and leaf PTEs
-        fence = fences[round_index % len(fences)]
         guest_fence = fence["kind"] != SFENCE or "asid_valid" not in fence
         native_fence = fence["kind"] == SFENCE
         if native_fence:
@@ -601,7 +615,6 @@ async def test_fence_and_mark(dut):
                     h.tables.write(address, pte ^ (0x2000 << 10))
         for _ in range(rng.randrange(1, 6)):
             await h.step()
-        h.fence = fence
         h.apply_pulse = True
         await h.step()
         await h.drain()
@@ -877,43 +890,106 @@ async def test_fence_directed(dut):
     def change_native_pointer():
         repoint(h, native_root, 3, native_vpn, 9, lambda page: page, h.tables.alloc)
 
+    # The last field names the regimes whose walks the fence marks
     cases = [
         ("HFENCE.GVMA of the page", {"kind": HFENCE_GVMA, "page_valid": 1, "page": final_gppn,
-                                     "vmid_valid": 1, "vmid": 6}, [change_g_leaf]),
+                                     "vmid_valid": 1, "vmid": 6}, [change_g_leaf], {REGIME_VS}),
         ("HFENCE.GVMA of the VMID", {"kind": HFENCE_GVMA, "vmid_valid": 1, "vmid": 6},
-         [change_g_pointer]),
-        ("HFENCE.GVMA of every VMID", {"kind": HFENCE_GVMA}, [change_g_leaf, change_g_pointer]),
+         [change_g_pointer], {REGIME_VS}),
+        ("HFENCE.GVMA of every VMID", {"kind": HFENCE_GVMA}, [change_g_leaf, change_g_pointer],
+         {REGIME_VS}),
         ("HFENCE.VVMA of the VMID", {"kind": HFENCE_VVMA, "vmid_valid": 1, "vmid": 6},
-         [change_vs_pointer]),
+         [change_vs_pointer], {REGIME_VS}),
         ("HFENCE.VVMA of the ASID", {"kind": HFENCE_VVMA, "vmid_valid": 1, "vmid": 6,
-                                     "asid_valid": 1, "asid": 4}, [change_vs_pointer]),
+                                     "asid_valid": 1, "asid": 4}, [change_vs_pointer], {REGIME_VS}),
         ("SFENCE.VMA of the ASID", {"kind": SFENCE, "asid_valid": 1, "asid": 7},
-         [change_native_pointer]),
+         [change_native_pointer], {REGIME_SATP}),
         ("SFENCE.VMA of everything", {"kind": SFENCE},
-         [change_native_pointer, change_g_pointer, change_vs_pointer]),
+         [change_native_pointer, change_g_pointer, change_vs_pointer], {REGIME_SATP, REGIME_VS}),
     ]
     await run_walks(h, [native, nested, native, nested])
-    for name, fence, changes in cases:
+    for name, fence, changes, scope in cases:
         before = {miss.regime: h.expect(miss) for miss in (native, nested)}
+        h.fence = fence
         h.mark_pulse = True
         await h.step()
         for change in changes:
             change()
-        # Walks that start before the fence is applied return marked
+        # Walks that start before the fence is applied return marked when the
+        # fence names them, and the others are checked against the new tables
         first = len(h.results)
         h.send(native, may_be_marked=True)
         h.send(nested, may_be_marked=True)
         while h.pending:
             await h.step()
-        h.fence = fence
         h.apply_pulse = True
         await h.step()
         await h.drain()
-        assert len(h.results) == first + 2 and all(r[1] for r in h.results[first:]), \
-            f"{name}: a walk started between the mark and the application was not marked"
+        assert len(h.results) == first + 2, f"{name}: {len(h.results) - first} results"
+        for miss, marked, _, _ in h.results[first:]:
+            assert marked == (miss.regime in scope), \
+                f"{name}: a walk of regime {miss.regime} started between the mark and the " \
+                f"application returned {'marked' if marked else 'unmarked'}"
         after = {miss.regime: h.expect(miss) for miss in (native, nested)}
         assert before != after, f"{name}: the page-table change does not show in the model"
         checks = h.checks
         await run_walks(h, [native, nested, native, nested])
         assert h.checks == checks + 4
         dut._log.info(f"{name}: walks after the fence see the new tables")
+
+
+@cocotb.test()
+async def test_fence_scope(dut):
+    """A mark drops the walks in flight that its fence names and no others."""
+    rng = random.Random(23)
+    h = Harness(dut, rng)
+    await h.start()
+    open_pmp(h.pmp, rng, boundaries=False)
+    root, vpns = build_native(h, MODE_SV39, 6, bad_rate=0)
+    vs_root, g_root, gvpns = build_guest(h, MODE_SV39, MODE_SV39, 6, bad_rate=0)
+    h.ctx = Context(satp_mode=MODE_SV39, satp_asid=7, satp_ppn=root, vsatp_mode=MODE_SV39,
+                    vsatp_asid=4, vsatp_ppn=vs_root, hgatp_mode=MODE_SV39, hgatp_vmid=6,
+                    hgatp_ppn=g_root)
+    h.apply_context()
+    h.done_ready_rate = 1.0
+    h.req_ready_rate = 1.0
+    h.latency = (30, 30)
+    native = Miss(vpn=vpns[0], access=READ, regime=REGIME_SATP, priv=PRIV_S, asid=7)
+    nested = Miss(vpn=gvpns[0], access=READ, regime=REGIME_VS, priv=PRIV_S, asid=4, vmid=6)
+    far_page = native.vpn ^ (1 << 40)  # another 512 GiB region
+    cases = [
+        ("SFENCE.VMA of the ASID", {"kind": SFENCE, "asid_valid": 1, "asid": 7}, {REGIME_SATP}),
+        ("SFENCE.VMA of another ASID", {"kind": SFENCE, "asid_valid": 1, "asid": 9}, set()),
+        ("SFENCE.VMA of the page", {"kind": SFENCE, "page_valid": 1, "page": native.vpn},
+         {REGIME_SATP}),
+        ("SFENCE.VMA of a far page", {"kind": SFENCE, "page_valid": 1, "page": far_page}, set()),
+        ("HFENCE.VVMA of another ASID", {"kind": HFENCE_VVMA, "vmid_valid": 1, "vmid": 6,
+                                         "asid_valid": 1, "asid": 5}, set()),
+        ("HFENCE.VVMA of the VMID", {"kind": HFENCE_VVMA, "vmid_valid": 1, "vmid": 6},
+         {REGIME_VS}),
+        ("HFENCE.GVMA of another VMID", {"kind": HFENCE_GVMA, "vmid_valid": 1, "vmid": 2}, set()),
+        ("HFENCE.GVMA of the VMID", {"kind": HFENCE_GVMA, "vmid_valid": 1, "vmid": 6},
+         {REGIME_VS}),
+        ("SFENCE.VMA of everything", {"kind": SFENCE}, {REGIME_SATP, REGIME_VS}),
+    ]
+    for name, fence, scope in cases:
+        # Both walks wait for their first PTE when the mark comes
+        first = len(h.results)
+        h.send(native, may_be_marked=True)
+        h.send(nested, may_be_marked=True)
+        for _ in range(8):
+            await h.step()
+        assert len(h.outstanding) == 2 and not h.results[first:]
+        h.fence = fence
+        h.mark_pulse = True
+        await h.step()
+        await h.step()
+        h.apply_pulse = True
+        await h.step()
+        await h.drain()
+        assert len(h.results) == first + 2, f"{name}: {len(h.results) - first} results"
+        for miss, marked, _, _ in h.results[first:]:
+            assert marked == (miss.regime in scope), \
+                f"{name}: the walk of regime {miss.regime} in flight at the mark returned " \
+                f"{'marked' if marked else 'unmarked'}"
+    dut._log.info(f"fence scope: {h.checks} results checked")
