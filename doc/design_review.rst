@@ -341,8 +341,9 @@ finding was checked and the plan was changed before any RTL.
        fills the old translation after it, or a walk reads its last PTE just
        before the fence and installs after the sweep.
      - high
-     - An accepted fence stops the L2's intake, marks every lookup, fill and
-       walk in flight, and compares the L1s only once the pipeline is empty.
+     - An accepted fence stops the L2's intake, marks every lookup and fill
+       in flight and every walk whose result it could remove, and compares
+       the L1s only once the pipeline is empty.
        A marked result installs nothing. The fill pipeline model checks it.
      - ``fence_against_lookup_and_last_pte``, ``make model`` (``tlb_fill``),
        ``make formal`` (marked results never install)

@@ -389,16 +389,38 @@ Requests meeting in the walker
 ------------------------------
 
 * A fence accepted while walks are in flight. Every walk in flight and
-  every result waiting for the L2 is dropped, and its requesters walk again
-  after the refill pulse. A walk that waits for a PTE read keeps its tag
-  until the response arrives, so the read port sees every read answered
-  once, as always.
-* A PTE response in the cycle in which a fence is accepted. The walk is
-  dropped, and the PTE it read is not kept in any walk cache or in the
-  G-stage TLB.
+  every result waiting for the L2 that the fence names is dropped, and its
+  requesters walk again after the refill pulse. The other walks go on and
+  install. A fence names a walk by the rules of the table below, applied to
+  the walk's miss. A walk that waits for a PTE read keeps its tag until the
+  response arrives, so the read port sees every read answered once, as
+  always.
+* A PTE response in the cycle in which a fence is accepted. A walk that the
+  fence names is dropped, and the PTE it read is not kept in any walk cache
+  or in the G-stage TLB.
 * A walk that starts after a fence is accepted and before it is applied.
-  It is dropped, because it may use walk-cache entries that the fence
-  removes.
+  It is dropped when the fence names it, because it may use walk-cache
+  entries that the fence removes. Its address is compared at 512 GiB.
+
+==============================  ==============================================
+Fence                           Walks named
+==============================  ==============================================
+SFENCE.VMA, no address, no      Every walk.
+ASID
+SFENCE.VMA                      S/U satp walks of the ASID, if one is given,
+                                and of the address, if one is given.
+HFENCE.VVMA                     VS walks of the VMID, further limited by the
+                                ASID and the address as for SFENCE.VMA.
+HFENCE.GVMA                     Every VS and G-only walk of the VMID, or of
+                                every VMID without one, whatever the address.
+==============================  ==============================================
+
+A walk is of an address when its page number equals the fence's above the
+size of the leaf it can still reach. That is the level of the table it
+reads next, or the level of its S or VS leaf once it has read it. A walk
+that read the leaf of the fence's page before the fence is therefore always
+named. The ASID of a walk is compared whether or not its leaf turns out to
+be global.
 * A change of SUM, MXR, a translation mode or root, or a PMP register while
   walks are in flight. Every walk in flight and every walk result in the L2
   is dropped, as at a fence, and its requesters walk again under the new
@@ -424,16 +446,24 @@ The L2 takes one lookup or walk result a cycle and answers each in its
 fourth cycle. Its fills reach the L1s in that cycle and the refill pulses in
 the next.
 
-* A fence accepted while lookups or walk results are in the L2. Each is
-  marked, installs nothing in the L2, and is answered ``FILL_RETRY``, so its
-  requesters are released, the refill pulse is sent, and they miss and walk
-  again. A lookup that reads a translation before the fence is never
-  answered with it after the fence's L1 compare.
+* A fence accepted while lookups or walk results are in the L2 pipeline.
+  Each is marked, whatever the fence names, installs nothing in the L2, and
+  is answered ``FILL_RETRY``, so its requesters are released, the refill
+  pulse is sent, and they miss and walk again. A lookup that reads a
+  translation before the fence is never answered with it after the fence's
+  L1 compare.
+* A fence accepted while walks of the L2's walk table are in flight. The
+  walks that the fence names (see the walker's table) are marked, and their
+  results are answered ``FILL_RETRY``. The address of a walk is compared at
+  the size of its result's S or VS leaf, and at 512 GiB for a fault.
 * A walk result taken by the L2 in the cycle of a fence's acceptance. It is
   marked like one already in the L2.
+* A walk result that is not marked and has no fault, while a fence's stop is
+  high. It waits at the walker until the stop falls, and is then installed,
+  because the fence does not name it.
 * A change of SUM, MXR, a mode, a root or a PMP register. The lookups,
-  walk results and walks in flight in the L2 are marked as at a fence and
-  answered ``FILL_RETRY``, but misses keep entering.
+  walk results and walks in flight in the L2 are all marked and answered
+  ``FILL_RETRY``, but misses keep entering.
 * A walk result that the L2 installed just before a fence was accepted. The
   L2 entry is removed by the fence's invalidation if the fence names it, and
   the fill that follows is ``FILL_RETRY``.
@@ -469,15 +499,15 @@ A request that misses and is sent again after every refill pulse is
 answered once a walk started for its own tag runs from its start to its
 fill with no fence accepted, no INVAL applied and no context input changed
 meanwhile, and the request comes back before its L1 replaces the entry or
-the fault. Every fence and INVAL drops every walk in flight, whatever it
-names, so fences that follow each other more closely than a walk lasts can
-keep a request unanswered.
+the fault. Only a fence or INVAL that names the walk counts, so fences of
+other address spaces, or of other pages, let it finish. Fences that name
+the walk and follow each other more closely than it lasts can keep a
+request unanswered.
 
 Every access is answered within 3,000 cycles, with contexts changed at
 0.004 a cycle and PTE reads answered within 30 cycles (one in ten within
 120), when fences and page-table writes are requested at up to 0.004 a
 cycle each while no fence is in progress (``fences_race_at_answer_limit`` in
 *Mudflat-TLB verification*). The random tests there also answer every
-access at 0.03 a cycle each on one node in the large build and at 0.01 each
-on four nodes in both builds. The small build, with two walks, leaves a
-nested walk's access unanswered at 0.03.
+access at 0.03 a cycle each on one node and at 0.01 each on four nodes, in
+both builds.

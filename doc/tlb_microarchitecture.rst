@@ -430,8 +430,13 @@ nothing.
 Fences
 ~~~~~~
 
-A mark sets the marked bit of every context in use. A marked walk takes no
-further step. The ``walk_change_r`` pulse marks them in the same way,
+A mark sets the marked bit of every context in use that the fence names.
+The package function ``fence_walk_levels`` gives, for a miss and a fence,
+the leaf levels at which a result of the walk would be removed by the
+fence, and the context compares at the level of the table that it reads
+next, or at its S or VS leaf's once that is read. The compare reads the
+context and fence flops and is registered in the marked bit. A marked walk
+takes no further step. The ``walk_change_r`` pulse marks every walk,
 because a walk takes SUM, MXR, the modes and the roots at its start, and no
 miss or fault tag holds them. The top also sends that pulse to the L2's mark
 input, so no result of an older walk is installed or buffered as a fault
@@ -440,7 +445,8 @@ tags, and a change of those alone marks nothing. A context waiting for a PTE
 read keeps its tag until the response arrives, and then returns. Every marked
 result leaves with ``o_done_marked`` high, and the L2 sends it as
 ``FILL_RETRY``. A walk accepted between a mark and its application is marked
-too, because it may use walk-cache entries that the fence removes.
+too when the fence names it at the top level, because it may use walk-cache
+entries that the fence removes.
 
 =======================================  ================================================
 Fence at apply                           Removes
@@ -483,7 +489,10 @@ M-mode, superpages split by PMP regions), marks against walks in flight with
 page-table changes under each fence kind, misses of a stale context, SUM,
 MXR and PMP changes with walks in flight (each of those walks must return
 marked), the overhead figures above, four walks in flight, and a reset in mid-walk with a
-walk in the first cycle after it. A directed test changes, for each fence
+walk in the first cycle after it. ``test_fence_scope`` marks walks waiting
+for their first PTE with fences of each kind, of their own and of other
+ASIDs, VMIDs and pages, and requires exactly the walks that the fence names
+to return marked and the others to return checked results. A directed test changes, for each fence
 kind, a pointer or G-stage leaf that the walker has cached and that the
 fence must remove, and checks that walks started before the application
 return marked and walks after it see the new tables.
@@ -542,7 +551,10 @@ The arbiter takes nothing in these cycles:
 
 * The cycle after it took a walk result of a 4 KiB page that is not marked,
   because that result writes the RAM in stage 1.
-* While ``i_fence_stop`` is high, misses only. Walk results still enter.
+* While ``i_fence_stop`` is high, misses, and walk results that are
+  not marked and have no fault. Such a result is out of the fence's scope
+  and would install during the invalidation. Other walk results still
+  enter.
 * From ``i_fence_apply`` until the last compare of an invalidation.
 
 A store that finds D clear in the S or VS leaf or in the G leaf, or an
@@ -610,10 +622,13 @@ so the load walks again.
 Marking
 ~~~~~~~
 
-``i_fence_mark`` marks the op arbitrated in its cycle, every op in stages 1
-to 3, and every table entry, including one allocated in that cycle. A walk
-result enters marked when ``i_done_marked`` is set or its table entry is
-marked. A marked lookup is answered ``FILL_RETRY``. A marked walk result
+``i_fence_mark`` and ``i_ctx_change`` mark the op arbitrated in their
+cycle and every op in stages 1 to 3. Each table entry keeps a marked bit per
+leaf level, set from ``fence_walk_levels`` of its miss and the fence, for
+entries in use and one allocated in the mark cycle. A context change sets
+every bit. A walk result enters marked when ``i_done_marked`` is set or the
+bit of its S or VS leaf's level is set in its entry (the top level's for a
+fault, which may come from any PTE above the page). A marked lookup is answered ``FILL_RETRY``. A marked walk result
 installs nothing in the L2, is sent as ``FILL_RETRY`` to every waiting port,
 and frees its entry. An install is also dropped in the cycle of the mark.
 A lookup after the fence that merges into a marked entry is answered
@@ -718,13 +733,19 @@ Formal proof
 ports, two sets, four ways, two CAM entries and two walks, under free
 misses, walk results of any content and any delay, and fences in the
 shootdown order. A shadow in the L2, built from the handshakes alone,
-records which results were in flight at a mark: a walk taken before a mark
-and answered after it, a result with ``i_done_marked``, and any op in the
+records which results were in flight at a mark and named by it: a walk
+taken before a mark and answered after it whose result the fence's
+invalidation rule (``fence_removes``) would remove, applied to the walk's
+miss at the result's leaf level (the top level for a fault), every walk at
+a context change, a result with ``i_done_marked``, and any op in the
 pipeline or arbitrated in a mark cycle. The property is that no install into
 the RAM or the CAM is made for such a result or in a mark cycle, and that no
-fill other than ``FILL_RETRY`` leaves for such an op. It is proved by bounded
-model checking to a depth of 40 cycles from reset (two to five minutes), not
-by induction. The same two properties are concurrent assertions in the L2
+fill other than ``FILL_RETRY`` leaves for such an op. The misses and the
+fences take page numbers with one free bit per level (bits 0, 9, 18 and 27)
+and ASIDs and VMIDs of one free bit, which give every outcome of the fence
+scope, while walk results stay free. With free values the run reached only
+32 of its 40 steps in 11 minutes. It is proved by bounded model checking to
+a depth of 40 cycles from reset (about five minutes), not by induction. The same two properties are concurrent assertions in the L2
 (``a_marked_never_installs``, ``a_marked_never_fills``) and run in every
 simulation.
 
@@ -749,7 +770,8 @@ Every fill is checked against the ports' outstanding misses (exactly one
 fill each) and against the page tables: no installed translation is older
 than a fence whose apply has passed. Directed tests measure the L2 hit
 latency on every port and check that an address fence on a split superpage
-removes its pieces by a sweep. ``refused_miss_takes_next_free_walk`` fills
+removes its pieces by a sweep. The fences also name a page, so walks of other ASIDs and pages run across
+them and must install. ``refused_miss_takes_next_free_walk`` fills
 the walk table, has one miss refused, ends one walk and offers misses of
 other pages from a second port in every cycle, and requires the freed walk
 to go to the refused miss, which comes back eight cycles later. A copy of

@@ -22,7 +22,7 @@ REPAIR_NODES = {"one_node": 1, "four_nodes": 4}
 # run on their own and must fail that way, so that a fixed one leaves this list.
 PULSE_5 = "refill pulse 5 cycles after the last PTE response, the plan states 3"
 FEW_ANSWERS = "every access is answered, but fewer than 2,000 answers are checked in 6,000 cycles, " \
-    "because each faulting access walks and every fence drops every walk in flight"
+    "because each faulting access walks again and the walks are the limit"
 KNOWN_ISSUES = {
     ("test_tlb", "walk_overhead_native", "large"): (PULSE_5, r"^native walk: .*last response to pulse 5$"),
     ("test_tlb", "walk_overhead_nested", "large"): (PULSE_5, r"^nested walk: .*last response to pulse 5$"),
@@ -30,11 +30,6 @@ KNOWN_ISSUES = {
     ("test_tlb", "walk_overhead_nested", "small"): (PULSE_5, r"^nested walk: .*last response to pulse 5$"),
     ("test_tlb", "random_traffic", "large"): (FEW_ANSWERS, r"random_traffic: only \d+ answers checked"),
     ("test_tlb", "random_traffic", "small"): (FEW_ANSWERS, r"random_traffic: only \d+ answers checked"),
-    ("test_tlb", "fences_race_lookups_fills_and_walks", "small"):
-        ("with two walks and fences and writes at 0.03 a cycle, a nested walk rarely ends between two "
-         "fences, because every fence drops every walk in flight",
-         r"fences_race_lookups_fills_and_walks seed 41 cycle \d+ node 0: port \d: \w+ va 0x[0-9a-f]+ "
-         r"\(\w+\) unanswered for 3000 cycles"),
 }
 
 

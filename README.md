@@ -470,7 +470,8 @@ Features:
   and a G-stage TLB, and tagged PTE reads answered in any order.
 - SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA with every operand combination,
   local or broadcast. An accepted fence stops the L2's intake and marks every
-  lookup, fill and walk in flight, and a marked result installs nothing. An
+  lookup and fill in flight and every walk whose result it could remove (by
+  regime, ASID, VMID and page), and a marked result installs nothing. An
   address fence looks up one L2 set unless split entries exist, and a fence
   by ASID or VMID sweeps the L2's used sets one a cycle.
 - A ring stop with INVAL and SYNC messages, parked SYNCs per origin,
@@ -487,12 +488,12 @@ Measured results, each from its test in `make test` (`dv/tlb`) unless named:
 | Walk, last PTE response to the refill pulse (same tests) | 5 cycles | 5 cycles | 3 |
 | Cold walk in the walker alone, cycles per PTE read beyond the memory latency, with its start and result (`dv/unit/tlb_walk`, `test_walk_overhead`) | native Sv48 3.25, nested Sv48 over Sv48x4 3.04 | | 3 |
 | PTE reads in flight with hits served meanwhile (`four_walks_hits_under_misses`) | 4, 87 hits meanwhile | 2 | 4 (large) |
-| Local fence of any scope, worst of ten kinds and scopes, on an L2 with entries in few sets (`local_fence_latency`) | 28 cycles | 33 cycles | 300 (large) |
-| Broadcast fence on four nodes with drains answered at once, worst of six, same kind of L2 (`broadcast_fence_latency`) | 41 cycles | 35 cycles | 350 |
-| Random traffic, answers checked in 6,000 cycles (`random_traffic`, run alone) | 832 | 588 | test floor 2,000 |
-| Fences done under fences and PTE writes at 0.03 a cycle each (`fences_race_lookups_fills_and_walks`, run alone) | 195, every access answered | an access unanswered for 3,000 cycles | test floor 40, every access answered |
-| The same at 0.004 a cycle each (`fences_race_at_answer_limit`, run alone) | 41, every access answered | 37, every access answered | test floor 20, every access answered |
-| Broadcasts done on four nodes, fences and PTE writes at 0.01 a cycle each (`ring_random_broadcasts`, run alone) | 96, every access answered | 93, every access answered | test floor 20, every access answered |
+| Local fence of any scope, worst of ten kinds and scopes, on an L2 with entries in few sets, so not a full sweep (`local_fence_latency`) | 42 cycles | 17 cycles | 300 (large) |
+| Broadcast fence on four nodes with drains answered at once, worst of six, same kind of L2 (`broadcast_fence_latency`) | 50 cycles | 35 cycles | 350 |
+| Random traffic, answers checked in 6,000 cycles (`random_traffic`, run alone) | 1,409 | 1,362 | test floor 2,000 |
+| Fences done under fences and PTE writes at 0.03 a cycle each (`fences_race_lookups_fills_and_walks`, run alone) | 193, every access answered | 184, every access answered | test floor 40, every access answered |
+| The same at 0.004 a cycle each (`fences_race_at_answer_limit`, run alone) | 36, every access answered | 39, every access answered | test floor 20, every access answered |
+| Broadcasts done on four nodes, fences and PTE writes at 0.01 a cycle each (`ring_random_broadcasts`, run alone) | 90, every access answered | 94, every access answered | test floor 20, every access answered |
 | Line and branch coverage of the TLB's RTL, TLB and combined tests merged (`make coverage`) | 98.1% / 98.2% | 98.4% / 98.8% | 90% each |
 | Protocol models (`make model`) | fill pipeline: 704,486 states, no error; ring: 360,592 states, no error, 49 s | | under 5 minutes each |
 | Formal (`make formal`) | a marked walk or lookup installs nothing: no failure in 40 cycles from reset (bounded), covers reached; a SYNC returns within its bound: no violation to a depth of 20 cycles from reset on two stops (bounded, bound 14 cycles); the proof for every depth did not decide | | proofs at small sizes |
@@ -507,17 +508,10 @@ Known issues of the translation block:
   results in the L2 cut its lookup throughput and was taken back. The L2
   fills a walk result three cycles after taking it.
 - `random_traffic` (known issue, both builds): every access is answered,
-  but 832 (large) and 588 (small) answers are checked in 6,000 cycles
-  against the test's floor of 2,000. A faulting access walks every time,
-  because a fault is answered once, and every fence drops every walk in
-  flight, whatever it names, so the four (two) walks are the limit.
-- `fences_race_lookups_fills_and_walks`, small build (known issue): with two
-  walks and fences and PTE writes at 0.03 a cycle each, an access whose walk
-  is nested stays unanswered for 3,000 cycles, because such a walk rarely
-  ends between two fences. *Mudflat-TLB interface* (Forward progress) states
-  the traffic under which every access is answered, and
-  `fences_race_at_answer_limit` passes at it on both builds. The large build
-  passes the test at 0.03.
+  but 1,409 (large) and 1,362 (small) answers are checked in 6,000 cycles
+  against the test's floor of 2,000. A fence now drops only the walks that
+  it names. A faulting access still walks every time, because a fault is
+  answered once, and what limits the count now has not been traced.
 - A sweep of an L2 whose every set holds an entry takes 258 cycles after the
   apply in the large build, and no test measures it, since the fence latency
   tests fill few sets.
