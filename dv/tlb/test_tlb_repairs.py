@@ -513,11 +513,13 @@ async def ring_messages_leave_after_the_cycle_they_arrive(dut):
                 taken[index].remove(entry)
                 passed.append(env.cycle - entry[0])
 
+    # Fences of everything and of one page, which sweep no L2, so that messages keep moving
+    fences = [fence_request(SFENCE_VMA), fence_request(SFENCE_VMA, addr=system.mappings[0].va)]
+
     def keep_busy(env):
         for node in env.nodes:
             if not node.fences and node.fence is None and env.rng.random() < 0.05:
-                kind = env.rng.choice([SFENCE_VMA, HFENCE_GVMA])
-                env.fence(node, fence_request(kind), broadcast=True)
+                env.fence(node, env.rng.choice(fences), broadcast=True)
 
     env.hooks += [watch, keep_busy]
     traffic = RandomTraffic(env, system, new_rate=0.3, context_rate=0.0, write_rate=0.0, fence_rate=0.0,
