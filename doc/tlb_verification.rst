@@ -164,12 +164,15 @@ Test                                                 Seed  Stimulus and check
                                                            resets. Every input but the clock and the resets
                                                            is changed and restored between the rising and the
                                                            falling edge, and no output may move
-``origin_core_reset_at_points_of_own_broadcast``     141   four nodes, the origin's core reset at 14 points of
-                                                           its own broadcast, then a broadcast from every
-                                                           node. Each is done within 1,750 cycles, and then
-                                                           every access within 600 cycles
-``ring_messages_leave_after_the_cycle_they_arrive``  151   four nodes, broadcasts from every node. A message
-                                                           passed on leaves in a later cycle than it was taken
+``origin_core_reset_at_points_of_own_broadcast``     141   four nodes, the origin's core reset of 1 to 10
+                                                           cycles at 14 points of its own broadcast (some with
+                                                           drains 120 to 160 cycles late), then a broadcast
+                                                           from every node, with context changes. Each is done
+                                                           within 1,750 cycles, and then, with no fence and no
+                                                           context change, every access within 600 cycles
+``ring_messages_leave_after_the_cycle_they_arrive``  151   four nodes, broadcasts of everything and of one
+                                                           page from every node. A message passed on leaves
+                                                           in a later cycle than it was taken (at least 40)
 ===================================================  ====  ====================================================
 
 The ring input of a block cannot be driven by the testbench in these
@@ -440,10 +443,5 @@ a new failure of a listed test is reported.
   same seed fails the same way with the origin's resets left out, so the
   resets are not the cause. The small build passes, alone and after
   ``node_reset_mid_broadcast`` in the four-node simulation.
-* ``ring_messages_leave_after_the_cycle_they_arrive``, large build. The
-  stops pass on 35 messages in the 1,200 cycles at seed 151, under the
-  test's floor of 40. No message leaves a stop in the cycle it was taken.
-  Seeds 152 to 154 give 43 to 55, so the run is near its floor on the large
-  build, where each INVAL costs a sweep of 256 sets at every node.
 * The four-node builds put the TLB's tests well past the 5 minutes we aim
   at for the block.

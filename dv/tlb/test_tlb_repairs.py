@@ -375,16 +375,19 @@ async def outputs_hold_when_inputs_change_within_a_cycle(dut):
 
 # ORIGIN CORE RESET DURING ITS OWN BROADCAST
 
-# Reset points: the origin's fence (an ASID sweep whose local part outlasts the SYNC's trip, a fence
-# of everything whose local part ends first, or a fence of everything requested while the origin
-# applies another node's ASID sweep), cycles from its acceptance to the reset (from its request for
-# "behind"), the cycles from the acceptance of the origin's next broadcast to a second reset, and
-# whether the other nodes then sweep too
-RESET_POINTS = [("asid", 0, None, False), ("asid", 2, None, True), ("asid", 7, None, False),
-                ("asid", 20, 0, True), ("asid", 60, 30, False), ("asid", 100, 20, True),
-                ("all", 0, None, False), ("all", 1, 0, True), ("all", 3, None, False), ("all", 6, 10, True),
-                ("all", 12, None, False), ("behind", 1, None, True), ("behind", 8, 0, False),
-                ("behind", 30, None, True)]
+# Reset points: the origin's fence (an ASID fence, a fence of everything, or a fence of everything
+# requested while the origin applies another node's ASID fence), cycles from its acceptance to the
+# reset (from its request for "behind"), the cycles from the acceptance of the origin's next broadcast
+# to a second reset, whether the other nodes then sweep too, and whether the other nodes answer the
+# drain of the reset broadcast 120 to 160 cycles late. A late drain holds the SYNC away from the
+# origin, so that the later points still fall inside the broadcast however fast the sweeps are.
+RESET_POINTS = [("asid", 0, None, False, False), ("asid", 2, None, True, False), ("asid", 7, None, False, False),
+                ("asid", 20, 0, True, True), ("asid", 60, 30, False, True), ("asid", 100, 20, True, True),
+                ("all", 0, None, False, False), ("all", 1, 0, True, False), ("all", 3, None, False, False),
+                ("all", 6, 10, True, False), ("all", 12, None, False, True), ("behind", 1, None, True, False),
+                ("behind", 8, 0, False, True), ("behind", 30, None, True, True)]
+QUICK_DRAIN = (0, 4)
+LATE_DRAIN = (120, 160)
 BROADCAST_BOUND = 1750    # five broadcasts of 350 cycles, the abandoned one included
 ACCESS_BOUND = 600        # from the end of the last broadcast, with no fence and no context change after it
 
@@ -394,7 +397,7 @@ async def origin_core_reset_at_points_of_own_broadcast(dut):
     """The origin's core reset alone at points of its own broadcast, then a broadcast from every node,
     the origin's in its first cycle after. Every later broadcast must end within its bound, and then
     every access within its own."""
-    knobs = Knobs(drain_delay=(0, 4), pte_long_rate=0.0)
+    knobs = Knobs(drain_delay=QUICK_DRAIN, pte_long_rate=0.0)
     env, system = await make(dut, 141, "origin_core_reset_at_points_of_own_broadcast", knobs=knobs)
     traffic = RandomTraffic(env, system, new_rate=0.4, context_rate=0.0, write_rate=0.0, fence_rate=0.0,
                             pmp_rate=0.0)
@@ -417,7 +420,7 @@ async def origin_core_reset_at_points_of_own_broadcast(dut):
     async def reset_origin(origin, item, what):
         if item["done"] is not None:
             raise TestbenchError(f"{what}: the broadcast of node {origin.index} was done before the reset")
-        env.reset_node(origin, env.rng.randint(2, 10))
+        env.reset_node(origin, env.rng.randint(1, 10))
         await env.run(origin.reset_until - env.cycle)
 
     env.hooks.append(bound_accesses)
@@ -425,10 +428,12 @@ async def origin_core_reset_at_points_of_own_broadcast(dut):
     sweep = fence_request(SFENCE_VMA, asid=system.host.asid)
     everything = fence_request(SFENCE_VMA)
     light = [everything, fence_request(SFENCE_VMA, addr=system.mappings[0].va)]
-    for number, (kind, point, again, heavy) in enumerate(RESET_POINTS):
+    for number, (kind, point, again, heavy, late) in enumerate(RESET_POINTS):
         origin = env.nodes[number % NODES]
         what = f"{kind} broadcast of node {origin.index}, reset after {point} cycles"
         quiet["since"] = None
+        traffic.context_rate = 0.004
+        knobs.drain_delay = LATE_DRAIN if late else QUICK_DRAIN
         if kind == "behind":
             first = env.fence(env.nodes[(number + 1) % NODES], sweep, broadcast=True)
             if not await env.run(1000, until=lambda: first["accept"] is not None):
@@ -444,6 +449,7 @@ async def origin_core_reset_at_points_of_own_broadcast(dut):
             await env.run(point)
         lost = [item]
         await reset_origin(origin, item, what)
+        knobs.drain_delay = QUICK_DRAIN
 
         # a broadcast from every node, the origin's in its first cycle after the reset
         if heavy:
@@ -467,7 +473,8 @@ async def origin_core_reset_at_points_of_own_broadcast(dut):
         if any(item["done"] is not None for item in lost):
             raise TestbenchError(f"{what}: a broadcast reported done across the origin's reset")
 
-        # no fence for a while, so that every access must be answered
+        # no fence and no context change for a while, so that every access must be answered
+        traffic.context_rate = 0.0
         quiet["since"] = env.cycle
         waiting = [item for node in env.nodes for port in node.ports for item in port.live + port.queue]
         await answered(env, waiting, ACCESS_BOUND + 50, "accesses after the broadcasts")

@@ -30,9 +30,6 @@ KNOWN_ISSUES = {
     ("test_tlb", "walk_overhead_nested", "small"): (PULSE_5, r"^nested walk: .*last response to pulse 5$"),
     ("test_tlb_ring", "origin_reset_mid_own_broadcast", "large"):
         (STARVED, r"node \d: port \d: \w+ va 0x[0-9a-f]+ \(\w+\) unanswered for 3000 cycles"),
-    ("test_tlb_repairs", "ring_messages_leave_after_the_cycle_they_arrive", "large"):
-        ("35 messages passed on in 1,200 cycles at seed 151, under the test's floor of 40, with none sent in "
-         "the cycle it was taken", r"^only \d+ messages passed on$"),
 }
 
 

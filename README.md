@@ -507,9 +507,6 @@ Known issues of the translation block:
   fence's scope, so a long walk is dropped before it ends, window after
   window. The same seed fails the same way without the origin's resets. The
   entry expects this cycle watchdog only.
-- `ring_messages_leave_after_the_cycle_they_arrive`, large build (known
-  issue): 35 messages are passed on in its 1,200 cycles at seed 151, under
-  the test's floor of 40. No message leaves in the cycle it was taken.
 - The ring's SYNC return bound is checked to 20 cycles from reset on two
   stops only. The proof for every depth of three stops did not decide within
   15 minutes, and the bounded check covers only SYNCs that start in the first
