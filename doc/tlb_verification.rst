@@ -168,12 +168,16 @@ Test                                                 Seed  Stimulus and check
                                                            resets. Every input but the clock and the resets
                                                            is changed and restored between the rising and the
                                                            falling edge, and no output may move
-``origin_core_reset_at_points_of_own_broadcast``     141   four nodes, the origin's core reset at 14 points of
-                                                           its own broadcast, then a broadcast from every
-                                                           node. Each is done within 1,750 cycles, and then
-                                                           every access within 600 cycles
-``ring_messages_leave_after_the_cycle_they_arrive``  151   four nodes, broadcasts from every node. A message
-                                                           passed on leaves in a later cycle than it was taken
+``origin_core_reset_at_points_of_own_broadcast``     141   four nodes, the origin's core reset of 1 to 10
+                                                           cycles at 14 points of its own broadcast (some with
+                                                           drains 120 to 160 cycles late), then a broadcast
+                                                           from every node, with context changes. Each is done
+                                                           within 1,750 cycles, and then, with no fence and no
+                                                           context change, every access within 600 cycles
+``ring_messages_leave_after_the_cycle_they_arrive``  151   four nodes, broadcasts of everything and of one
+                                                           page from every node. A message passed on leaves
+                                                           in a later cycle than it was taken (at least 40)
+===================================================  ====  ====================================================
 
 The ring input of a block cannot be driven by the testbench in these
 simulators, because the wrappers join the ring inside and Verilator
@@ -336,11 +340,10 @@ In ``make test`` each passed or failed in the same way.
 ==========================================  ===========================  ===========================  ==============
 Test                                        Large                        Small                        Floor
 ==========================================  ===========================  ===========================  ==============
-``random_traffic``                          832 answers, 48 fences       588 answers, 45 fences       2,000 answers
-``fences_race_lookups_fills_and_walks``     195 fences, 437 answers      an access unanswered for     40 fences
-                                                                         3,000 cycles
-``fences_race_at_answer_limit``             41 fences, 1,024 answers     37 fences, 175 answers       20 fences
-``ring_random_broadcasts``                  96 broadcasts, 2,980         93 broadcasts, 1,360         20 broadcasts
+``random_traffic``                          1,409 answers, 34 fences     1,362 answers, 52 fences     2,000 answers
+``fences_race_lookups_fills_and_walks``     193 fences, 318 answers      184 fences, 482 answers      40 fences
+``fences_race_at_answer_limit``             36 fences, 957 answers       39 fences, 120 answers       20 fences
+``ring_random_broadcasts``                  90 broadcasts, 3,707         94 broadcasts, 2,825         20 broadcasts
                                             answers                      answers
 ==========================================  ===========================  ===========================  ==============
 
@@ -458,18 +461,25 @@ a new failure of a listed test is reported.
 * ``walk_overhead_native`` and ``walk_overhead_nested``, both builds. The
   refill pulse comes 5 cycles after the last PTE response, where the plan
   states at most three. Each step between reads meets its three cycles.
-  All four failed in ``make test`` on this revision.
+  Both still failed on both builds in the coverage run of this revision,
+  with 5 cycles, so all four stay on the list.
 * ``random_traffic``, both builds. Every access is answered, but fewer
-  answers than the floor of 2,000 are checked (832 large, 588 small). Each
-  faulting access walks, since a fault is answered once, and every fence
-  drops every walk in flight, so the walks (four or two) are the limit. A
-  copy of the RTL whose L1 answers a buffered fault until it is removed
-  checked 3,509 answers on the large build and 402 on the small one, one
-  run each, so that rule alone does not meet the floor.
-* ``fences_race_lookups_fills_and_walks``, small build. A nested walk's
-  access is unanswered for 3,000 cycles. With two walks and fences at 0.03
-  a cycle, a nested walk rarely runs from start to end between two fences.
-  ``fences_race_at_answer_limit`` passes at 0.004 a cycle on both builds.
+  answers than the floor of 2,000 are checked (1,409 large, 1,362 small,
+  with fences that drop only the walks they name). Each faulting access
+  walks, since a fault is answered once. What limits the count now has not
+  been traced.
+* ``origin_reset_mid_own_broadcast``, large build. An access is unanswered
+  for 3,000 cycles (a fetch of node 3 in the G regime on this RTL), and the
+  entry expects that cycle watchdog. The test keeps every node applying one
+  broadcast after another. We traced the same failure for a read of node 1
+  whose walk faults: each fence by ASID or VMID stopped new misses for about
+  265 cycles while the L2 swept its 256 sets, the windows between fences
+  were 10 to 30 cycles, and the page's walk started in most windows and was
+  dropped by the next fence's mark before it ended, because a mark drops
+  every walk and L2 walk slot in flight, whatever the fence's scope. The
+  same seed fails the same way with the origin's resets left out, so the
+  resets are not the cause. The small build passes, alone and after
+  ``node_reset_mid_broadcast`` in the four-node simulation.
 * The four-node builds put the TLB's tests well past the 5 minutes we aim
   at for the block.
 
