@@ -401,26 +401,6 @@ Requests meeting in the walker
 * A walk that starts after a fence is accepted and before it is applied.
   It is dropped when the fence names it, because it may use walk-cache
   entries that the fence removes. Its address is compared at 512 GiB.
-
-==============================  ==============================================
-Fence                           Walks named
-==============================  ==============================================
-SFENCE.VMA, no address, no      Every walk.
-ASID
-SFENCE.VMA                      S/U satp walks of the ASID, if one is given,
-                                and of the address, if one is given.
-HFENCE.VVMA                     VS walks of the VMID, further limited by the
-                                ASID and the address as for SFENCE.VMA.
-HFENCE.GVMA                     Every VS and G-only walk of the VMID, or of
-                                every VMID without one, whatever the address.
-==============================  ==============================================
-
-A walk is of an address when its page number equals the fence's above the
-size of the leaf it can still reach. That is the level of the table it
-reads next, or the level of its S or VS leaf once it has read it. A walk
-that read the leaf of the fence's page before the fence is therefore always
-named. The ASID of a walk is compared whether or not its leaf turns out to
-be global.
 * A change of SUM, MXR, a translation mode or root, or a PMP register while
   walks are in flight. Every walk in flight and every walk result in the L2
   is dropped, as at a fence, and its requesters walk again under the new
@@ -438,6 +418,25 @@ be global.
   the access, which may be taken from the G-stage TLB.
 * A failed PTE read (``i_pte_resp_error``). The walk ends with an access
   fault, ranked where the read falls in the walk.
+
+================================  ==============================================
+Fence                             Walks named
+================================  ==============================================
+SFENCE.VMA, no address or ASID    Every walk.
+SFENCE.VMA                        S/U satp walks of the ASID, if one is given,
+                                  and of the address, if one is given.
+HFENCE.VVMA                       VS walks of the VMID, further limited by the
+                                  ASID and the address as for SFENCE.VMA.
+HFENCE.GVMA                       Every VS and G-only walk of the VMID, or of
+                                  every VMID without one, whatever the address.
+================================  ==============================================
+
+A walk is of an address when its page number equals the fence's above the
+size of the leaf it can still reach. That is the level of the table it
+reads next, or the level of its S or VS leaf once it has read it. A walk
+that read the leaf of the fence's page before the fence is therefore always
+named. The ASID of a walk is compared whether or not its leaf turns out to
+be global.
 
 Requests meeting in the L2
 --------------------------

@@ -492,8 +492,8 @@ marked), the overhead figures above, four walks in flight, and a reset in mid-wa
 walk in the first cycle after it. ``test_fence_scope`` marks walks waiting
 for their first PTE with fences of each kind, of their own and of other
 ASIDs, VMIDs and pages, and requires exactly the walks that the fence names
-to return marked and the others to return checked results. A directed test changes, for each fence
-kind, a pointer or G-stage leaf that the walker has cached and that the
+to return marked and the others to return checked results. A directed test
+changes, for each fence kind, a pointer or G-stage leaf that the walker has cached and that the
 fence must remove, and checks that walks started before the application
 return marked and walks after it see the new tables.
 
@@ -628,8 +628,8 @@ leaf level, set from ``fence_walk_levels`` of its miss and the fence, for
 entries in use and one allocated in the mark cycle. A context change sets
 every bit. A walk result enters marked when ``i_done_marked`` is set or the
 bit of its S or VS leaf's level is set in its entry (the top level's for a
-fault, which may come from any PTE above the page). A marked lookup is answered ``FILL_RETRY``. A marked walk result
-installs nothing in the L2, is sent as ``FILL_RETRY`` to every waiting port,
+fault, which may come from any PTE above the page). A marked lookup is
+answered ``FILL_RETRY``. A marked walk result installs nothing in the L2, is sent as ``FILL_RETRY`` to every waiting port,
 and frees its entry. An install is also dropped in the cycle of the mark.
 A lookup after the fence that merges into a marked entry is answered
 ``FILL_RETRY`` with it and tries again.
@@ -745,7 +745,8 @@ fences take page numbers with one free bit per level (bits 0, 9, 18 and 27)
 and ASIDs and VMIDs of one free bit, which give every outcome of the fence
 scope, while walk results stay free. With free values the run reached only
 32 of its 40 steps in 11 minutes. It is proved by bounded model checking to
-a depth of 40 cycles from reset (about five minutes), not by induction. The same two properties are concurrent assertions in the L2
+a depth of 40 cycles from reset (about five minutes), not by induction. The
+same two properties are concurrent assertions in the L2
 (``a_marked_never_installs``, ``a_marked_never_fills``) and run in every
 simulation.
 
@@ -770,8 +771,7 @@ Every fill is checked against the ports' outstanding misses (exactly one
 fill each) and against the page tables: no installed translation is older
 than a fence whose apply has passed. Directed tests measure the L2 hit
 latency on every port and check that an address fence on a split superpage
-removes its pieces by a sweep. The fences also name a page, so walks of other ASIDs and pages run across
-them and must install. ``refused_miss_takes_next_free_walk`` fills
+removes its pieces by a sweep. ``refused_miss_takes_next_free_walk`` fills
 the walk table, has one miss refused, ends one walk and offers misses of
 other pages from a second port in every cycle, and requires the freed walk
 to go to the refused miss, which comes back eight cycles later. A copy of

@@ -148,7 +148,9 @@ answer every PTE read 25 cycles after its request and change the context 3,
 30 and 58 cycles after the walk's first read. The expected answer is the
 model's under the context in force when the access is sent again.
 
+===================================================  ====  ====================================================
 Test                                                 Seed  Stimulus and check
+===================================================  ====  ====================================================
 ``core_reset_of_one_cycle``                          111   satp Bare, vsatp Sv48, hgatp Sv48x4, traffic, a core
                                                            reset of one cycle, an access on every port in the
                                                            first cycle after, answered within 800 cycles
