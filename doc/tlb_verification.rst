@@ -470,18 +470,6 @@ a new failure of a listed test is reported.
   with fences that drop only the walks they name). Each faulting access
   walks, since a fault is answered once. What limits the count now has not
   been traced.
-* ``origin_reset_mid_own_broadcast``, large build. An access is unanswered
-  for 3,000 cycles (a fetch of node 3 in the G regime on this RTL), and the
-  entry expects that cycle watchdog. The test keeps every node applying one
-  broadcast after another. We traced the same failure for a read of node 1
-  whose walk faults: each fence by ASID or VMID stopped new misses for about
-  265 cycles while the L2 swept its 256 sets, the windows between fences
-  were 10 to 30 cycles, and the page's walk started in most windows and was
-  dropped by the next fence's mark before it ended, because a mark drops
-  every walk and L2 walk slot in flight, whatever the fence's scope. The
-  same seed fails the same way with the origin's resets left out, so the
-  resets are not the cause. The small build passes, alone and after
-  ``node_reset_mid_broadcast`` in the four-node simulation.
 * The four-node builds put the TLB's tests well past the 5 minutes we aim
   at for the block.
 

@@ -23,8 +23,6 @@ REPAIR_NODES = {"one_node": 1, "four_nodes": 4}
 PULSE_5 = "refill pulse 5 cycles after the last PTE response, the plan states 3"
 FEW_ANSWERS = "every access is answered, but fewer than 2,000 answers are checked in 6,000 cycles, " \
     "because each faulting access walks again and the walks are the limit"
-STARVED = "an access is walked again and again, each walk dropped by the next of back-to-back " \
-    "broadcast fences, also with the origin's resets left out"
 KNOWN_ISSUES = {
     ("test_tlb", "walk_overhead_native", "large"): (PULSE_5, r"^native walk: .*last response to pulse 5$"),
     ("test_tlb", "walk_overhead_nested", "large"): (PULSE_5, r"^nested walk: .*last response to pulse 5$"),
@@ -32,8 +30,6 @@ KNOWN_ISSUES = {
     ("test_tlb", "walk_overhead_nested", "small"): (PULSE_5, r"^nested walk: .*last response to pulse 5$"),
     ("test_tlb", "random_traffic", "large"): (FEW_ANSWERS, r"random_traffic: only \d+ answers checked"),
     ("test_tlb", "random_traffic", "small"): (FEW_ANSWERS, r"random_traffic: only \d+ answers checked"),
-    ("test_tlb_ring", "origin_reset_mid_own_broadcast", "large"):
-        (STARVED, r"node \d: port \d: \w+ va 0x[0-9a-f]+ \(\w+\) unanswered for 3000 cycles"),
 }
 
 

@@ -517,14 +517,6 @@ Known issues of the translation block:
   tests fill few sets.
 - The L2 fill pipeline model does not include the holds of refused misses,
   and the plan review has not covered them.
-- `origin_reset_mid_own_broadcast`, large build, four nodes (known issue): an
-  access stays unanswered for 3,000 cycles, a starvation under back-to-back
-  broadcast fences. Each fence by ASID or VMID stops new misses for about
-  265 cycles while the L2 sweeps its sets, the windows between fences are 10
-  to 30 cycles, and every mark drops every walk in flight whatever the
-  fence's scope, so a long walk is dropped before it ends, window after
-  window. The same seed fails the same way without the origin's resets. The
-  entry expects this cycle watchdog only.
 - The ring's SYNC return bound is checked to 20 cycles from reset on two
   stops only. The proof for every depth of three stops did not decide within
   15 minutes, and the bounded check covers only SYNCs that start in the first
