@@ -496,7 +496,7 @@ Measured results, each from its test in `make test` (`dv/tlb`) unless named:
 | Broadcasts done on four nodes, fences and PTE writes at 0.01 a cycle each (`ring_random_broadcasts`, run alone) | 90, every access answered | 94, every access answered | test floor 20, every access answered |
 | Line and branch coverage of the TLB's RTL, TLB and combined tests merged (`make coverage`) | 98.1% / 98.2% | 98.4% / 98.8% | 90% each |
 | Protocol models (`make model`) | fill pipeline: 704,486 states, no error; ring: 360,592 states, no error, 49 s | | under 5 minutes each |
-| Formal (`make formal`) | a marked walk or lookup installs nothing: no failure in 40 cycles from reset (bounded), covers reached; a SYNC returns within its bound: no violation to a depth of 20 cycles from reset on two stops (bounded, bound 14 cycles); the proof for every depth did not decide | | proofs at small sizes |
+| Formal (`make formal`) | a walk or lookup that a fence names installs nothing: no failure in 40 cycles from reset (bounded, page numbers with one free bit per level and one-bit ASIDs and VMIDs, about 5 minutes), covers reached; a SYNC returns within its bound: no violation to a depth of 20 cycles from reset on two stops (bounded, bound 14 cycles); the proof for every depth did not decide | | proofs at small sizes |
 | Synthesis (`make synth SYNTH_TOP=tlb`) | not finished: the technology mapping of the flat large build ran for over 90 minutes on the shared machine and had not ended at this landing. `mfl_tlb_l1` alone, synthesized by the flow with the same config and SDC outside the make target, has 38,175 cells and 5,686 um2, +919 / +1,346 ps setup and +99 / +49 ps hold slack before placement | stopped, to keep memory for the CI measurement | 400 MHz |
 
 Known issues of the translation block:
