@@ -394,8 +394,9 @@ finding was checked and the plan was changed before any RTL.
        fills the old translation after it, or a walk reads its last PTE just
        before the fence and installs after the sweep.
      - high
-     - An accepted fence stops the L2's intake, marks every lookup, fill and
-       walk in flight, and compares the L1s only once the pipeline is empty.
+     - An accepted fence stops the L2's intake, marks every lookup and fill
+       in flight and every walk whose result it could remove, and compares
+       the L1s only once the pipeline is empty.
        A marked result installs nothing. The fill pipeline model checks it.
      - ``fence_against_lookup_and_last_pte``, ``make model`` (``tlb_fill``),
        ``make formal`` (marked results never install)
@@ -414,8 +415,8 @@ finding was checked and the plan was changed before any RTL.
        survives a new mapping and its fence, and a store's fault answers an LR.
      - high
      - Buffered faults are tagged with regime, privilege, ASID, VMID and access
-       kind, answer only an exact match, and are cleared by every fence, INVAL
-       and context change.
+       kind, answer only an exact match, and are cleared by every context
+       change and by every fence or INVAL that could change them.
      - ``flushed_guest_fault_not_served_to_host``,
        ``fault_then_new_mapping_and_fence``, ``store_fault_not_served_to_load``
    * - T6

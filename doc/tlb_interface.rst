@@ -10,7 +10,10 @@ exactly Mudflat-LSU's DTLB ports, so the LSU's ``o_tlb_req_*`` and
 
 We use one clock (``i_clk``, 400 MHz). Every input is sampled and every
 output is driven on its rising edge, and every valid/ready transfer takes
-place in a cycle with both high.
+place in a cycle with both high. Every output comes from a flop, except
+``o_ring_ready``, which may depend on ``i_ring_valid`` and ``i_ring_msg``.
+``o_fence_ready`` and ``o_ring_valid`` are also forced low by their reset
+inputs.
 
 Builds
 ------
@@ -145,9 +148,12 @@ Fault buffer
 Faults are not installed as translations. Each port keeps the fault of its
 walk, tagged with the VPN, the regime, the privilege, the ASID, the VMID and
 the access kind. It answers only a request that matches every tag, once.
-Every fence applied, every INVAL applied and every change of a context input
-clears it. A fault of a flushed wrong-path access can therefore serve only an
-access that would fault the same way.
+Every change of a context input clears it. A fence or INVAL applied removes
+the faults that it would remove as translations of their page, regime, ASID
+and VMID, taken as not global and with the address compared at 512 GiB,
+because the walk may have failed on any PTE above the page. Other faults
+stay for the accesses that asked for them. A fault of a flushed wrong-path
+access can therefore serve only an access that would fault the same way.
 
 Context
 -------
@@ -279,10 +285,10 @@ application. It holds every other SYNC off the ring until every INVAL that
 reached the node before the SYNC has been applied and its drain request
 answered, and then sends it on. A SYNC is therefore overtaken by later
 messages, and never overtakes the INVAL of its own broadcast. The origin's
-fence is done when its SYNC has come back and its own application is
-finished. Local messages (the node's own INVAL and SYNC, and SYNCs that may
-leave) take turns with through traffic, so a node sends a local message
-after at most one forwarded one. ``o_ring_ready`` may depend on
+fence reports done in the cycle after its SYNC has come back and its own
+application has finished, whichever is later. Local messages (the node's own
+INVAL and SYNC, and SYNCs that may leave) take turns with through traffic, so
+a node sends a local message after at most one forwarded one. ``o_ring_ready`` may depend on
 ``i_ring_valid`` and ``i_ring_msg``, never on ``i_ring_ready``, and a ring
 stop holds up to three messages, so the ring never fills.
 
@@ -364,10 +370,9 @@ the state from before it.
   entries and the fault buffer as they were before the fence, so it may hit
   a translation that the fence removes. The core flushes every access younger
   than the fence when ``o_fence_done`` arrives, so no such answer is used.
-* A fill in the cycle of a fence apply. An installed translation that the
-  fence names is dropped, and a fault is dropped with the rest of the fault
-  buffer. The miss is released and the refill pulse is sent either way, so
-  the requester walks again.
+* A fill in the cycle of a fence apply. An installed translation or a
+  fault that the fence names is dropped. The miss is released and the refill
+  pulse is sent either way, so the requester walks again.
 * A lookup in the cycle of a fill to its page. The lookup misses, because
   the entry or fault is written at the end of the cycle, and merges with the
   queued miss that the fill releases if their tags are equal. The refill
@@ -385,16 +390,25 @@ Requests meeting in the walker
 ------------------------------
 
 * A fence accepted while walks are in flight. Every walk in flight and
-  every result waiting for the L2 is dropped, and its requesters walk again
-  after the refill pulse. A walk that waits for a PTE read keeps its tag
-  until the response arrives, so the read port sees every read answered
-  once, as always.
-* A PTE response in the cycle in which a fence is accepted. The walk is
-  dropped, and the PTE it read is not kept in any walk cache or in the
-  G-stage TLB.
+  every result waiting for the L2 that the fence names is dropped, and its
+  requesters walk again after the refill pulse. The other walks go on and
+  install. A fence names a walk by the rules of the table below, applied to
+  the walk's miss. A walk that waits for a PTE read keeps its tag until the
+  response arrives, so the read port sees every read answered once, as
+  always.
+* A PTE response in the cycle in which a fence is accepted. A walk that the
+  fence names is dropped, and the PTE it read is not kept in any walk cache
+  or in the G-stage TLB.
 * A walk that starts after a fence is accepted and before it is applied.
-  It is dropped, because it may use walk-cache entries that the fence
-  removes.
+  It is dropped when the fence names it, because it may use walk-cache
+  entries that the fence removes. Its address is compared at 512 GiB.
+* A change of SUM, MXR, a translation mode or root, or a PMP register while
+  walks are in flight. Every walk in flight and every walk result in the L2
+  is dropped, as at a fence, and its requesters walk again under the new
+  context after the refill pulse. The change clears the fault buffers, so no
+  fault worked out under the old values is buffered afterwards. A change of
+  privilege, V, ASID or VMID alone drops nothing, because every miss and
+  fault tag holds them.
 * A context change with a miss still waiting for its walk. A walk whose
   miss is of a regime that the new context no longer translates, or whose
   ASID or VMID is no longer the current one, is dropped and reads no PTE.
@@ -406,6 +420,25 @@ Requests meeting in the walker
 * A failed PTE read (``i_pte_resp_error``). The walk ends with an access
   fault, ranked where the read falls in the walk.
 
+================================  ==============================================
+Fence                             Walks named
+================================  ==============================================
+SFENCE.VMA, no address or ASID    Every walk.
+SFENCE.VMA                        S/U satp walks of the ASID, if one is given,
+                                  and of the address, if one is given.
+HFENCE.VVMA                       VS walks of the VMID, further limited by the
+                                  ASID and the address as for SFENCE.VMA.
+HFENCE.GVMA                       Every VS and G-only walk of the VMID, or of
+                                  every VMID without one, whatever the address.
+================================  ==============================================
+
+A walk is of an address when its page number equals the fence's above the
+size of the leaf it can still reach. That is the level of the table it
+reads next, or the level of its S or VS leaf once it has read it. A walk
+that read the leaf of the fence's page before the fence is therefore always
+named. The ASID of a walk is compared whether or not its leaf turns out to
+be global.
+
 Requests meeting in the L2
 --------------------------
 
@@ -413,13 +446,24 @@ The L2 takes one lookup or walk result a cycle and answers each in its
 fourth cycle. Its fills reach the L1s in that cycle and the refill pulses in
 the next.
 
-* A fence accepted while lookups or walk results are in the L2. Each is
-  marked, installs nothing in the L2, and is answered ``FILL_RETRY``, so its
-  requesters are released, the refill pulse is sent, and they miss and walk
-  again. A lookup that reads a translation before the fence is never
-  answered with it after the fence's L1 compare.
+* A fence accepted while lookups or walk results are in the L2 pipeline.
+  Each is marked, whatever the fence names, installs nothing in the L2, and
+  is answered ``FILL_RETRY``, so its requesters are released, the refill
+  pulse is sent, and they miss and walk again. A lookup that reads a
+  translation before the fence is never answered with it after the fence's
+  L1 compare.
+* A fence accepted while walks of the L2's walk table are in flight. The
+  walks that the fence names (see the walker's table) are marked, and their
+  results are answered ``FILL_RETRY``. The address of a walk is compared at
+  the size of its result's S or VS leaf, and at 512 GiB for a fault.
 * A walk result taken by the L2 in the cycle of a fence's acceptance. It is
   marked like one already in the L2.
+* A walk result that is not marked and has no fault, while a fence's stop is
+  high. It waits at the walker until the stop falls, and is then installed,
+  because the fence does not name it.
+* A change of SUM, MXR, a mode, a root or a PMP register. The lookups,
+  walk results and walks in flight in the L2 are all marked and answered
+  ``FILL_RETRY``, but misses keep entering.
 * A walk result that the L2 installed just before a fence was accepted. The
   L2 entry is removed by the fence's invalidation if the fence names it, and
   the fill that follows is ``FILL_RETRY``.
@@ -434,9 +478,36 @@ the next.
   that started it. A miss that arrives while the walk's result is already in
   the L2 is still answered by that fill.
 * A miss that finds every walk in use. It is answered ``FILL_RETRY`` and
-  tries again after the pulse, so L2 hits are still served.
+  tries again after the pulse, so L2 hits are still served. Each port holds
+  one refused miss at a time until it comes back, and walks that end go to
+  the held misses in the order in which they were held. A miss that no hold
+  names takes a walk only while more walks are free than misses are held. A
+  held miss therefore gets a walk by the time ``DATA_PORTS`` + 1 walks have
+  ended after it was held, as long as it reaches the L2 again within 32
+  cycles of a walk becoming free for it. Otherwise its hold is dropped.
+  Cycles of a fence's stop are not counted.
 * A store that hits an L2 entry with D clear in either stage, or an access
   that the entry's G-stage leaf refuses (MXR is not applied here). It walks
   like a miss, and the walk's entry replaces the old one.
 * An address fence while the L2 holds 4 KiB pieces of a larger S or VS leaf.
-  The fence sweeps every set and removes every piece of the leaf it names.
+  The fence sweeps the L2 and removes every piece of the leaf it names.
+
+Forward progress
+----------------
+
+A request that misses and is sent again after every refill pulse is
+answered once a walk started for its own tag runs from its start to its
+fill with no fence accepted, no INVAL applied and no context input changed
+meanwhile, and the request comes back before its L1 replaces the entry or
+the fault. Only a fence or INVAL that names the walk counts, so fences of
+other address spaces, or of other pages, let it finish. Fences that name
+the walk and follow each other more closely than it lasts can keep a
+request unanswered.
+
+Every access is answered within 3,000 cycles, with contexts changed at
+0.004 a cycle and PTE reads answered within 30 cycles (one in ten within
+120), when fences and page-table writes are requested at up to 0.004 a
+cycle each while no fence is in progress (``fences_race_at_answer_limit`` in
+*Mudflat-TLB verification*). The random tests there also answer every
+access at 0.03 a cycle each on one node and at 0.01 each on four nodes, in
+both builds.

@@ -87,7 +87,11 @@ Signal                          Connection
 ``o_fetch_refill``              The same for the fetch port.
 ``walk_*``, ``done_*``          L2 miss table to the walker and back.
 ``fence_stop``                  Shoot to the L2 (no new miss admitted).
-``fence_mark``                  Shoot to the L2 and the walker.
+``fence_mark``                  Shoot to the walker, and to the L2's mark input
+                                together with ``walk_change_r``.
+``ctx_change_r``                Context flops to every L1 (any field changed).
+``walk_change_r``               Context flops to the walker and the L2: SUM, MXR, a
+                                mode, a root or a PMP register changed.
 ``fence_apply``, ``fence``      Shoot to every L1, the L2 and the walker. The shoot
                                 unit converts the core's fence address to a page
                                 number.
@@ -158,10 +162,13 @@ Fault buffer
 
 The buffer holds four tagged faults. A ``FILL_FAULT`` writes the entry of the
 same tag if there is one, else the lowest free entry, else the oldest (by a
-4 x 4 age matrix). Every fence apply and every context-change pulse clears
-the buffer, and a clear wins over a fault written in the same cycle (the
-requester then walks again). The buffer does not answer in the cycle of a
-context-change pulse, because the request already sees the new context.
+4 x 4 age matrix). Every context-change pulse clears the buffer. A fence
+apply removes each fault that the fence compare (see `Fence compare`_) would
+remove as an entry of the fault's page, regime, ASID and VMID with
+``global_map`` clear and a leaf of level 3, because the walk may have failed
+on any PTE above the page. Both win over a fault written in the same cycle
+(the requester then walks again). The buffer does not answer in the cycle of
+a context-change pulse, because the request already sees the new context.
 
 Miss queue
 ~~~~~~~~~~
@@ -428,12 +435,23 @@ nothing.
 Fences
 ~~~~~~
 
-A mark sets the marked bit of every context in use. A marked walk takes no
-further step. A context waiting for a PTE read keeps its tag until the
-response arrives, and then returns. Every marked result leaves with
-``o_done_marked`` high, and the L2 sends it as ``FILL_RETRY``. A walk
-accepted between a mark and its application is marked too, because it may
-use walk-cache entries that the fence removes.
+A mark sets the marked bit of every context in use that the fence names.
+The package function ``fence_walk_levels`` gives, for a miss and a fence,
+the leaf levels at which a result of the walk would be removed by the
+fence, and the context compares at the level of the table that it reads
+next, or at its S or VS leaf's once that is read. The compare reads the
+context and fence flops and is registered in the marked bit. A marked walk
+takes no further step. The ``walk_change_r`` pulse marks every walk,
+because a walk takes SUM, MXR, the modes and the roots at its start, and no
+miss or fault tag holds them. The top also sends that pulse to the L2's mark
+input, so no result of an older walk is installed or buffered as a fault
+after the fault buffers are cleared. Privilege, V, ASID and VMID are in the
+tags, and a change of those alone marks nothing. A context waiting for a PTE
+read keeps its tag until the response arrives, and then returns. Every marked
+result leaves with ``o_done_marked`` high, and the L2 sends it as
+``FILL_RETRY``. A walk accepted between a mark and its application is marked
+too when the fence names it at the top level, because it may use walk-cache
+entries that the fence removes.
 
 =======================================  ================================================
 Fence at apply                           Removes
@@ -473,10 +491,14 @@ errors on chosen PTEs. Every result that is not marked is compared in full
 and Sv48 with faults of every kind, VS over Sv39x4 and Sv48x4, G-only and VS
 over a Bare G stage, Bare and M-mode fills with PMP (a locked entry for
 M-mode, superpages split by PMP regions), marks against walks in flight with
-page-table changes under each fence kind, misses of a stale context, the
-overhead figures above, four walks in flight, and a reset in mid-walk with a
-walk in the first cycle after it. A directed test changes, for each fence
-kind, a pointer or G-stage leaf that the walker has cached and that the
+page-table changes under each fence kind, misses of a stale context, SUM,
+MXR and PMP changes with walks in flight (each of those walks must return
+marked), the overhead figures above, four walks in flight, and a reset in mid-walk with a
+walk in the first cycle after it. ``test_fence_scope`` marks walks waiting
+for their first PTE with fences of each kind, of their own and of other
+ASIDs, VMIDs and pages, and requires exactly the walks that the fence names
+to return marked and the others to return checked results. A directed test
+changes, for each fence kind, a pointer or G-stage leaf that the walker has cached and that the
 fence must remove, and checks that walks started before the application
 return marked and walks after it see the new tables.
 
@@ -534,7 +556,10 @@ The arbiter takes nothing in these cycles:
 
 * The cycle after it took a walk result of a 4 KiB page that is not marked,
   because that result writes the RAM in stage 1.
-* While ``i_fence_stop`` is high, misses only. Walk results still enter.
+* While ``i_fence_stop`` is high, misses, and walk results that are
+  not marked and have no fault. Such a result is out of the fence's scope
+  and would install during the invalidation. Other walk results still
+  enter.
 * From ``i_fence_apply`` until the last compare of an invalidation.
 
 A store that finds D clear in the S or VS leaf or in the G leaf, or an
@@ -569,9 +594,19 @@ regime, ASID and VMID, whatever its access, or takes a free entry, which
 starts a walk with its own miss. Misses are merged on that key because the
 L1 releases its misses on it. A walk result reads the waiting ports in its
 stage 3 and frees the entry, and the fill goes to every waiting port with
-the walk's miss. A lookup that finds the table full is answered
+the walk's miss. A lookup that finds no entry for it is answered
 ``FILL_RETRY``, so hits are still served while every walk is in use. Walk
 requests go out lowest entry first, and the walk id is the entry number.
+
+Each port has one hold: the key of its first miss that was refused, with an
+age matrix over the holds and a wait counter. Free entries are kept for the
+holds in age order. A miss that matches a hold may allocate while more
+entries are free than there are older holds, and any other miss only while
+more are free than there are holds. A hold ends when a miss of its key
+merges or allocates, or when it has had an entry kept for it for 32 cycles
+outside a fence's stop, since its access may have been flushed or may now
+miss under another context. Without the holds, misses that arrived between
+a refused miss's retries took every freed entry first.
 
 ============  ===================================================
 Fill kind     When
@@ -592,11 +627,14 @@ so the load walks again.
 Marking
 ~~~~~~~
 
-``i_fence_mark`` marks the op arbitrated in its cycle, every op in stages 1
-to 3, and every table entry, including one allocated in that cycle. A walk
-result enters marked when ``i_done_marked`` is set or its table entry is
-marked. A marked lookup is answered ``FILL_RETRY``. A marked walk result
-installs nothing in the L2, is sent as ``FILL_RETRY`` to every waiting port,
+``i_fence_mark`` and ``i_ctx_change`` mark the op arbitrated in their
+cycle and every op in stages 1 to 3. Each table entry keeps a marked bit per
+leaf level, set from ``fence_walk_levels`` of its miss and the fence, for
+entries in use and one allocated in the mark cycle. A context change sets
+every bit. A walk result enters marked when ``i_done_marked`` is set or the
+bit of its S or VS leaf's level is set in its entry (the top level's for a
+fault, which may come from any PTE above the page). A marked lookup is
+answered ``FILL_RETRY``. A marked walk result installs nothing in the L2, is sent as ``FILL_RETRY`` to every waiting port,
 and frees its entry. An install is also dropped in the cycle of the mark.
 A lookup after the fence that merges into a marked entry is answered
 ``FILL_RETRY`` with it and tries again.
@@ -615,15 +653,20 @@ SFENCE.VMA without address and ASID           Every valid bit and the CAM cleare
                                               at the apply, done in the next cycle.
 SFENCE.VMA or HFENCE.VVMA with an address,    One set read, compared and cleared,
 no split entry counted                        done three cycles after the apply.
-Any other                                     Every set read, one a cycle, done
-                                              ``SETS`` + 2 cycles after the apply.
+Any other                                     Every set that holds an entry read,
+                                              one a cycle, done two cycles after
+                                              the last read.
 ============================================  ====================================
 
 The CAM is compared with every fence at the apply, matching the address at
 the size of each entry's S or VS leaf. The match rule is the L1's. A set is
 read in one cycle and its matching ways are cleared at the end of the next,
-so the sweep keeps the RAM port busy every cycle. A read that would meet a
-stage-1 install waits one cycle.
+so the sweep keeps the RAM port busy every cycle. The sweep starts at the
+lowest set with a valid bit and steps to the next such set above it, found
+from the valid-bit flops by a prefix OR of logarithmic depth, and ends after
+the highest. No install is made during an invalidation and a compare clears
+only the set behind the sweep, so the sets ahead keep their valid bits until
+they are read. A read that would meet a stage-1 install waits one cycle.
 
 A split entry is a 4 KiB entry whose S or VS leaf is larger. A flop counter
 counts them. It is incremented by every split install (saturating above the
@@ -655,8 +698,9 @@ was read, dead once that fence's L1 compare has run. The model checks:
 
 ``make model`` runs it (704,486 states, 20 to 60 s on two threads) and the
 same model with a walk table of one entry, where a miss finds the table full
-(334,882 states). It leaves out the superpage CAM, stores and the D rule, faults of
-different accesses, a sweep over more than one set, split entries, several
+(334,882 states). It leaves out the holds of refused misses, the superpage
+CAM, stores and the D rule, faults of different accesses, a sweep over more
+than one set, split entries, several
 outstanding misses per port and the fill-bus ports beyond two.
 
 ``model/run.sh --counterexamples`` flips the rules one at a time in a copy
@@ -694,13 +738,20 @@ Formal proof
 ports, two sets, four ways, two CAM entries and two walks, under free
 misses, walk results of any content and any delay, and fences in the
 shootdown order. A shadow in the L2, built from the handshakes alone,
-records which results were in flight at a mark: a walk taken before a mark
-and answered after it, a result with ``i_done_marked``, and any op in the
+records which results were in flight at a mark and named by it: a walk
+taken before a mark and answered after it whose result the fence's
+invalidation rule (``fence_removes``) would remove, applied to the walk's
+miss at the result's leaf level (the top level for a fault), every walk at
+a context change, a result with ``i_done_marked``, and any op in the
 pipeline or arbitrated in a mark cycle. The property is that no install into
 the RAM or the CAM is made for such a result or in a mark cycle, and that no
-fill other than ``FILL_RETRY`` leaves for such an op. It is proved by bounded
-model checking to a depth of 40 cycles from reset (two to five minutes), not
-by induction. The same two properties are concurrent assertions in the L2
+fill other than ``FILL_RETRY`` leaves for such an op. The misses and the
+fences take page numbers with one free bit per level (bits 0, 9, 18 and 27)
+and ASIDs and VMIDs of one free bit, which give every outcome of the fence
+scope, while walk results stay free. With free values the run reached only
+32 of its 40 steps in 11 minutes. It is proved by bounded model checking to
+a depth of 40 cycles from reset (about five minutes), not by induction. The
+same two properties are concurrent assertions in the L2
 (``a_marked_never_installs``, ``a_marked_never_fills``) and run in every
 simulation.
 
@@ -725,7 +776,11 @@ Every fill is checked against the ports' outstanding misses (exactly one
 fill each) and against the page tables: no installed translation is older
 than a fence whose apply has passed. Directed tests measure the L2 hit
 latency on every port and check that an address fence on a split superpage
-removes its pieces by a sweep.
+removes its pieces by a sweep. ``refused_miss_takes_next_free_walk`` fills
+the walk table, has one miss refused, ends one walk and offers misses of
+other pages from a second port in every cycle, and requires the freed walk
+to go to the refused miss, which comes back eight cycles later. A copy of
+the table without the holds fails it.
 
 Shootdown
 ---------
@@ -760,18 +815,21 @@ guest physical address shifted right by two, so its page is bits 61:10 of
 the operand. An ASID is kept only for SFENCE.VMA and HFENCE.VVMA, a VMID only
 for the two HFENCE kinds, and a field without its valid bit is zero.
 
-A local fence is done in the cycle its L2 invalidation ends. A broadcast
-fence is also offered to the ring stop at acceptance, and the sequencer runs
-the local steps at the same time. The fence is done once both the local
-steps are finished and the ring stop has reported the return of the
+A local fence is complete in the cycle its L2 invalidation ends. A
+broadcast fence is also offered to the ring stop at acceptance, and the
+sequencer runs the local steps at the same time. It is complete once both the
+local steps are finished and the ring stop has reported the return of the
 broadcast's SYNC. Until then the sequencer is free for remote INVALs, which
-it must take, because the other nodes' SYNCs wait for them.
+it must take, because the other nodes' SYNCs wait for them. ``o_fence_done``
+pulses from a flop in the cycle after completion, because the SYNC's return
+comes from that cycle's ring input. ``o_fence_ready`` stays low in the cycle
+of the pulse.
 
 A local fence takes three cycles to reach the apply when the L2 is idle,
-plus the L2's invalidation (the sweep of 256 sets in the large build). The
-top-level tests ``local_fence_latency`` and ``broadcast_fence_latency``
-(``make test``) measure the two targets. There is no unit testbench of the
-shootdown.
+the L2's invalidation (a sweep of up to 256 sets in the large build) and one
+cycle for the done pulse. The top-level tests ``local_fence_latency`` and
+``broadcast_fence_latency`` (``make test``) measure the two targets. There
+is no unit testbench of the shootdown.
 
 Ring stop
 ~~~~~~~~~

@@ -102,7 +102,8 @@ Test plan
 ---------
 
 ``make test`` runs ``dv/tlb/test_top_tlb.py``: the tests of ``test_tlb.py``
-on one node and those of ``test_tlb_ring.py`` on four, on both builds.
+on one node, those of ``test_tlb_ring.py`` on four and those of
+``test_tlb_repairs.py`` on either, on both builds.
 
 ======================================================  ====  ==================================================
 Test                                                    Seed  Stimulus
@@ -111,10 +112,14 @@ Test                                                    Seed  Stimulus
                                                               context, with its intended answer
 ``fault_rank``                                          21    six walks with two faults each
 ``random_traffic``                                      31    6,000 cycles of random contexts, accesses, PTE
-                                                              writes with their fences, PMP changes and fences
-                                                              (at least 500 answers checked)
-``fences_race_lookups_fills_and_walks``                 41    fences of every kind and scope at 0.8% a cycle
-                                                              against slow, reordered memory
+                                                              writes with their fences (0.004 a cycle), PMP
+                                                              changes and fences (0.003 a cycle), at least
+                                                              2,000 answers checked
+``fences_race_lookups_fills_and_walks``                 41    fences of every kind and scope and PTE writes
+                                                              with their fences at 0.03 a cycle each against
+                                                              slow, reordered memory, at least 40 fences done
+``fences_race_at_answer_limit``                         42    the same at 0.004 a cycle each, at least 20
+                                                              fences done
 ``fence_sweep_over_shared_walks_and_full_miss_table``   71    more missed pages than walks, two ports on one
                                                               walk, a fence swept over 14 offsets
 ``core_reset_mid_traffic``                              51    eight core resets in random traffic, each followed
@@ -122,7 +127,9 @@ Test                                                    Seed  Stimulus
 ``ring_reset_alone``                                    52    cluster reset alone under traffic, then a
                                                               broadcast in its first cycle after
 ``ring_random_broadcasts``                              91    four nodes, broadcasts from every node, PTE
-                                                              writes, drains of 0 to 60 cycles, node resets
+                                                              writes with their fences and fences at 0.01 a
+                                                              cycle each, drains of 0 to 60 cycles, node
+                                                              resets, at least 20 broadcasts done
 ``origin_reset_mid_own_broadcast``                      95    four nodes, the origin's core reset while its
                                                               broadcast is on the ring, then broadcasts from
                                                               every node in its first cycle after
@@ -131,6 +138,62 @@ Test                                                    Seed  Stimulus
 ``fence_sweep_over_shared_walks_and_full_miss_table`` checks the fill
 pipeline's rules at the TLB's ports: a fence over fills of a walk that two
 ports wait for, and a full miss table.
+
+Resets, context changes during a walk and outputs from flops
+-------------------------------------------------------------
+
+``dv/tlb/test_tlb_repairs.py`` runs on the one-node and the four-node
+simulators, each test on the wrapper that its decorator names. The walk tests
+answer every PTE read 25 cycles after its request and change the context 3,
+30 and 58 cycles after the walk's first read. The expected answer is the
+model's under the context in force when the access is sent again.
+
+===================================================  ====  ====================================================
+Test                                                 Seed  Stimulus and check
+===================================================  ====  ====================================================
+``core_reset_of_one_cycle``                          111   satp Bare, vsatp Sv48, hgatp Sv48x4, traffic, a core
+                                                           reset of one cycle, an access on every port in the
+                                                           first cycle after, answered within 800 cycles
+``core_and_cluster_reset_of_one_cycle``              112   the same with the cluster reset in the same cycle
+``core_resets_of_two_cycles_and_more``               113   the same with resets of 2, 3 and 9 cycles
+``s_mode_sum_set_during_walk``                       121   S-mode load of a U page (VPN 0x40201), SUM set
+``s_mode_mxr_set_during_walk``                       122   S-mode load of an execute-only page, MXR set
+``vs_stage_mxr_set_during_walk``                     123   execute-only VS leaf, vsstatus.MXR set
+``vs_stage_sum_set_during_walk``                     124   VS-stage U page from VS-mode, vsstatus.SUM set
+``sum_and_mxr_cleared_during_walk``                  125   SUM and vsstatus.MXR cleared, so the access faults
+``g_stage_mxr_set_during_walk``                      126   execute-only G-stage leaf under vsatp Bare, MXR set
+``vs_leaf_with_mstatus_mxr_set_during_walk``         127   execute-only VS leaf, mstatus.MXR set
+``fence_done_after_sync_returns``                    131   one node, 12 broadcasts, half of them with the TLB
+                                                           idle. ``o_fence_done`` must come in a later cycle
+                                                           than the one in which the node took its own SYNC
+``outputs_hold_when_inputs_change_within_a_cycle``   132   1,500 cycles of traffic, fences, broadcasts and
+                                                           resets. Every input but the clock and the resets
+                                                           is changed and restored between the rising and the
+                                                           falling edge, and no output may move
+``origin_core_reset_at_points_of_own_broadcast``     141   four nodes, the origin's core reset of 1 to 10
+                                                           cycles at 14 points of its own broadcast (some with
+                                                           drains 120 to 160 cycles late), then a broadcast
+                                                           from every node, with context changes. Each is done
+                                                           within 1,750 cycles, and then, with no fence and no
+                                                           context change, every access within 600 cycles
+``ring_messages_leave_after_the_cycle_they_arrive``  151   four nodes, broadcasts of everything and of one
+                                                           page from every node. A message passed on leaves
+                                                           in a later cycle than it was taken (at least 40)
+===================================================  ====  ====================================================
+
+The ring input of a block cannot be driven by the testbench in these
+simulators, because the wrappers join the ring inside and Verilator
+overwrites a value written to those nets. The outputs other than
+``o_fence_done`` and ``o_ring_*`` are therefore checked against every input
+except the ring input.
+The rates of the random tests are the chance in a cycle with no fence in
+progress at the node. Every page-table write is followed by a covering
+fence nine times in ten. The fence tests check forward progress at the
+ports: the 3,000-cycle watchdog fails an access that is not answered, and
+the floor on fences or broadcasts done fails a run whose fences did not
+get through. ``fences_race_at_answer_limit`` runs at the traffic under
+which *Mudflat-TLB interface* (Forward progress) states that every access
+is answered in both builds.
 
 Protocol model counterexamples
 ------------------------------
@@ -262,9 +325,29 @@ next request (12 reads)
 response to pulse
 ``four_walks_hits_under_misses``        4 reads in        2 reads in        4 (large)
                                         flight, 87 hits   flight, 166 hits
-``local_fence_latency``                 264 cycles        136 cycles        300 (large)
-``broadcast_fence_latency``             281 cycles        152 cycles        350
+``local_fence_latency``                 28 cycles         33 cycles         300 (large)
+``broadcast_fence_latency``             41 cycles         35 cycles         350
 ======================================  ================  ================  ==========
+
+The L2 of ``local_fence_latency`` and ``broadcast_fence_latency`` holds
+entries in few of its sets, and a sweep reads only the sets that hold an
+entry, so neither test measures the sweep of a full L2. That sweep reads
+every set and is done ``SETS`` + 2 cycles after the apply (258 in the large
+build), which no test measures.
+
+The random tests of the test plan gave these counts on the RTL of this
+revision, each run alone through the runner of ``dv/tlb/test_top_tlb.py``.
+In ``make test`` each passed or failed in the same way.
+
+==========================================  ===========================  ===========================  ==============
+Test                                        Large                        Small                        Floor
+==========================================  ===========================  ===========================  ==============
+``random_traffic``                          1,409 answers, 34 fences     1,362 answers, 52 fences     2,000 answers
+``fences_race_lookups_fills_and_walks``     193 fences, 318 answers      184 fences, 482 answers      40 fences
+``fences_race_at_answer_limit``             36 fences, 957 answers       39 fences, 120 answers       20 fences
+``ring_random_broadcasts``                  90 broadcasts, 3,707         94 broadcasts, 2,825         20 broadcasts
+                                            answers                      answers
+==========================================  ===========================  ===========================  ==============
 
 From the miss answer to the refill pulse, a cold native walk of four reads
 costs 5.25 cycles per read beyond the memory latency in both builds, and the
@@ -372,18 +455,23 @@ Known issues
 ------------
 
 These tests fail on the current RTL. The pytest entry runs each on its own
-and requires it to fail (``KNOWN_ISSUES`` in ``dv/tlb/test_top_tlb.py``), so
-a fixed one must leave the list.
+and requires it to fail with the message listed for it (``KNOWN_ISSUES`` in
+``dv/tlb/test_top_tlb.py``, a regular expression searched in the failure
+messages of the cocotb results file), so a fixed one must leave the list and
+a new failure of a listed test is reported.
 
 * ``walk_overhead_native`` and ``walk_overhead_nested``, both builds. The
   refill pulse comes 5 cycles after the last PTE response, where the plan
   states at most three. Each step between reads meets its three cycles.
   Both still failed on both builds in the coverage run of this revision,
   with 5 cycles, so all four stay on the list.
-* ``origin_reset_mid_own_broadcast``, large build. After the origin's core
-  reset in mid-broadcast, the concurrent assertion ``a_bcast_held`` of
-  ``mfl_tlb_shoot`` fails and stops the simulation. The small build passes
-  when the test runs on its own, but failed the same way once when it ran
-  after ``node_reset_mid_broadcast`` in one simulation.
+* ``random_traffic``, both builds. Every access is answered, but fewer
+  answers than the floor of 2,000 are checked (1,409 large, 1,362 small,
+  with fences that drop only the walks they name). Each faulting access
+  walks, since a fault is answered once. What limits the count now has not
+  been traced.
 * The four-node builds put the TLB's tests well past the 5 minutes we aim
   at for the block.
+
+Every entry expects the failure that it names (a pattern of the failure
+message), and any other failure of the test fails the entry.

@@ -44,6 +44,7 @@ module mfl_tlb_l2
     // FENCE
     input  logic       i_fence_stop,
     input  logic       i_fence_mark,
+    input  logic       i_ctx_change,   // marks as a fence of everything, without a stop
     output logic       o_idle,
     input  logic       i_fence_apply,
     input  tlb_fence_t i_fence,
@@ -132,6 +133,24 @@ module mfl_tlb_l2
     for_page.ppn = (entry.ppn & ~low[TLB_PPN_W-1:0]) | (vpn[TLB_PPN_W-1:0] & low[TLB_PPN_W-1:0]);
   endfunction
 
+  // Lowest set bit, with a prefix OR of logarithmic depth.
+  function automatic logic [SETS-1:0] lowest_set(logic [SETS-1:0] bits);
+    logic [SETS-1:0] below;
+    below = bits << 1;
+    for (int step = 1; step < SETS; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return bits & ~below;
+  endfunction
+
+  // Index of a one-hot set vector, as an OR tree per index bit.
+  function automatic logic [SET_W-1:0] set_index(logic [SETS-1:0] onehot);
+    set_index = '0;
+    for (int set = 0; set < SETS; set++) begin
+      set_index = set_index | ({SET_W{onehot[set]}} & SET_W'(set));
+    end
+  endfunction
+
   // Tree PLRU of four ways: bit 0 picks the half, bits 1 and 2 the way in it.
   function automatic logic [WAY_W-1:0] plru_victim(logic [2:0] tree);
     return tree[0] ? {1'b1, tree[2]} : {1'b0, tree[1]};
@@ -169,7 +188,6 @@ module mfl_tlb_l2
   // INVALIDATION STATE
   logic                                     inval_reading_r;
   logic       [        SET_W-1:0]           inval_set_r;
-  logic       [        SET_W-1:0]           inval_last_r;
   logic                                     inval_sweep_r;
   logic                                     inval_compare_r;
   logic       [        SET_W-1:0]           inval_compare_set_r;
@@ -201,17 +219,28 @@ module mfl_tlb_l2
   end
 
   // MISS TABLE
-  logic                  table_miss_valid;
-  logic                  table_miss_taken;
-  logic                  table_release;
-  logic      [PORTS-1:0] table_ports;
-  tlb_miss_t             table_miss;
-  logic                  table_marked;
-  logic                  table_probe_marked;
-  logic      [WALKS-1:0] table_outstanding;
-  logic      [PORTS-1:0] s3_port_onehot;
+  logic                        table_miss_valid;
+  logic                        table_miss_taken;
+  logic                        table_release;
+  logic      [      PORTS-1:0] table_ports;
+  tlb_miss_t                   table_miss;
+  logic                        table_marked;
+  logic                        table_probe_marked;
+  logic      [      WALKS-1:0] table_outstanding;
+  logic      [      PORTS-1:0] s3_port_onehot;
+  logic      [TLB_LEVEL_W-1:0] release_level;
+  logic      [TLB_LEVEL_W-1:0] probe_level;
+  logic                        mark_any;
 
   assign s3_port_onehot = PORTS'(1) << s3_r.port;
+  assign mark_any = i_fence_mark || i_ctx_change;
+
+  // A fault is marked at the top level, because the walk may have failed on
+  // any PTE above the page.
+  assign release_level = s3_r.fault != FAULT_NONE ? TLB_LEVEL_W'(TLB_LEVELS - 1) :
+      s3_r.entry.leaf_level;
+  assign probe_level = i_done_fault != FAULT_NONE ? TLB_LEVEL_W'(TLB_LEVELS - 1) :
+      i_done_entry.leaf_level;
 
   mfl_tlb_l2_table #(
       .PORTS(PORTS),
@@ -225,17 +254,22 @@ module mfl_tlb_l2
       .o_miss_taken    (table_miss_taken),
       .i_release_valid (table_release),
       .i_release_id    (s3_r.walk_id),
+      .i_release_level (release_level),
       .o_release_ports (table_ports),
       .o_release_miss  (table_miss),
       .o_release_marked(table_marked),
       .i_probe_id      (i_done_id),
+      .i_probe_level   (probe_level),
       .o_probe_marked  (table_probe_marked),
       .o_walk_valid    (o_walk_valid),
       .i_walk_ready    (i_walk_ready),
       .o_walk_id       (o_walk_id),
       .o_walk_miss     (o_walk_miss),
       .o_outstanding   (table_outstanding),
-      .i_fence_mark    (i_fence_mark)
+      .i_fence_stop    (i_fence_stop),
+      .i_fence_mark    (i_fence_mark),
+      .i_fence         (i_fence),
+      .i_ctx_change    (i_ctx_change)
   );
 
   // ARBITER
@@ -246,6 +280,7 @@ module mfl_tlb_l2
   logic              inval_read;
   logic              arbiter_free;
   logic              grant_done;
+  logic              done_waits;
   logic [ PORTS-1:0] grant_miss;
   logic [PORT_W-1:0] grant_port;
   logic              grant_any;
@@ -253,8 +288,12 @@ module mfl_tlb_l2
   assign s1_may_write = s1_r.valid && s1_r.done && !s1_r.marked && s1_r.fault == FAULT_NONE &&
       s1_r.entry.level == '0;
   assign inval_read = inval_reading_r && !s1_may_write;
+  // A walk result that the walker did not mark may lie outside the fence and
+  // install, so it waits while the stop is high. It would otherwise write the
+  // RAM during the invalidation.
+  assign done_waits = i_fence_stop && !i_done_marked && i_done_fault == FAULT_NONE;
   assign arbiter_free = !s1_may_write && !inval_reading_r && !inval_compare_r && !i_fence_apply;
-  assign grant_done = arbiter_free && i_done_valid;
+  assign grant_done = arbiter_free && i_done_valid && !done_waits;
 
   always_comb begin
     grant_miss = '0;
@@ -282,11 +321,11 @@ module mfl_tlb_l2
   always_comb begin
     arbitrated = '0;
     arbitrated.valid = grant_any;
-    arbitrated.marked = i_fence_mark;
+    arbitrated.marked = mark_any;
     if (grant_done) begin
       arbitrated.done = 1'b1;
       arbitrated.walk_id = i_done_id;
-      arbitrated.marked = i_fence_mark || i_done_marked || table_probe_marked;
+      arbitrated.marked = mark_any || i_done_marked || table_probe_marked;
       arbitrated.fault = i_done_fault;
       arbitrated.gpa = i_done_gpa;
       arbitrated.gpa_implicit = i_done_gpa_implicit;
@@ -366,7 +405,7 @@ module mfl_tlb_l2
   logic install_super;
   logic [SUPER_W-1:0] install_slot;
 
-  assign install_any = s1_r.valid && s1_r.done && !s1_r.marked && !i_fence_mark &&
+  assign install_any = s1_r.valid && s1_r.done && !s1_r.marked && !mark_any &&
       s1_r.fault == FAULT_NONE;
   assign install_ram = install_any && s1_r.entry.level == '0;
   assign install_super = install_any && s1_r.entry.level != '0;
@@ -483,7 +522,7 @@ module mfl_tlb_l2
     s1_ways_r <= valid_r[arbitrated_set];
 
     s2_r.done <= s1_r.done;
-    s2_r.marked <= s1_r.marked || i_fence_mark;
+    s2_r.marked <= s1_r.marked || mark_any;
     s2_r.port <= s1_r.port;
     s2_r.walk_id <= s1_r.walk_id;
     s2_r.miss <= s1_r.miss;
@@ -498,7 +537,7 @@ module mfl_tlb_l2
     s2_super_entry_r <= super_entry;
 
     s3_r.done <= s2_r.done;
-    s3_r.marked <= s2_r.marked || i_fence_mark;
+    s3_r.marked <= s2_r.marked || mark_any;
     s3_r.port <= s2_r.port;
     s3_r.walk_id <= s2_r.walk_id;
     s3_r.miss <= s2_r.miss;
@@ -511,10 +550,28 @@ module mfl_tlb_l2
 
   assign o_idle = !s1_r.valid && !s2_r.valid && !s3_r.valid;
 
+  // SWEEP ORDER
+  // A sweep reads only the sets that hold a valid entry, lowest first. No
+  // install is made during an invalidation and compares clear only sets
+  // behind the sweep, so the sets ahead of it keep their entries until read.
+  logic [ SETS-1:0] set_used;
+  logic [ SETS-1:0] used_above;
+  logic [SET_W-1:0] first_used;
+  logic [SET_W-1:0] next_used;
+
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      set_used[set] = |valid_r[set];
+    end
+    used_above = set_used & ~((SETS'(2) << inval_set_r) - 1'b1);
+    first_used = set_index(lowest_set(set_used));
+    next_used  = set_index(lowest_set(used_above));
+  end
+
   // INVALIDATION
   // A fence of everything clears the valid bits in one cycle. An address
   // fence reads its own set while no split entry is counted, and every other
-  // fence sweeps the sets one a cycle. The CAM is compared at the apply.
+  // fence sweeps the used sets one a cycle. The CAM is compared at the apply.
   logic everything;
   logic address_only;
   logic [WAYS-1:0] inval_clear;
@@ -547,7 +604,7 @@ module mfl_tlb_l2
       fence_done_r <= (i_fence_apply && everything) || last_compare;
       if (i_fence_apply && !everything) begin
         inval_reading_r <= 1'b1;
-      end else if (inval_read && inval_set_r == inval_last_r) begin
+      end else if (inval_read && (!inval_sweep_r || !(|used_above))) begin
         inval_reading_r <= 1'b0;
       end
       inval_compare_r <= inval_read;
@@ -556,13 +613,12 @@ module mfl_tlb_l2
 
   always_ff @(posedge i_clk) begin
     if (i_fence_apply) begin
-      inval_set_r   <= address_only ? set_of(i_fence.page) : '0;
-      inval_last_r  <= address_only ? set_of(i_fence.page) : SET_W'(SETS - 1);
+      inval_set_r   <= address_only ? set_of(i_fence.page) : first_used;
       inval_sweep_r <= !address_only;
       survivors_r   <= '0;
     end else begin
       if (inval_read) begin
-        inval_set_r <= inval_set_r + 1'b1;
+        inval_set_r <= next_used;
       end
       if (inval_compare_r) begin
         survivors_r <= survivors_r + set_survivors;
@@ -639,18 +695,45 @@ module mfl_tlb_l2
 
   // MARK SHADOW
   // An independent record, from the handshakes alone, of which results were
-  // in flight at a mark. It feeds the property that a marked walk or lookup
-  // installs nothing, in the L2 or in an L1.
-  logic [WALKS-1:0] shadow_busy_r;
-  logic [WALKS-1:0] shadow_old_r;
-  logic             shadow_s1_r;
-  logic             shadow_s2_r;
-  logic             shadow_s3_r;
-  logic             shadow_done_old;
-  logic             installs;
-  logic             fills_translation;
+  // in flight at a mark and would be removed by its fence, with the fence's
+  // invalidation rule applied to the walk's miss at each leaf size. It feeds
+  // the property that such a walk or lookup installs nothing, in the L2 or in
+  // an L1. Every op in the pipeline counts at a mark, and every walk at a
+  // context change.
+  logic      [     WALKS-1:0]                 shadow_busy_r;
+  logic      [     WALKS-1:0][TLB_LEVELS-1:0] shadow_old_r;
+  tlb_miss_t [     WALKS-1:0]                 shadow_miss_r;
+  logic      [     WALKS-1:0][TLB_LEVELS-1:0] shadow_stale;
+  logic      [TLB_LEVELS-1:0]                 shadow_new_stale;
+  logic                                       shadow_s1_r;
+  logic                                       shadow_s2_r;
+  logic                                       shadow_s3_r;
+  logic                                       shadow_done_old;
+  logic                                       installs;
+  logic                                       fills_translation;
 
-  assign shadow_done_old = i_done_marked || shadow_old_r[i_done_id[INDEX_W-1:0]];
+  function automatic logic [TLB_LEVELS-1:0] shadow_levels(tlb_miss_t miss, tlb_fence_t fence);
+    tlb_entry_t entry;
+    entry = '0;
+    entry.vpn = miss.vpn;
+    entry.regime = miss.regime;
+    entry.asid = miss.asid;
+    entry.vmid = miss.vmid;
+    for (int level = 0; level < TLB_LEVELS; level++) begin
+      entry.leaf_level = TLB_LEVEL_W'(level);
+      shadow_levels[level] = fence_removes(entry, fence);
+    end
+  endfunction
+
+  always_comb begin
+    for (int w = 0; w < WALKS; w++) begin
+      shadow_stale[w] = i_ctx_change ? '1 :
+          i_fence_mark ? shadow_levels(shadow_miss_r[w], i_fence) : '0;
+    end
+    shadow_new_stale = i_ctx_change ? '1 : i_fence_mark ? shadow_levels(o_walk_miss, i_fence) : '0;
+  end
+
+  assign shadow_done_old = i_done_marked || shadow_old_r[i_done_id[INDEX_W-1:0]][probe_level];
   assign installs = install_ram || install_super;
   assign fills_translation = o_fill_valid && o_fill_kind != FILL_RETRY;
 
@@ -665,24 +748,32 @@ module mfl_tlb_l2
       for (int w = 0; w < WALKS; w++) begin
         if (o_walk_valid && i_walk_ready && o_walk_id == WALK_W'(w)) begin
           shadow_busy_r[w] <= 1'b1;
-          shadow_old_r[w]  <= i_fence_mark;
+          shadow_old_r[w]  <= shadow_new_stale;
         end else if (i_done_valid && o_done_ready && i_done_id == WALK_W'(w)) begin
           shadow_busy_r[w] <= 1'b0;
-          shadow_old_r[w]  <= 1'b0;
-        end else if (i_fence_mark && shadow_busy_r[w]) begin
-          shadow_old_r[w] <= 1'b1;
+          shadow_old_r[w]  <= '0;
+        end else if (shadow_busy_r[w]) begin
+          shadow_old_r[w] <= shadow_old_r[w] | shadow_stale[w];
         end
       end
-      shadow_s1_r <= grant_any && (i_fence_mark || (grant_done && shadow_done_old));
-      shadow_s2_r <= s1_r.valid && (shadow_s1_r || i_fence_mark);
-      shadow_s3_r <= s2_r.valid && (shadow_s2_r || i_fence_mark);
+      shadow_s1_r <= grant_any && (mark_any || (grant_done && shadow_done_old));
+      shadow_s2_r <= s1_r.valid && (shadow_s1_r || mark_any);
+      shadow_s3_r <= s2_r.valid && (shadow_s2_r || mark_any);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < WALKS; w++) begin
+      if (o_walk_valid && i_walk_ready && o_walk_id == WALK_W'(w)) begin
+        shadow_miss_r[w] <= o_walk_miss;
+      end
     end
   end
 
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      assert (!(installs && (shadow_s1_r || i_fence_mark)));
+      assert (!(installs && (shadow_s1_r || mark_any)));
       assert (!(fills_translation && shadow_s3_r));
     end
   end
@@ -690,8 +781,7 @@ module mfl_tlb_l2
 
   // ASSERTIONS
   a_marked_never_installs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      installs |-> !shadow_s1_r && !i_fence_mark);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) installs |-> !shadow_s1_r && !mark_any);
 
   a_marked_never_fills :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fills_translation |-> !shadow_s3_r);
