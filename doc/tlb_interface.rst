@@ -12,8 +12,8 @@ We use one clock (``i_clk``, 400 MHz). Every input is sampled and every
 output is driven on its rising edge, and every valid/ready transfer takes
 place in a cycle with both high. Every output comes from a flop, except
 ``o_ring_ready``, which may depend on ``i_ring_valid`` and ``i_ring_msg``.
-``o_fence_ready`` and ``o_ring_valid`` are also forced low by their reset
-inputs.
+``o_fence_ready``, ``o_pte_req_valid``, ``o_drain_req`` and ``o_ring_valid``
+are also forced low by their reset inputs.
 
 Builds
 ------

@@ -410,6 +410,9 @@ module mfl_tlb
   );
 
   // ASSERTIONS
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pte_req_valid && !o_drain_req);
+
   a_fill_has_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_valid |-> |fill_ports);
 

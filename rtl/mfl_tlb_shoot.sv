@@ -135,7 +135,7 @@ module mfl_tlb_shoot
   assign o_mark = seq_r == SEQ_MARK;
   assign o_apply = seq_r == SEQ_APPLY;
   assign o_fence = fence_r;
-  assign o_drain_req = seq_r == SEQ_DRAIN;
+  assign o_drain_req = i_rst_n && seq_r == SEQ_DRAIN;
   assign o_inval_done = seq_r == SEQ_DRAIN && i_drain_done;
 
   always_comb begin

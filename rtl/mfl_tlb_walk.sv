@@ -706,7 +706,7 @@ module mfl_tlb_walk
   logic [  WALK_IDX_W:0]                 req_count_r;
   logic                                  req_pop;
 
-  assign o_pte_req_valid = req_count_r != '0;
+  assign o_pte_req_valid = i_rst_n && req_count_r != '0;
   assign o_pte_req_addr = req_addr_r[req_head_r];
   assign o_pte_req_tag = TLB_PTE_TAG_W'(req_tag_r[req_head_r]);
   assign req_pop = o_pte_req_valid && i_pte_req_ready;
