@@ -323,10 +323,11 @@ Cases that held are not listed.
        comes home and pulses ``o_sync_home``, and the new fence reports done
        before its INVAL has left the origin.
      - high as written
-     - Open. The stop drops the home pulse of a SYNC whose broadcast a node
-       reset abandoned, or the sequencer counts the pulse only after the stop
-       has taken its broadcast.
-     - none yet
+     - The RTL already has the second fix. The ring stop takes no broadcast
+       from its node until its own SYNC is back, and the sequencer counts a
+       home pulse only after the stop has taken its broadcast. The Resets
+       section of the interface now says so.
+     - none yet, no test looks for an early done
    * - 8.3
      - A one-cycle core reset comes while a PTE read is in the request flop
        with ready high. The read is accepted in the reset cycle, because only
@@ -334,9 +335,10 @@ Cases that held are not listed.
        its response after the reset is taken by the new walk that reuses
        its tag.
      - high as written
-     - Open. Force ``o_pte_req_valid`` and ``o_drain_req`` low by
-       ``i_rst_n`` as the resets section states.
-     - none yet
+     - Both are now forced low by ``i_rst_n``, as the resets section
+       states.
+     - assertion ``a_quiet_in_reset`` of ``mfl_tlb``, which failed in the
+       one- and four-node tests before the change
    * - 8.4
      - Every port holds a refused miss of ASID 1, and the core flushes them
        and switches to ASID 2. The freed walks are all kept for the dead

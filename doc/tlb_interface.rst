@@ -57,7 +57,8 @@ ring stop. Both are synchronous and active low.
   that was on the ring when the reset came never reports done (it is the
   core's own fence, and the core is in reset with it). Its INVAL and SYNC
   still leave the ring when they come back, and the node's next broadcast
-  goes on the ring only after that SYNC has come back.
+  goes on the ring only after that SYNC has come back. The return of that
+  SYNC never completes the next fence.
 * While ``i_ring_rst_n`` is low, ``o_ring_ready`` and ``o_ring_valid`` are
   low. A cluster reset resets every node's ring stop in the same cycle, and
   the core resets with it.
