@@ -140,9 +140,9 @@ objects.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds of both blocks (`mfl_lsu`, `mfl_tlb`), waivers with reasons in `lint/verilator.vlt` |
 | `make elab` | Yosys reads each whole build of both blocks and fails on latches, loops and multiple drivers |
-| `make test` | pytest over `dv/`: unit testbenches of the SQ, store pipe, allocation, LQ, load pipe, store buffer, store-set predictor, sequencer and L1, and the top-level random, directed, probe, predictor, bound, atomics, guest-fault, program and measurement tests; the TLB's unit testbenches (L1, PMP, L2, walker) and top-level one-node and four-node tests (`dv/tlb`); the combined LSU and TLB test (`dv/combined`); both builds, from random initial state with assertions on |
+| `make test` | pytest over `dv/`: unit testbenches of the SQ, store pipe, allocation, LQ, load pipe, store buffer, store-set predictor, sequencer and L1, and the top-level random, directed, probe, predictor, bound, atomics, guest-fault, program, repair and measurement tests; the TLB's unit testbenches (L1, PMP, L2, walker) and top-level one-node, four-node and repair tests (`dv/tlb`); the combined LSU and TLB test (`dv/combined`); both builds, from random initial state with assertions on |
 | `make coverage` | the `make test` suite with Verilator line and branch coverage and the cover points of *Mudflat-LSU verification*, merged per block and build, against 90% and every point hit |
-| `make formal` | SymbiYosys proofs for every depth (k-induction) of SQ forwarding and exactly-once drain at four-entry queues; bounded checks that a marked TLB walk or lookup installs nothing (40 cycles) and that a ring SYNC returns within its bound (two stops, 20 cycles); their covers, and Verilator runs of the same harnesses |
+| `make formal` | SymbiYosys proofs for every depth (k-induction) of SQ forwarding and exactly-once drain at four-entry queues; bounded checks that a TLB walk or lookup that a fence names installs nothing (40 cycles, reduced input domain) and that a ring SYNC returns within its bound (two stops, 20 cycles); their covers, and Verilator runs of the same harnesses |
 | `make mutants` | the deliberate one-line RTL faults of `mutants/table.csv` against their tests |
 | `make model` | Rumur on the protocol models in `model/`: the LSU's channels and controller, the TLB's L2 fill pipeline and ring (outside CI) |
 | `make synth` | synthesis with the stock OpenROAD flow on ASAP7 and a pre-placement timing check at both corners, with every input-to-output path (outside CI; `SYNTH_BUILD=large` or `small`, `SYNTH_TOP=lsu` or `tlb`) |
@@ -240,49 +240,46 @@ three are timed only before placement, by `make synth`, whose report gives
 the worst slack of the paths that end in each unit. The top level's own
 logic (output selects and reset gating) is timed only in synthesis.
 
-Every figure below is from `make pnr PNR_UNIT=<unit> PNR_BUILD=<build>` on
-the tree of commit 747fb0a. The ownership prefetch (L1D controller, MSHRs, LQ
-miss logic and store pipe) and the guest-page-fault bit (load and store
-pipes) were added after it, so the figures of those units are from their RTL
-before those changes. Slack is given for the slow and the fast corner, after
+Every figure below is from `make pnr PNR_UNIT=<unit> PNR_BUILD=<build>`.
+The allocation unit and the CompAck unit were laid out from the tree of
+commit 747fb0a, and their RTL files have not changed since. The store pipe
+was laid out from the same tree, before its guest-page-fault bit, so its
+figures are from older RTL. The sequencer and the load pipe were laid out
+from this tree's RTL. Slack is given for the slow and the fast corner, after
 extraction.
 
 | Unit | Build | Cells | Area (um2) | Utilization | Every net routed | DRC | Setup, slow / fast (ps) | Hold, slow / fast (ps) | Report |
 |---|---|---|---|---|---|---|---|---|---|
 | `mfl_alloc` | large | 821 | 73 | 49.2% | yes | 0 | +514.5 / +780.5 | +83.1 / +56.2 | passed |
 | `mfl_l1d_ack` | large | 4,949 | 573 | 46.9% | yes | 0 | +1387.3 / +1587.1 | +35.1 / +46.7 | passed |
-| `mfl_store_pipe` | large | 3,385 | 416 | 45.4% | yes | 0 | +515.0 / +779.4 | +29.7 / +50.6 | passed |
+| `mfl_store_pipe` | large | 3,385 | 416 | 45.4% | yes | 0 | +515.0 / +779.4 | +29.7 / +50.6 | passed, older RTL |
+| `mfl_atomic` | large | 2,666 | 340 | 49.5% | yes | 0 | +440.9 / +738.9 | +31.6 / +44.7 | passed |
+| `mfl_load_pipe` | large | 6,850 | 818 | 48.2% | yes | 0 | +298.9 / +691.7 | +31.7 / +47.9 | failed: two loaded input ports (`i_tlb_resp_gpa[1:0]`) have no extracted parasitics |
 
 The runs that have not reached the end, with their last stage and the best
 figures they gave:
 
-- `mfl_l1d_state`, large build: not finished, last stage detailed routing.
-  After global routing it had 15,959 cells, 1,955 um2 at 40.2% utilization, no
-  global routing overflow, and +53.0 ps setup and +43.9 ps hold slack at the
-  slow corner with estimated parasitics. Detailed routing had passed its
-  first iterations and stood at 1,821 violations when the run was stopped.
-- `mfl_l1d_ctrl`, large build, second attempt (pins on every other track, 20%
-  utilization, density 0.45): not finished, last stage detailed routing,
-  with 12,947 cells after synthesis and 3,137 violations in its second
-  iteration after 35 minutes of routing when the run was stopped.
-
-Both runs were stopped to leave the machine to the CI measurement, so neither
-counts as an attempt that failed to close.
-- `mfl_atomic`, large build: not run on this tree.
-- `mfl_l1d_probe`, large build: not run on this tree.
-- `mfl_store_set`, large build: not run on this tree.
-- `mfl_store_buffer`, large build: not run on this tree.
-- `mfl_l1d_arrays`, large build: not run on this tree.
-- `mfl_load_pipe`, large build: not run on this tree.
-- `mfl_mshr`, large build: not run on this tree.
-- `mfl_load_queue`, small build: not run on this tree.
-- `mfl_l1d`, small build: not run on this tree.
-- `mfl_store_queue`, small build: not run on this tree.
-
-On an earlier tree the load pipe (large build) was laid out to the end with
-5,964 cells, 714 um2 at 47.6% utilization, no DRC violation, setup slack of
-+347.1 / +708.0 ps and hold slack of +14.9 / +48.4 ps (slow / fast corner),
-from a report that did not yet check for unrouted nets.
+@STORE_SET@
+- `mfl_store_buffer`, large build, this tree's RTL: not finished, last stage
+  detailed routing. It has 44,534 cells and 5,928 um2 at 41% utilization,
+  past the size that routes here, and its first detailed routing iteration
+  ended with 15,355 violations. It was stopped in the second to leave the
+  machine to synthesis and the CI measurement.
+- `mfl_l1d_state`, large build, an earlier tree: not finished, last stage
+  detailed routing. After global routing it had 15,959 cells, 1,955 um2 at
+  40.2% utilization, no global routing overflow, and +53.0 ps setup and
+  +43.9 ps hold slack at the slow corner with estimated parasitics. Detailed
+  routing stood at 1,821 violations when the run was stopped.
+- `mfl_l1d_ctrl`, large build, an earlier tree, second attempt (pins on
+  every other track, 20% utilization, density 0.45): not finished, last
+  stage detailed routing, with 12,947 cells after synthesis and 3,137
+  violations in its second iteration after 35 minutes of routing when the
+  run was stopped.
+- Not run on this tree: `mfl_l1d_probe`, `mfl_l1d_arrays` and `mfl_mshr`
+  (large build), and `mfl_load_queue`, `mfl_l1d` and `mfl_store_queue`
+  (small build). The L1D controller, the MSHRs, the load queue and the
+  store-set predictor changed in this tree, and of their layouts only the
+  store-set predictor's was started.
 
 Unit-level slack is not the block's, because the unit port budgets are
 harsher than the neighbouring units in some places and milder in others.
@@ -298,6 +295,23 @@ fails.
   cycle with 101 ordering flushes. The stream draws each aliasing pair at
   random, so a load and the store it reads never recur together and no
   predictor indexed by PC can learn them. It is kept as a stress figure.
+- `oldest_load_bound_random`, large build (`dv/top/test_top_repairs.py`):
+  one oldest-load episode of @EPISODES@ takes @WORST@ cycles against 55 (L2
+  latency 31 plus 24). Another miss had just evicted the load's line dirty,
+  and the load's own read waits until that Writeback has left. The small
+  build passes the same stress.
+- An oldest load with many older stores at its page offset on other pages
+  replays once for each such store, because each pass narrows the search to
+  the youngest one left (*Mudflat-LSU interface*, Where requests meet). A
+  first version of the stress above with doubleword accesses, in which most
+  pages shared offsets, gave 103 cycles against 56, so the bound is missed
+  in such streams. The stress in the suite gives every page an offset of its
+  own, and no test in the suite keeps this case.
+- Small build, 0.9 loads a cycle: the loop streams meet it with the core
+  stub issuing the oldest ready micro-op first. A probe outside the suite
+  with the stub picking a random ready load gave 0.871 to 0.892 loads a
+  cycle on the 256-op loop (seeds 36 to 39), with no ordering flush after op
+  1,000, so the figure depends on the scheduler's order.
 - `oldest_load_partial_cover_late_commit`, both builds: the oldest load
   takes 70 to 71 cycles against 64 (L2 latency 40 plus 24) when it issues
   while a store that partly covers it waits to retire behind eight stores to
@@ -416,6 +430,21 @@ Weaknesses found and left open:
   would be cleaner.
 - A probe's data read can still refuse the oldest load's read of the same
   data RAM for a cycle.
+- The oldest load keeps the line it waits for from victims only until its
+  next pass. A pass that lost its data read to a victim read of another set
+  ends the keep, and a later miss to the load's set can then evict the line,
+  about two L2 round trips (review finding 8.1, open). A load that becomes
+  the oldest after its MSHR's CompAck has left and before its replay is kept
+  only from the next cycle.
+- The CompAck of an MSHR that the oldest load sleeps on is not held for it,
+  because the line is kept instead, and a hold on the small build kept MSHRs
+  from the next oldest load's miss (64 and 56 cycles against 55 in
+  `oldest_load_bound_random`). A probe can still take such a line, which
+  the bound of the requirements allows.
+- *Mudflat-LSU interface*, CompAck timing, bounds the CompAck from the
+  grant's last beat only when the fill enters the controller at once. A fill
+  that waits behind another fill, an operation on its set or an atomic's
+  write adds those cycles, and no fixed bound on that wait is given.
 - The formal proofs read copies of the RTL without the units' assertion
   statements. The copy script keeps the logic after a module's
   `// ASSERTIONS` label and removes only assertion statements. The proofs
@@ -423,9 +452,7 @@ Weaknesses found and left open:
   pipe and the SQ's `o_fwd_alone` and page-hint outputs, which only the
   simulation tests check. The M07 and M49 equivalence proofs cover the
   traffic of their drivers only.
-- The gate-level test (`make gate_test`) last ran on a small-build netlist
-  synthesized from older RTL and has not been rerun on this tree's RTL.
-  `make gate` has. The gate-level test runs in Verilator, which has two
+- The gate-level test (`make gate_test`) runs in Verilator, which has two
   states, so it cannot show unknown values. The large build has not been
   simulated at gate level, and whether its netlist fits this machine in
   Icarus or Verilator has not been tried.
@@ -526,7 +553,7 @@ Measured results, each from its test in `make test` (`dv/tlb`) unless named:
 | Line and branch coverage of the TLB's RTL, TLB and combined tests merged (`make coverage`) | 98.1% / 98.2% | 98.4% / 98.8% | 90% each |
 | Protocol models (`make model`) | fill pipeline: 704,486 states, no error; ring: 360,592 states, no error, 49 s | | under 5 minutes each |
 | Formal (`make formal`) | a walk or lookup that a fence names installs nothing: no failure in 40 cycles from reset (bounded, page numbers with one free bit per level and one-bit ASIDs and VMIDs, about 5 minutes), covers reached; a SYNC returns within its bound: no violation to a depth of 20 cycles from reset on two stops (bounded, bound 14 cycles); the proof for every depth did not decide | | proofs at small sizes |
-| Synthesis (`make synth SYNTH_TOP=tlb`) | not finished: the technology mapping of the flat large build ran for over 90 minutes on the shared machine and had not ended at this landing. `mfl_tlb_l1` alone, synthesized by the flow with the same config and SDC outside the make target, has 38,175 cells and 5,686 um2, +919 / +1,346 ps setup and +99 / +49 ps hold slack before placement | stopped, to keep memory for the CI measurement | 400 MHz |
+| Synthesis (`make synth SYNTH_TOP=tlb`) | not run on this tree's RTL. On an earlier tree it did not finish: the technology mapping of the flat large build ran for over 90 minutes on the shared machine and had not ended. `mfl_tlb_l1` alone, synthesized by the flow with the same config and SDC outside the make target, has 38,175 cells and 5,686 um2, +919 / +1,346 ps setup and +99 / +49 ps hold slack before placement | stopped, to keep memory for the CI measurement | 400 MHz |
 
 Known issues of the translation block:
 
@@ -548,8 +575,12 @@ Known issues of the translation block:
 - A sweep of an L2 whose every set holds an entry takes 258 cycles after the
   apply in the large build, and no test measures it, since the fence latency
   tests fill few sets.
-- The L2 fill pipeline model does not include the holds of refused misses,
-  and the plan review has not covered them.
+- The L2 fill pipeline model does not include the holds of refused misses.
+  The review made after their RTL found two faults in them, both open
+  (findings 8.4 and 8.5): holds of accesses that the core has flushed keep
+  every freed walk from live misses until they lapse after 32 cycles
+  outside a stop, and the interface and the microarchitecture give
+  different rules for a held miss that comes back while no walk is free.
 - The ring's SYNC return bound is checked to 20 cycles from reset on two
   stops only. The proof for every depth of three stops did not decide within
   15 minutes, and the bounded check covers only SYNCs that start in the first
