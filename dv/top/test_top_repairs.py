@@ -44,8 +44,7 @@ class BoundMissed(Exception):
 # Bounds this tree misses, listed in the README. These tests still run and
 # must still miss; a pass is reported as an error, so the list is kept current.
 KNOWN_ISSUES = {
-    ("oldest_load_bound_random", "large"): "an oldest load whose dirty line another miss has just "
-                                           "evicted waits for that Writeback before its own read",
+    ("oldest_load_bound_random", "large"): "one episode of 551 takes 57 cycles against 55",
 }
 
 

@@ -176,11 +176,14 @@ Every test of `make test` runs on both builds.
 | Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 0 | 0 | none |
 | Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`). The full-width loops above give at worst 0.83 (large build, 1,024-op body, seed 37, `throughput_loop_static_pairs_1024`) | 0.0 | 0.0 | below 1 |
 | Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 50 cycles | 50 cycles | 54 |
-| The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 54 cycles | 50 cycles | 54 |
+| The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 51 cycles | 50 cycles | 54 |
 | Oldest load whose line a younger miss has just written back, L2 latency 16 (`make test`, `oldest_load_after_writeback`) | 36 cycles | 36 cycles | 40 |
 | Oldest load to a set whose last way an LR window keeps, L2 latency 80 (`make test`, `dv/top/test_top_bounds.py::oldest_load_lr_window`) | 100 cycles | 100 cycles | 104 |
 | Oldest load partly covered by the SQ head while the store buffer waits for MSHRs, line absent / present, L2 latency 40 (`make test`, `oldest_load_partial_cover_full_csb`) | 61 / 49 cycles | 63 / 54 cycles | 64 |
 | The same when the stores commit after the load issues (`make test`, `oldest_load_partial_cover_late_commit`) | 71 / 71 cycles | 70 / 71 cycles | 64 |
+| Oldest load whose line could leave the L1 before its replay, worst of each directed case: joining a store-buffer read / line filled then chosen as a victim / line taken by a younger miss / joining a store read behind writebacks, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_repairs.py`) | 50 / 49 / 49 / 55 cycles | 51 / 52 / 42 / 52 cycles | 55 |
+| Oldest load in a random stress of word loads and stores over more lines per set than ways, 6 runs of 500 ops, L2 latency 31 to the last beat (`make test`, `oldest_load_bound_random`) | 57 cycles, 1 of 551 episodes over | 55 cycles, 0 of 479 over | 55 |
+| Oldest load after an ordering flush, selecting an older store at its page offset on another page with resolved stores between (`make test`, `load_after_flush_selects_store_on_other_page`) | 4 cycles | 4 cycles | 55 |
 | Store-buffer drain with the second agent writing the head's line every 6 cycles (`make test`, `csb_head_line_contended`) | 63 cycles worst | 63 cycles worst | the test's bound, 102 |
 | ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
 | Held CompAck of an atomic removed before its grant, after the grant's last beat (`make test`, `test_compack_held_to_limit`) | 39 cycles | 39 cycles | 32 after the fill |
@@ -296,10 +299,11 @@ fails.
   random, so a load and the store it reads never recur together and no
   predictor indexed by PC can learn them. It is kept as a stress figure.
 - `oldest_load_bound_random`, large build (`dv/top/test_top_repairs.py`):
-  one oldest-load episode of @EPISODES@ takes @WORST@ cycles against 55 (L2
-  latency 31 plus 24). Another miss had just evicted the load's line dirty,
-  and the load's own read waits until that Writeback has left. The small
-  build passes the same stress.
+  one oldest-load episode of 551 takes 57 cycles against 55 (L2
+  latency 31 plus 24). In the case traced on an earlier version of the
+  stress (59 cycles), another miss had just evicted the load's line dirty,
+  and the load's own read waited until that Writeback had left. The case of
+  this version has not been traced. The small build passes the stress.
 - An oldest load with many older stores at its page offset on other pages
   replays once for each such store, because each pass narrows the search to
   the youngest one left (*Mudflat-LSU interface*, Where requests meet). A
@@ -326,12 +330,6 @@ fails.
   `prefetch_races_probe_and_victim`, `store_flushed_during_prefetch`, both
   builds) fail for want of the request and are listed as known issues. The
   burst test of the same file passes.
-- `oldest_load_latency_with_probes`, large build: 54 cycles against 54, so
-  the bound is met with no margin. Before a fix of this tree (a load refused
-  for lack of MSHRs while younger asks again once as soon as it is the
-  oldest), the oldest load took 56 (large) and 63 (small) cycles here, and
-  64 (small) in `oldest_load_latency`. The commit that moved these figures
-  from the 51 and 52 cycles of the last release was not found.
 - Timing margin, large build (`make synth`): the worst setup slack before
   placement is +237.5 ps at the slow corner against the project's 250 ps
   (10 % of the period), on the allocation index outputs
