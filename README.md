@@ -340,10 +340,15 @@ fails.
   of an earlier tree (+215.7 ps), no longer appears among the worst paths.
   The run used the tree before the victim-choice change, which touches only
   `rtl/mfl_l1d_state.sv`.
-- Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, three have
-  reached the end (alloc, l1d ack, store pipe), each with every net routed, no DRC
-  violation and no negative slack at either corner. The others are listed
-  under Layout with their last stage and best figures. The L1D controller
+- Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, four have
+  reached the end with a passing report (alloc, l1d ack, sequencer, and the
+  store pipe from older RTL), each with every net routed, no DRC violation
+  and no negative slack at either corner. The load pipe also routed with no
+  DRC violation and no negative slack, but its report fails because two
+  loaded input ports have no extracted parasitics. The others are listed
+  under Layout with their last stage and best figures. The units changed in
+  this tree (L1D controller, MSHRs, load queue, store-set predictor) have
+  not been laid out from their new RTL. The L1D controller
   (large build, 17,757 cells) and the store queue (small build, 23,020
   cells) reached detailed routing on an earlier tree and did not finish in
   the time given. For their second attempt (`syn/pnr.mk`), the controller's
