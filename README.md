@@ -194,7 +194,7 @@ Every test of `make test` runs on both builds.
 | Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 3,000 operations in 4,575 cycles, the same cycle count and counters as the RTL run, on the netlist of older RTL | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, on the same netlist as the small build's synthesis | every control output known |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s; controller: 3,498,297 states, no error, 168 s | | under 5 minutes each |
-| Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 98.9% lines, 96.0% branches | 98.6% lines, 95.3% branches | 90% each |
+| Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 98.9% lines, 96.0% branches | 98.6% lines, 95.4% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
 | Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 54 rows. The last run of every row was made with 52 of them: 46 killed, 4 proved equivalent (M07, M41, M49, M57, outside CI), 2 waived (M19, M26). M38 and M39, whose lines stand twice in their file and which the apply step now finds by line number, were run alone (`scripts/mutants.py run --ids M38 M39`): M38 killed, M39 survived and is open. Every row applies to a copy of the RTL, which then passes Verilator lint on both builds (`scripts/mutants.py check`: 54 of 54) | | every survivor tested, proved or waived (at most two) |
@@ -553,7 +553,7 @@ Measured results, each from its test in `make test` (`dv/tlb`) unless named:
 | Fences done under fences and PTE writes at 0.03 a cycle each (`fences_race_lookups_fills_and_walks`, run alone) | 193, every access answered | 184, every access answered | test floor 40, every access answered |
 | The same at 0.004 a cycle each (`fences_race_at_answer_limit`, run alone) | 36, every access answered | 39, every access answered | test floor 20, every access answered |
 | Broadcasts done on four nodes, fences and PTE writes at 0.01 a cycle each (`ring_random_broadcasts`, run alone) | 90, every access answered | 94, every access answered | test floor 20, every access answered |
-| Line and branch coverage of the TLB's RTL, TLB and combined tests merged (`make coverage`) | 98.1% / 98.2% | 98.4% / 98.8% | 90% each |
+| Line and branch coverage of the TLB's RTL, TLB and combined tests merged (`make coverage`) | 98.2% / 98.6% | 98.1% / 98.4% | 90% each |
 | Protocol models (`make model`) | fill pipeline: 704,486 states, no error; ring: 360,592 states, no error, 49 s | | under 5 minutes each |
 | Formal (`make formal`) | a walk or lookup that a fence names installs nothing: no failure in 40 cycles from reset (bounded, page numbers with one free bit per level and one-bit ASIDs and VMIDs, about 5 minutes), covers reached; a SYNC returns within its bound: no violation to a depth of 20 cycles from reset on two stops (bounded, bound 14 cycles); the proof for every depth did not decide | | proofs at small sizes |
 | Synthesis (`make synth SYNTH_TOP=tlb`) | not run on this tree's RTL. On an earlier tree it did not finish: the technology mapping of the flat large build ran for over 90 minutes on the shared machine and had not ended. `mfl_tlb_l1` alone, synthesized by the flow with the same config and SDC outside the make target, has 38,175 cells and 5,686 um2, +919 / +1,346 ps setup and +99 / +49 ps hold slack before placement | stopped, to keep memory for the CI measurement | 400 MHz |
