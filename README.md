@@ -49,11 +49,9 @@ the requirements to pass on one tree, and these are still open on this one:
 
 - `make pnr`: not every unit of `PNR_LAYOUTS` has been laid out to the end
   (see Layout below).
-- `make synth SYNTH_BUILD=large`: the large build has not been synthesized
-  from this tree's RTL. The small build's synthesis and `make gate` ran on
-  the RTL before this tree's guest-page-fault and load-queue changes.
-- `make gate_test`: not rerun on a recent small netlist, and neither
-  gate-level check has run on the large build.
+- @SYNTH_LARGE@ The small build's synthesis, `make gate` and
+  `make gate_test` ran on this tree's RTL and pass.
+- Neither gate-level check has run on the large build.
 - Mudflat-TLB has not been laid out, and its synthesis is listed in its own
   section.
 
@@ -188,11 +186,11 @@ Every test of `make test` runs on both builds.
 | ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
 | Held CompAck of an atomic removed before its grant, after the grant's last beat (`make test`, `test_compack_held_to_limit`) | 39 cycles | 39 cycles | 32 after the fill |
 | Layout of every unit (`make pnr`) | see Layout below | see Layout below | every net routed, no DRC, no negative setup or hold slack at either corner |
-| Cells and area after synthesis, ASAP7 (`make synth`) | 468,084 cells, 78,006 um2, on an earlier tree | 175,609 cells, 32,856 um2, on the RTL before this tree's guest-page-fault and load-queue changes | none |
-| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +237.5 / +627.7 ps (input to output); +364.5 ps on a register at the slow corner, on an earlier tree | +414.4 / +713.7 ps (input to output, `i_alloc_kind[0]` to `o_alloc_sq_idx[10]`); at least +701.8 ps on the register and macro inputs of each unit at the slow corner (the report finds no register of the L1D's own logic by name) | at least 250 ps (10 % of the period) |
+| Cells and area after synthesis, ASAP7 (`make synth`) | 468,084 cells, 78,006 um2, on an earlier tree | 194,309 cells, 35,041 um2 | none |
+| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +237.5 / +627.7 ps (input to output); +364.5 ps on a register at the slow corner, on an earlier tree | +416.2 / +717.6 ps (input to output, `i_alloc_kind[2]` to `o_alloc_sq_idx[11]`); at least +613.7 ps on the register and macro inputs of each unit at the slow corner (the report finds no register of the L1D's own logic by name) | at least 250 ps (10 % of the period) |
 | Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.1 ps, on an earlier tree | +67.6 / +7.5 ps | no negative slack |
-| Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 3,000 operations in 4,575 cycles, the same cycle count and counters as the RTL run, on the netlist of older RTL | passes |
-| Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, on the same netlist as the small build's synthesis | every control output known |
+| Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,940 loads and 1,210 stores in 4,560 cycles, the same cycle count and counters as the RTL run | passes |
+| Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s; controller: 3,498,297 states, no error, 168 s | | under 5 minutes each |
 | Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 98.9% lines, 96.0% branches | 98.6% lines, 95.4% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
