@@ -195,7 +195,7 @@ Every test of `make test` runs on both builds.
 | Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 98.9% lines, 96.0% branches | 98.6% lines, 95.4% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
-| Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 54 rows. The last run of every row was made with 52 of them: 46 killed, 4 proved equivalent (M07, M41, M49, M57, outside CI), 2 waived (M19, M26). M38 and M39, whose lines stand twice in their file and which the apply step now finds by line number, were run alone (`scripts/mutants.py run --ids M38 M39`): M38 killed, M39 survived and is open. Every row applies to a copy of the RTL, which then passes Verilator lint on both builds (`scripts/mutants.py check`: 54 of 54) | | every survivor tested, proved or waived (at most two) |
+| Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 54 rows, all run on this tree (`scripts/mutants.py run`): 47 killed, 4 proved equivalent (M07, M41, M49, M57, proofs outside CI), 2 waived (M19, M26) and M39 open. Every row applies to a copy of the RTL, which then passes Verilator lint on both builds (`scripts/mutants.py check`: 74 of 74 rows of both blocks) | | every survivor tested, proved or waived (at most two) |
 
 The oldest-load rows count from the later of the load's issue and the cycle
 it becomes the oldest unfinished load to its completion. Their targets add 24
@@ -588,8 +588,8 @@ Known issues of the translation block:
   few cycles after reset. The same property runs as an assertion in
   Verilator (three seeds of 200,000 cycles, no failure).
 - Mutants of the TLB's units (M60 to M79, drawn by `scripts/mutants.py`):
-  20 rows, M60 to M79, each run against its test (`scripts/mutants.py run`):
-  14 killed and 6 survivors recorded as open. M65 (the L2's ASID compare when
+  20 rows, M60 to M79, each run against its test on this tree
+  (`scripts/mutants.py run`): 14 killed and 6 survivors recorded as open. M65 (the L2's ASID compare when
   an install replaces an entry of the same page) survives because no test
   installs one page under two ASIDs. M70 (walk-cache entries never valid)
   survives because no walker test counts PTE reads. M68 (the order in which
