@@ -49,8 +49,11 @@ the requirements to pass on one tree, and these are still open on this one:
 
 - `make pnr`: not every unit of `PNR_LAYOUTS` has been laid out to the end
   (see Layout below).
-- @SYNTH_LARGE@ The small build's synthesis, `make gate` and
-  `make gate_test` ran on this tree's RTL and pass.
+- `make synth`: both builds were synthesized from this tree's RTL with no
+  negative slack, but the large build's worst setup slack (+225.1 ps) is
+  under the project's 250 ps margin (see Known issues). The small build's
+  synthesis, `make gate` and `make gate_test` ran on this tree's RTL and
+  pass.
 - Neither gate-level check has run on the large build.
 - Mudflat-TLB has not been laid out, and its synthesis is listed in its own
   section.
@@ -186,9 +189,9 @@ Every test of `make test` runs on both builds.
 | ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
 | Held CompAck of an atomic removed before its grant, after the grant's last beat (`make test`, `test_compack_held_to_limit`) | 39 cycles | 39 cycles | 32 after the fill |
 | Layout of every unit (`make pnr`) | see Layout below | see Layout below | every net routed, no DRC, no negative setup or hold slack at either corner |
-| Cells and area after synthesis, ASAP7 (`make synth`) | 468,084 cells, 78,006 um2, on an earlier tree | 194,309 cells, 35,041 um2 | none |
-| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +237.5 / +627.7 ps (input to output); +364.5 ps on a register at the slow corner, on an earlier tree | +416.2 / +717.6 ps (input to output, `i_alloc_kind[2]` to `o_alloc_sq_idx[11]`); at least +613.7 ps on the register and macro inputs of each unit at the slow corner (the report finds no register of the L1D's own logic by name) | at least 250 ps (10 % of the period) |
-| Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.1 ps, on an earlier tree | +67.6 / +7.5 ps | no negative slack |
+| Cells and area after synthesis, ASAP7 (`make synth`) | 499,864 cells, 81,564 um2 | 194,309 cells, 35,041 um2 | none |
+| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +225.1 / +659.2 ps; the slow corner's worst is a register of the load queue (`i_flush_rob_id` through the flush compare to an entry's state), and input to output +288.7 ps (`i_alloc_kind[4]` to `o_alloc_sq_idx[22]`) | +416.2 / +717.6 ps (input to output, `i_alloc_kind[2]` to `o_alloc_sq_idx[11]`); at least +613.7 ps on the register and macro inputs of each unit at the slow corner (the report finds no register of the L1D's own logic by name) | at least 250 ps (10 % of the period) |
+| Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.3 ps | +67.6 / +7.5 ps | no negative slack |
 | Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,940 loads and 1,210 stores in 4,560 cycles, the same cycle count and counters as the RTL run | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s; controller: 3,498,297 states, no error, 168 s | | under 5 minutes each |
@@ -329,15 +332,13 @@ fails.
   builds) fail for want of the request and are listed as known issues. The
   burst test of the same file passes.
 - Timing margin, large build (`make synth`): the worst setup slack before
-  placement is +237.5 ps at the slow corner against the project's 250 ps
-  (10 % of the period), on the allocation index outputs
-  (`i_alloc_kind` to `o_alloc_sq_idx[22]` and `[23]`), which the interface
-  returns combinationally in the same cycle and which have 1 ns between the
-  port budgets. Every register endpoint has at least +364.5 ps. The store
-  port's DTLB answer into pipe 0's youngest-older select, the worst path
-  of an earlier tree (+215.7 ps), no longer appears among the worst paths.
-  The run used the tree before the victim-choice change, which touches only
-  `rtl/mfl_l1d_state.sv`.
+  placement is +225.1 ps at the slow corner against the project's 250 ps
+  (10 % of the period), on a path from `i_flush_rob_id` (arriving at 30 % of
+  the period, the port budget) through the load queue's flush compare to an
+  entry's state register. The next units are the store queue (+276.8 ps)
+  and the load pipe (+293.7 ps). Input to output, the allocation index
+  outputs have +288.7 ps. No path has negative slack. This tree's load-queue
+  changes have not been tried against this path.
 - Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, four have
   reached the end with a passing report (alloc, l1d ack, sequencer, and the
   store pipe from older RTL), each with every net routed, no DRC violation
