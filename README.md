@@ -337,8 +337,8 @@ fails.
   the period, the port budget) through the load queue's flush compare to an
   entry's state register. The next units are the store queue (+276.8 ps)
   and the load pipe (+293.7 ps). Input to output, the allocation index
-  outputs have +288.7 ps. No path has negative slack. This tree's load-queue
-  changes have not been tried against this path.
+  outputs have +288.7 ps. No path has negative slack, and no change to
+  shorten this one has been tried yet.
 - Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, four have
   reached the end with a passing report (alloc, l1d ack, sequencer, and the
   store pipe from older RTL), each with every net routed, no DRC violation
