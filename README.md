@@ -263,7 +263,15 @@ extraction.
 The runs that have not reached the end, with their last stage and the best
 figures they gave:
 
-@STORE_SET@
+- `mfl_store_set`, large build, this tree's RTL: not finished, last stage
+  detailed routing. It has 47,112 cells and 7,207 um2 at 41% utilization,
+  past the size that routes here, and its first detailed routing iteration
+  stood at 7,168 violations at 70% when the run was stopped at landing.
+- `mfl_mshr`, large build, this tree's RTL: stopped in clock tree synthesis.
+  With 28,050 cells and 3,732 um2 at 31% utilization, the hold repair after
+  the clock tree inserted 5,944 buffers on paths into its line registers,
+  reached the flow's buffer limit (RSZ-0060) and left -76.5 ps of hold
+  slack.
 - `mfl_store_buffer`, large build, this tree's RTL: not finished, last stage
   detailed routing. It has 44,534 cells and 5,928 um2 at 41% utilization,
   past the size that routes here, and its first detailed routing iteration
@@ -279,11 +287,11 @@ figures they gave:
   stage detailed routing, with 12,947 cells after synthesis and 3,137
   violations in its second iteration after 35 minutes of routing when the
   run was stopped.
-- Not run on this tree: `mfl_l1d_probe`, `mfl_l1d_arrays` and `mfl_mshr`
-  (large build), and `mfl_load_queue`, `mfl_l1d` and `mfl_store_queue`
-  (small build). The L1D controller, the MSHRs, the load queue and the
-  store-set predictor changed in this tree, and of their layouts only the
-  store-set predictor's was started.
+- Not run on this tree: `mfl_l1d_probe`, `mfl_l1d_arrays` and
+  `mfl_l1d_ctrl` (large build), and `mfl_load_queue`, `mfl_l1d` and
+  `mfl_store_queue` (small build). The L1D controller, the MSHRs, the load
+  queue and the store-set predictor changed in this tree, and of their
+  layouts only the store-set predictor's and the MSHRs' were started.
 
 Unit-level slack is not the block's, because the unit port budgets are
 harsher than the neighbouring units in some places and milder in others.
@@ -345,9 +353,11 @@ fails.
   and no negative slack at either corner. The load pipe also routed with no
   DRC violation and no negative slack, but its report fails because two
   loaded input ports have no extracted parasitics. The others are listed
-  under Layout with their last stage and best figures. The units changed in
-  this tree (L1D controller, MSHRs, load queue, store-set predictor) have
-  not been laid out from their new RTL. The L1D controller
+  under Layout with their last stage and best figures. Of the units changed
+  in this tree, the store-set predictor (47,112 cells) did not finish
+  detailed routing and the MSHRs stopped at the clock tree's hold repair,
+  and the L1D controller and the load queue were not laid out from their
+  new RTL. The L1D controller
   (large build, 17,757 cells) and the store queue (small build, 23,020
   cells) reached detailed routing on an earlier tree and did not finish in
   the time given. For their second attempt (`syn/pnr.mk`), the controller's
