@@ -129,13 +129,16 @@ make ci
 
 It runs `make lint elab formal coverage` and then every mutant of
 `mutants/table.csv`. The test suite runs once, in the coverage build, which
-also checks coverage and the cover points. On the tree before the
-translation block, `.ci/run` on a clean clone with eight cores took 29 minutes (28.8, with the package installs): lint and elab
-about 1 minute, formal 4, the test suite with coverage 13 and the 52 mutants
-of the table at that time 10. The aim is under 25 minutes with eight jobs
-(see the known issues). `.ci/run` installs ccache and points Verilator's
+also checks coverage and the cover points. On this tree, `.ci/run` on a clean
+clone with an empty HOME, pinned to two cores with `taskset -c 0,1` on a
+machine that was also running layouts on its other cores, took 74 minutes
+(4,418 s): about 13 for the installs, lint, elab and formal, 38 for the test
+suite with coverage and 24 for the 74 mutant rows. The aim is under 90
+minutes on two cores. `.ci/run` installs ccache and points Verilator's
 `OBJCACHE` at it, so that the simulators of the mutants share their compiled
-objects.
+objects. `dv/durations.csv` is written by `pytest --record-durations` (see
+`dv/conftest.py`) from a run of the whole suite, and pytest starts the
+longest entries first from it.
 
 | Target | What it runs |
 |---|---|
@@ -372,23 +375,6 @@ fails.
   minutes for 1,157 s of CPU time), so it ran at about half its speed. The
   settings of `syn/pnr.mk` have not yet been shown to shorten detailed
   routing.
-- CI time: the aim is under 90 minutes for `.ci/run` pinned to two cores,
-  and this tree misses it. A run of `.ci/run` on a clean clone of this tree
-  (before its last load-queue testbench fix and mutant table change), pinned
-  to two cores with `taskset -c 0,1` on a machine shared with other work,
-  took about 17 minutes for the installs, lint, elab and formal, and had run
-  about 40 minutes of the coverage suite when this tree was landed, so no
-  whole two-core figure was measured. From that run and from a coverage run
-  of the whole suite with five jobs (24 minutes, on a loaded machine), the
-  two-core time is estimated at about 145 minutes: 17 for the checks and
-  proofs, about 60 for the suite, and about 70 for the 74 mutant rows, of
-  which the 20 rows of the TLB take about 28 (3,300 s of single-row time,
-  mostly simulator builds). The additions of this tree (the translation
-  block's suite, about 18 minutes on two cores, the combined test and the
-  TLB's mutants) are what puts it over, and the savings tried so far
-  (ccache for the simulator builds, longest entries first, which needs a
-  recorded `dv/durations.csv` to act) are not enough or not yet in effect.
-  With eight cores the whole run is estimated at under 60 minutes.
 - Mutant M39 (`last_answer_r` held at one in `mfl_l1d_probe.sv`) survives
   the L1 testbench. The copy lets a waiting writeback go ahead of every
   probe answer once one answer or writeback has started, and no test keeps
