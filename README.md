@@ -573,8 +573,9 @@ Known issues of the translation block:
 - A sweep of an L2 whose every set holds an entry takes 258 cycles after the
   apply in the large build, and no test measures it, since the fence latency
   tests fill few sets.
-- The L2 fill pipeline model does not include the holds of refused misses.
-  The review made after their RTL found two faults in them, both open
+- The L2 fill pipeline model does not include the holds of refused misses
+  or the fence-scoped marks of walks.
+  The review made after the holds' RTL found two faults in them, both open
   (findings 8.4 and 8.5): holds of accesses that the core has flushed keep
   every freed walk from live misses until they lapse after 32 cycles
   outside a stop, and the interface and the microarchitecture give
