@@ -268,8 +268,9 @@ figures they gave:
 
 - `mfl_store_set`, large build, this tree's RTL: not finished, last stage
   detailed routing. It has 47,112 cells and 7,207 um2 at 41% utilization,
-  past the size that routes here, and its first detailed routing iteration
-  stood at 7,168 violations at 70% when the run was stopped at landing.
+  past the size that routes here. Its first detailed routing iteration
+  ended with 17,948 violations, and the second stood at 14,007 when the run
+  was stopped at landing.
 - `mfl_mshr`, large build, this tree's RTL: stopped in clock tree synthesis.
   With 28,050 cells and 3,732 um2 at 31% utilization, the hold repair after
   the clock tree inserted 5,944 buffers on paths into its line registers,
