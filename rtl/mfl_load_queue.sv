@@ -587,33 +587,27 @@ module mfl_load_queue
   logic [LQ_ENTRIES-1:0]                  open_entry;
   logic [LQ_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_line;
   logic                                   miss_accept;
-  logic [LQ_ENTRIES-1:0]                  line_wait_r;
+  logic [LQ_ENTRIES-1:0]                  line_known;
   logic [LQ_ENTRIES-1:0]                  line_wait;
+  logic [LQ_ENTRIES-1:0]                  mshr_answer;
   logic [LQ_ENTRIES-1:0]                  mshr_wait;
   logic [LQ_ENTRIES-1:0][ MSHR_IDX_W-1:0] entry_mshr;
 
-  // A load answered present or named an MSHR waits for its line until its
-  // next pass updates it. A held load is left out, because a barrier it waits
-  // behind may need the store buffer to take that way.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_wait_r <= '0;
-    end else begin
-      for (int i = 0; i < LQ_ENTRIES; i++) begin
-        if (kill[i] || alloc_hit[i] || upd_hit[i]) begin
-          line_wait_r[i] <= 1'b0;
-        end else if (state_r[i] == ENTRY_MISS_WAIT && answer_hit[i]) begin
-          line_wait_r[i] <= i_miss_resp_status == MISS_PRESENT || i_miss_resp_status == MISS_MSHR;
-        end
-      end
-    end
-  end
-
+  // A load that has been translated and has not completed waits for its line
+  // in every state, including a miss request or answer in flight, so the
+  // line is named from the cycle after the load becomes the oldest. A held
+  // load is left out, because a barrier it waits behind may need the store
+  // buffer to take that way. An MSHR answer is passed on in its own cycle.
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      line_wait[i] = line_wait_r[i] && !hold[i];
-      mshr_wait[i] = line_wait[i] && state_r[i] == ENTRY_SLEEP;
-      entry_mshr[i] = mshr_r[i];
+      line_known[i] = translated_r[i] && state_r[i] inside
+          {ENTRY_PIPE, ENTRY_READY, ENTRY_SLEEP, ENTRY_MISS, ENTRY_MISS_WAIT};
+      line_wait[i] = line_known[i] && !hold[i];
+      mshr_answer[i] = state_r[i] == ENTRY_MISS_WAIT && answer_hit[i] &&
+          i_miss_resp_status == MISS_MSHR;
+      mshr_wait[i] = line_wait[i] &&
+          (mshr_answer[i] || (state_r[i] == ENTRY_SLEEP && wait_r[i] == WAIT_MSHR));
+      entry_mshr[i] = mshr_answer[i] ? i_miss_resp_mshr : mshr_r[i];
     end
   end
 
@@ -957,6 +951,10 @@ module mfl_load_queue
   logic [  LOAD_PIPES-1:0] delivery_ok;
   logic [  LOAD_PIPES-1:0] barrier_sleep_ok;
   logic [  LOAD_PIPES-1:0] upd_after_lag;
+  logic [  LQ_ENTRIES-1:0] waiting_r;
+  logic [  LQ_ENTRIES-1:0] asleep_r;
+  logic [  LQ_ENTRIES-1:0] updated_r;
+  logic [    LQ_IDX_W-1:0] oldest_idx;
 
   always_comb begin
     logic [LANE_CNT_W-1:0] rank;
@@ -1007,6 +1005,26 @@ module mfl_load_queue
       alloc_e2_r <= alloc_e1_r;
     end
   end
+
+  // A load that had its line and was not held in the last cycle is named
+  // with that line as soon as it is the oldest. An update in the last cycle
+  // may have written another line since.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r <= '0;
+      asleep_r  <= '0;
+      updated_r <= '0;
+    end else begin
+      updated_r <= upd_hit;
+      for (int i = 0; i < LQ_ENTRIES; i++) begin
+        waiting_r[i] <= line_known[i] && !hold[i];
+        asleep_r[i]  <= line_known[i] && !hold[i] && state_r[i] == ENTRY_SLEEP &&
+            wait_r[i] == WAIT_MSHR;
+      end
+    end
+  end
+
+  assign oldest_idx = o_oldest_ptr[LQ_IDX_W-1:0];
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
@@ -1091,6 +1109,22 @@ module mfl_load_queue
 
   a_miss_request_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_target_ok);
+
+  a_oldest_line_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_oldest_valid && waiting_r[oldest_idx]
+      |-> o_oldest_wait_valid &&
+      (updated_r[oldest_idx] || o_oldest_wait_line == entry_line[oldest_idx]));
+
+  a_oldest_mshr_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_oldest_valid && asleep_r[oldest_idx] && state_r[oldest_idx] == ENTRY_SLEEP
+      |-> o_oldest_wait_asleep && o_oldest_wait_mshr == mshr_r[oldest_idx]);
+
+  a_miss_flag_is_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_miss_req_valid
+      |-> o_miss_req_oldest == (o_oldest_valid && oldest_idx == o_miss_req_idx));
 
   a_replay_in_pipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &replay_target_ok);

@@ -664,7 +664,6 @@ class Bench:
         fields.setdefault("ppn", rng.choice(self.ppn_pool))
         fields.setdefault("ext", rng.randrange(3))
         fields.setdefault("dest", rng.getrandbits(cfg.preg_w))
-        fields.setdefault("translated", 1 if fields["outcome"] == LD_DONE else rng.getrandbits(1))
         older_stores = range(max(info["snap"] - cfg.sq, self.sq_head), info["snap"])
         if "fwd_valid" not in fields:
             fields["fwd_valid"] = int(fields["outcome"] == LD_DONE and len(older_stores) > 0
@@ -689,6 +688,11 @@ class Bench:
                     fields["wait_sq_ptr"] = self.sq_ptr(rng.randrange(low, info["snap"]))
             fields["wait"] = waits
         fields.setdefault("wait_sq_ptr", rng.getrandbits(cfg.sq_idx_w + 1))
+        # The pipe decides every outcome after the DTLB miss with a translation
+        if fields["outcome"] == LD_FAULT or fields.get("wait") == WAIT_BARRIER:
+            fields.setdefault("translated", rng.getrandbits(1))
+        else:
+            fields.setdefault("translated", int(fields.get("wait") != WAIT_TLB))
         if fields["outcome"] in (LD_DONE, LD_FAULT):
             info["e4"] = self.cycle + 2
         return Update(idx=idx, **fields)

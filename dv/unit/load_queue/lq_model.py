@@ -112,7 +112,6 @@ class Entry:
     pending: bool = False
     predicted: bool = False
     early_sent: bool = False  # the oldest load has asked for its line while it waits for a drain
-    line_wait: bool = False  # answered present or named an MSHR, not yet updated since
     store_ptr: int = 0
     mark: bool = False
 
@@ -480,9 +479,18 @@ class LoadQueueModel:
         self.oldest = self.entries[open_entries[0]].ptr if open_entries else None
         self.oldest_wait = None
         if open_entries:
-            first = self.entries[open_entries[0]]
-            if first.line_wait and not (self.hold >> open_entries[0]) & 1:
-                self.oldest_wait = (first.line, first.state == "sleeping", first.mshr)
+            first_idx = open_entries[0]
+            first = self.entries[first_idx]
+            if first.state != "unissued" and first.translated \
+                    and not (self.hold >> first_idx) & 1:
+                answer = inp.miss_resp
+                if first.state == "awaiting_answer" and answer is not None \
+                        and answer[0] == first_idx and answer[1] == MISS_MSHR:
+                    self.oldest_wait = (first.line, True, answer[2])
+                else:
+                    self.oldest_wait = (first.line,
+                                        first.state == "sleeping" and first.wait == WAIT_MSHR,
+                                        first.mshr)
 
         # Retire
         rank = 0
@@ -564,11 +572,10 @@ class LoadQueueModel:
                 if entry is not None and idx not in killed:
                     self.events["answer_to_reused_entry"] += 1
             elif status == MISS_PRESENT:
-                entry.state, entry.line_wait = "eligible", True
+                entry.state = "eligible"
                 self.events["answer_present"] += 1
             elif status == MISS_MSHR:
                 entry.state, entry.wait, entry.mshr = "sleeping", WAIT_MSHR, mshr
-                entry.line_wait = True
                 self.events["answer_mshr"] += 1
             elif status == MISS_FULL:
                 entry.wait = WAIT_MSHR_ANY
@@ -738,7 +745,6 @@ class LoadQueueModel:
         entry.executed = upd.outcome == LD_DONE
         entry.recheck = False
         entry.early_sent = False
-        entry.line_wait = False
         if upd.outcome in (LD_DONE, LD_FAULT):
             entry.state = "completed"
         elif upd.outcome == LD_REPLAY and upd.wait == WAIT_SQ_DRAIN:

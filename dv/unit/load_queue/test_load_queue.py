@@ -399,6 +399,79 @@ async def test_oldest_wait(dut):
     await drain(bench)
 
 
+async def named_when_oldest(bench, older, load, line, what, older_steps=None):
+    """The older load completes, and from the first cycle that names load as
+    the oldest its line is given as the oldest load's wait."""
+    await issue(bench, older, older_steps or [dict(outcome=LD_DONE)])
+    for _ in range(6):
+        await bench.step()
+        obs = bench.obs
+        if obs["oldest_valid"] and obs["oldest_ptr"] % CFG.lq == load:
+            if not (obs["oldest_wait_valid"] and obs["oldest_wait_line"] == line):
+                bench.fail(f"{what}: the new oldest load's line is not named in its first cycle")
+            return
+    bench.fail(f"{what}: the load did not become the oldest")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_oldest_wait_from_first_cycle(dut):
+    """A load that becomes the oldest while its miss request waits, while
+    the request or its answer is in flight, while it sleeps on a drain or
+    on a full answer, or while it waits to replay, has its line named in
+    the first cycle that names it the oldest. An MSHR answer to the oldest
+    load is named in the next cycle."""
+    bench = await start(dut, 406, quiet_knobs())
+    done = dict(outcome=LD_DONE)
+    cases = ("request waiting", "answer in flight", "asleep on a drain", "asleep after MISS_FULL",
+             "replay after a present answer")
+    for n, what in enumerate(cases):
+        older, load = await alloc(bench, ["store", "load", "load"])
+        ppn, va = address(0xB00 + n, 0x40 * n + 9)
+        line = (ppn << 6) | ((va >> 6) & 0x3F)
+        miss = dict(outcome=LD_SLEEP, wait=WAIT_MISS, ppn=ppn, va=va, size=3, mask=0xFF)
+        if what == "asleep on a drain":
+            first = dict(miss, wait=WAIT_SQ_DRAIN, wait_sq_ptr=bench.sq_ptr(bench.sq_tail - 1))
+        else:
+            first = miss
+        await issue(bench, load, [first, done])
+        if what in ("answer in flight", "asleep after MISS_FULL", "replay after a present answer"):
+            await bench.run_until(lambda: bench.obs["miss_valid"] and bench.obs["miss_idx"] == load,
+                                  4, f"{what}: the miss request")
+        if what == "answer in flight":
+            bench.mshr_busy = 1 << 1
+            bench.answer_plan[load] = (MISS_MSHR, 1)
+            bench.answer_delay = 12
+            bench.pending["miss_ready"] = 1
+            await bench.step()
+            await bench.run(2)
+            if bench.state(load) != "awaiting_answer":
+                bench.fail(f"{what}: the answer is not pending")
+        elif what == "asleep after MISS_FULL":
+            bench.mshr_busy = ALL_BUSY
+            bench.answer_plan[load] = (MISS_FULL, 0)
+            bench.pending["miss_ready"] = 1
+            await bench.step()
+            await bench.run(6)
+            if bench.state(load) != "sleeping":
+                bench.fail(f"{what}: the load is not asleep")
+        elif what == "replay after a present answer":
+            bench.answer_plan[load] = (MISS_PRESENT, 0)
+            bench.pending["miss_ready"] = 1
+            await bench.step()
+            await bench.run_until(lambda: bench.state(load) in ("eligible", "in_pipe"),
+                                  8, f"{what}: the present answer")
+        await named_when_oldest(bench, older, load, line, what)
+        if what == "answer in flight":
+            await bench.run_until(lambda: bench.state(load) == "sleeping", 16, "the MSHR answer")
+            await bench.step()
+            if not (bench.obs["oldest_wait_asleep"] and bench.obs["oldest_wait_mshr"] == 1):
+                bench.fail("the MSHR answer to the oldest load is not named in the next cycle")
+        bench.mshr_busy = 0
+        bench.sq_head = bench.sq_tail
+        await drain(bench)
+        bench.k = quiet_knobs()
+
+
 # REPLAY PICK ORDER AND ISSUE CLAIM
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_replay_order(dut):
