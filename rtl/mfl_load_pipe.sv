@@ -28,12 +28,13 @@ module mfl_load_pipe
     input logic      [  PREG_W-1:0] i_issue_dest,
     input logic                     i_replay_valid,
     input logic      [LQ_IDX_W-1:0] i_replay_idx,
+    input logic                     i_replay_translated,
+    input logic      [   PPN_W-1:0] i_replay_ppn,
 
     // LQ ENTRY READ
     output logic      [LQ_IDX_W-1:0] o_lq_rd_idx,
     input  logic      [ROB_ID_W-1:0] i_lq_rd_rob_id,
     input  logic      [LQ_PTR_W-1:0] i_lq_rd_ptr,
-    input  logic      [SQ_PTR_W-1:0] i_lq_rd_sq_ptr,
     input  logic      [SQ_PTR_W-1:0] i_lq_rd_snapshot,
     input  logic      [    VA_W-1:0] i_lq_rd_va,
     input  mem_size_e                i_lq_rd_size,
@@ -60,6 +61,8 @@ module mfl_load_pipe
     input  logic             i_tlb_resp_gpa_implicit,
 
     // STORE QUEUE SEARCH
+    output logic                       o_sq_filter_valid,
+    output logic [          PPN_W-1:0] o_sq_filter_ppn,
     output logic                       o_sq_search_valid,
     output logic [DWORD_IN_PAGE_W-1:0] o_sq_search_offset,
     output logic [    DWORD_BYTES-1:0] o_sq_search_mask,
@@ -164,7 +167,6 @@ module mfl_load_pipe
   logic        [   LQ_IDX_W-1:0] e1_lq_idx_r;
   logic        [   ROB_ID_W-1:0] e1_rob_id_r;
   logic        [   LQ_PTR_W-1:0] e1_lq_ptr_r;
-  logic        [   SQ_PTR_W-1:0] e1_sq_ptr_r;
   logic        [   SQ_PTR_W-1:0] e1_snapshot_r;
   logic        [       VA_W-1:0] e1_va_r;
   mem_size_e                     e1_size_r;
@@ -256,19 +258,24 @@ module mfl_load_pipe
   logic        [    HTVAL_W-1:0] e4_htval_r;
 
   // E0 ISSUE OR REPLAY
-  assign e0_valid      = i_issue_valid || i_replay_valid;
-  assign o_lq_rd_idx   = i_replay_valid ? i_replay_idx : i_issue_lq_idx;
-  assign e0_agu_va     = i_issue_base + {{(XLEN - IMM_W) {i_issue_imm[IMM_W-1]}}, i_issue_imm};
+  assign e0_valid          = i_issue_valid || i_replay_valid;
+  assign o_lq_rd_idx       = i_replay_valid ? i_replay_idx : i_issue_lq_idx;
+  assign e0_agu_va         = i_issue_base + {{(XLEN - IMM_W) {i_issue_imm[IMM_W-1]}}, i_issue_imm};
 
-  assign e0_rob_id     = i_replay_valid ? i_lq_rd_rob_id : i_issue_rob_id;
-  assign e0_va         = i_replay_valid ? i_lq_rd_va : e0_agu_va;
-  assign e0_size       = i_replay_valid ? i_lq_rd_size : i_issue_size;
-  assign e0_ext        = i_replay_valid ? i_lq_rd_ext : i_issue_ext;
-  assign e0_dest       = i_replay_valid ? i_lq_rd_dest : i_issue_dest;
-  assign e0_translated = i_replay_valid && i_lq_rd_translated;
+  assign e0_rob_id         = i_replay_valid ? i_lq_rd_rob_id : i_issue_rob_id;
+  assign e0_va             = i_replay_valid ? i_lq_rd_va : e0_agu_va;
+  assign e0_size           = i_replay_valid ? i_lq_rd_size : i_issue_size;
+  assign e0_ext            = i_replay_valid ? i_lq_rd_ext : i_issue_ext;
+  assign e0_dest           = i_replay_valid ? i_lq_rd_dest : i_issue_dest;
+  assign e0_translated     = i_replay_valid && i_lq_rd_translated;
 
-  assign e0_misaligned = misaligned(e0_va[DWORD_OFFSET_W-1:0], e0_size);
-  assign e0_kill       = i_flush_valid && same_or_younger(e0_rob_id, i_flush_rob_id);
+  assign e0_misaligned     = misaligned(e0_va[DWORD_OFFSET_W-1:0], e0_size);
+
+  // A translated replay has the SQ leave out the stores on other pages, so
+  // it passes every such store at its page offset in one search.
+  assign o_sq_filter_valid = i_replay_translated;
+  assign o_sq_filter_ppn   = i_replay_ppn;
+  assign e0_kill           = i_flush_valid && same_or_younger(e0_rob_id, i_flush_rob_id);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,7 +290,6 @@ module mfl_load_pipe
       e1_lq_idx_r     <= o_lq_rd_idx;
       e1_rob_id_r     <= e0_rob_id;
       e1_lq_ptr_r     <= i_lq_rd_ptr;
-      e1_sq_ptr_r     <= i_lq_rd_sq_ptr;
       e1_snapshot_r   <= i_lq_rd_snapshot;
       e1_va_r         <= e0_va;
       e1_size_r       <= e0_size;
@@ -313,7 +319,7 @@ module mfl_load_pipe
   assign o_sq_search_valid  = e1_lookup;
   assign o_sq_search_offset = e1_va_r[PAGE_OFFSET_W-1:DWORD_OFFSET_W];
   assign o_sq_search_mask   = e1_mask;
-  assign o_sq_search_sq_ptr = e1_sq_ptr_r;
+  assign o_sq_search_sq_ptr = e1_snapshot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

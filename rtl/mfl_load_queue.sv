@@ -48,6 +48,8 @@ module mfl_load_queue
     output logic [LOAD_PIPES-1:0]               o_issue_ready,
     output logic [LOAD_PIPES-1:0]               o_replay_valid,
     output logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] o_replay_idx,
+    output logic [LOAD_PIPES-1:0]               o_replay_translated,
+    output logic [LOAD_PIPES-1:0][   PPN_W-1:0] o_replay_ppn,
     input  logic                                i_seq_slot_req,
     output logic                                o_seq_slot_grant,
 
@@ -59,7 +61,6 @@ module mfl_load_queue
     input  logic      [LOAD_PIPES-1:0][LQ_IDX_W-1:0] i_rd_idx,
     output logic      [LOAD_PIPES-1:0][ROB_ID_W-1:0] o_rd_rob_id,
     output logic      [LOAD_PIPES-1:0][LQ_PTR_W-1:0] o_rd_ptr,
-    output logic      [LOAD_PIPES-1:0][SQ_PTR_W-1:0] o_rd_sq_ptr,
     output logic      [LOAD_PIPES-1:0][SQ_PTR_W-1:0] o_rd_snapshot,
     output logic      [LOAD_PIPES-1:0][    VA_W-1:0] o_rd_va,
     output mem_size_e [LOAD_PIPES-1:0]               o_rd_size,
@@ -115,7 +116,6 @@ module mfl_load_queue
     // WAKE SOURCES
     input logic [SQ_ENTRIES-1:0] i_sq_data_valid,
     input logic [  SQ_PTR_W-1:0] i_sq_head_ptr,
-    input logic [  SQ_PTR_W-1:0] i_sq_tail_ptr,
     input logic                  i_tlb_refill,
     input logic [     MSHRS-1:0] i_mshr_busy,
 
@@ -199,10 +199,6 @@ module mfl_load_queue
   ld_wait_e                                       wait_nxt       [LQ_ENTRIES];
   logic         [MSHR_IDX_W-1:0]                  mshr_r         [LQ_ENTRIES];
   logic         [MSHR_IDX_W-1:0]                  mshr_nxt       [LQ_ENTRIES];
-  logic         [LQ_ENTRIES-1:0]                  narrowed_r;
-  logic         [LQ_ENTRIES-1:0]                  narrowed_nxt;
-  logic         [LQ_ENTRIES-1:0]                  recheck_r;
-  logic         [LQ_ENTRIES-1:0]                  recheck_nxt;
   logic         [LQ_ENTRIES-1:0]                  early_sent_r;
   logic         [LQ_ENTRIES-1:0]                  early_sent_nxt;
 
@@ -221,7 +217,6 @@ module mfl_load_queue
   logic         [LQ_ENTRIES-1:0]                  fwd_valid_r;
   logic         [LQ_ENTRIES-1:0][   SQ_PTR_W-1:0] fwd_sq_ptr_r;
   logic         [  SQ_PTR_W-1:0]                  wait_sq_ptr_r  [LQ_ENTRIES];
-  logic         [  SQ_PTR_W-1:0]                  bound_r        [LQ_ENTRIES];
 
   // REPLAY REGISTERS
   logic         [LOAD_PIPES-1:0]                  replay_valid_r;
@@ -321,34 +316,6 @@ module mfl_load_queue
     free_nxt = LQ_CNT_W'(LQ_ENTRIES) - LQ_CNT_W'(LQ_PTR_W'(tail_nxt - head_nxt));
   end
 
-  // RESOLVED STORES
-  logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] upd_snapshot;
-  logic [LOAD_PIPES-1:0]               narrow_ok;
-  logic [LOAD_PIPES-1:0]               page_replay;
-
-  always_comb begin
-    for (int p = 0; p < LOAD_PIPES; p++) begin
-      upd_snapshot[p] = sq_ptr_r[i_upd_idx[p]];
-      page_replay[p]  = i_upd_outcome[p] == LD_REPLAY && i_upd_wait[p] == WAIT_SQ_DRAIN;
-    end
-  end
-
-  mfl_lq_resolved #(
-      .LOAD_PIPES(LOAD_PIPES),
-      .SQ_ENTRIES(SQ_ENTRIES)
-  ) u_resolved (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_sta_search_valid(i_sta_search_valid),
-      .i_sta_search_slot (i_sta_search_sq_ptr[SQ_IDX_W-1:0]),
-      .i_sq_head_ptr     (i_sq_head_ptr),
-      .i_sq_tail_ptr     (i_sq_tail_ptr),
-      .i_flush_valid     (i_flush_valid),
-      .i_upd_wait_sq_ptr (i_upd_wait_sq_ptr),
-      .i_upd_snapshot    (upd_snapshot),
-      .o_narrow_ok       (narrow_ok)
-  );
-
   // MSHR RELEASE
   // Loads told MISS_FULL ask again when a busy bit falls or no MSHR is busy,
   // not while any MSHR is idle, so they do not spin on the miss port. The
@@ -366,7 +333,7 @@ module mfl_load_queue
     for (int p = 0; p < LOAD_PIPES; p++) begin
       unique case (i_upd_outcome[p])
         LD_DONE, LD_FAULT: upd_state[p] = ENTRY_DONE;
-        LD_REPLAY: upd_state[p] = page_replay[p] && !narrow_ok[p] ? ENTRY_SLEEP : ENTRY_READY;
+        LD_REPLAY: upd_state[p] = ENTRY_READY;
         default: begin
           unique case (i_upd_wait[p])
             WAIT_STD, WAIT_SQ_DRAIN, WAIT_BARRIER: upd_state[p] = ENTRY_SLEEP;
@@ -446,14 +413,8 @@ module mfl_load_queue
     sq_data_valid_slots[SQ_ENTRIES-1:0] = i_sq_data_valid;
   end
 
-  // A load refused a narrower bound tries again when a store between its
-  // selected store and itself resolves.
-  logic [LQ_ENTRIES-1:0] resolve_skipped;
-
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      resolve_skipped[i] = i_sta_search_valid && search_older[i] &&
-          sq_older(wait_sq_ptr_r[i], i_sta_search_sq_ptr);
       store_gone[i] =
           !(wait_sq_ptr_r[i] == i_sq_head_ptr || sq_older(i_sq_head_ptr, wait_sq_ptr_r[i]));
       wake_ready[i] = 1'b0;
@@ -461,7 +422,7 @@ module mfl_load_queue
       unique case (wait_r[i])
         WAIT_STD:
         wake_ready[i] = sq_data_valid_slots[wait_sq_ptr_r[i][SQ_IDX_W-1:0]] || store_gone[i];
-        WAIT_SQ_DRAIN: wake_ready[i] = store_gone[i] || (recheck_r[i] && resolve_skipped[i]);
+        WAIT_SQ_DRAIN: wake_ready[i] = store_gone[i];
         WAIT_TLB: wake_ready[i] = i_tlb_refill;
         WAIT_MSHR: wake_ready[i] = !i_mshr_busy[mshr_r[i]];
         WAIT_MSHR_ANY:
@@ -793,21 +754,15 @@ module mfl_load_queue
       executed_nxt[i] = executed_r[i];
       wait_nxt[i]     = wait_r[i];
       mshr_nxt[i]     = mshr_r[i];
-      narrowed_nxt[i] = narrowed_r[i];
-      recheck_nxt[i]  = recheck_r[i];
       if (kill[i] || retire_free[i]) begin
         state_nxt[i] = ENTRY_FREE;
       end else if (alloc_hit[i]) begin
         state_nxt[i]    = ENTRY_ISSUE;
         executed_nxt[i] = 1'b0;
-        narrowed_nxt[i] = 1'b0;
-        recheck_nxt[i]  = 1'b0;
       end else if (upd_hit[i]) begin
         state_nxt[i]    = upd_state[upd_pipe[i]];
         executed_nxt[i] = i_upd_outcome[upd_pipe[i]] == LD_DONE;
         wait_nxt[i]     = i_upd_wait[upd_pipe[i]];
-        narrowed_nxt[i] = narrowed_r[i] || (page_replay[upd_pipe[i]] && narrow_ok[upd_pipe[i]]);
-        recheck_nxt[i]  = page_replay[upd_pipe[i]] && !narrow_ok[upd_pipe[i]];
       end else begin
         unique case (state_r[i])
           ENTRY_READY: begin
@@ -846,8 +801,6 @@ module mfl_load_queue
       issue_ready_r    <= '1;
       seq_slot_grant_r <= 1'b0;
       executed_r       <= '0;
-      narrowed_r       <= '0;
-      recheck_r        <= '0;
       early_sent_r     <= '0;
       mshr_busy_r      <= '0;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
@@ -864,8 +817,6 @@ module mfl_load_queue
       issue_ready_r    <= issue_ready_nxt;
       seq_slot_grant_r <= seq_slot_grant_nxt;
       executed_r       <= executed_nxt;
-      narrowed_r       <= narrowed_nxt;
-      recheck_r        <= recheck_nxt;
       early_sent_r     <= early_sent_nxt;
       mshr_busy_r      <= i_mshr_busy;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
@@ -897,30 +848,25 @@ module mfl_load_queue
         fwd_sq_ptr_r[i]  <= i_upd_fwd_sq_ptr[upd_pipe[i]];
         wait_sq_ptr_r[i] <= i_upd_wait_sq_ptr[upd_pipe[i]];
       end
-      if (upd_hit[i] && page_replay[upd_pipe[i]] && narrow_ok[upd_pipe[i]]) begin
-        bound_r[i] <= i_upd_wait_sq_ptr[upd_pipe[i]];
-      end
     end
   end
 
   // READ PORTS
-  // A narrowed bound that has reached the SQ head is dropped for the load's
-  // own snapshot, which then finds no store older than the bound.
-  logic [LOAD_PIPES-1:0] use_bound;
-
+  // The replay's page number has its own port, read from the replay flops, so
+  // the SQ page compare in E0 does not wait for the issue index.
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      use_bound[p]       = narrowed_r[i_rd_idx[p]] && sq_older(i_sq_head_ptr, bound_r[i_rd_idx[p]]);
-      o_rd_rob_id[p]     = rob_id_r[i_rd_idx[p]];
-      o_rd_ptr[p]        = {wrap_r[i_rd_idx[p]], i_rd_idx[p]};
-      o_rd_sq_ptr[p]     = use_bound[p] ? bound_r[i_rd_idx[p]] : sq_ptr_r[i_rd_idx[p]];
-      o_rd_snapshot[p]   = sq_ptr_r[i_rd_idx[p]];
-      o_rd_va[p]         = va_r[i_rd_idx[p]];
-      o_rd_size[p]       = size_r[i_rd_idx[p]];
-      o_rd_ext[p]        = ext_r[i_rd_idx[p]];
-      o_rd_dest[p]       = dest_r[i_rd_idx[p]];
-      o_rd_translated[p] = translated_r[i_rd_idx[p]];
-      o_rd_ppn[p]        = ppn_r[i_rd_idx[p]];
+      o_replay_translated[p] = replay_valid_r[p] && translated_r[replay_idx_r[p]];
+      o_replay_ppn[p]        = ppn_r[replay_idx_r[p]];
+      o_rd_rob_id[p]         = rob_id_r[i_rd_idx[p]];
+      o_rd_ptr[p]            = {wrap_r[i_rd_idx[p]], i_rd_idx[p]};
+      o_rd_snapshot[p]       = sq_ptr_r[i_rd_idx[p]];
+      o_rd_va[p]             = va_r[i_rd_idx[p]];
+      o_rd_size[p]           = size_r[i_rd_idx[p]];
+      o_rd_ext[p]            = ext_r[i_rd_idx[p]];
+      o_rd_dest[p]           = dest_r[i_rd_idx[p]];
+      o_rd_translated[p]     = translated_r[i_rd_idx[p]];
+      o_rd_ppn[p]            = ppn_r[i_rd_idx[p]];
     end
   end
 
@@ -945,7 +891,6 @@ module mfl_load_queue
   logic [  LQ_ENTRIES-1:0] hold_e2_r;
   logic                    miss_target_ok;
   logic [  LQ_ENTRIES-1:0] early_cand_r;
-  logic [  LQ_ENTRIES-1:0] bound_ok;
   logic [  LQ_ENTRIES-1:0] alloc_e1_r;
   logic [  LQ_ENTRIES-1:0] alloc_e2_r;
   logic [  LOAD_PIPES-1:0] delivery_ok;
@@ -1029,7 +974,6 @@ module mfl_load_queue
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       in_window[i] = LQ_PTR_W'(LQ_IDX_W'(LQ_IDX_W'(i) - head_idx)) < occupancy;
-      bound_ok[i]  = !(entry_valid[i] && narrowed_r[i]) || sq_older(bound_r[i], sq_ptr_r[i]);
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin
       replay_target_ok[p] = !replay_valid_r[p] || state_r[replay_idx_r[p]] == ENTRY_PIPE;
@@ -1099,9 +1043,6 @@ module mfl_load_queue
   a_miss_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_miss_resp_valid || i_miss_resp_status inside {MISS_PRESENT, MISS_MSHR, MISS_FULL});
-
-  a_bound_below_snapshot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &bound_ok);
 
   a_search_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

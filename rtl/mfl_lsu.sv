@@ -214,7 +214,8 @@ module mfl_lsu
   logic           [  LOAD_PIPES-1:0][       LQ_IDX_W-1:0]            lq_rd_idx;
   logic           [  LOAD_PIPES-1:0][       ROB_ID_W-1:0]            lq_rd_rob_id;
   logic           [  LOAD_PIPES-1:0][       LQ_PTR_W-1:0]            lq_rd_ptr;
-  logic           [  LOAD_PIPES-1:0][       SQ_PTR_W-1:0]            lq_rd_sq_ptr;
+  logic           [  LOAD_PIPES-1:0]                                 lq_replay_translated;
+  logic           [  LOAD_PIPES-1:0][          PPN_W-1:0]            lq_replay_ppn;
   logic           [  LOAD_PIPES-1:0][           VA_W-1:0]            lq_rd_va;
   mem_size_e      [  LOAD_PIPES-1:0]                                 lq_rd_size;
   load_ext_e      [  LOAD_PIPES-1:0]                                 lq_rd_ext;
@@ -238,6 +239,8 @@ module mfl_lsu
   logic           [  LOAD_PIPES-1:0][       SQ_PTR_W-1:0]            lq_upd_fwd_sq_ptr;
 
   // STORE QUEUE SEARCH
+  logic           [  LOAD_PIPES-1:0]                                 sq_filter_valid;
+  logic           [  LOAD_PIPES-1:0][          PPN_W-1:0]            sq_filter_ppn;
   logic           [  LOAD_PIPES-1:0]                                 sq_search_valid;
   logic           [  LOAD_PIPES-1:0][DWORD_IN_PAGE_W-1:0]            sq_search_offset;
   logic           [  LOAD_PIPES-1:0][    DWORD_BYTES-1:0]            sq_search_mask;
@@ -503,6 +506,8 @@ module mfl_lsu
       .o_issue_ready             (lq_issue_ready),
       .o_replay_valid            (lq_replay_valid),
       .o_replay_idx              (lq_replay_idx),
+      .o_replay_translated       (lq_replay_translated),
+      .o_replay_ppn              (lq_replay_ppn),
       .i_seq_slot_req            (seq_slot_req),
       .o_seq_slot_grant          (lq_seq_slot_grant),
       .i_sq_barrier_valid        (sq_barrier_valid),
@@ -510,7 +515,6 @@ module mfl_lsu
       .i_rd_idx                  (lq_rd_idx),
       .o_rd_rob_id               (lq_rd_rob_id),
       .o_rd_ptr                  (lq_rd_ptr),
-      .o_rd_sq_ptr               (lq_rd_sq_ptr),
       .o_rd_snapshot             (lq_rd_snapshot),
       .o_rd_va                   (lq_rd_va),
       .o_rd_size                 (lq_rd_size),
@@ -558,7 +562,6 @@ module mfl_lsu
       .o_oldest_wait_mshr        (lq_oldest_wait_mshr),
       .i_sq_data_valid           (sq_data_valid),
       .i_sq_head_ptr             (sq_head_ptr),
-      .i_sq_tail_ptr             (sq_tail_ptr),
       .i_tlb_refill              (i_tlb_refill),
       .i_mshr_busy               (mshr_busy),
       .o_miss_req_valid          (miss_req_valid),
@@ -593,10 +596,11 @@ module mfl_lsu
         .i_issue_dest           (i_ld_issue_dest[pipe]),
         .i_replay_valid         (lq_replay_valid[pipe]),
         .i_replay_idx           (lq_replay_idx[pipe]),
+        .i_replay_translated    (lq_replay_translated[pipe]),
+        .i_replay_ppn           (lq_replay_ppn[pipe]),
         .o_lq_rd_idx            (lq_rd_idx[pipe]),
         .i_lq_rd_rob_id         (lq_rd_rob_id[pipe]),
         .i_lq_rd_ptr            (lq_rd_ptr[pipe]),
-        .i_lq_rd_sq_ptr         (lq_rd_sq_ptr[pipe]),
         .i_lq_rd_snapshot       (lq_rd_snapshot[pipe]),
         .i_lq_rd_va             (lq_rd_va[pipe]),
         .i_lq_rd_size           (lq_rd_size[pipe]),
@@ -617,6 +621,8 @@ module mfl_lsu
         .i_tlb_resp_guest_fault (i_tlb_resp_guest_fault[pipe]),
         .i_tlb_resp_gpa         (i_tlb_resp_gpa[pipe]),
         .i_tlb_resp_gpa_implicit(i_tlb_resp_gpa_implicit[pipe]),
+        .o_sq_filter_valid      (sq_filter_valid[pipe]),
+        .o_sq_filter_ppn        (sq_filter_ppn[pipe]),
         .o_sq_search_valid      (sq_search_valid[pipe]),
         .o_sq_search_offset     (sq_search_offset[pipe]),
         .o_sq_search_mask       (sq_search_mask[pipe]),
@@ -819,6 +825,8 @@ module mfl_lsu
       .i_std_valid          (sq_std_valid),
       .i_std_idx            (sq_std_idx),
       .i_std_data           (sq_std_data),
+      .i_filter_valid       (sq_filter_valid),
+      .i_filter_ppn         (sq_filter_ppn),
       .i_search_valid       (sq_search_valid),
       .i_search_offset      (sq_search_offset),
       .i_search_mask        (sq_search_mask),

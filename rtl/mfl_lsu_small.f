@@ -7,7 +7,6 @@ rtl/mfl_store_set.sv
 rtl/mfl_lq_age_pick.sv
 rtl/mfl_lq_hold.sv
 rtl/mfl_lq_miss.sv
-rtl/mfl_lq_resolved.sv
 rtl/mfl_lq_order.sv
 rtl/mfl_load_queue.sv
 rtl/mfl_load_pipe.sv

@@ -27,6 +27,10 @@ module mfl_store_forward
     input logic [DWORD_IN_PAGE_W-1:0] i_bypass_offset,
     input logic [    DWORD_BYTES-1:0] i_bypass_mask,
 
+    // E0 PAGE FILTER
+    input logic             i_filter_valid,
+    input logic [PPN_W-1:0] i_filter_ppn,
+
     // E1 SEARCH
     input logic                       i_search_valid,
     input logic [DWORD_IN_PAGE_W-1:0] i_search_offset,
@@ -67,6 +71,29 @@ module mfl_store_forward
     return index;
   endfunction
 
+  // E0 PAGE FILTER
+  // A replay that knows its page number compares it with every stored page
+  // number a cycle ahead, so the select skips the stores on other pages. An
+  // entry written by S2 in that cycle was compared with its old address and
+  // stays a candidate, so the page compare in E2 still decides for it.
+  logic [SQ_ENTRIES-1:0] on_page_nxt;
+  logic [SQ_ENTRIES-1:0] on_page_r;
+
+  always_comb begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      on_page_nxt[entry] = !i_filter_valid || i_bypass_entry[entry] ||
+          i_entry_ppn[entry] == i_filter_ppn;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      on_page_r <= '1;
+    end else begin
+      on_page_r <= on_page_nxt;
+    end
+  end
+
   // E1 CANDIDATES
   logic                  search_wrap;
   logic [  SQ_IDX_W-1:0] search_idx;
@@ -84,8 +111,8 @@ module mfl_store_forward
 
   always_comb begin
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-      match[entry] = i_entry_searchable[entry] && (i_entry_offset[entry] == i_search_offset) &&
-          |(i_entry_mask[entry] & i_search_mask);
+      match[entry] = i_entry_searchable[entry] && on_page_r[entry] &&
+          (i_entry_offset[entry] == i_search_offset) && |(i_entry_mask[entry] & i_search_mask);
       covers[entry] = (i_entry_mask[entry] & i_search_mask) == i_search_mask;
       same_lap[entry] = i_entry_wrap[entry] == search_wrap;
       below_snapshot[entry] = SQ_IDX_W'(entry) < search_idx;

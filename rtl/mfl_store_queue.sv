@@ -78,6 +78,8 @@ module mfl_store_queue
     input logic [    XLEN-1:0] i_std_data,
 
     // LOAD SEARCH
+    input  logic [LOAD_PIPES-1:0]                      i_filter_valid,
+    input  logic [LOAD_PIPES-1:0][          PPN_W-1:0] i_filter_ppn,
     input  logic [LOAD_PIPES-1:0]                      i_search_valid,
     input  logic [LOAD_PIPES-1:0][DWORD_IN_PAGE_W-1:0] i_search_offset,
     input  logic [LOAD_PIPES-1:0][    DWORD_BYTES-1:0] i_search_mask,
@@ -758,6 +760,8 @@ module mfl_store_queue
         .i_bypass_ok        (sta_ok),
         .i_bypass_offset    (i_sta_dword[DWORD_IN_PAGE_W-1:0]),
         .i_bypass_mask      (i_sta_mask),
+        .i_filter_valid     (i_filter_valid[pipe]),
+        .i_filter_ppn       (i_filter_ppn[pipe]),
         .i_search_valid     (i_search_valid[pipe]),
         .i_search_offset    (i_search_offset[pipe]),
         .i_search_mask      (i_search_mask[pipe]),

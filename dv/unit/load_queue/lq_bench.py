@@ -182,6 +182,8 @@ class Bench:
             "issue_ready": unpack(int(dut.o_issue_ready.value), 1, cfg.pipes),
             "replay_valid": unpack(int(dut.o_replay_valid.value), 1, cfg.pipes),
             "replay_idx": unpack(int(dut.o_replay_idx.value), cfg.lq_idx_w, cfg.pipes),
+            "replay_translated": unpack(int(dut.o_replay_translated.value), 1, cfg.pipes),
+            "replay_ppn": unpack(int(dut.o_replay_ppn.value), PPN_W, cfg.pipes),
             "miss_valid": int(dut.o_miss_req_valid.value),
             "miss_idx": int(dut.o_miss_req_idx.value),
             "miss_line": int(dut.o_miss_req_line.value),
@@ -201,7 +203,6 @@ class Bench:
         rd = {
             "rob_id": unpack(int(dut.o_rd_rob_id.value), cfg.rob_w, pipes),
             "ptr": unpack(int(dut.o_rd_ptr.value), cfg.lq_idx_w + 1, pipes),
-            "sq_ptr": unpack(int(dut.o_rd_sq_ptr.value), cfg.sq_idx_w + 1, pipes),
             "snapshot": unpack(int(dut.o_rd_snapshot.value), cfg.sq_idx_w + 1, pipes),
             "va": unpack(int(dut.o_rd_va.value), VA_W, pipes),
             "size": unpack(int(dut.o_rd_size.value), 2, pipes),
@@ -246,6 +247,11 @@ class Bench:
             self.fail(f"oldest load's wait {got['oldest_wait_valid']}/{got['oldest_wait_line']:#x}/"
                       f"{got['oldest_wait_asleep']}/{got['oldest_wait_mshr']}, model {wait}")
         for pipe in range(self.cfg.pipes):
+            page = exp["replay_page"][pipe]
+            if got["replay_translated"][pipe] != int(page is not None and page[0]) or (
+                    page is not None and page[0] and got["replay_ppn"][pipe] != page[1]):
+                self.fail(f"replay page of pipe {pipe} is {got['replay_translated'][pipe]}/"
+                          f"{got['replay_ppn'][pipe]:#x}, model {page}")
             if exp["replay_valid"][pipe] and got["replay_idx"][pipe] != exp["replay_idx"][pipe]:
                 self.fail(f"replay idx of pipe {pipe} is {got['replay_idx'][pipe]}, "
                           f"model {exp['replay_idx'][pipe]}")
@@ -331,7 +337,6 @@ class Bench:
         dut.i_sta_search_ssit_idx.value = search.ssit
         dut.i_sq_data_valid.value = inp.sq_data_valid
         dut.i_sq_head_ptr.value = inp.sq_head_ptr
-        dut.i_sq_tail_ptr.value = inp.sq_tail_ptr
         dut.i_sq_barrier_valid.value = inp.sq_barrier_valid
         dut.i_sq_barrier_ptr.value = inp.sq_barrier_ptr
         dut.i_seq_slot_req.value = inp.seq_slot_req
@@ -374,7 +379,6 @@ class Bench:
         inp.line_event = (bits(50), bits(1)) if bits(1) else None
         inp.sq_barrier_valid = bits(1)
         inp.sq_barrier_ptr = bits(cfg.sq_idx_w + 1)
-        inp.sq_tail_ptr = bits(cfg.sq_idx_w + 1)
         inp.seq_slot_req = bits(1)
 
     # STIMULUS
@@ -390,7 +394,6 @@ class Bench:
         plan, self.pending = self.pending, {}
 
         inp.sq_head_ptr = self.sq_ptr(self.sq_head)
-        inp.sq_tail_ptr = self.sq_ptr(self.sq_tail)
         inp.sq_data_valid = pack(self.sq_valid, 1)
         inp.sq_st_ready = pack(self.sq_ready, 1)
         inp.tlb_refill = plan.get("tlb_refill", int(rng.random() < k.tlb_refill))

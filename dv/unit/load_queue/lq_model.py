@@ -105,9 +105,6 @@ class Entry:
     wait: int = WAIT_NONE
     wait_sq_ptr: int = 0
     mshr: int = 0
-    narrowed: bool = False
-    bound: int = 0
-    recheck: bool = False
     ssit: int = 0
     pending: bool = False
     predicted: bool = False
@@ -183,7 +180,6 @@ class Inputs:
     search: Search = None
     sq_data_valid: int = 0
     sq_head_ptr: int = 0
-    sq_tail_ptr: int = 0
     tlb_refill: int = 0
     mshr_busy: int = 0
     miss_req_ready: int = 0
@@ -215,9 +211,6 @@ class LoadQueueModel:
         self.replay = [None] * cfg.pipes
         self.grant = False
         self.miss_req = None
-        self.resolved = [False] * cfg.sq
-        self.sq_head_prev = 0
-        self.flush_prev = False
         self.mshr_busy_prev = 0
         self.hold = 0
         self.event_line = None
@@ -251,6 +244,9 @@ class LoadQueueModel:
             "oldest_wait": self.oldest_wait,
             "replay_valid": [int(r is not None) for r in self.replay],
             "replay_idx": list(self.replay),
+            "replay_page": [None if r is None or self.entries[r] is None
+                            else (self.entries[r].translated, self.entries[r].ppn)
+                            for r in self.replay],
             "issue_ready": [int(r is None and not (pipe == 0 and self.grant))
                             for pipe, r in enumerate(self.replay)],
             "grant": int(self.grant),
@@ -289,43 +285,16 @@ class LoadQueueModel:
     def _sq_span(self, first, last):
         return (self._sq_pos(last) - self._sq_pos(first)) % (2 * self.cfg.sq)
 
-    def _slots_from(self, first, last):
-        """SQ slots of the positions first .. last - 1."""
-        return [(self._sq_idx(first) + k) % self.cfg.sq for k in range(self._sq_span(first, last))]
-
-    def _slots_between(self, low, high):
-        """SQ slots of the positions strictly between low and high."""
-        return self._slots_from(low, high)[1:]
-
     def _search_older(self, search, entry):
         """The resolving store is older than the load."""
         return entry.ptr == search.lq_ptr or older(search.lq_ptr, entry.ptr, self.cfg.lq_idx_w)
-
-    def _narrow_ok(self, inp, entry, bound):
-        """A bound below the store on another page skips only stores known not to overlap."""
-        if not older(inp.sq_head_ptr, bound, self.cfg.sq_idx_w):
-            self.events["narrow_refused_head"] += 1
-            return False
-        search_slot = self._sq_idx(inp.search.sq_ptr) if inp.search is not None else None
-        for slot in self._slots_between(bound, entry.sq_ptr):
-            if not self.resolved[slot] and slot != search_slot:
-                self.events["narrow_refused_unresolved"] += 1
-                return False
-        return True
 
     # COMBINATIONAL OUTPUTS
     def read_port(self, inp, idx):
         entry = self.entries[idx]
         if entry is None:
             return {}
-        sq_ptr = entry.sq_ptr
-        if entry.narrowed:
-            if older(inp.sq_head_ptr, entry.bound, self.cfg.sq_idx_w):
-                sq_ptr = entry.bound
-                self.events["bound_read"] += 1
-            else:
-                self.events["bound_dropped_at_head"] += 1
-        out = {"rob_id": entry.rob, "ptr": entry.ptr, "sq_ptr": sq_ptr, "snapshot": entry.sq_ptr}
+        out = {"rob_id": entry.rob, "ptr": entry.ptr, "snapshot": entry.sq_ptr}
         if entry.updated:
             out.update(va=entry.va, size=entry.size, ext=entry.ext, dest=entry.dest,
                        translated=entry.translated, ppn=entry.ppn)
@@ -622,7 +591,6 @@ class LoadQueueModel:
                 continue
             self._wake(inp, entry)
 
-        self._track_resolved(inp)
         self._apply_holds_and_marks(inp, allocated, pred_hits, order_next)
         self.mshr_busy_prev = inp.mshr_busy
 
@@ -709,27 +677,6 @@ class LoadQueueModel:
                 hold |= 1 << idx
         self.hold = hold
 
-    def _track_resolved(self, inp):
-        """Resolved bits per SQ slot: set by a search and kept while the store
-        is in the SQ. A store leaves when the head passes it or when a flush
-        removes it, which the SQ tail shows in the cycle after the flush."""
-        drained = set(self._slots_from(self.sq_head_prev, inp.sq_head_ptr))
-        kept = set(self._slots_from(inp.sq_head_ptr, inp.sq_tail_ptr))
-        for slot in range(self.cfg.sq):
-            if not self.resolved[slot]:
-                continue
-            if slot in drained:
-                self.resolved[slot] = False
-            elif self.flush_prev and slot not in kept:
-                self.events["resolved_flush_clear"] += 1
-                self.resolved[slot] = False
-            elif self.flush_prev:
-                self.events["resolved_kept_in_flush"] += 1
-        if inp.search is not None:
-            self.resolved[self._sq_idx(inp.search.sq_ptr)] = True
-        self.sq_head_prev = inp.sq_head_ptr
-        self.flush_prev = bool(inp.flush_valid)
-
     def _apply_update(self, inp, entry, upd):
         # The pipe checks the barrier after a fault and before every other outcome
         behind = self.behind_barrier(inp, entry)
@@ -743,22 +690,15 @@ class LoadQueueModel:
         entry.dest, entry.translated, entry.ppn = upd.dest, upd.translated, upd.ppn
         entry.mask, entry.fwd_valid, entry.fwd_sq_ptr = upd.mask, upd.fwd_valid, upd.fwd_sq_ptr
         entry.executed = upd.outcome == LD_DONE
-        entry.recheck = False
         entry.early_sent = False
         if upd.outcome in (LD_DONE, LD_FAULT):
             entry.state = "completed"
-        elif upd.outcome == LD_REPLAY and upd.wait == WAIT_SQ_DRAIN:
-            # Selected store on another page
-            if self._narrow_ok(inp, entry, upd.wait_sq_ptr):
-                entry.state, entry.narrowed, entry.bound = "eligible", True, upd.wait_sq_ptr
-                self.events["narrowed"] += 1
-            else:
-                entry.state, entry.recheck = "sleeping", True
-                entry.wait, entry.wait_sq_ptr = WAIT_SQ_DRAIN, upd.wait_sq_ptr
-                if self._level(inp, entry):
-                    self.events["level_true_at_sleep"] += 1
         elif upd.outcome == LD_REPLAY:
+            # A lost read grant, or a selected store on another page, which the
+            # next pass leaves out by its page number
             entry.state = "eligible"
+            if upd.wait == WAIT_SQ_DRAIN:
+                self.events["page_replay"] += 1
         else:
             entry.wait, entry.wait_sq_ptr = upd.wait, upd.wait_sq_ptr
             if upd.wait == WAIT_TLB and inp.tlb_refill:
@@ -782,12 +722,7 @@ class LoadQueueModel:
         if entry.wait == WAIT_STD:
             return gone or self._sq_data_valid(inp, entry.wait_sq_ptr)
         if entry.wait == WAIT_SQ_DRAIN:
-            search = inp.search
-            skipped = (entry.recheck and search is not None and self._search_older(search, entry)
-                       and older(entry.wait_sq_ptr, search.sq_ptr, self.cfg.sq_idx_w))
-            if skipped and not gone:
-                self.events["wake_recheck"] += 1
-            return gone or skipped
+            return gone
         if entry.wait == WAIT_TLB:
             return bool(inp.tlb_refill)
         if entry.wait == WAIT_MSHR:

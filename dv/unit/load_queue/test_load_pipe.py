@@ -121,7 +121,8 @@ class PipeBench:
             getattr(dut, name).value = 0
         for name in ("i_issue_lq_idx", "i_issue_rob_id", "i_issue_base", "i_issue_imm",
                      "i_issue_size", "i_issue_ext", "i_issue_dest", "i_replay_idx",
-                     "i_lq_rd_rob_id", "i_lq_rd_ptr", "i_lq_rd_sq_ptr", "i_lq_rd_snapshot",
+                     "i_replay_translated", "i_replay_ppn",
+                     "i_lq_rd_rob_id", "i_lq_rd_ptr", "i_lq_rd_snapshot",
                      "i_lq_rd_va", "i_lq_rd_size", "i_lq_rd_ext", "i_lq_rd_dest",
                      "i_lq_rd_translated", "i_lq_rd_ppn", "i_flush_rob_id", "i_sq_barrier_ptr",
                      "i_tlb_resp_ppn", "i_sq_fwd_sq_ptr", "i_sq_fwd_cover", "i_sq_fwd_data_valid",
@@ -175,7 +176,6 @@ class PipeBench:
             dut.i_issue_dest.value = 0x2A
             dut.i_lq_rd_rob_id.value = self.rob
             dut.i_lq_rd_ptr.value = 3
-            dut.i_lq_rd_sq_ptr.value = case.snapshot
             dut.i_lq_rd_snapshot.value = case.snapshot
             dut.i_flush_valid.value = int(stage == flush_at)
             dut.i_flush_rob_id.value = self.rob
@@ -334,6 +334,40 @@ async def test_store_on_other_page(dut):
         forwards = outcome == LD_DONE and case.sq_hit and case.sq_same_page
         if seen[2]["fwd"] != int(forwards):
             fail(f"{case}: forward {seen[2]['fwd']}, expected {int(forwards)}")
+
+
+@cocotb.test()
+async def test_page_filter(dut):
+    """A translated replay gives the SQ its page number in E0, so the search
+    leaves out the stores on other pages. A first issue and an untranslated
+    replay search every page, and the search itself starts at the snapshot."""
+    bench = await start(dut)
+    dut = bench.dut
+    for replay, translated in ((0, 0), (1, 0), (1, 1)):
+        await FallingEdge(dut.i_clk)
+        dut.i_issue_valid.value = int(not replay)
+        dut.i_issue_lq_idx.value = 5
+        dut.i_replay_valid.value = replay
+        dut.i_replay_idx.value = 5
+        dut.i_replay_translated.value = translated
+        dut.i_replay_ppn.value = PAGE ^ 0x5A5
+        dut.i_lq_rd_snapshot.value = sq_ptr(1, 2)
+        dut.i_lq_rd_translated.value = translated
+        dut.i_lq_rd_ppn.value = PAGE ^ 0x5A5
+        await Timer(1, unit="ns")
+        if int(dut.o_sq_filter_valid.value) != translated or \
+                (translated and int(dut.o_sq_filter_ppn.value) != PAGE ^ 0x5A5):
+            fail(f"replay {replay} translated {translated}: filter "
+                 f"{int(dut.o_sq_filter_valid.value)}/{int(dut.o_sq_filter_ppn.value):#x}")
+        await FallingEdge(dut.i_clk)
+        bench.idle()
+        await Timer(1, unit="ns")
+        if not int(dut.o_sq_search_valid.value) or \
+                int(dut.o_sq_search_sq_ptr.value) != sq_ptr(1, 2):
+            fail(f"replay {replay}: E1 search {int(dut.o_sq_search_valid.value)}/"
+                 f"{int(dut.o_sq_search_sq_ptr.value):#x}, expected the snapshot")
+        for _ in range(4):
+            await FallingEdge(dut.i_clk)
 
 
 @cocotb.test()

@@ -588,11 +588,26 @@ async def test_violation_full_queue(dut):
 # SELECTED STORE ON ANOTHER PAGE
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_page_replay(dut):
+    """A load whose selected store is on another page replays at once, even
+    with a store in between that has no address, with the selected store at
+    the SQ head or already drained, and after a flush. The replay searches
+    from the load's own snapshot and gives its page number, with which the
+    SQ leaves out every store on another page."""
     bench = await start(dut, 1010, quiet_knobs())
     done = dict(outcome=LD_DONE)
+    ppn = 0x3_0000_0C0D
 
     def page_replay(store):
-        return dict(outcome=LD_REPLAY, wait=WAIT_SQ_DRAIN, wait_sq_ptr=bench.sq_ptr(store))
+        return dict(outcome=LD_REPLAY, wait=WAIT_SQ_DRAIN, wait_sq_ptr=bench.sq_ptr(store),
+                    ppn=ppn, translated=1)
+
+    async def expect_page_replay(load, what, cycles=2):
+        await expect_replay(bench, load, cycles)
+        pipe = bench.obs["replay_idx"].index(load)
+        if (bench.obs["replay_translated"][pipe], bench.obs["replay_ppn"][pipe]) != (1, ppn):
+            bench.fail(f"{what}: the replay of entry {load} gives no page number")
+        if bench.obs["rd"]["snapshot"][pipe] != bench.model.entries[load].sq_ptr:
+            bench.fail(f"{what}: the replay of entry {load} does not read its own snapshot")
 
     async def resolve(store, load):
         bench.pending["search"] = Search(dword=0, mask=0, sq_ptr=bench.sq_ptr(store),
@@ -600,145 +615,41 @@ async def test_page_replay(dut):
                                          rob=bench.rob(bench.entry_rob(load) - 1))
         await bench.step()
 
-    def expect_bound(load, store, what):
-        pipe = bench.obs["replay_idx"].index(load)
-        if bench.obs["rd"]["sq_ptr"][pipe] != bench.sq_ptr(store):
-            bench.fail(f"{what}: replay of entry {load} searches below "
-                       f"{bench.obs['rd']['sq_ptr'][pipe]:#x}, expected {bench.sq_ptr(store):#x}")
-
-    # Every store between the selected one and the load has its address: the
-    # load replays at once and searches below the selected store
+    # Every store between the selected one and the load has its address
     first, = await alloc(bench, ["store", "store", "store", "load"])
     await resolve(1, first)
     await resolve(2, first)
     await issue(bench, first, [page_replay(1), done])
-    await expect_replay(bench, first, 2)
-    expect_bound(first, 1, "narrowed bound")
+    await expect_page_replay(first, "stores in between resolved")
 
-    # A store in between has no address yet: the load sleeps until it resolves
-    # or the selected store leaves. A store older than the selected one does
-    # not wake it.
+    # A store in between has no address yet
     second, = await alloc(bench, ["store", "store", "load"])
-    await resolve(4, second)
-    await issue(bench, second, [page_replay(2), page_replay(2), done])
-    await expect_quiet(bench, second, 3)
-    await resolve(1, first)
-    await expect_quiet(bench, second, 3)
-    bench.pending["search"] = Search(dword=0, mask=0, sq_ptr=bench.sq_ptr(3),
-                                     lq_ptr=bench.model.entries[second].ptr,
-                                     rob=bench.rob(bench.entry_rob(second) - 1))
-    await expect_replay(bench, second, 3)
-    await bench.run(2)
-    await expect_replay(bench, second, 2)
-    expect_bound(second, 2, "bound after the recheck")
+    await issue(bench, second, [page_replay(2), page_replay(3), done])
+    await expect_page_replay(second, "store in between without an address")
+    await expect_page_replay(second, "second page replay", 4)
 
-    # The selected store is at the SQ head: the load waits for it to leave
+    # The selected store is at the SQ head, or has already left it
     bench.sq_head = 2
     third, = await alloc(bench, ["store", "load"])
     await issue(bench, third, [page_replay(2), done])
-    await expect_quiet(bench, third, 4)
-    bench.sq_head = 3
-    await expect_replay(bench, third, 3)
-
-    # The selected store drained in the load's E1 cycle and the head has passed
-    # it by E2: no bound behind the head is taken, and the load runs again
-    # with its own snapshot
+    await expect_page_replay(third, "selected store at the head")
     left, = await alloc(bench, ["load"])
-    await issue(bench, left, [page_replay(2), done])
-    for _ in range(6):
-        await bench.step()
-        if replayed(bench, left):
-            break
-    else:
-        bench.fail(f"entry {left} not replayed after its selected store left the SQ")
-    pipe = bench.obs["replay_idx"].index(left)
-    if bench.obs["rd"]["sq_ptr"][pipe] != bench.model.entries[left].sq_ptr:
-        bench.fail(f"entry {left} searches below {bench.obs['rd']['sq_ptr'][pipe]:#x} "
-                   f"after its selected store left, expected its own snapshot")
+    await issue(bench, left, [page_replay(1), done])
+    await expect_page_replay(left, "selected store drained")
 
-    # A bound that the head has reached is dropped for the load's snapshot
-    fourth, = await alloc(bench, ["store", "load"])
-    await resolve(5, fourth)
-    await resolve(6, fourth)
-    await issue(bench, fourth, [page_replay(4),
-                                dict(outcome=LD_SLEEP, wait=WAIT_STD, wait_sq_ptr=bench.sq_ptr(3)),
-                                done])
-    await expect_replay(bench, fourth, 2)
-    expect_bound(fourth, 4, "narrowed bound")
-    await bench.run(2)
-    await expect_quiet(bench, fourth, 3)
-    bench.sq_head = 4
-    await expect_replay(bench, fourth, 3)
-    expect_bound(fourth, 7, "bound at the head")
-
-    # Stores that a flush removes lose their resolved bits, so a later load
-    # may not skip the stores allocated to their slots
+    # After a flush that leaves the stores
     survivor, = await alloc(bench, ["load"])
     flushed, = await alloc(bench, ["store", "store", "load"])
-    await resolve(7, flushed)
-    await resolve(8, flushed)
-    cleared = bench.model.events["resolved_flush_clear"]
-    bench.pending["flush"] = bench.sq_rob[7]
-    await bench.run(3)
-    if bench.model.events["resolved_flush_clear"] != cleared + 2:
-        bench.fail("flush did not clear the resolved bits of the two removed stores")
-    if bench.sq_tail != 7:
-        bench.fail(f"SQ tail at {bench.sq_tail} after the flush, expected 7")
-    await alloc(bench, ["store", "store"])
-    late, = await alloc(bench, ["load"])
-    await issue(bench, late, [page_replay(6), page_replay(6), done])
-    await expect_quiet(bench, late, 3)
-    await resolve(7, late)
-    await resolve(8, late)
-    await bench.step()
-    if not replayed(bench, late):
-        bench.fail("load did not replay after the stores in between resolved")
-    await bench.run(2)
-    await expect_replay(bench, late, 2)
-    expect_bound(late, 6, "bound after the stores resolved again")
-    if bench.state(survivor) != "unissued":
-        bench.fail("flush removed the older load")
-
-    require_events(bench, ["narrowed", "narrow_refused_head", "narrow_refused_unresolved",
-                           "wake_recheck", "bound_read", "bound_dropped_at_head"])
-    await drain(bench)
-
-
-# PAGE REPLAY AFTER A FLUSH
-@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
-async def test_page_replay_after_flush(dut):
-    bench = await start(dut, 1111, quiet_knobs())
-
-    def page_replay(store):
-        return dict(outcome=LD_REPLAY, wait=WAIT_SQ_DRAIN, wait_sq_ptr=bench.sq_ptr(store))
-
-    # Stores 2 and 3 resolve, then a flush removes every load younger than the
-    # survivor and leaves the stores. Their bits stay set, so a load allocated
-    # after the flush that selects store 1 on another page replays at once
-    # with its search narrowed to below store 1.
-    survivor, = await alloc(bench, ["load"])
-    await alloc(bench, ["store", "store", "store", "store"])
-    flushed, = await alloc(bench, ["load"])
-    for store in (2, 3):
-        bench.pending["search"] = Search(dword=0, mask=0, sq_ptr=bench.sq_ptr(store),
-                                         lq_ptr=bench.model.entries[flushed].ptr,
-                                         rob=bench.rob(bench.entry_rob(flushed) - 1))
-        await bench.step()
     bench.pending["flush"] = bench.entry_rob(flushed)
     await bench.run(3)
-    if bench.state(flushed) is not None or bench.sq_tail != 4:
-        bench.fail("flush did not remove exactly the younger load")
-    if bench.model.events["resolved_kept_in_flush"] == 0:
-        bench.fail("no resolved store was kept through the flush")
-    load, = await alloc(bench, ["load"])
-    await issue(bench, load, [page_replay(1), dict(outcome=LD_DONE)])
-    await expect_replay(bench, load, 2)
-    pipe = bench.obs["replay_idx"].index(load)
-    if bench.obs["rd"]["sq_ptr"][pipe] != bench.sq_ptr(1):
-        bench.fail(f"replay of entry {load} searches below {bench.obs['rd']['sq_ptr'][pipe]:#x}, "
-                   f"expected store 1")
+    if bench.state(flushed) is not None:
+        bench.fail("flush did not remove the younger load")
+    late, = await alloc(bench, ["load"])
+    await issue(bench, late, [page_replay(7), done])
+    await expect_page_replay(late, "load allocated after a flush")
     if bench.state(survivor) != "unissued":
         bench.fail("flush removed the older load")
+    require_events(bench, ["page_replay"])
     await drain(bench)
 
 
@@ -1324,9 +1235,13 @@ async def test_reset_mid_traffic(dut):
     for _ in range(5):
         await bench.run(bench.rng.randint(100, 400))
         await bench.reset(bench.rng.randint(1, 3))
+        # A flush in this cycle would drop the allocation
+        traffic = bench.k
+        bench.k = Knobs(alloc=0.7, retire=0.4, flush=0)
         bench.pending["alloc"] = ["load"] * 4
         bench.pending["search"] = Search(dword=0, mask=0xFF, sq_ptr=0, lq_ptr=0, rob=0)
         await bench.step()
+        bench.k = traffic
         obs = bench.obs
         if obs["free"] != CFG.lq or obs["tail"] != 0 or any(obs["replay_valid"]) or \
                 obs["miss_valid"] or obs["violation_valid"]:
@@ -1343,8 +1258,7 @@ RANDOM_EVENTS = ["violation", "violation_dropped", "fwd_excluded", "update_kille
                  "miss_accept_oldest", "miss_second_pick", "miss_pick_killed",
                  "flush_removes", "retire", "level_true_at_sleep",
                  f"wake_{WAIT_STD}", f"wake_{WAIT_SQ_DRAIN}", f"wake_{WAIT_TLB}",
-                 f"wake_{WAIT_MSHR}", f"wake_{WAIT_MSHR_ANY}", "narrowed", "narrow_refused_head",
-                 "narrow_refused_unresolved", "wake_recheck", "bound_read", "resolved_flush_clear",
+                 f"wake_{WAIT_MSHR}", f"wake_{WAIT_MSHR_ANY}", "page_replay",
                  "answer_full_released", "mshr_release_in_update_cycle"]
 ORDER_EVENTS = ["prediction", "prediction_ignored", "pending_flushed", "hold_on_store",
                 "mark_executed", "mark_in_e2", "load_load", "both_checks"]

@@ -11,7 +11,7 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 import runner  # noqa: E402
 
 SOURCES = ["rtl/mfl_pkg.sv", "rtl/mfl_lq_age_pick.sv", "rtl/mfl_lq_hold.sv", "rtl/mfl_lq_miss.sv",
-           "rtl/mfl_lq_order.sv", "rtl/mfl_lq_resolved.sv",
+           "rtl/mfl_lq_order.sv",
            "rtl/mfl_load_queue.sv"]
 
 

@@ -61,6 +61,8 @@ def idle_inputs(pipes):
         "std_valid": 0,
         "std_idx": 0,
         "std_data": 0,
+        "filter_valid": [0] * pipes,
+        "filter_ppn": [0] * pipes,
         "search_valid": [0] * pipes,
         "search_offset": [0] * pipes,
         "search_mask": [0] * pipes,
@@ -160,6 +162,7 @@ class StoreQueueModel:
             slot.ready = True
             slot.pending = False
         self.forward = [None] * self.pipes
+        self.on_page = [None] * self.pipes
         self.replay = None
         self.barrier = Barrier(False, None)
 
@@ -367,6 +370,8 @@ class StoreQueueModel:
                 offset = inputs["sta_dword"] & ((1 << PAGE_DWORD_BITS) - 1)
                 mask = inputs["sta_mask"]
             elif slot.addr_valid:
+                if self.on_page[pipe] is not None and pos % self.n not in self.on_page[pipe]:
+                    continue
                 offset = slot.dword & ((1 << PAGE_DWORD_BITS) - 1)
                 mask = slot.mask
             else:
@@ -378,6 +383,17 @@ class StoreQueueModel:
             best.alone = candidates == 1
         return best
 
+    def page_filter(self, inputs, pipe):
+        """Slots that the next cycle's search of a filtered pipe may select:
+        stored addresses on the filter's page and the slot written now."""
+        if not inputs["filter_valid"][pipe]:
+            return None
+        slots = {idx for idx, slot in enumerate(self.slots)
+                 if slot.addr_valid and slot.dword >> PAGE_DWORD_BITS == inputs["filter_ppn"][pipe]}
+        if inputs["sta_valid"]:
+            slots.add(inputs["sta_idx"])
+        return slots
+
     # CLOCK EDGE
     def step(self, inputs):
         """Advance one clock edge with i_rst_n high."""
@@ -385,6 +401,7 @@ class StoreQueueModel:
 
         forward = [self.search(inputs, p) if inputs["search_valid"][p] else None
                    for p in range(self.pipes)]
+        on_page = [self.page_filter(inputs, p) for p in range(self.pipes)]
         barrier = self.oldest_pending()
 
         # Flush uses the state before this cycle's retire.
@@ -572,5 +589,6 @@ class StoreQueueModel:
 
         self.free = n - (self.tail - self.head)
         self.forward = forward
+        self.on_page = on_page
         self.replay = replay
         self.barrier = barrier

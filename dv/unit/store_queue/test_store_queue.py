@@ -43,6 +43,8 @@ INPUT_LANES = {
     "retire_valid": (1, RETIRE_LANES),
     "retire_kind": (3, RETIRE_LANES),
     "retire_rob_id": (ROB_ID_W, RETIRE_LANES),
+    "filter_valid": (1, PIPES),
+    "filter_ppn": (44, PIPES),
     "search_valid": (1, PIPES),
     "search_offset": (9, PIPES),
     "search_mask": (8, PIPES),
@@ -564,6 +566,66 @@ async def forward_select(dut):
     inputs = lambda: {**h.idle(), "drain_ready": 1}
     await h.run_until(lambda: h.model.head == h.model.tail, 30, "drain", inputs)
     h.finish(150)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def page_filter(dut):
+    """A search whose page number is given a cycle ahead leaves out every
+    older store on another page, whatever their number, and counts only the
+    stores on its page for the lone-store answer. A store whose address is
+    written in the filter's cycle stays a candidate."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    load_page, other = 0x7_0000_0042, 0x7_0000_0099
+    pages = [load_page, other, other, load_page, other, other, other, other]
+    records = []
+    for _ in pages:
+        inputs = h.idle()
+        sta, std, load = s.alloc(inputs, [STA, STD, LOAD])
+        records.append((sta, load))
+        await h.cycle(inputs)
+    pos = [sta["pos"] for sta, _ in records]
+    for index, page in enumerate(pages[:-1]):
+        inputs = h.idle()
+        s.sta(inputs, pos[index], ppn=page, dword_in_page=0x24, offset=0, size=3)
+        s.std(inputs, pos[index], 0x1111 * (index + 1))
+        await h.cycle(inputs)
+    pipe = PIPES - 1
+    snapshot = pos[0] + len(pages)
+
+    async def search(filter_ppn, write_last=False, snapshot=snapshot):
+        inputs = h.idle()
+        if filter_ppn is not None:
+            inputs["filter_valid"][pipe] = 1
+            inputs["filter_ppn"][pipe] = filter_ppn
+        if write_last:
+            s.sta(inputs, pos[-1], ppn=other, dword_in_page=0x24, offset=0, size=3)
+        await h.cycle(inputs)
+        inputs = h.idle()
+        s.search(inputs, pipe, snapshot, 0x24, 0, 3)
+        await h.cycle(inputs)
+        return await h.cycle()
+
+    got = await search(None)
+    expect(got["fwd_sq_ptr"][pipe] == h.model.ptr(pos[6]) and not got["fwd_alone"][pipe],
+           "unfiltered search does not select the youngest store on any page")
+    got = await search(load_page)
+    expect(got["fwd_hit"][pipe] and got["fwd_sq_ptr"][pipe] == h.model.ptr(pos[3]) and
+           got["fwd_ppn"][pipe] == load_page and not got["fwd_alone"][pipe],
+           "filtered search does not pass every store on another page in one search")
+    got = await search(other)
+    expect(got["fwd_sq_ptr"][pipe] == h.model.ptr(pos[6]), "filter on the other page")
+    got = await search(load_page, write_last=True)
+    expect(got["fwd_sq_ptr"][pipe] == h.model.ptr(pos[7]) and got["fwd_ppn"][pipe] == other,
+           "store written in the filter's cycle is not a candidate")
+    got = await search(load_page, snapshot=pos[3])
+    expect(got["fwd_sq_ptr"][pipe] == h.model.ptr(pos[0]) and got["fwd_alone"][pipe],
+           "lone store on the load's page is not alone among stores on other pages")
+    got = await search(None, snapshot=pos[3])
+    expect(got["fwd_sq_ptr"][pipe] == h.model.ptr(pos[2]) and not got["fwd_alone"][pipe],
+           "unfiltered search does not count the stores on other pages")
+    h.finish(40)
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -1319,6 +1381,7 @@ class Core:
         # stream does not change with it.
         self.set_rng = random.Random(rng.getstate()[1][1])
         self.pcs = [self.set_rng.getrandbits(40) << 1 for _ in range(6)]
+        self.filter_rng = random.Random(rng.getstate()[1][2])
         self.restart()
 
     def restart(self):
@@ -1524,6 +1587,10 @@ class Core:
                 inputs["search_sq_ptr"][pipe] = model.ptr(snapshot)
                 inputs["search_offset"][pipe] = rng.choice(self.offsets)
                 inputs["search_mask"][pipe] = mask
+            # Page filter of the next cycle's search, from its own generator
+            if self.filter_rng.random() < knobs.get("filter", 0.4):
+                inputs["filter_valid"][pipe] = 1
+                inputs["filter_ppn"][pipe] = self.filter_rng.choice(self.ppns)
 
         # DTLB refill and store buffer ready.
         inputs["tlb_refill"] = int(rng.random() < knobs.get("refill", 0.1))
