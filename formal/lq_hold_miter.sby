@@ -11,7 +11,7 @@ timeout 1800
 smtbmc bitwuzla
 
 [script]
-read_slang mfl_pkg.sv mfl_lq_age_pick.sv mfl_lq_hold.sv mfl_lq_hold_mutant.sv mfl_lq_miss.sv mfl_lq_resolved.sv mfl_lq_order.sv mfl_load_queue.sv mfl_load_queue_mutant.sv mfl_lq_hold_miter.sv --top mfl_lq_hold_miter
+read_slang mfl_pkg.sv mfl_lq_age_pick.sv mfl_lq_hold.sv mfl_lq_hold_mutant.sv mfl_lq_miss.sv mfl_lq_order.sv mfl_load_queue.sv mfl_load_queue_mutant.sv mfl_lq_hold_miter.sv --top mfl_lq_hold_miter
 prep -top mfl_lq_hold_miter
 
 [files]
@@ -20,7 +20,6 @@ mfl_lq_age_pick.sv
 mfl_lq_hold.sv
 mfl_lq_hold_mutant.sv
 mfl_lq_miss.sv
-mfl_lq_resolved.sv
 mfl_lq_order.sv
 mfl_load_queue.sv
 mfl_load_queue_mutant.sv

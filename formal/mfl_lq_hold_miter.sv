@@ -64,7 +64,6 @@ module mfl_lq_hold_miter
     input logic i_line_event_invalid,
     input logic [SQ_ENTRIES-1:0] i_sq_data_valid,
     input logic [SQ_PTR_W-1:0] i_sq_head_ptr,
-    input logic [SQ_PTR_W-1:0] i_sq_tail_ptr,
     input logic i_tlb_refill,
     input logic [MSHRS-1:0] i_mshr_busy,
     input logic i_miss_req_ready,
@@ -87,14 +86,16 @@ module mfl_lq_hold_miter
   logic [LOAD_PIPES-1:0] o_replay_valid_mutant;
   logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] o_replay_idx;
   logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] o_replay_idx_mutant;
+  logic [LOAD_PIPES-1:0] o_replay_translated;
+  logic [LOAD_PIPES-1:0] o_replay_translated_mutant;
+  logic [LOAD_PIPES-1:0][PPN_W-1:0] o_replay_ppn;
+  logic [LOAD_PIPES-1:0][PPN_W-1:0] o_replay_ppn_mutant;
   logic o_seq_slot_grant;
   logic o_seq_slot_grant_mutant;
   logic [LOAD_PIPES-1:0][ROB_ID_W-1:0] o_rd_rob_id;
   logic [LOAD_PIPES-1:0][ROB_ID_W-1:0] o_rd_rob_id_mutant;
   logic [LOAD_PIPES-1:0][LQ_PTR_W-1:0] o_rd_ptr;
   logic [LOAD_PIPES-1:0][LQ_PTR_W-1:0] o_rd_ptr_mutant;
-  logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] o_rd_sq_ptr;
-  logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] o_rd_sq_ptr_mutant;
   logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] o_rd_snapshot;
   logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] o_rd_snapshot_mutant;
   logic [LOAD_PIPES-1:0][VA_W-1:0] o_rd_va;
@@ -131,6 +132,20 @@ module mfl_lq_hold_miter
   logic [LINE_ADDR_W-1:0] o_miss_req_line_mutant;
   logic o_miss_req_oldest;
   logic o_miss_req_oldest_mutant;
+  logic o_near_train_valid;
+  logic o_near_train_valid_mutant;
+  logic [SSIT_IDX_W-1:0] o_near_train_load_ssit_idx;
+  logic [SSIT_IDX_W-1:0] o_near_train_load_ssit_idx_mutant;
+  logic [SQ_IDX_W-1:0] o_near_train_sq_idx;
+  logic [SQ_IDX_W-1:0] o_near_train_sq_idx_mutant;
+  logic o_oldest_wait_valid;
+  logic o_oldest_wait_valid_mutant;
+  logic [LINE_ADDR_W-1:0] o_oldest_wait_line;
+  logic [LINE_ADDR_W-1:0] o_oldest_wait_line_mutant;
+  logic o_oldest_wait_asleep;
+  logic o_oldest_wait_asleep_mutant;
+  logic [MSHR_IDX_W-1:0] o_oldest_wait_mshr;
+  logic [MSHR_IDX_W-1:0] o_oldest_wait_mshr_mutant;
 
   mfl_load_queue #(
       .LOAD_PIPES(LOAD_PIPES),
@@ -153,10 +168,11 @@ module mfl_lq_hold_miter
       .o_issue_ready(o_issue_ready_mutant),
       .o_replay_valid(o_replay_valid_mutant),
       .o_replay_idx(o_replay_idx_mutant),
+      .o_replay_translated(o_replay_translated_mutant),
+      .o_replay_ppn(o_replay_ppn_mutant),
       .o_seq_slot_grant(o_seq_slot_grant_mutant),
       .o_rd_rob_id(o_rd_rob_id_mutant),
       .o_rd_ptr(o_rd_ptr_mutant),
-      .o_rd_sq_ptr(o_rd_sq_ptr_mutant),
       .o_rd_snapshot(o_rd_snapshot_mutant),
       .o_rd_va(o_rd_va_mutant),
       .o_rd_size(o_rd_size_mutant),
@@ -175,6 +191,13 @@ module mfl_lq_hold_miter
       .o_miss_req_idx(o_miss_req_idx_mutant),
       .o_miss_req_line(o_miss_req_line_mutant),
       .o_miss_req_oldest(o_miss_req_oldest_mutant),
+      .o_near_train_valid(o_near_train_valid_mutant),
+      .o_near_train_load_ssit_idx(o_near_train_load_ssit_idx_mutant),
+      .o_near_train_sq_idx(o_near_train_sq_idx_mutant),
+      .o_oldest_wait_valid(o_oldest_wait_valid_mutant),
+      .o_oldest_wait_line(o_oldest_wait_line_mutant),
+      .o_oldest_wait_asleep(o_oldest_wait_asleep_mutant),
+      .o_oldest_wait_mshr(o_oldest_wait_mshr_mutant),
       .*
   );
 
@@ -196,7 +219,6 @@ module mfl_lq_hold_miter
 
   // The two copies differ only in the pending and hold bits of free entries.
   assign state_same =
-      u_lq.bound_r == u_lq_mutant.bound_r &&
       u_lq.dest_r == u_lq_mutant.dest_r &&
       u_lq.early_sent_r == u_lq_mutant.early_sent_r &&
       u_lq.executed_r == u_lq_mutant.executed_r &&
@@ -211,9 +233,7 @@ module mfl_lq_hold_miter
       u_lq.mask_r == u_lq_mutant.mask_r &&
       u_lq.mshr_busy_r == u_lq_mutant.mshr_busy_r &&
       u_lq.mshr_r == u_lq_mutant.mshr_r &&
-      u_lq.narrowed_r == u_lq_mutant.narrowed_r &&
       u_lq.ppn_r == u_lq_mutant.ppn_r &&
-      u_lq.recheck_r == u_lq_mutant.recheck_r &&
       u_lq.replay_idx_r == u_lq_mutant.replay_idx_r &&
       u_lq.replay_valid_r == u_lq_mutant.replay_valid_r &&
       u_lq.rob_id_r == u_lq_mutant.rob_id_r &&
@@ -244,9 +264,6 @@ module mfl_lq_hold_miter
       u_lq.u_order.mark_r == u_lq_mutant.u_order.mark_r &&
       u_lq.u_order.named_ptr_r == u_lq_mutant.u_order.named_ptr_r &&
       u_lq.u_order.named_valid_r == u_lq_mutant.u_order.named_valid_r &&
-      u_lq.u_resolved.flush_prev_r == u_lq_mutant.u_resolved.flush_prev_r &&
-      u_lq.u_resolved.resolved_r == u_lq_mutant.u_resolved.resolved_r &&
-      u_lq.u_resolved.sq_head_prev_r == u_lq_mutant.u_resolved.sq_head_prev_r &&
       (u_lq.u_hold.pending_r & allocated) == (u_lq_mutant.u_hold.pending_r & allocated) &&
       (u_lq.u_hold.hold_r & allocated) == (u_lq_mutant.u_hold.hold_r & allocated);
 
@@ -258,10 +275,11 @@ module mfl_lq_hold_miter
       o_issue_ready == o_issue_ready_mutant &&
       o_replay_valid == o_replay_valid_mutant &&
       o_replay_idx == o_replay_idx_mutant &&
+      o_replay_translated == o_replay_translated_mutant &&
+      o_replay_ppn == o_replay_ppn_mutant &&
       o_seq_slot_grant == o_seq_slot_grant_mutant &&
       o_rd_rob_id == o_rd_rob_id_mutant &&
       o_rd_ptr == o_rd_ptr_mutant &&
-      o_rd_sq_ptr == o_rd_sq_ptr_mutant &&
       o_rd_snapshot == o_rd_snapshot_mutant &&
       o_rd_va == o_rd_va_mutant &&
       o_rd_size == o_rd_size_mutant &&
@@ -280,6 +298,13 @@ module mfl_lq_hold_miter
       o_miss_req_idx == o_miss_req_idx_mutant &&
       o_miss_req_line == o_miss_req_line_mutant &&
       o_miss_req_oldest == o_miss_req_oldest_mutant &&
+      o_near_train_valid == o_near_train_valid_mutant &&
+      o_near_train_load_ssit_idx == o_near_train_load_ssit_idx_mutant &&
+      o_near_train_sq_idx == o_near_train_sq_idx_mutant &&
+      o_oldest_wait_valid == o_oldest_wait_valid_mutant &&
+      o_oldest_wait_line == o_oldest_wait_line_mutant &&
+      o_oldest_wait_asleep == o_oldest_wait_asleep_mutant &&
+      o_oldest_wait_mshr == o_oldest_wait_mshr_mutant &&
       (o_hold & allocated) == (o_hold_mutant & allocated);
 
   // LOAD PIPE UPDATES

@@ -96,8 +96,8 @@ case $file in
       -e 's/^  mfl_lq_hold #($/  mfl_lq_hold_mutant #(/' "$root/rtl/mfl_load_queue.sv" \
       >"$work/mfl_load_queue_mutant.sv"
     grep -q '^  mfl_lq_hold_mutant #($' "$work/mfl_load_queue_mutant.sv"
-    miter lq_hold_miter mfl_lq_age_pick.sv mfl_lq_hold.sv mfl_lq_miss.sv mfl_lq_resolved.sv \
-      mfl_lq_order.sv mfl_load_queue.sv
+    miter lq_hold_miter mfl_lq_age_pick.sv mfl_lq_hold.sv mfl_lq_miss.sv mfl_lq_order.sv \
+      mfl_load_queue.sv
     ;;
   *) equivalence ;;
 esac

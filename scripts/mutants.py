@@ -69,7 +69,6 @@ UNITS = {
     "mfl_lq_hold.sv": ("load_queue", "dv/unit/load_queue"),
     "mfl_lq_miss.sv": ("load_queue", "dv/unit/load_queue"),
     "mfl_lq_order.sv": ("load_queue", "dv/unit/load_queue"),
-    "mfl_lq_resolved.sv": ("load_queue", "dv/unit/load_queue"),
     "mfl_l1d.sv": ("l1d", "dv/unit/l1d"),
     "mfl_l1d_arrays.sv": ("l1d", "dv/unit/l1d"),
     "mfl_mshr.sv": ("l1d", "dv/unit/l1d"),
