@@ -160,7 +160,8 @@ Cases that held are not listed.
      - The selected store drains in the load's E1, the narrowed bound falls
        behind the head, and a reused slot is forwarded unflushed.
      - high
-     - Narrow only while the store is younger than the head at the outcome.
+     - The search bound is gone. A page replay searches from the load's own
+       snapshot and leaves out the stores on other pages.
      - ``dv/unit/load_queue::test_page_replay``
    * - 4.1
      - A line's younger CSB entry closes while the older waits for its MSHR,

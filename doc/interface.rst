@@ -638,9 +638,11 @@ Probe and an AMO or SC to the same line        The probe waits until the write i
                                                takes the new data.
 Probe and the reserved line                    The probe waits while the LR window is open, then
                                                clears the reservation, so a later SC fails.
-Younger miss or store-buffer write and the     The line is not evicted before that load's next
-line that the oldest load waits for, after a   pass. The miss or write takes another way or is
-present answer or its MSHR's fill              refused and sent again.
+Younger miss or store-buffer write and the     From the cycle after the load becomes the oldest
+line of the oldest unfinished load             until it completes, the line is not evicted once
+                                               a pass of the load has translated it, unless the
+                                               load is held. The miss or write takes another
+                                               way or is refused and sent again.
 Oldest load's miss and the reserved line, all  The miss evicts the reserved line at once, the
 other ways of its set reserved                 reservation and window end, and the next SC fails.
 Flush and an AMO or succeeding SC              Removed in or before the announcement cycle: no
@@ -649,12 +651,14 @@ Flush and an AMO or succeeding SC              Removed in or before the announce
                                                protocol violation.
 Flush and an LR, failing SC or FENCE that      Removed. An LR or SC leaves no reservation, so an
 completed and has not retired                  SC without a new LR fails.
-Load and an older store at the same page       The load returns memory. Only the latency shows: it
-offset on another physical page                replays with a narrowed search for each selected
-                                               store when another older store also matches the
-                                               page offset or the two VAs agree in bits 19:12, and
-                                               sleeps while the store is the SQ head or a store in
-                                               the range has no address.
+Load and an older store at the same page       The load returns memory. Only the latency shows:
+offset on another physical page                when another older store also matches the page
+                                               offset or the two VAs agree in bits 19:12, the
+                                               load replays once, and the replay passes every
+                                               older store on another page. A further replay
+                                               needs such a store whose address write (STA
+                                               issue plus 2) falls in the first or second cycle
+                                               of the previous replay.
 Oldest load partly covered by a store that     The load waits for the store to leave the SQ and
 waits for a full store buffer                  asks for its line meanwhile.
 Load younger than a pending FENCE, AMO, LR     The load is held and reads memory only after the

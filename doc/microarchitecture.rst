@@ -18,8 +18,8 @@ Unit                    Holds and does
                         ordering-flush request register.
 ``mfl_load_queue``      LQ entries and pointers, sleep and wake, replay pick, with
                         ``mfl_lq_hold`` (hold bits), ``mfl_lq_order`` (violation
-                        searches), ``mfl_lq_resolved`` (resolved bits),
-                        ``mfl_lq_miss`` (miss requests) and ``mfl_lq_age_pick``.
+                        searches), ``mfl_lq_miss`` (miss requests and the oldest
+                        load) and ``mfl_lq_age_pick``.
 ``mfl_load_pipe``       One per pipe: AGU, DTLB request, SQ and CSB searches, tag
                         compare, data read, merge, extension, wakeup and result.
 ``mfl_store_pipe``      STA pipe (AGU, DTLB, SQ write, LQ search, completion) and the
@@ -60,6 +60,7 @@ Load pipe
 Stage  Work
 =====  ======================================================================
 E0     Issue or replay enters. AGU, misaligned check, LQ read of the entry.
+       SQ page-number compare for a translated replay.
 E1     DTLB request. Tag RAM read by VA[11:6] in the pipe's own tag copy, with
        the way-valid bits sampled from the state flops. SQ youngest-older select
        on PA[11:3] and byte mask, including the store pipe's write of this
@@ -83,24 +84,29 @@ The outcome in E2 is, in priority order:
 #. a fault completes the load
 #. a load younger than a pending barrier sleeps (WAIT_BARRIER)
 #. a DTLB miss sleeps until a refill
-#. a selected store on another page replays at once with a narrowed search,
-   unless the load read the L1 past it (below)
+#. a selected store on another page replays at once, unless the load read
+   the L1 past it (below)
 #. a store that covers part of the load sleeps until it leaves the SQ
 #. a covering store without data sleeps until the STD
 #. a covering store with data forwards
 #. an L1 hit with a granted data read completes, a lost grant replays at
    once, and a miss sleeps until an MSHR has the line
 
-The E1 select compares only the page offset, because a 44-bit compare over
-48 stores does not fit next to the select. On a page-number mismatch the load
-replays with its search bound moved to the mismatched store, so the next pass
-selects only among older stores. This needs every store between the two to
-have its address (a resolved bit per SQ slot, which a store keeps until it
-leaves the SQ by its drain or by a flush that removes it) and the mismatched
-store to be younger than the SQ head when the outcome is written. Otherwise the load
-sleeps until that store leaves or a store in the range resolves, and runs
-with its own bound. The original bound returns once the head passes the
-narrowed one.
+A 44-bit compare over 48 stores does not fit next to the E1 select, so the
+page number is compared a cycle ahead. A replay of a translated load sends
+the page number of its LQ entry to the SQ in E0. The SQ compares it with the
+page number of every entry and registers the result, and the E1 select then
+takes only the stores on the load's page. The LQ reads that page number
+through its own port from the replay flops, so the compare does not follow
+the issue index. An entry whose address S2 writes in the E0 cycle was
+compared with its old address and stays a candidate, and so does the S2
+write of the E1 cycle, which reaches the select through its bypass.
+
+A first pass has no page number before E2, so it selects on the page offset
+alone. When the selected store is on another page the load replays at once
+from its own snapshot, and the replay passes every older store on another
+page in one search. A further page replay needs a store on another page
+whose address S2 wrote in the E0 or E1 cycle of the previous replay.
 
 Most such picks are a single store on another page. The SQ keeps VA[19:12]
 of each store (``PAGE_HINT_W``) and reads it out in E2 with the page number.
@@ -351,12 +357,17 @@ or while it is younger than a pending barrier. The hold bits are registered
 from the next state.
 
 The LQ drives ``lq_oldest_valid`` and ``lq_oldest_ptr`` from flops: the
-oldest unfinished load, whose miss requests are flagged oldest. In the same
-flops it gives that load's wait (``lq_oldest_wait_valid``,
-``lq_oldest_wait_line``). A load waits for its line from a MISS_PRESENT or
-MISS_MSHR answer until its next pass updates it, unless it is held.
-``lq_oldest_wait_asleep`` and ``lq_oldest_wait_mshr`` add the MSHR while the
-load still sleeps on it.
+oldest unfinished load. A miss request is flagged oldest exactly when
+``lq_oldest_ptr`` names its load in the cycle the request is presented,
+because both are registered from the same pick. In the same flops the LQ
+gives that load's wait (``lq_oldest_wait_valid``, ``lq_oldest_wait_line``).
+A load waits for its line from its first translated pass until it completes,
+in every state between, unless it is held. This includes a miss request
+waiting or accepted, an answer on its way, a sleep on a drain, an MSHR or a
+MISS_FULL answer, and a pending replay, so the line is named in the first
+cycle that ``lq_oldest_ptr`` names the load. ``lq_oldest_wait_asleep`` and
+``lq_oldest_wait_mshr`` add the MSHR while the load sleeps on it, and from
+the cycle after a MISS_MSHR answer to the oldest load.
 
 The oldest unfinished load asleep on WAIT_SQ_DRAIN is a miss candidate once.
 Its request is flagged oldest and its answer is ignored, because the entry
@@ -451,7 +462,7 @@ drains, replays and misses count. The rules are:
   the oldest load would wait for the window to end or for another miss's
   fill.
 * The line that the oldest load waits for is kept from every victim choice
-  until its next pass. C1 compares ``lq_oldest_wait_line`` with the set's
+  until the load completes. C1 compares ``lq_oldest_wait_line`` with the set's
   tags. A MISS_PRESENT answer to the oldest load's request also keeps its
   way for four cycles, until the LQ names the line. A held load's line is not
   kept, because a barrier ahead of it may need that way for the store buffer.

@@ -445,7 +445,7 @@ with ``MissingPorts`` on a block without the guest-page fault ports:
 
 Repair tests (``dv/top/test_top_repairs.py``) check atomic victim data, the
 oldest-load bound where a load's line can leave the L1 before its replay, and
-the narrowed search after an ordering flush. The bound tests grant reads 30
+the search past a store on another page after an ordering flush. The bound tests grant reads 30
 cycles after acceptance with back-to-back beats, send WbAck at once, keep A
 and C ready and send no probe. An oldest-load episode starts at the later of
 the load's issue and the completion of the last older load of its program
