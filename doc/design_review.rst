@@ -313,10 +313,11 @@ Cases that held are not listed.
        to the load's set then takes the line as its PLRU victim, and the load
        misses again, about two L2 round trips against L2 latency plus 24.
      - medium
-     - Open. Keep the wait through a pass that only lost its grant or
-       collided on a bank, or hold off a controller read of the waited
-       line's way in the oldest load's E2.
-     - none yet
+     - The LQ names the oldest load's line in every state from its first
+       translated pass until it completes, so a pass that lost its grant
+       or collided on a bank no longer ends the keep.
+     - ``dv/unit/load_queue::test_oldest_wait_from_first_cycle`` (a pending
+       replay, unit level only)
    * - 8.2
      - The origin's core reset ends while the SYNC of its abandoned broadcast
        is parked at a draining node. A broadcast accepted in the first cycle
