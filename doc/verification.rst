@@ -536,7 +536,8 @@ retires, flushes) and keeps a shadow of every slot. Expected values come from
 the shadow alone.
 
 The forwarding harness (``mfl_sq_forward_check``) searches with any size,
-offset and snapshot. The drain harness (``mfl_drain_check``) adds
+offset and snapshot, with or without a page filter given a cycle ahead. The
+drain harness (``mfl_drain_check``) adds
 ``mfl_store_buffer`` with ``CSB_ENTRIES`` = 4 and ``MSHRS`` = 2, a free
 controller model and one watched byte, whose STD bytes carry their store's
 allocation number.

@@ -230,6 +230,8 @@ module mfl_drain_check
       .i_std_valid          (std_valid),
       .i_std_idx            (std_idx),
       .i_std_data           (std_data),
+      .i_filter_valid       (1'b0),
+      .i_filter_ppn         ('0),
       .i_search_valid       (1'b0),
       .i_search_offset      ('0),
       .i_search_mask        ('0),

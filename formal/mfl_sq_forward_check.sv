@@ -31,6 +31,8 @@ module mfl_sq_forward_check
     input logic                           i_pick_drain_ready,
 
     // LOAD SEARCH STIMULUS
+    input logic                            i_pick_filter_valid,
+    input logic      [            PPN_W-1:0] i_pick_filter_ppn,
     input logic                            i_pick_search_valid,
     input logic      [         SQ_IDX_W:0] i_pick_search_rank,
     input logic      [DWORD_IN_PAGE_W-1:0] i_pick_search_offset,
@@ -230,6 +232,8 @@ module mfl_sq_forward_check
       .i_std_valid          (std_valid),
       .i_std_idx            (std_idx),
       .i_std_data           (std_data),
+      .i_filter_valid       (i_pick_filter_valid),
+      .i_filter_ppn         (i_pick_filter_ppn),
       .i_search_valid       (search_valid),
       .i_search_offset      (i_pick_search_offset),
       .i_search_mask        (search_mask),
@@ -269,6 +273,26 @@ module mfl_sq_forward_check
       .i_drain_ready        (i_pick_drain_ready)
   );
 
+  // PAGE FILTER OF THE LAST CYCLE
+  // A filtered search takes only the stores on the filter's page, and the
+  // stores whose address was written in the filter's cycle or is written now.
+  logic                  filter_valid_r;
+  logic [     PPN_W-1:0] filter_ppn_r;
+  logic [SQ_ENTRIES-1:0] written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filter_valid_r <= 1'b0;
+      written_r      <= '0;
+    end else begin
+      filter_valid_r <= i_pick_filter_valid;
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        written_r[entry] <= sta_valid && sta_idx == SQ_IDX_W'(entry) && sta_status == STA_OK;
+      end
+    end
+    filter_ppn_r <= i_pick_filter_ppn;
+  end
+
   // SHADOW SEARCH
   // Scan every slot for the overlapping store of highest age rank below the
   // snapshot. A store whose address is written in this cycle counts as
@@ -288,16 +312,20 @@ module mfl_sq_forward_check
       logic [ DWORD_BYTES-1:0] mask;
       logic                    resolved;
       logic [    SQ_PTR_W-1:0] entry_rank;
+      logic                    on_page;
+      on_page = !filter_valid_r || written_r[entry] ||
+          shadow_dword[entry][DWORD_ADDR_W-1:DWORD_IN_PAGE_W] == filter_ppn_r;
       resolved = shadow_addr_valid[entry];
       dword    = shadow_dword[entry];
       mask     = shadow_mask[entry];
       if (sta_valid && sta_idx == SQ_IDX_W'(entry) && sta_status == STA_OK) begin
         resolved = 1'b1;
+        on_page  = 1'b1;
         dword    = sta_dword;
         mask     = sta_mask;
       end
       entry_rank = {shadow_wrap[entry], SQ_IDX_W'(entry)} - shadow_head;
-      if (search_valid && shadow_valid[entry] && resolved && entry_rank < search_rank &&
+      if (search_valid && shadow_valid[entry] && resolved && on_page && entry_rank < search_rank &&
           dword[DWORD_IN_PAGE_W-1:0] == i_pick_search_offset && (mask & search_mask) != '0 &&
           (!expect_hit || entry_rank > best_rank)) begin
         best_rank    = entry_rank;

@@ -61,6 +61,8 @@ void drive(Top& top) {
   top.i_pick_search_offset = near_dword() & 0x1ff;
   top.i_pick_search_size = pick(4);
   top.i_pick_search_byte = pick(8);
+  top.i_pick_filter_valid = chance(50);
+  top.i_pick_filter_ppn = pick(2);
 }
 #else
 void drive(Top& top) {
