@@ -45,6 +45,8 @@ module mfl_load_queue
     input logic      [    ROB_ID_W-1:0]               i_flush_rob_id,
 
     // ISSUE CLAIM, REPLAY AND SEQUENCER SLOT
+    input  logic [LOAD_PIPES-1:0]               i_issue_valid,
+    input  logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] i_issue_idx,
     output logic [LOAD_PIPES-1:0]               o_issue_ready,
     output logic [LOAD_PIPES-1:0]               o_replay_valid,
     output logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] o_replay_idx,
@@ -475,6 +477,7 @@ module mfl_load_queue
 
   // HOLD BITS
   logic [LQ_ENTRIES-1:0] hold;
+  logic [LQ_ENTRIES-1:0] age_hold;
   logic [LQ_ENTRIES-1:0] predicted;
   logic [LQ_ENTRIES-1:0][SQ_PTR_W-1:0] predicted_sq_ptr;
   logic [LQ_ENTRIES-1:0] alloc_hold;
@@ -486,6 +489,7 @@ module mfl_load_queue
   end
 
   mfl_lq_hold #(
+      .LOAD_PIPES(LOAD_PIPES),
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES)
   ) u_hold (
@@ -504,7 +508,12 @@ module mfl_load_queue
       .i_sq_st_ready     (i_sq_st_ready),
       .i_sq_head_ptr     (i_sq_head_ptr),
       .i_behind_barrier  (hold_barrier),
+      .i_issue_valid     (i_issue_valid),
+      .i_issue_idx       (i_issue_idx),
+      .i_head_idx        (head_idx),
+      .i_free            (free_r),
       .o_hold            (hold),
+      .o_age_hold        (age_hold),
       .o_predicted       (predicted),
       .o_predicted_sq_ptr(predicted_sq_ptr)
   );
@@ -933,7 +942,7 @@ module mfl_load_queue
   // OUTPUTS
   assign o_tail_ptr       = tail_r;
   assign o_free           = free_r;
-  assign o_hold           = hold;
+  assign o_hold           = hold | age_hold;
   assign o_issue_ready    = issue_ready_r;
   assign o_replay_valid   = replay_valid_r;
   assign o_replay_idx     = replay_idx_r;

@@ -2,9 +2,13 @@
 module mfl_lq_hold
   import mfl_pkg::*;
 #(
+    parameter  int LOAD_PIPES = BUILD_CFG.load_pipes,
     parameter  int LQ_ENTRIES = BUILD_CFG.lq_entries,
     parameter  int SQ_ENTRIES = BUILD_CFG.sq_entries,
+    parameter  int AGE_LOADS  = LOAD_PIPES,
+    parameter  int AGE_FREE   = LQ_ENTRIES / 4,
     localparam int LQ_IDX_W   = $clog2(LQ_ENTRIES),
+    localparam int LQ_CNT_W   = $clog2(LQ_ENTRIES + 1),
     localparam int LQ_PTR_W   = LQ_IDX_W + 1,
     localparam int SQ_IDX_W   = $clog2(SQ_ENTRIES),
     localparam int SQ_PTR_W   = SQ_IDX_W + 1
@@ -31,7 +35,14 @@ module mfl_lq_hold
     // PENDING BARRIER
     input logic [LQ_ENTRIES-1:0] i_behind_barrier,
 
+    // SCHEDULER ISSUE AND AGE
+    input logic [LOAD_PIPES-1:0]               i_issue_valid,
+    input logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] i_issue_idx,
+    input logic [  LQ_IDX_W-1:0]               i_head_idx,
+    input logic [  LQ_CNT_W-1:0]               i_free,
+
     output logic [LQ_ENTRIES-1:0]               o_hold,
+    output logic [LQ_ENTRIES-1:0]               o_age_hold,
     output logic [LQ_ENTRIES-1:0]               o_predicted,
     output logic [LQ_ENTRIES-1:0][SQ_PTR_W-1:0] o_predicted_sq_ptr
 );
@@ -121,7 +132,96 @@ module mfl_lq_hold
     store_ptr_r <= store_ptr_nxt;
   end
 
+  // AGE HOLD
+  // While the LQ is nearly full, only the AGE_LOADS oldest loads that wait
+  // for their first issue and have no other hold are left to the scheduler.
+  // A scheduler that picks young loads would otherwise fill the LQ with
+  // finished loads behind one that blocks retirement.
+  localparam int LEAVES = 2 * LQ_ENTRIES;
+  localparam int RANK_W = $clog2(AGE_LOADS + 1);
+  localparam int STEPS = $clog2(LEAVES);
+
+  logic [LQ_ENTRIES-1:0] unissued_r;
+  logic [LQ_ENTRIES-1:0] unissued_nxt;
+  logic [LQ_ENTRIES-1:0] issue_hit;
+  logic [LQ_ENTRIES-1:0] age_cand;
+  logic [LQ_ENTRIES-1:0] below_head;
+  logic [LQ_ENTRIES-1:0] age_hold_r;
+  logic [LQ_ENTRIES-1:0] age_hold_nxt;
+  logic                  age_on;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      issue_hit[i] = 1'b0;
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (i_issue_valid[p] && i_issue_idx[p] == LQ_IDX_W'(i)) begin
+          issue_hit[i] = 1'b1;
+        end
+      end
+      unissued_nxt[i] = i_alloc_hit[i] || (unissued_r[i] && !issue_hit[i]);
+      age_cand[i] = (i_entry_valid[i] || i_alloc_hit[i]) && unissued_nxt[i] && !hold_nxt[i];
+    end
+  end
+
+  // Older candidates of each entry, counted up to AGE_LOADS over two copies
+  // of the entries, with those at or above the head in the first copy.
+  logic [STEPS:0][LEAVES-1:0][RANK_W-1:0] rank_step;
+  logic [LQ_ENTRIES-1:0][RANK_W-1:0]      rank;
+
+  function automatic logic [RANK_W-1:0] rank_add(input logic [RANK_W-1:0] a,
+                                                 input logic [RANK_W-1:0] b);
+    logic [RANK_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum > (RANK_W + 1)'(AGE_LOADS) ? RANK_W'(AGE_LOADS) : sum[RANK_W-1:0];
+  endfunction
+
+  assign below_head = (LQ_ENTRIES'(1) << i_head_idx) - LQ_ENTRIES'(1);
+
+  // Each leaf starts with the leaf before it, so the sums exclude the entry
+  assign rank_step[0][0] = '0;
+  for (genvar leaf = 1; leaf < LEAVES; leaf++) begin : g_rank_leaf
+    localparam int ENTRY = (leaf - 1) % LQ_ENTRIES;
+    localparam bit YOUNGER_HALF = leaf - 1 >= LQ_ENTRIES;
+
+    assign rank_step[0][leaf] = RANK_W'(age_cand[ENTRY] && below_head[ENTRY] == YOUNGER_HALF);
+  end
+
+  for (genvar step = 0; step < STEPS; step++) begin : g_rank_step
+    for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
+      if (leaf >= 2 ** step) begin : g_add
+        assign rank_step[step+1][leaf] = rank_add(rank_step[step][leaf], rank_step[step][leaf-2**step]);
+      end else begin : g_keep
+        assign rank_step[step+1][leaf] = rank_step[step][leaf];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      rank[i] = below_head[i] ? rank_step[STEPS][LQ_ENTRIES+i] : rank_step[STEPS][i];
+    end
+  end
+
+  assign age_on = i_free <= LQ_CNT_W'(AGE_FREE);
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      age_hold_nxt[i] = age_on && age_cand[i] && rank[i] == RANK_W'(AGE_LOADS);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unissued_r <= '0;
+      age_hold_r <= '0;
+    end else begin
+      unissued_r <= unissued_nxt;
+      age_hold_r <= age_hold_nxt;
+    end
+  end
+
   assign o_hold = hold_r;
+  assign o_age_hold = age_hold_r;
   assign o_predicted = predicted_r;
   assign o_predicted_sq_ptr = store_ptr_r;
 
@@ -141,5 +241,31 @@ module mfl_lq_hold
 
   a_predicted_store_older :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &pred_order_ok);
+
+  // The age rule leaves exactly the AGE_LOADS oldest candidates, found here
+  // by a walk from the head.
+  logic [LQ_ENTRIES-1:0] age_free_ref;
+
+  always_comb begin
+    int seen;
+    seen = 0;
+    age_free_ref = '0;
+    for (int k = 0; k < LQ_ENTRIES; k++) begin
+      logic [LQ_IDX_W-1:0] idx;
+      idx = i_head_idx + LQ_IDX_W'(k);
+      if (age_cand[idx] && seen < AGE_LOADS) begin
+        age_free_ref[idx] = 1'b1;
+        seen++;
+      end
+    end
+  end
+
+  a_age_hold_leaves_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      age_hold_nxt == (age_on ? age_cand & ~age_free_ref : '0))
+  else $error("age hold on one of the oldest loads that wait for issue");
+
+  a_age_hold_only_unissued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (age_hold_r & ~unissued_r & i_entry_valid) == '0);
 
 endmodule

@@ -500,6 +500,8 @@ module mfl_lsu
       .i_retire_rob_id           (i_retire_rob_id),
       .i_flush_valid             (i_flush_valid),
       .i_flush_rob_id            (i_flush_rob_id),
+      .i_issue_valid             (i_ld_issue_valid & lq_issue_ready),
+      .i_issue_idx               (i_ld_issue_lq_idx),
       .o_issue_ready             (lq_issue_ready),
       .o_replay_valid            (lq_replay_valid),
       .o_replay_idx              (lq_replay_idx),
