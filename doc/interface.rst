@@ -107,17 +107,30 @@ is held while:
   still in the SQ and lacks its data or its address, or an older store of the
   same set still in the SQ lacks its address
 * its PC has no valid store-set entry but an earlier load of its PC was a
-  near miss or caused an ordering flush, and the youngest SQ entry older
-  than it is still in the SQ and
-  lacks its data or its address, or an older store of that entry's set still
-  in the SQ lacks its address
+  near miss or caused an ordering flush, and a store older than it is still
+  in the SQ and lacks its data or its address, or an older store of that
+  store's set still in the SQ lacks its address
 * a FENCE, AMO, LR or SC allocated before it has not completed
+* the age rule below holds it
 
 A flush releases every load still waiting for its prediction, and such a
 load runs without one. A load is released in the cycle after the last
 condition ends. The bit of a free entry carries no meaning. The LSU's own
-replays obey the same bits. A hold changes only when a load runs, never its
-value.
+replays obey the same bits, except the age rule's. A hold changes only when
+a load runs, never its value.
+
+The age rule keeps a scheduler that picks any ready load from filling the LQ
+with finished loads behind an old load that blocks retirement. A load waits
+for its first issue from its allocation until the cycle in which the
+scheduler issues it (``i_ld_issue_valid`` with ``o_ld_issue_ready``). If
+``o_lq_free`` in cycle t is at most ``LQ_ENTRIES``/4 (4 small, 16 large,
+taking the count that a predictor training zeroes as it is), then in cycle
+t+1 every load that was allocated by cycle t, was not issued by cycle t and
+has no other hold is held, except the ``LOAD_PIPES`` oldest such loads. So the oldest load that waits for its first
+issue is never held by this rule, and each load is left to the scheduler
+once fewer than ``LOAD_PIPES`` older loads wait. A load issued while only
+this rule holds it runs normally, so a scheduler that ignores the rule loses
+throughput, never correctness.
 
 The predictor learns from the ordering flushes that a store's address
 causes, and from near misses: a load that took its data from an older store
@@ -129,8 +142,9 @@ the training of an ordering flush has not finished 32 cycles after it
 started, both free counts read zero while it completes: at most three cycles
 for one training and never more than two consecutive cycles. A near miss's training
 makes them read zero only while an ordering flush waits behind it, for at
-most three cycles. While one pair is learned one ordering flush waits, and
-a near miss or a further flush that arrives meanwhile is not learned.
+most three cycles. While one pair is learned, one ordering flush and up to
+four near misses wait, and a further flush or near miss that arrives
+meanwhile is not learned.
 
 While the oldest unfinished load waits for an older store that covers it in
 part to leave the SQ, the LSU asks once for the load's line. If the line is

@@ -28,9 +28,11 @@ module mfl_lq_hold
     input logic [ALLOC_LANES-1:0]               i_pred_valid,
     input logic [ALLOC_LANES-1:0][LQ_PTR_W-1:0] i_pred_lq_ptr,
     input logic [ALLOC_LANES-1:0]               i_pred_store_valid,
+    input logic [ALLOC_LANES-1:0]               i_pred_near,
     input logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_pred_sq_ptr,
     input logic [ SQ_ENTRIES-1:0]               i_sq_st_ready,
     input logic [   SQ_PTR_W-1:0]               i_sq_head_ptr,
+    input logic [   SQ_PTR_W-1:0]               i_sq_tail_ptr,
 
     // PENDING BARRIER
     input logic [LQ_ENTRIES-1:0] i_behind_barrier,
@@ -60,6 +62,8 @@ module mfl_lq_hold
   logic [LQ_ENTRIES-1:0]               pending_nxt;
   logic [LQ_ENTRIES-1:0]               predicted_r;
   logic [LQ_ENTRIES-1:0]               predicted_nxt;
+  logic [LQ_ENTRIES-1:0]               near_r;
+  logic [LQ_ENTRIES-1:0]               near_nxt;
   logic [LQ_ENTRIES-1:0][SQ_PTR_W-1:0] store_ptr_r;
   logic [LQ_ENTRIES-1:0][SQ_PTR_W-1:0] store_ptr_nxt;
   logic [LQ_ENTRIES-1:0]               hold_r;
@@ -96,22 +100,72 @@ module mfl_lq_hold
     st_ready_slots[SQ_ENTRIES-1:0] = i_sq_st_ready;
   end
 
+  // OLDEST STORE NOT READY
+  // A near-miss prediction names the youngest older store, while the store
+  // that the load met may be an older one. Such a load also waits until every
+  // older store is ready, because a scheduler may resolve them in any order.
+  logic [SQ_SLOTS-1:0]               occupied_slots;
+  logic [SQ_SLOTS-1:0]               unready_slots;
+  logic [SQ_SLOTS-1:0][SQ_IDX_W-1:0] slot_index;
+  logic                              unready_valid;
+  logic [SQ_IDX_W-1:0]               unready_idx;
+  logic [SQ_PTR_W-1:0]               unready_ptr;
+
+  always_comb begin
+    for (int slot = 0; slot < SQ_SLOTS; slot++) begin
+      slot_index[slot] = SQ_IDX_W'(slot);
+      if (slot >= SQ_ENTRIES) begin
+        occupied_slots[slot] = 1'b0;
+      end else if (i_sq_head_ptr[SQ_IDX_W] == i_sq_tail_ptr[SQ_IDX_W]) begin
+        occupied_slots[slot] = SQ_IDX_W'(slot) >= i_sq_head_ptr[SQ_IDX_W-1:0] &&
+            SQ_IDX_W'(slot) < i_sq_tail_ptr[SQ_IDX_W-1:0];
+      end else begin
+        occupied_slots[slot] = SQ_IDX_W'(slot) >= i_sq_head_ptr[SQ_IDX_W-1:0] ||
+            SQ_IDX_W'(slot) < i_sq_tail_ptr[SQ_IDX_W-1:0];
+      end
+    end
+    unready_slots = occupied_slots & ~st_ready_slots;
+  end
+
+  mfl_lq_age_pick #(
+      .ENTRIES(SQ_SLOTS),
+      .PICKS  (1),
+      .DATA_W (SQ_IDX_W)
+  ) u_unready_pick (
+      .i_data (slot_index),
+      .i_valid(unready_slots),
+      .i_start(i_sq_head_ptr[SQ_IDX_W-1:0]),
+      .o_valid(unready_valid),
+      .o_data (unready_idx)
+  );
+
+  assign unready_ptr = {
+    i_sq_head_ptr[SQ_IDX_W] ^ (unready_idx < i_sq_head_ptr[SQ_IDX_W-1:0]), unready_idx
+  };
+
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       logic store_in_sq;
+      logic older_unready;
       pending_nxt[i]   = pending_r[i] && !pred_hit[i] && !i_flush_valid;
       predicted_nxt[i] = predicted_r[i];
+      near_nxt[i]      = near_r[i];
       store_ptr_nxt[i] = store_ptr_r[i];
       if (i_alloc_hit[i]) begin
         pending_nxt[i]   = i_alloc_hold[i];
         predicted_nxt[i] = 1'b0;
+        near_nxt[i]      = 1'b0;
       end else if (pred_hit[i]) begin
         predicted_nxt[i] = i_pred_store_valid[pred_lane[i]];
+        near_nxt[i]      = i_pred_near[pred_lane[i]];
         store_ptr_nxt[i] = i_pred_sq_ptr[pred_lane[i]];
       end
       store_in_sq = store_ptr_nxt[i] == i_sq_head_ptr || sq_older(i_sq_head_ptr, store_ptr_nxt[i]);
+      older_unready = unready_valid &&
+          (unready_ptr == store_ptr_nxt[i] || sq_older(unready_ptr, store_ptr_nxt[i]));
       hold_nxt[i] = pending_nxt[i] || i_behind_barrier[i] ||
-          (predicted_nxt[i] && store_in_sq && !st_ready_slots[store_ptr_nxt[i][SQ_IDX_W-1:0]]);
+          (predicted_nxt[i] && store_in_sq && !st_ready_slots[store_ptr_nxt[i][SQ_IDX_W-1:0]]) ||
+          (predicted_nxt[i] && near_nxt[i] && store_in_sq && older_unready);
     end
   end
 
@@ -120,10 +174,12 @@ module mfl_lq_hold
     if (!i_rst_n) begin
       pending_r   <= '0;
       predicted_r <= '0;
+      near_r      <= '0;
       hold_r      <= '0;
     end else begin
       pending_r   <= pending_nxt;
       predicted_r <= predicted_nxt;
+      near_r      <= near_nxt;
       hold_r      <= hold_nxt;
     end
   end
@@ -165,8 +221,8 @@ module mfl_lq_hold
 
   // Older candidates of each entry, counted up to AGE_LOADS over two copies
   // of the entries, with those at or above the head in the first copy.
-  logic [STEPS:0][LEAVES-1:0][RANK_W-1:0] rank_step;
-  logic [LQ_ENTRIES-1:0][RANK_W-1:0]      rank;
+  logic [       STEPS:0][LEAVES-1:0][RANK_W-1:0] rank_step;
+  logic [LQ_ENTRIES-1:0][RANK_W-1:0]             rank;
 
   function automatic logic [RANK_W-1:0] rank_add(input logic [RANK_W-1:0] a,
                                                  input logic [RANK_W-1:0] b);
@@ -189,7 +245,9 @@ module mfl_lq_hold
   for (genvar step = 0; step < STEPS; step++) begin : g_rank_step
     for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
       if (leaf >= 2 ** step) begin : g_add
-        assign rank_step[step+1][leaf] = rank_add(rank_step[step][leaf], rank_step[step][leaf-2**step]);
+        assign rank_step[step+1][leaf] = rank_add(
+            rank_step[step][leaf], rank_step[step][leaf-2**step]
+        );
       end else begin : g_keep
         assign rank_step[step+1][leaf] = rank_step[step][leaf];
       end
@@ -241,6 +299,22 @@ module mfl_lq_hold
 
   a_predicted_store_older :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &pred_order_ok);
+
+  // A near-miss prediction names the youngest store older than the load
+  logic [LQ_ENTRIES-1:0] near_target_ok;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic [SQ_PTR_W-1:0] youngest;
+      youngest = i_entry_sq_ptr[i][SQ_IDX_W-1:0] == '0 ?
+          {~i_entry_sq_ptr[i][SQ_IDX_W], SQ_IDX_W'(SQ_ENTRIES - 1)} : i_entry_sq_ptr[i] - 1'b1;
+      near_target_ok[i] = !(pred_hit[i] && i_pred_near[pred_lane[i]]) ||
+          i_pred_store_valid[pred_lane[i]] && i_pred_sq_ptr[pred_lane[i]] == youngest;
+    end
+  end
+
+  a_near_on_youngest_older_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &near_target_ok);
 
   // The age rule leaves exactly the AGE_LOADS oldest candidates, found here
   // by a walk from the head.

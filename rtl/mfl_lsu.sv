@@ -189,6 +189,7 @@ module mfl_lsu
   logic           [ ALLOC_LANES-1:0]                                 ss_ld_pred_valid;
   logic           [ ALLOC_LANES-1:0][       LQ_PTR_W-1:0]            ss_ld_pred_lq_ptr;
   logic           [ ALLOC_LANES-1:0]                                 ss_ld_pred_store_valid;
+  logic           [ ALLOC_LANES-1:0]                                 ss_ld_pred_near;
   logic           [ ALLOC_LANES-1:0][       SQ_PTR_W-1:0]            ss_ld_pred_sq_ptr;
   logic           [ ALLOC_LANES-1:0]                                 ss_st_link_valid;
   logic           [ ALLOC_LANES-1:0][       SQ_PTR_W-1:0]            ss_st_link_sq_ptr;
@@ -459,6 +460,7 @@ module mfl_lsu
       .o_ld_pred_valid           (ss_ld_pred_valid),
       .o_ld_pred_lq_ptr          (ss_ld_pred_lq_ptr),
       .o_ld_pred_store_valid     (ss_ld_pred_store_valid),
+      .o_ld_pred_near            (ss_ld_pred_near),
       .o_ld_pred_sq_ptr          (ss_ld_pred_sq_ptr),
       .o_st_link_valid           (ss_st_link_valid),
       .o_st_link_sq_ptr          (ss_st_link_sq_ptr),
@@ -490,6 +492,7 @@ module mfl_lsu
       .i_pred_valid              (ss_ld_pred_valid),
       .i_pred_lq_ptr             (ss_ld_pred_lq_ptr),
       .i_pred_store_valid        (ss_ld_pred_store_valid),
+      .i_pred_near               (ss_ld_pred_near),
       .i_pred_sq_ptr             (ss_ld_pred_sq_ptr),
       .i_sq_st_ready             (sq_st_ready),
       .o_tail_ptr                (lq_tail_ptr),

@@ -39,6 +39,7 @@ module mfl_store_set
     output logic [ALLOC_LANES-1:0]               o_ld_pred_valid,
     output logic [ALLOC_LANES-1:0][LQ_PTR_W-1:0] o_ld_pred_lq_ptr,
     output logic [ALLOC_LANES-1:0]               o_ld_pred_store_valid,
+    output logic [ALLOC_LANES-1:0]               o_ld_pred_near,
     output logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] o_ld_pred_sq_ptr,
 
     // LINKS TO THE SQ
@@ -238,22 +239,58 @@ module mfl_store_set
       train_store_idx_r[SSIT_IDX_W-1:SLOT_W];
 
   // REQUEST BUFFER
-  // A request that arrives while a pair trains waits in one buffer entry, and
-  // one that finds the entry taken is dropped.
-  assign take_near = train_state_r == TRAIN_IDLE && !pend_valid_r && !i_train_valid &&
-      i_near_train_valid;
+  // A violation that arrives while a pair trains waits in one buffer entry,
+  // and one that finds the entry taken is dropped. Near misses wait in a
+  // queue of their own, with the store's index looked up on arrival because
+  // its SQ slot can be reused, and one that finds the queue full is dropped.
+  localparam int NEAR_DEPTH = 4;
+  localparam int NEAR_PTR_W = $clog2(NEAR_DEPTH);
+  localparam int NEAR_CNT_W = $clog2(NEAR_DEPTH + 1);
+
+  logic [NEAR_DEPTH-1:0][SSIT_IDX_W-1:0] near_load_q_r;
+  logic [NEAR_DEPTH-1:0][SSIT_IDX_W-1:0] near_store_q_r;
+  logic [NEAR_PTR_W-1:0]                 near_rd_r;
+  logic [NEAR_PTR_W-1:0]                 near_wr_r;
+  logic [NEAR_CNT_W-1:0]                 near_count_r;
+  logic                                  near_queued;
+  logic                                  near_push;
+  logic                                  near_pop;
+
+  assign near_queued = near_count_r != '0;
+  assign take_near = train_state_r == TRAIN_IDLE && !pend_valid_r && !i_train_valid && near_queued;
   assign train_start = train_state_r == TRAIN_IDLE &&
-      (pend_valid_r || i_train_valid || i_near_train_valid);
+      (pend_valid_r || i_train_valid || near_queued);
   assign take_direct = train_start && !pend_valid_r && !take_near;
   assign buffer_in = i_train_valid && !take_direct && (!pend_valid_r || train_start);
+  assign near_pop = take_near;
+  assign near_push = i_near_train_valid && (near_count_r != NEAR_CNT_W'(NEAR_DEPTH) || near_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      near_rd_r    <= '0;
+      near_wr_r    <= '0;
+      near_count_r <= '0;
+    end else begin
+      near_rd_r    <= near_rd_r + NEAR_PTR_W'(near_pop);
+      near_wr_r    <= near_wr_r + NEAR_PTR_W'(near_push);
+      near_count_r <= near_count_r + NEAR_CNT_W'(near_push) - NEAR_CNT_W'(near_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (near_push) begin
+      near_load_q_r[near_wr_r]  <= i_near_train_load_ssit_idx;
+      near_store_q_r[near_wr_r] <= store_ssit_r[i_near_train_sq_idx];
+    end
+  end
 
   always_comb begin
     if (pend_valid_r) begin
       start_load_idx  = pend_load_idx_r;
       start_store_idx = pend_store_idx_r;
     end else if (take_near) begin
-      start_load_idx  = i_near_train_load_ssit_idx;
-      start_store_idx = store_ssit_r[i_near_train_sq_idx];
+      start_load_idx  = near_load_q_r[near_rd_r];
+      start_store_idx = near_store_q_r[near_rd_r];
     end else begin
       start_load_idx  = i_train_load_ssit_idx;
       start_store_idx = i_train_store_ssit_idx;
@@ -661,6 +698,7 @@ module mfl_store_set
   logic [ALLOC_LANES-1:0]               pred_valid_r;
   logic [ALLOC_LANES-1:0][LQ_PTR_W-1:0] pred_lq_ptr_r;
   logic [ALLOC_LANES-1:0]               pred_store_valid_r;
+  logic [ALLOC_LANES-1:0]               pred_near_r;
   logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] pred_sq_ptr_r;
   logic [ALLOC_LANES-1:0]               link_valid_r;
   logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] link_sq_ptr_r;
@@ -680,7 +718,8 @@ module mfl_store_set
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < ALLOC_LANES; lane++) begin
       pred_store_valid_r[lane] <= seen_valid[lane] || s1_near_r[lane];
-      pred_sq_ptr_r[lane] <= s1_near_r[lane] ? sq_retreat(s1_sq_ptr_r[lane]) : seen_ptr[lane];
+      pred_near_r[lane]        <= s1_near_r[lane];
+      pred_sq_ptr_r[lane]      <= s1_near_r[lane] ? sq_retreat(s1_sq_ptr_r[lane]) : seen_ptr[lane];
     end
     pred_lq_ptr_r      <= s1_lq_ptr_r;
     link_sq_ptr_r      <= s1_sq_ptr_r;
@@ -691,6 +730,7 @@ module mfl_store_set
   assign o_ld_pred_valid       = pred_valid_r;
   assign o_ld_pred_lq_ptr      = pred_lq_ptr_r;
   assign o_ld_pred_store_valid = pred_store_valid_r;
+  assign o_ld_pred_near        = pred_near_r;
   assign o_ld_pred_sq_ptr      = pred_sq_ptr_r;
   assign o_st_link_valid       = link_valid_r;
   assign o_st_link_sq_ptr      = link_sq_ptr_r;
@@ -724,6 +764,10 @@ module mfl_store_set
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((load_rd_copy | store_rd_copy | wr_load | wr_store) & ~port_free) == '0)
   else $error("training used a copy that allocation reads");
+
+  a_near_queue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      near_count_r <= NEAR_CNT_W'(NEAR_DEPTH) && !(near_pop && !near_queued));
 
   a_one_row_per_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,6 +7,7 @@ SSIT_IDX_W = 10
 SSID_W = 6
 ROW_SLOTS = 4
 TRAIN_WAIT_LIMIT = 32  # cycles a training step waits for idle copies before it blocks allocation
+NEAR_DEPTH = 4  # near misses that wait for training
 
 
 def ssit_index(pc):
@@ -63,8 +64,10 @@ class StoreSetModel:
         self.presented = None  # predictions and links on the outputs now
         self.train = None
         self.waiting = None  # request buffered behind the training
+        self.near_queue = []  # near misses waiting to train, (load index, store index)
         self.flush_before = False
         self.dropped_trains = 0
+        self.dropped_near = 0
         self.blocked_cycles = 0
         self.pair_lookups = 0
         self.rot = 0  # lane l reads copy (l + rot) mod 4
@@ -145,10 +148,10 @@ class StoreSetModel:
                 if ssid != "near" and ssid in lfst_writes:
                     self.bypasses += 1
                 if kind == LOAD and ssid == "near":
-                    presented["ld_pred"][lane] = (lq_pos, sq_pos - 1)
+                    presented["ld_pred"][lane] = (lq_pos, sq_pos - 1, 1)
                     self.near_predictions += 1
                 elif kind == LOAD:
-                    presented["ld_pred"][lane] = (lq_pos, prev)
+                    presented["ld_pred"][lane] = (lq_pos, prev, 0)
                 else:
                     presented["st_link"][lane] = (sq_pos, prev)
                     view[ssid] = sq_pos
@@ -189,7 +192,7 @@ class StoreSetModel:
                 if not any(self.lane_uses(inputs, (copy - self.rot) % ALLOC_LANES))]
         done = None
         starting = self.train is None and (self.waiting is not None or inputs["train_valid"]
-                                           or inputs["near_valid"])
+                                           or self.near_queue)
         train = self.train
         if train is not None:
             if train["phase"] == "read":
@@ -236,14 +239,14 @@ class StoreSetModel:
             if left:
                 self.rot = (min(left) + 1) % ALLOC_LANES
 
-        # Requests: one waits in the buffer while a pair trains, others drop.
+        # Requests: one violation waits in the buffer while a pair trains, and
+        # up to NEAR_DEPTH near misses in their queue. Others drop.
         direct = starting and self.waiting is None
         request = (inputs["train_valid"], inputs["train_load_ssit_idx"], inputs["train_store_ssit_idx"])
         near = direct and not request[0]
         if starting:
             if near:
-                load_idx = inputs["near_load_ssit_idx"]
-                store_idx = self.store_index[inputs["near_sq_slot"]]
+                load_idx, store_idx = self.near_queue.pop(0)
             else:
                 load_idx, store_idx = (request[1], request[2]) if direct else self.waiting
             self.waiting = None
@@ -258,6 +261,12 @@ class StoreSetModel:
                 self.waiting = (request[1], request[2])
             else:
                 self.dropped_trains += 1
+        if inputs["near_valid"]:
+            if len(self.near_queue) < NEAR_DEPTH:
+                self.near_queue.append((inputs["near_load_ssit_idx"],
+                                        self.store_index[inputs["near_sq_slot"] % self.sq_entries]))
+            else:
+                self.dropped_near += 1
 
         # Valid bits: the periodic clear, and a training's pair once its last
         # copy is written, which wins over the clear.

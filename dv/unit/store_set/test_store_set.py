@@ -117,6 +117,7 @@ class Harness:
             "pred_lq_ptr": unpack(int(dut.o_ld_pred_lq_ptr.value), LQ_PTR_W),
             "pred_store_valid": unpack(int(dut.o_ld_pred_store_valid.value), 1),
             "pred_sq_ptr": unpack(int(dut.o_ld_pred_sq_ptr.value), SQ_PTR_W),
+            "pred_near": unpack(int(dut.o_ld_pred_near.value), 1),
             "link_valid": unpack(int(dut.o_st_link_valid.value), 1),
             "link_sq_ptr": unpack(int(dut.o_st_link_sq_ptr.value), SQ_PTR_W),
             "link_prev_valid": unpack(int(dut.o_st_link_prev_valid.value), 1),
@@ -137,9 +138,10 @@ class Harness:
             self.check(f"o_ld_pred_valid[{lane}]", got["pred_valid"][lane], int(pred is not None),
                        errors)
             if pred is not None:
-                lq_pos, store_pos = pred
+                lq_pos, store_pos, near = pred
                 self.check(f"o_ld_pred_lq_ptr[{lane}]", got["pred_lq_ptr"][lane], lq_ptr(lq_pos),
                            errors)
+                self.check(f"o_ld_pred_near[{lane}]", got["pred_near"][lane], near, errors)
                 self.check(f"o_ld_pred_store_valid[{lane}]", got["pred_store_valid"][lane],
                            int(store_pos is not None), errors)
                 if store_pos is not None:
@@ -579,7 +581,9 @@ async def near_miss_hold_then_set(dut):
 async def near_miss_never_blocks(dut):
     """A near miss's training waits for idle copies without blocking
     allocation, and yields to a violation: the violation is buffered, the
-    near miss's steps then block allocation, and both pairs are trained."""
+    near miss's steps then block allocation, and both pairs are trained. A
+    near miss that arrives meanwhile waits in the near-miss queue and trains
+    only after the buffered violation."""
     h = Harness(dut)
     await h.start()
     s = Script(h)
@@ -594,10 +598,10 @@ async def near_miss_never_blocks(dut):
     for cycle in range(40):
         await s.drain(2)
         inputs = s.inputs()
-        s.alloc(inputs, full)
         if cycle == 8:
-            # Dropped, since a pair is training
+            # Queued, since a pair is training
             s.near(inputs, LOAD_A, h.sq_tail - 1)
+        s.alloc(inputs, full)
         got = await h.cycle(inputs)
         blocked += got["alloc_block"]
     expect(blocked == 0 and h.model.train is not None, "near-miss training blocked allocation")
@@ -615,7 +619,8 @@ async def near_miss_never_blocks(dut):
             blocked_at.append(cycle)
     trained = [(load, store) for load, store, _ in h.model.merges]
     expect(blocked_at, "a violation behind a waiting near miss never got the copies")
-    expect(trained == [(LOAD_B, STORE_B), (LOAD_A, STORE_A)], f"pairs trained: {trained}")
+    expect(trained[:2] == [(LOAD_B, STORE_B), (LOAD_A, STORE_A)] and
+           all(pair == (LOAD_A, OTHER) for pair in trained[2:]), f"pairs trained: {trained}")
     h.finish(500, needed=("blocked cycle", "near-miss training"))
 
 
