@@ -116,8 +116,9 @@ is held while:
 A flush releases every load still waiting for its prediction, and such a
 load runs without one. A load is released in the cycle after the last
 condition ends. The bit of a free entry carries no meaning. The LSU's own
-replays obey the same bits, except the age rule's. A hold changes only when
-a load runs, never its value.
+replays obey the same bits, except the age rule and, for a near miss, the
+condition on stores older than the youngest older one. A hold changes only
+when a load runs, never its value.
 
 The age rule keeps a scheduler that picks any ready load from filling the LQ
 with finished loads behind an old load that blocks retirement. A load waits
@@ -126,11 +127,12 @@ scheduler issues it (``i_ld_issue_valid`` with ``o_ld_issue_ready``). If
 ``o_lq_free`` in cycle t is at most ``LQ_ENTRIES``/4 (4 small, 16 large,
 taking the count that a predictor training zeroes as it is), then in cycle
 t+1 every load that was allocated by cycle t, was not issued by cycle t and
-has no other hold is held, except the ``LOAD_PIPES`` oldest such loads. So the oldest load that waits for its first
-issue is never held by this rule, and each load is left to the scheduler
-once fewer than ``LOAD_PIPES`` older loads wait. A load issued while only
-this rule holds it runs normally, so a scheduler that ignores the rule loses
-throughput, never correctness.
+has no other hold in cycle t+1 is held, except the ``LOAD_PIPES`` oldest such
+loads. So the oldest load that waits for its first issue is never held by
+this rule, and each load is left to the scheduler once fewer than
+``LOAD_PIPES`` older loads wait. A load issued while only this rule holds it
+runs normally, so a scheduler that ignores the rule loses throughput, never
+correctness.
 
 The predictor learns from the ordering flushes that a store's address
 causes, and from near misses: a load that took its data from an older store

@@ -290,9 +290,9 @@ A near miss has two effects:
   whose training is dropped is still covered. A LOAD lane whose PC has the
   near-miss bit and no valid entry is held and predicted on the youngest SQ
   entry older than it (its SQ snapshot minus one) instead of on an LFST
-  entry. Its prediction is flagged near, and the LQ also holds it while any
-  older store in the SQ is not ready, because the store it met may be an
-  older one and a scheduler can resolve stores in any order.
+  entry. Its prediction is flagged near, and the LQ also holds its first
+  issue while any older store in the SQ is not ready, because the store it
+  met may be an older one and a scheduler can resolve stores in any order.
 * It joins a four-entry near-miss queue with the SSIT index of its store,
   read on arrival because the SQ slot can be reused. The queue head starts a
   training like a violation's when no training runs, the buffer is empty and
@@ -351,11 +351,15 @@ A load allocated with ``ss_alloc_hold`` gets a pending mark, which its
 prediction clears two cycles later, recording the predicted store's SQ
 pointer. A flush clears every pending mark. A load is held while it is
 pending, or while its predicted store is in the SQ with ``sq_st_ready`` low,
-or while it is younger than a pending barrier. A near prediction also holds
-the load while the oldest SQ entry with ``sq_st_ready`` low is at or before
-its predicted store. That entry comes from an age pick over the occupied SQ
-slots from the head, the same select tree as the replay pick. The hold bits
-are registered from the next state.
+or while it is younger than a pending barrier. The hold bits are registered
+from the next state.
+
+Two more holds apply only to the scheduler's first issue and go out on
+``o_lq_hold`` alone, because LSU replays come after that issue. A near
+prediction holds the load while the oldest SQ entry with ``sq_st_ready`` low
+is at or before its predicted store. That entry comes from an age pick over
+the occupied SQ slots from the head, the same select tree as the replay
+pick. The age hold is described next.
 
 The age hold steers a scheduler that picks any ready load. Without it the
 oldest unissued load can wait many cycles while younger loads finish, and
@@ -366,10 +370,10 @@ without another hold is held except the ``AGE_LOADS`` oldest such loads
 (``LOAD_PIPES``). The rank of each entry is a count of the older candidates,
 saturated at ``AGE_LOADS``. It is a prefix sum over two copies of the
 entries, those at or above the head in the first copy and the others in the
-second, in log2(2 x ``LQ_ENTRIES``) levels of small adders. The age bits go
-out on ``o_lq_hold`` only. LSU replays ignore them, because a replayed load
-has been issued already. A scheduler that takes its oldest ready loads,
-whose loads are all ready, makes the same picks with and without the rule.
+second, in log2(2 x ``LQ_ENTRIES``) levels of small adders. A load held by
+the near rule is no candidate. A scheduler that takes its oldest ready
+loads, whose loads are all ready, makes the same picks with and without the
+rule.
 
 The LQ drives ``lq_oldest_valid`` and ``lq_oldest_ptr`` from flops: the
 oldest unfinished load, whose miss requests are flagged oldest. In the same

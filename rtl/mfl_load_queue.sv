@@ -37,6 +37,7 @@ module mfl_load_queue
     output logic [   LQ_PTR_W-1:0]               o_tail_ptr,
     output logic [   LQ_CNT_W-1:0]               o_free,
     output logic [ LQ_ENTRIES-1:0]               o_hold,
+    output logic [ LQ_ENTRIES-1:0]               o_issue_hold,
 
     // RETIRE AND FLUSH
     input logic      [RETIRE_LANES-1:0]               i_retire_valid,
@@ -478,7 +479,7 @@ module mfl_load_queue
 
   // HOLD BITS
   logic [LQ_ENTRIES-1:0] hold;
-  logic [LQ_ENTRIES-1:0] age_hold;
+  logic [LQ_ENTRIES-1:0] issue_hold;
   logic [LQ_ENTRIES-1:0] predicted;
   logic [LQ_ENTRIES-1:0][SQ_PTR_W-1:0] predicted_sq_ptr;
   logic [LQ_ENTRIES-1:0] alloc_hold;
@@ -516,7 +517,7 @@ module mfl_load_queue
       .i_head_idx        (head_idx),
       .i_free            (free_r),
       .o_hold            (hold),
-      .o_age_hold        (age_hold),
+      .o_issue_hold      (issue_hold),
       .o_predicted       (predicted),
       .o_predicted_sq_ptr(predicted_sq_ptr)
   );
@@ -945,7 +946,8 @@ module mfl_load_queue
   // OUTPUTS
   assign o_tail_ptr       = tail_r;
   assign o_free           = free_r;
-  assign o_hold           = hold | age_hold;
+  assign o_hold           = hold;
+  assign o_issue_hold     = issue_hold;
   assign o_issue_ready    = issue_ready_r;
   assign o_replay_valid   = replay_valid_r;
   assign o_replay_idx     = replay_idx_r;

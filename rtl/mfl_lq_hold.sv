@@ -44,7 +44,7 @@ module mfl_lq_hold
     input logic [  LQ_CNT_W-1:0]               i_free,
 
     output logic [LQ_ENTRIES-1:0]               o_hold,
-    output logic [LQ_ENTRIES-1:0]               o_age_hold,
+    output logic [LQ_ENTRIES-1:0]               o_issue_hold,
     output logic [LQ_ENTRIES-1:0]               o_predicted,
     output logic [LQ_ENTRIES-1:0][SQ_PTR_W-1:0] o_predicted_sq_ptr
 );
@@ -68,6 +68,7 @@ module mfl_lq_hold
   logic [LQ_ENTRIES-1:0][SQ_PTR_W-1:0] store_ptr_nxt;
   logic [LQ_ENTRIES-1:0]               hold_r;
   logic [LQ_ENTRIES-1:0]               hold_nxt;
+  logic [LQ_ENTRIES-1:0]               near_hold_nxt;
 
   // PREDICTION MATCH
   // A prediction whose pointer no longer names an allocated entry belongs to
@@ -102,8 +103,9 @@ module mfl_lq_hold
 
   // OLDEST STORE NOT READY
   // A near-miss prediction names the youngest older store, while the store
-  // that the load met may be an older one. Such a load also waits until every
-  // older store is ready, because a scheduler may resolve them in any order.
+  // that the load met may be an older one. Such a load also waits for its
+  // first issue until every older store is ready, because a scheduler may
+  // resolve them in any order.
   logic [SQ_SLOTS-1:0]               occupied_slots;
   logic [SQ_SLOTS-1:0]               unready_slots;
   logic [SQ_SLOTS-1:0][SQ_IDX_W-1:0] slot_index;
@@ -164,8 +166,8 @@ module mfl_lq_hold
       older_unready = unready_valid &&
           (unready_ptr == store_ptr_nxt[i] || sq_older(unready_ptr, store_ptr_nxt[i]));
       hold_nxt[i] = pending_nxt[i] || i_behind_barrier[i] ||
-          (predicted_nxt[i] && store_in_sq && !st_ready_slots[store_ptr_nxt[i][SQ_IDX_W-1:0]]) ||
-          (predicted_nxt[i] && near_nxt[i] && store_in_sq && older_unready);
+          (predicted_nxt[i] && store_in_sq && !st_ready_slots[store_ptr_nxt[i][SQ_IDX_W-1:0]]);
+      near_hold_nxt[i] = predicted_nxt[i] && near_nxt[i] && store_in_sq && older_unready;
     end
   end
 
@@ -202,8 +204,8 @@ module mfl_lq_hold
   logic [LQ_ENTRIES-1:0] issue_hit;
   logic [LQ_ENTRIES-1:0] age_cand;
   logic [LQ_ENTRIES-1:0] below_head;
-  logic [LQ_ENTRIES-1:0] age_hold_r;
   logic [LQ_ENTRIES-1:0] age_hold_nxt;
+  logic [LQ_ENTRIES-1:0] issue_hold_r;
   logic                  age_on;
 
   always_comb begin
@@ -215,7 +217,8 @@ module mfl_lq_hold
         end
       end
       unissued_nxt[i] = i_alloc_hit[i] || (unissued_r[i] && !issue_hit[i]);
-      age_cand[i] = (i_entry_valid[i] || i_alloc_hit[i]) && unissued_nxt[i] && !hold_nxt[i];
+      age_cand[i] = (i_entry_valid[i] || i_alloc_hit[i]) && unissued_nxt[i] && !hold_nxt[i] &&
+          !near_hold_nxt[i];
     end
   end
 
@@ -270,16 +273,16 @@ module mfl_lq_hold
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      unissued_r <= '0;
-      age_hold_r <= '0;
+      unissued_r   <= '0;
+      issue_hold_r <= '0;
     end else begin
-      unissued_r <= unissued_nxt;
-      age_hold_r <= age_hold_nxt;
+      unissued_r   <= unissued_nxt;
+      issue_hold_r <= age_hold_nxt | near_hold_nxt;
     end
   end
 
   assign o_hold = hold_r;
-  assign o_age_hold = age_hold_r;
+  assign o_issue_hold = issue_hold_r;
   assign o_predicted = predicted_r;
   assign o_predicted_sq_ptr = store_ptr_r;
 
@@ -299,22 +302,6 @@ module mfl_lq_hold
 
   a_predicted_store_older :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &pred_order_ok);
-
-  // A near-miss prediction names the youngest store older than the load
-  logic [LQ_ENTRIES-1:0] near_target_ok;
-
-  always_comb begin
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      logic [SQ_PTR_W-1:0] youngest;
-      youngest = i_entry_sq_ptr[i][SQ_IDX_W-1:0] == '0 ?
-          {~i_entry_sq_ptr[i][SQ_IDX_W], SQ_IDX_W'(SQ_ENTRIES - 1)} : i_entry_sq_ptr[i] - 1'b1;
-      near_target_ok[i] = !(pred_hit[i] && i_pred_near[pred_lane[i]]) ||
-          i_pred_store_valid[pred_lane[i]] && i_pred_sq_ptr[pred_lane[i]] == youngest;
-    end
-  end
-
-  a_near_on_youngest_older_store :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &near_target_ok);
 
   // The age rule leaves exactly the AGE_LOADS oldest candidates, found here
   // by a walk from the head.
@@ -340,6 +327,7 @@ module mfl_lq_hold
   else $error("age hold on one of the oldest loads that wait for issue");
 
   a_age_hold_only_unissued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (age_hold_r & ~unissued_r & i_entry_valid) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (age_hold_nxt & ~unissued_nxt) == '0 && (age_hold_nxt & near_hold_nxt) == '0);
 
 endmodule

@@ -190,6 +190,8 @@ module mfl_lsu
   logic           [ ALLOC_LANES-1:0][       LQ_PTR_W-1:0]            ss_ld_pred_lq_ptr;
   logic           [ ALLOC_LANES-1:0]                                 ss_ld_pred_store_valid;
   logic           [ ALLOC_LANES-1:0]                                 ss_ld_pred_near;
+  logic           [  LQ_ENTRIES-1:0]                                 lq_hold;
+  logic           [  LQ_ENTRIES-1:0]                                 lq_issue_hold;
   logic           [ ALLOC_LANES-1:0][       SQ_PTR_W-1:0]            ss_ld_pred_sq_ptr;
   logic           [ ALLOC_LANES-1:0]                                 ss_st_link_valid;
   logic           [ ALLOC_LANES-1:0][       SQ_PTR_W-1:0]            ss_st_link_sq_ptr;
@@ -497,7 +499,8 @@ module mfl_lsu
       .i_sq_st_ready             (sq_st_ready),
       .o_tail_ptr                (lq_tail_ptr),
       .o_free                    (lq_free),
-      .o_hold                    (o_lq_hold),
+      .o_hold                    (lq_hold),
+      .o_issue_hold              (lq_issue_hold),
       .i_retire_valid            (i_retire_valid),
       .i_retire_kind             (i_retire_kind),
       .i_retire_rob_id           (i_retire_rob_id),
@@ -1073,6 +1076,9 @@ module mfl_lsu
   // old state in the first reset cycle.
   assign o_seq_cmpl_valid    = seq_cmpl_valid & i_rst_n;
   assign o_seq_perform_valid = seq_perform_valid & i_rst_n;
+
+  // HOLD BITS
+  assign o_lq_hold = lq_hold | lq_issue_hold;
 
   // RESET GATING OF HANDSHAKE OUTPUTS
   // Every ready and valid output is held low while i_rst_n is low, including

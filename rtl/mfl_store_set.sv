@@ -780,6 +780,10 @@ module mfl_store_set
     ))
     else $error("prediction on lane %0d for a load that was not held", lane);
 
+    a_near_prediction_has_store :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_ld_pred_valid[lane] && o_ld_pred_near[lane] |-> o_ld_pred_store_valid[lane]);
+
     a_link_older :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_st_link_valid[lane] && o_st_link_prev_valid[lane] |->
