@@ -31,11 +31,13 @@ module mfl_load_queue
     input  logic [ALLOC_LANES-1:0]               i_pred_valid,
     input  logic [ALLOC_LANES-1:0][LQ_PTR_W-1:0] i_pred_lq_ptr,
     input  logic [ALLOC_LANES-1:0]               i_pred_store_valid,
+    input  logic [ALLOC_LANES-1:0]               i_pred_near,
     input  logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_pred_sq_ptr,
     input  logic [ SQ_ENTRIES-1:0]               i_sq_st_ready,
     output logic [   LQ_PTR_W-1:0]               o_tail_ptr,
     output logic [   LQ_CNT_W-1:0]               o_free,
     output logic [ LQ_ENTRIES-1:0]               o_hold,
+    output logic [ LQ_ENTRIES-1:0]               o_issue_hold,
 
     // RETIRE AND FLUSH
     input logic      [RETIRE_LANES-1:0]               i_retire_valid,
@@ -45,6 +47,8 @@ module mfl_load_queue
     input logic      [    ROB_ID_W-1:0]               i_flush_rob_id,
 
     // ISSUE CLAIM, REPLAY AND SEQUENCER SLOT
+    input  logic [LOAD_PIPES-1:0]               i_issue_valid,
+    input  logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] i_issue_idx,
     output logic [LOAD_PIPES-1:0]               o_issue_ready,
     output logic [LOAD_PIPES-1:0]               o_replay_valid,
     output logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] o_replay_idx,
@@ -436,6 +440,7 @@ module mfl_load_queue
 
   // HOLD BITS
   logic [LQ_ENTRIES-1:0] hold;
+  logic [LQ_ENTRIES-1:0] issue_hold;
   logic [LQ_ENTRIES-1:0] predicted;
   logic [LQ_ENTRIES-1:0][SQ_PTR_W-1:0] predicted_sq_ptr;
   logic [LQ_ENTRIES-1:0] alloc_hold;
@@ -447,6 +452,7 @@ module mfl_load_queue
   end
 
   mfl_lq_hold #(
+      .LOAD_PIPES(LOAD_PIPES),
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES)
   ) u_hold (
@@ -461,11 +467,18 @@ module mfl_load_queue
       .i_pred_valid      (i_pred_valid),
       .i_pred_lq_ptr     (i_pred_lq_ptr),
       .i_pred_store_valid(i_pred_store_valid),
+      .i_pred_near       (i_pred_near),
       .i_pred_sq_ptr     (i_pred_sq_ptr),
       .i_sq_st_ready     (i_sq_st_ready),
       .i_sq_head_ptr     (i_sq_head_ptr),
+      .i_sq_tail_ptr     (i_sq_tail_ptr),
       .i_behind_barrier  (hold_barrier),
+      .i_issue_valid     (i_issue_valid),
+      .i_issue_idx       (i_issue_idx),
+      .i_head_idx        (head_idx),
+      .i_free            (free_r),
       .o_hold            (hold),
+      .o_issue_hold      (issue_hold),
       .o_predicted       (predicted),
       .o_predicted_sq_ptr(predicted_sq_ptr)
   );
@@ -874,6 +887,7 @@ module mfl_load_queue
   assign o_tail_ptr       = tail_r;
   assign o_free           = free_r;
   assign o_hold           = hold;
+  assign o_issue_hold     = issue_hold;
   assign o_issue_ready    = issue_ready_r;
   assign o_replay_valid   = replay_valid_r;
   assign o_replay_idx     = replay_idx_r;
