@@ -120,6 +120,7 @@ module mfl_load_queue
     // WAKE SOURCES
     input logic [SQ_ENTRIES-1:0] i_sq_data_valid,
     input logic [  SQ_PTR_W-1:0] i_sq_head_ptr,
+    input logic [  SQ_PTR_W-1:0] i_sq_tail_ptr,
     input logic                  i_tlb_refill,
     input logic [     MSHRS-1:0] i_mshr_busy,
 

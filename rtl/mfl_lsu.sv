@@ -570,6 +570,7 @@ module mfl_lsu
       .o_oldest_wait_mshr        (lq_oldest_wait_mshr),
       .i_sq_data_valid           (sq_data_valid),
       .i_sq_head_ptr             (sq_head_ptr),
+      .i_sq_tail_ptr             (sq_tail_ptr),
       .i_tlb_refill              (i_tlb_refill),
       .i_mshr_busy               (mshr_busy),
       .o_miss_req_valid          (miss_req_valid),

@@ -337,6 +337,7 @@ class Bench:
         dut.i_sta_search_ssit_idx.value = search.ssit
         dut.i_sq_data_valid.value = inp.sq_data_valid
         dut.i_sq_head_ptr.value = inp.sq_head_ptr
+        dut.i_sq_tail_ptr.value = inp.sq_tail_ptr
         dut.i_sq_barrier_valid.value = inp.sq_barrier_valid
         dut.i_sq_barrier_ptr.value = inp.sq_barrier_ptr
         dut.i_seq_slot_req.value = inp.seq_slot_req
@@ -379,6 +380,7 @@ class Bench:
         inp.line_event = (bits(50), bits(1)) if bits(1) else None
         inp.sq_barrier_valid = bits(1)
         inp.sq_barrier_ptr = bits(cfg.sq_idx_w + 1)
+        inp.sq_tail_ptr = bits(cfg.sq_idx_w + 1)
         inp.seq_slot_req = bits(1)
 
     # STIMULUS
@@ -394,6 +396,7 @@ class Bench:
         plan, self.pending = self.pending, {}
 
         inp.sq_head_ptr = self.sq_ptr(self.sq_head)
+        inp.sq_tail_ptr = self.sq_ptr(self.sq_tail)
         inp.sq_data_valid = pack(self.sq_valid, 1)
         inp.sq_st_ready = pack(self.sq_ready, 1)
         inp.tlb_refill = plan.get("tlb_refill", int(rng.random() < k.tlb_refill))
