@@ -144,6 +144,11 @@ module mfl_l1d
   logic                                       probe_req_invalidate;
   logic    [PROBE_IDX_W-1:0]                  probe_req_entry;
   logic                                       wbc_want;
+  logic                                       wbc_front;
+  logic                                       front_fill_valid;
+  logic    [  SET_IDX_W-1:0]                  front_fill_set;
+  logic                                       sleep_valid;
+  logic    [ MSHR_IDX_W-1:0]                  sleep_mshr;
   logic                                       wbc_start_ok;
   logic                                       wbc_valid;
   logic                                       wbc_ready;
@@ -297,6 +302,8 @@ module mfl_l1d
       .i_fill_req_state      (fill_req_state),
       .i_fill_req_tag_write  (fill_req_tag_write),
       .o_fill_req_accept     (fill_req_accept),
+      .i_front_fill_valid    (front_fill_valid),
+      .i_front_fill_set      (front_fill_set),
       .i_wbread_req_valid    (wbread_req_valid),
       .i_wbread_req_mshr     (wbread_req_mshr),
       .i_wbread_req_prio     (wbread_req_prio),
@@ -308,6 +315,8 @@ module mfl_l1d
       .i_miss_req_idx        (i_miss_req_idx),
       .i_miss_req_line       (i_miss_req_line),
       .i_miss_req_oldest     (i_miss_req_oldest),
+      .i_oldest_valid        (i_oldest_valid),
+      .i_oldest_idx          (i_oldest_lq_ptr[LQ_IDX_W-1:0]),
       .i_keep_valid          (i_oldest_wait_valid),
       .i_keep_line           (i_oldest_wait_line),
       .i_csb_wr_valid        (i_csb_wr_valid),
@@ -520,6 +529,17 @@ module mfl_l1d
       .i_store_wr_mask    (store_wr_mask)
   );
 
+  // MSHR OF THE OLDEST LOAD
+  // The MSHR that the oldest load sleeps on is the one the load queue names.
+  // An MSHR answer to the load that is now the oldest names it one cycle
+  // earlier, while the answer is on its way to the load queue.
+  logic answer_oldest;
+
+  assign answer_oldest = o_miss_resp_valid && o_miss_resp_status == MISS_MSHR && i_oldest_valid
+      && i_oldest_lq_ptr[LQ_IDX_W-1:0] == o_miss_resp_idx;
+  assign sleep_valid = i_oldest_wait_asleep || answer_oldest;
+  assign sleep_mshr = i_oldest_wait_asleep ? i_oldest_wait_mshr : o_miss_resp_mshr;
+
   // MSHRS, WRITEBACK BUFFERS AND L2 CHANNELS
   mfl_mshr #(
       .L1D_WAYS  (L1D_WAYS),
@@ -550,8 +570,8 @@ module mfl_l1d
       .i_alloc_victim_line (evict_line),
       .i_promote_valid     (promote_valid),
       .i_promote_mshr      (c2_mshr_hit_idx),
-      .i_sleep_valid       (i_oldest_wait_asleep),
-      .i_sleep_mshr        (i_oldest_wait_mshr),
+      .i_sleep_valid       (sleep_valid),
+      .i_sleep_mshr        (sleep_mshr),
       .i_wb_alloc_valid    (wb_alloc_valid),
       .i_wb_alloc_mshr     (wb_alloc_mshr),
       .i_wb_alloc_line     (wb_alloc_line),
@@ -567,6 +587,8 @@ module mfl_l1d
       .i_fill_req_accept   (fill_req_accept),
       .i_fill_done_valid   (c2_fill),
       .i_fill_done_mshr    (c2_mshr),
+      .o_front_fill_valid  (front_fill_valid),
+      .o_front_fill_set    (front_fill_set),
       .o_wbread_req_valid  (wbread_req_valid),
       .o_wbread_req_mshr   (wbread_req_mshr),
       .o_wbread_req_prio   (wbread_req_prio),
@@ -595,6 +617,7 @@ module mfl_l1d
       .o_l2a_addr          (o_l2a_addr),
       .o_l2a_source        (o_l2a_source),
       .o_wbc_want          (wbc_want),
+      .o_wbc_front         (wbc_front),
       .i_wbc_start_ok      (wbc_start_ok),
       .o_wbc_valid         (wbc_valid),
       .i_wbc_ready         (wbc_ready),
@@ -640,6 +663,7 @@ module mfl_l1d
       .i_data          (ctrl_rd_data),
       .i_wb_sent       (wb_sent),
       .i_wb_want       (wbc_want),
+      .i_wb_front      (wbc_front),
       .o_wb_start_ok   (wbc_start_ok),
       .i_wb_valid      (wbc_valid),
       .o_wb_ready      (wbc_ready),

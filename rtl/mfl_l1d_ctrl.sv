@@ -28,6 +28,8 @@ module mfl_l1d_ctrl
     input  mesi_e                   i_fill_req_state,
     input  logic                    i_fill_req_tag_write,
     output logic                    o_fill_req_accept,
+    input  logic                    i_front_fill_valid,
+    input  logic  [  SET_IDX_W-1:0] i_front_fill_set,
     input  logic                    i_wbread_req_valid,
     input  logic  [ MSHR_IDX_W-1:0] i_wbread_req_mshr,
     input  logic                    i_wbread_req_prio,
@@ -42,7 +44,9 @@ module mfl_l1d_ctrl
     input  logic [LINE_ADDR_W-1:0] i_miss_req_line,
     input  logic                   i_miss_req_oldest,
 
-    // OLDEST LOAD'S LINE
+    // OLDEST LOAD AND ITS LINE
+    input logic                   i_oldest_valid,
+    input logic [   LQ_IDX_W-1:0] i_oldest_idx,
     input logic                   i_keep_valid,
     input logic [LINE_ADDR_W-1:0] i_keep_line,
 
@@ -196,7 +200,7 @@ module mfl_l1d_ctrl
   ctrl_op_e                    c1_op_r;
   logic      [LINE_ADDR_W-1:0] c1_line_r;
   logic      [  REQ_IDX_W-1:0] c1_req_idx_r;
-  logic                        c1_oldest_r;
+  logic                        c1_prio_r;  // victim read for an MSHR with priority
   logic                        c1_head_r;
   logic                        c1_invalidate_r;
   logic      [ MSHR_IDX_W-1:0] c1_mshr_r;
@@ -210,7 +214,7 @@ module mfl_l1d_ctrl
   ctrl_op_e                    c2_op_r;
   logic      [LINE_ADDR_W-1:0] c2_line_r;
   logic      [  REQ_IDX_W-1:0] c2_req_idx_r;
-  logic                        c2_oldest_r;
+  logic                        c2_prio_r;
   logic                        c2_head_r;
   logic                        c2_invalidate_r;
   logic      [      MSHRS-1:0] c2_line_hits_r;
@@ -269,9 +273,6 @@ module mfl_l1d_ctrl
   logic      [   L1D_WAYS-1:0] window_ways;
 
   // ARBITER
-  // Priority: fill completion, the oldest load's miss, a probe, deferred
-  // victim read, the store buffer write, then other misses. An operation
-  // whose set is in C1 or C2 waits.
   logic      [  SET_IDX_W-1:0] fill_set;
   logic      [  SET_IDX_W-1:0] probe_set;
   logic                        probe_go;
@@ -283,6 +284,8 @@ module mfl_l1d_ctrl
   logic                        wbread_go;
   logic                        miss_go;
   logic                        csb_go;
+  logic                        oldest_go;
+  logic                        front_go;
   logic                        pick_fill;
   logic                        pick_oldest;
   logic                        pick_wbread;
@@ -299,6 +302,15 @@ module mfl_l1d_ctrl
                                     input logic [SET_IDX_W-1:0] c2_set, input logic held,
                                     input logic [SET_IDX_W-1:0] held_set);
     return (c1_valid && c1_set == set) || (c2_valid && c2_set == set) || (held && held_set == set);
+  endfunction
+
+  // From the first beat of its grant until its fill enters, the set of the
+  // MSHR that the oldest load sleeps on takes only the operations that are
+  // ahead of fills, so the fill does not queue behind a store buffer write or
+  // a younger miss that reaches the set first.
+  function automatic logic set_reserved(input logic [SET_IDX_W-1:0] set, input logic valid,
+                                        input logic [SET_IDX_W-1:0] reserved_set);
+    return valid && reserved_set == set;
   endfunction
 
   assign fill_set = i_fill_req_line[SET_IDX_W-1:0];
@@ -325,7 +337,9 @@ module mfl_l1d_ctrl
       c2_line_r[SET_IDX_W-1:0],
       atom_hold,
       atom_held_set
-  );
+  ) && (i_wbread_req_prio || !set_reserved(
+      wbread_set, i_front_fill_valid, i_front_fill_set
+  ));
   assign miss_go = i_miss_req_valid && !set_busy(
       miss_set,
       c1_valid_r,
@@ -334,7 +348,9 @@ module mfl_l1d_ctrl
       c2_line_r[SET_IDX_W-1:0],
       atom_hold,
       atom_held_set
-  );
+  ) && (i_miss_req_oldest || !set_reserved(
+      miss_set, i_front_fill_valid, i_front_fill_set
+  ));
   assign csb_go = i_csb_wr_valid && !set_busy(
       csb_set,
       c1_valid_r,
@@ -343,6 +359,8 @@ module mfl_l1d_ctrl
       c2_line_r[SET_IDX_W-1:0],
       atom_hold,
       atom_held_set
+  ) && !set_reserved(
+      csb_set, i_front_fill_valid, i_front_fill_set
   );
   assign probe_go = i_probe_req_valid && !set_busy(
       probe_set,
@@ -352,11 +370,21 @@ module mfl_l1d_ctrl
       c2_line_r[SET_IDX_W-1:0],
       atom_hold,
       atom_held_set
+  ) && !set_reserved(
+      probe_set, i_front_fill_valid, i_front_fill_set
   );
+
+  // PRIORITY
+  // The oldest load's miss goes first, then the victim read that an MSHR with
+  // priority waits for, fill completions, an atomic, a probe, other victim
+  // reads, the store buffer write and other misses. An operation whose set is
+  // in C1 or C2 waits.
+  assign oldest_go = miss_go && i_miss_req_oldest;
+  assign front_go = oldest_go || (wbread_go && i_wbread_req_prio);
 
   // The atomic port is ready whenever the atomic would win, so ready does not
   // depend on its valid.
-  assign o_atom_req_ready = !atom_busy && !fill_go && !set_busy(
+  assign o_atom_req_ready = !atom_busy && !front_go && !fill_go && !set_busy(
       atom_set,
       c1_valid_r,
       c1_line_r[SET_IDX_W-1:0],
@@ -364,16 +392,19 @@ module mfl_l1d_ctrl
       c2_line_r[SET_IDX_W-1:0],
       1'b0,
       atom_held_set
+  ) && !set_reserved(
+      atom_set, i_front_fill_valid, i_front_fill_set
   );
   assign pick_atom = i_atom_req_valid && o_atom_req_ready;
 
-  assign pick_fill = fill_go;
-  assign pick_oldest = miss_go && i_miss_req_oldest && !fill_go && !pick_atom;
-  assign pick_probe = probe_go && !fill_go && !pick_atom && !pick_oldest;
-  assign pick_wbread = wbread_go && !fill_go && !pick_atom && !pick_oldest && !probe_go;
-  assign pick_csb = csb_go && !fill_go && !pick_atom && !pick_oldest && !probe_go && !wbread_go;
+  assign pick_oldest = oldest_go;
+  assign pick_fill = fill_go && !front_go;
+  assign pick_probe = probe_go && !front_go && !fill_go && !pick_atom;
+  assign pick_wbread = wbread_go && !oldest_go
+      && (i_wbread_req_prio || (!fill_go && !pick_atom && !probe_go));
+  assign pick_csb = csb_go && !front_go && !fill_go && !pick_atom && !probe_go && !wbread_go;
   assign pick_miss = pick_oldest
-      || (miss_go && !fill_go && !pick_atom && !probe_go && !wbread_go && !csb_go);
+      || (miss_go && !front_go && !fill_go && !pick_atom && !probe_go && !wbread_go && !csb_go);
   assign pick_any = fill_go || pick_atom || probe_go || wbread_go || miss_go || csb_go;
 
   always_comb begin
@@ -411,28 +442,28 @@ module mfl_l1d_ctrl
       c1_way_r            <= i_fill_req_way;
       c1_fill_state_r     <= i_fill_req_state;
       c1_fill_tag_write_r <= i_fill_req_tag_write;
-      c1_oldest_r         <= 1'b0;
+      c1_prio_r           <= 1'b0;
     end else if (pick_atom) begin
-      c1_op_r     <= OP_ATOM;
-      c1_line_r   <= i_atom_req_dword[DWORD_ADDR_W-1:DWORD_OFFSET_W];
-      c1_oldest_r <= 1'b0;
+      c1_op_r   <= OP_ATOM;
+      c1_line_r <= i_atom_req_dword[DWORD_ADDR_W-1:DWORD_OFFSET_W];
+      c1_prio_r <= 1'b0;
     end else if (pick_miss) begin
       c1_op_r      <= OP_MISS;
       c1_line_r    <= i_miss_req_line;
       c1_req_idx_r <= REQ_IDX_W'(i_miss_req_idx);
-      c1_oldest_r  <= i_miss_req_oldest;
+      c1_prio_r    <= 1'b0;
     end else if (pick_probe) begin
       c1_op_r         <= OP_PROBE;
       c1_line_r       <= i_probe_req_line;
       c1_req_idx_r    <= REQ_IDX_W'(i_probe_req_entry);
       c1_invalidate_r <= i_probe_req_invalidate;
-      c1_oldest_r     <= 1'b0;
+      c1_prio_r       <= 1'b0;
     end else if (pick_wbread) begin
-      c1_op_r     <= OP_WBREAD;
-      c1_line_r   <= i_wbread_req_line;
-      c1_mshr_r   <= i_wbread_req_mshr;
-      c1_way_r    <= i_wbread_req_way;
-      c1_oldest_r <= i_wbread_req_prio;
+      c1_op_r   <= OP_WBREAD;
+      c1_line_r <= i_wbread_req_line;
+      c1_mshr_r <= i_wbread_req_mshr;
+      c1_way_r  <= i_wbread_req_way;
+      c1_prio_r <= i_wbread_req_prio;
     end else if (pick_csb) begin
       c1_op_r       <= OP_CSB;
       c1_line_r     <= i_csb_wr_line;
@@ -440,9 +471,29 @@ module mfl_l1d_ctrl
       c1_csb_data_r <= i_csb_wr_data;
       c1_csb_mask_r <= i_csb_wr_mask;
       c1_head_r     <= i_csb_wr_head;
-      c1_oldest_r   <= 1'b0;
+      c1_prio_r     <= 1'b0;
     end
   end
+
+  // OLDEST LOAD AT EACH STAGE
+  // A miss has the oldest load's privileges in a stage when its LQ index is
+  // the oldest load in that cycle, so a load that becomes the oldest while its
+  // request is in C1 or C2 has them from that cycle on. Both sides of the
+  // compare come from flops.
+  logic c1_oldest;
+  logic c2_oldest;
+
+  function automatic logic oldest_index(input logic [REQ_IDX_W-1:0] index, input logic valid,
+                                        input logic [LQ_IDX_W-1:0] oldest);
+    return valid && oldest == LQ_IDX_W'(index);
+  endfunction
+
+  assign c1_oldest = c1_prio_r || (c1_op_r == OP_MISS && oldest_index(
+      c1_req_idx_r, i_oldest_valid, i_oldest_idx
+  ));
+  assign c2_oldest = c2_prio_r || (c2_op_r == OP_MISS && oldest_index(
+      c2_req_idx_r, i_oldest_valid, i_oldest_idx
+  ));
 
   // C1 LOOKUP
   logic [ L1D_WAYS-1:0] c1_hit_ways;
@@ -454,7 +505,7 @@ module mfl_l1d_ctrl
   // The LR window gives up its way when it is the only one the oldest load's
   // miss could take. Waiting for the window or for a fill would break the
   // oldest load's bound, and the eviction ends the window so the SC fails.
-  assign window_yield = c1_valid_r && (c1_op_r == OP_MISS) && c1_oldest_r
+  assign window_yield = c1_valid_r && (c1_op_r == OP_MISS) && c1_oldest
       && ((i_mshr_lookup_reserved | window_ways) == '1);
   assign o_lookup_reserved = i_mshr_lookup_reserved | (window_yield ? '0 : window_ways)
       | c1_keep_ways;
@@ -463,33 +514,33 @@ module mfl_l1d_ctrl
   // OLDEST LOAD'S LINE KEPT FROM VICTIMS
   // The line that the oldest load waits for is no victim until its next pass.
   // The load queue names it from the cycle after the load became the oldest,
-  // or the answer reached its entry. A present answer to the oldest load is
-  // also kept here for the cycles until the load queue names its line.
+  // or the answer reached its entry. The present answers of the last four
+  // cycles are kept here too, each for as long as its load is the oldest, to
+  // cover the cycles until the load queue names the line. A load that becomes
+  // the oldest with its answer on the way is covered like one that was the
+  // oldest in C2.
   localparam int PRESENT_KEEP_CYCLES = 4;
-  localparam int PRESENT_KEEP_W = $clog2(PRESENT_KEEP_CYCLES + 1);
 
-  logic [PRESENT_KEEP_W-1:0] present_keep_count_r;
-  logic [     SET_IDX_W-1:0] present_keep_set_r;
-  logic [     WAY_IDX_W-1:0] present_keep_way_r;
-  logic                      present_answer;
+  logic [PRESENT_KEEP_CYCLES-1:0]                present_valid_r;
+  logic [PRESENT_KEEP_CYCLES-1:0][ LQ_IDX_W-1:0] present_idx_r;
+  logic [PRESENT_KEEP_CYCLES-1:0][SET_IDX_W-1:0] present_set_r;
+  logic [PRESENT_KEEP_CYCLES-1:0][WAY_IDX_W-1:0] present_way_r;
+  logic                                          present_answer;
 
-  assign present_answer = c2_valid_r && c2_op_r == OP_MISS && c2_oldest_r && c2_hit_r;
+  assign present_answer = c2_valid_r && c2_op_r == OP_MISS && c2_hit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      present_keep_count_r <= '0;
-    end else if (present_answer) begin
-      present_keep_count_r <= PRESENT_KEEP_W'(PRESENT_KEEP_CYCLES);
-    end else if (present_keep_count_r != '0) begin
-      present_keep_count_r <= present_keep_count_r - 1'b1;
+      present_valid_r <= '0;
+    end else begin
+      present_valid_r <= {present_valid_r[PRESENT_KEEP_CYCLES-2:0], present_answer};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (present_answer) begin
-      present_keep_set_r <= c2_line_r[SET_IDX_W-1:0];
-      present_keep_way_r <= c2_hit_way_r;
-    end
+    present_idx_r <= {present_idx_r[PRESENT_KEEP_CYCLES-2:0], LQ_IDX_W'(c2_req_idx_r)};
+    present_set_r <= {present_set_r[PRESENT_KEEP_CYCLES-2:0], c2_line_r[SET_IDX_W-1:0]};
+    present_way_r <= {present_way_r[PRESENT_KEEP_CYCLES-2:0], c2_hit_way_r};
   end
 
   always_comb begin
@@ -499,8 +550,13 @@ module mfl_l1d_ctrl
           && i_lookup_state[way] != MESI_I
           && i_tag_rd_tags[way] == i_keep_line[LINE_ADDR_W-1:SET_IDX_W];
     end
-    if (present_keep_count_r != '0 && present_keep_set_r == c1_line_r[SET_IDX_W-1:0]) begin
-      c1_keep_ways[present_keep_way_r] = 1'b1;
+    for (int answer = 0; answer < PRESENT_KEEP_CYCLES; answer++) begin
+      if (present_valid_r[answer] && present_set_r[answer] == c1_line_r[SET_IDX_W-1:0]
+          && oldest_index(
+              REQ_IDX_W'(present_idx_r[answer]), i_oldest_valid, i_oldest_idx
+          )) begin
+        c1_keep_ways[present_way_r[answer]] = 1'b1;
+      end
     end
   end
 
@@ -527,7 +583,7 @@ module mfl_l1d_ctrl
     c2_op_r             <= c1_op_r;
     c2_line_r           <= c1_line_r;
     c2_req_idx_r        <= c1_req_idx_r;
-    c2_oldest_r         <= c1_oldest_r;
+    c2_prio_r           <= c1_prio_r;
     c2_head_r           <= c1_head_r;
     c2_invalidate_r     <= c1_invalidate_r;
     c2_line_hits_r      <= i_mshr_lookup_lines;
@@ -609,7 +665,7 @@ module mfl_l1d_ctrl
       .i_resv_match        (resv_match),
       .i_atom_writing      (atom_writing),
       .i_line              (c2_line_r),
-      .i_oldest            (c2_oldest_r),
+      .i_oldest            (c2_oldest),
       .i_invalidate        (c2_invalidate_r),
       .i_mshr              (c2_mshr_r),
       .i_way               (c2_way_r),
@@ -844,7 +900,7 @@ module mfl_l1d_ctrl
   assign o_c2_atom           = c2_atom;
   assign o_c2_line           = c2_line_r;
   assign o_c2_req_idx        = c2_req_idx_r;
-  assign o_c2_oldest         = c2_oldest_r;
+  assign o_c2_oldest         = c2_oldest;
   assign o_c2_head           = c2_head_r;
   assign o_c2_mshr           = c2_mshr_r;
   assign o_c2_way            = c2_way_r;
@@ -905,12 +961,22 @@ module mfl_l1d_ctrl
       |-> c2_way_r != resv_way);
   window_keeps_line_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      window_open && o_line_event_valid && o_line_event_line == resv_line |-> c2_miss && c2_oldest_r);
+      window_open && o_line_event_valid && o_line_event_line == resv_line |-> c2_miss && c2_oldest);
   sc_success_reserved_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_atom && atom_kind == UOP_SC && resv_match |-> c2_hit_r && c2_hit_way_r == resv_way);
   atom_write_port_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(store_write && atom_writing));
+  oldest_first_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_miss_req_valid && i_miss_req_oldest && !o_miss_req_ready
+      |-> !(pick_any && pick_set == miss_set));
+  fill_behind_front_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go && !pick_fill |-> front_go);
+  front_fill_set_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_front_fill_valid && pick_any && pick_set == i_front_fill_set
+      |-> pick_fill || pick_oldest || (pick_wbread && i_wbread_req_prio));
   probe_not_granted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_probe |-> (c2_line_hits_r & i_owed) == '0);

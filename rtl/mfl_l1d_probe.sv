@@ -47,6 +47,7 @@ module mfl_l1d_probe
 
     // WRITEBACK MESSAGES
     input  logic                   i_wb_want,
+    input  logic                   i_wb_front,
     output logic                   o_wb_start_ok,
     input  logic                   i_wb_valid,
     output logic                   o_wb_ready,
@@ -174,8 +175,9 @@ module mfl_l1d_probe
   end
 
   // CHANNEL C
-  // An answer and a Writeback alternate when both are waiting. The answer at
-  // the head waits for every Writeback that its probe found not yet sent.
+  // An answer and a Writeback alternate when both are waiting, except that a
+  // Writeback which holds back the oldest load's read goes first. The answer
+  // at the head waits for every Writeback that its probe found not yet sent.
   logic answer_busy_r;
   logic answer_beat_r;
   logic last_answer_r;
@@ -186,7 +188,7 @@ module mfl_l1d_probe
   assign head_ready = (head_r != issue_r) && resolved_r[head_idx] && (wait_r[head_idx] == '0)
       && (!with_data_r[head_idx] || data_valid_r[head_idx]);
   assign line_idle = !answer_busy_r && !i_wb_valid;
-  assign answer_start = line_idle && head_ready && !(i_wb_want && last_answer_r);
+  assign answer_start = line_idle && head_ready && !(i_wb_want && (last_answer_r || i_wb_front));
   assign answer_done = answer_busy_r && i_l2c_ready && (answer_beat_r || !with_data_r[head_idx]);
   assign o_wb_start_ok = line_idle && !answer_start;
   assign o_wb_ready = i_l2c_ready && !answer_busy_r;

@@ -65,6 +65,8 @@ module mfl_mshr
     input  logic                    i_fill_req_accept,
     input  logic                    i_fill_done_valid,
     input  logic  [ MSHR_IDX_W-1:0] i_fill_done_mshr,
+    output logic                    o_front_fill_valid,
+    output logic  [  SET_IDX_W-1:0] o_front_fill_set,
 
     // DEFERRED VICTIM READ REQUEST
     output logic                   o_wbread_req_valid,
@@ -110,6 +112,7 @@ module mfl_mshr
 
     // WRITEBACK MESSAGES TO CHANNEL C
     output logic                   o_wbc_want,
+    output logic                   o_wbc_front,
     input  logic                   i_wbc_start_ok,
     output logic                   o_wbc_valid,
     input  logic                   i_wbc_ready,
@@ -395,10 +398,21 @@ module mfl_mshr
     end
   end
 
+  // A victim that an MSHR with priority waits for is read first.
+  logic [MSHRS-1:0] wbread_first;
+
+  always_comb begin
+    if (|(wbread_cand & prio_victim)) begin
+      wbread_first = first_of(wbread_cand & prio_victim, ahead_r);
+    end else begin
+      wbread_first = first_of(wbread_cand, ahead_r);
+    end
+  end
+
   assign fill_any             = |fill_cand;
   assign fill_pick            = index_of(first_of(fill_cand, ahead_r));
   assign wbread_any           = |wbread_cand;
-  assign wbread_pick          = index_of(first_of(wbread_cand, ahead_r));
+  assign wbread_pick          = index_of(wbread_first);
   assign send_any             = |send_cand;
   assign send_pick            = index_of(first_of(send_cand, ahead_r));
 
@@ -556,6 +570,38 @@ module mfl_mshr
     end
   end
 
+  // FILL OF THE OLDEST LOAD'S MSHR
+  // The set of the busy MSHR that the oldest load sleeps on is reserved from
+  // the first beat of its grant until its fill enters the controller. The
+  // reservation starts from the D input, one cycle ahead of the beat write.
+  logic                  front_fill_r;
+  logic [MSHR_IDX_W-1:0] front_fill_mshr_r;
+  logic [ SET_IDX_W-1:0] front_fill_set_r;
+  logic                  front_grant_in;
+  logic                  front_fill_nxt;
+
+  assign front_grant_in = i_l2d_valid && i_l2d_source[MSHR_IDX_W-1:0] == i_sleep_mshr
+      && (i_l2d_opcode == D_GRANT_DATA || i_l2d_opcode == D_GRANT);
+  assign front_fill_nxt = i_sleep_valid && busy_nxt[i_sleep_mshr]
+      && !fill_inflight_nxt[i_sleep_mshr] && (front_grant_in || fill_ready_nxt[i_sleep_mshr]
+      || (front_fill_r && front_fill_mshr_r == i_sleep_mshr));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      front_fill_r <= 1'b0;
+    end else begin
+      front_fill_r <= front_fill_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    front_fill_mshr_r <= i_sleep_mshr;
+    front_fill_set_r  <= line_r[i_sleep_mshr][SET_IDX_W-1:0];
+  end
+
+  assign o_front_fill_valid = front_fill_r;
+  assign o_front_fill_set   = front_fill_set_r;
+
   // Qualified by the control bits above, so no reset.
   always_ff @(posedge i_clk) begin
     fill_state_r     <= fill_state_nxt;
@@ -602,6 +648,37 @@ module mfl_mshr
     end
   end
 
+  // WRITEBACKS THAT HOLD BACK A READ WITH PRIORITY
+  // A buffered victim whose Writeback the read of an MSHR with priority waits
+  // for leaves C first, ahead of other Writebacks and of a probe answer.
+  logic [     MSHRS-1:0] read_blocker;
+  logic [WB_BUFFERS-1:0] buf_ready;
+  logic [WB_BUFFERS-1:0] buf_front;
+  logic                  wbc_front;
+
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      read_blocker[mshr] = 1'b0;
+      for (int other = 0; other < MSHRS; other++) begin
+        if (prio_r[other] && wait_r[other][mshr]) begin
+          read_blocker[mshr] = 1'b1;
+        end
+      end
+    end
+    for (int buffer = 0; buffer < WB_BUFFERS; buffer++) begin
+      buf_ready[buffer] = buf_full_r[buffer]
+          || (i_wb_data_valid && i_wb_data_buffer == WB_IDX_W'(buffer));
+      buf_front[buffer] = 1'b0;
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        if (read_blocker[mshr] && wb_buffered_r[mshr] && !wb_sent_r[mshr]
+            && wb_buffer_r[mshr] == WB_IDX_W'(buffer)) begin
+          buf_front[buffer] = 1'b1;
+        end
+      end
+    end
+    wbc_front = |(buf_ready & buf_front);
+  end
+
   // BUFFER NEXT STATE
   always_comb begin
     buf_valid_nxt   = buf_valid_r;
@@ -638,7 +715,7 @@ module mfl_mshr
       end
     end else if (i_wbc_start_ok) begin
       for (int buffer = WB_BUFFERS - 1; buffer >= 0; buffer--) begin
-        if (buf_full_r[buffer] || (i_wb_data_valid && i_wb_data_buffer == WB_IDX_W'(buffer))) begin
+        if (buf_ready[buffer] && (buf_front[buffer] || !wbc_front)) begin
           c_busy_nxt   = 1'b1;
           c_buffer_nxt = WB_IDX_W'(buffer);
           c_beat_nxt   = 1'b0;
@@ -700,6 +777,7 @@ module mfl_mshr
 
   // WRITEBACKS TO CHANNEL C
   assign o_wbc_want   = (|buf_full_r) || i_wb_data_valid;
+  assign o_wbc_front  = wbc_front;
   assign o_wbc_valid  = c_busy_r;
   assign o_wbc_addr   = buf_line_r[c_buffer_r];
   assign o_wbc_source = L2_SOURCE_W'(c_buffer_r);

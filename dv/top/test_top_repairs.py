@@ -43,9 +43,7 @@ class BoundMissed(Exception):
 # KNOWN ISSUES
 # Bounds this tree misses, listed in the README. These tests still run and
 # must still miss; a pass is reported as an error, so the list is kept current.
-KNOWN_ISSUES = {
-    ("oldest_load_bound_random", "large"): "one episode of 551 takes 57 cycles against 55",
-}
+KNOWN_ISSUES = {}
 
 
 def known_issue(name):

@@ -190,6 +190,7 @@ class Request:
         self.head = head
         self.data = data
         self.mask = mask
+        self.drive_cycle = None  # first cycle the request was driven
         self.accept_cycle = None
         self.status = None
         self.mshr = None
@@ -534,6 +535,7 @@ class L1dEnv:
         self.line_gone = {}  # line -> cycle of the event that made it Invalid
         self.event_log = []  # (cycle, line, invalid)
         self.oldest_ptr = None  # LQ pointer driven as the oldest unfinished load
+        self.implied_oldest = None  # (LQ index, last cycle) of a request flagged oldest
         self.oldest_wait = None  # (line, asleep, mshr) driven as the oldest load's wait
         self.b_wait = 0  # cycles the probe on B has waited for ready with C ready
         self.b_wait_max = 0
@@ -589,6 +591,7 @@ class L1dEnv:
         self.busy = 0
         self.line_gone = {}
         self.oldest_ptr = None
+        self.implied_oldest = None
         self.oldest_wait = None
         for op in self.atom_queue + ([self.atom_current] if self.atom_current else []):
             op.status = "reset"
@@ -634,7 +637,10 @@ class L1dEnv:
 
     def issue_miss(self, line, oldest=False, idx=None):
         if idx is None:
-            idx = self.rng.randrange(self.cfg["lq"])
+            taken = {request.idx for request in self._flagged_oldest()}
+            if self.implied_oldest is not None:
+                taken.add(self.implied_oldest[0])
+            idx = self.rng.choice([n for n in range(self.cfg["lq"]) if oldest or n not in taken])
         request = Request("miss", line, idx % self.cfg["lq"], oldest=oldest)
         self.miss_queue.append(request)
         return request
@@ -920,16 +926,6 @@ class L1dEnv:
                 self.filled_mshrs.discard(source)
                 self.acked_mshrs.add(source)
 
-        # line events
-        if unsigned(dut.o_line_event_valid):
-            line = unsigned(dut.o_line_event_line)
-            invalid = unsigned(dut.o_line_event_invalid)
-            self.event_log.append((self.cycle, line, invalid))
-            if invalid:
-                self.line_gone[line] = self.cycle
-            if self.resv is not None and self.resv[0] == line:
-                self.resv = None
-
         # load pipe E3 and E2
         for pipe in range(pipes):
             op = self.stage_e3[pipe]
@@ -1136,8 +1132,9 @@ class L1dEnv:
         dut.i_data_rd_set.value = pack(rd_set, 6)
         dut.i_data_rd_bank.value = pack(rd_bank, 3)
         dut.i_data_rd_lq_ptr.value = pack(rd_ptr, self.cfg["lq"].bit_length())
-        dut.i_oldest_valid.value = int(self.oldest_ptr is not None)
-        dut.i_oldest_lq_ptr.value = self.oldest_ptr or 0
+        oldest_ptr = self._oldest_driven()
+        dut.i_oldest_valid.value = int(oldest_ptr is not None)
+        dut.i_oldest_lq_ptr.value = oldest_ptr or 0
         wait_line, asleep, wait_mshr = self.oldest_wait or (0, False, 0)
         dut.i_oldest_wait_valid.value = int(self.oldest_wait is not None)
         dut.i_oldest_wait_line.value = wait_line
@@ -1149,6 +1146,8 @@ class L1dEnv:
         request = self.driving_miss
         dut.i_miss_req_valid.value = int(request is not None)
         if request is not None:
+            if request.drive_cycle is None:
+                request.drive_cycle = self.cycle
             dut.i_miss_req_idx.value = request.idx
             dut.i_miss_req_line.value = request.line
             dut.i_miss_req_oldest.value = int(request.oldest)
@@ -1156,6 +1155,8 @@ class L1dEnv:
         request = self.driving_csb
         dut.i_csb_wr_valid.value = int(request is not None)
         if request is not None:
+            if request.drive_cycle is None:
+                request.drive_cycle = self.cycle
             dut.i_csb_wr_entry.value = request.idx
             dut.i_csb_wr_line.value = request.line
             dut.i_csb_wr_data.value = int.from_bytes(request.data, "little")
@@ -1213,6 +1214,30 @@ class L1dEnv:
             if kind == D_GRANT or (kind == D_GRANT_DATA and beat_index == 1):
                 self.granted_sources.add(source)
 
+    def _flagged_oldest(self):
+        flagged = [request for request in self.answers if request.kind == "miss" and request.oldest]
+        if self.miss_queue and self.miss_queue[0].oldest:
+            flagged.append(self.miss_queue[0])
+        return flagged
+
+    def _oldest_driven(self):
+        """LQ pointer of the oldest load, as the load queue would drive it.
+
+        A test names the oldest load with `oldest_ptr`. Otherwise a miss
+        request flagged oldest names its own load, as the load queue flags
+        only the oldest load's request, from the cycle it is driven until
+        three cycles after its answer, about when that load replays.
+        """
+        if self.oldest_ptr is not None:
+            return self.oldest_ptr
+        flagged = self._flagged_oldest()
+        if flagged:
+            self.implied_oldest = (flagged[0].idx, self.cycle + 3)
+        if self.implied_oldest is not None and self.cycle <= self.implied_oldest[1]:
+            return self.implied_oldest[0]
+        self.implied_oldest = None
+        return None
+
     def _allowed_bytes(self, line, bank):
         """Bytes a load may return: memory now, or a store still in flight."""
         memory = self.arch_line(line)
@@ -1234,6 +1259,17 @@ class L1dEnv:
     def _sample_combinational(self):
         dut = self.dut
         pipes = self.cfg["pipes"]
+
+        # Line events are sampled after the inputs are driven, because the
+        # C2 decision reads the oldest load's pointer in its own cycle.
+        if unsigned(dut.o_line_event_valid):
+            line = unsigned(dut.o_line_event_line)
+            invalid = unsigned(dut.o_line_event_invalid)
+            self.event_log.append((self.cycle, line, invalid))
+            if invalid:
+                self.line_gone[line] = self.cycle
+            if self.resv is not None and self.resv[0] == line:
+                self.resv = None
         grants = unsigned(dut.o_data_rd_grant)
         driven = self.e2_driven
         for pipe in range(pipes):

@@ -1689,6 +1689,183 @@ async def test_oldest_sleep_mshr_first(dut):
     await finish(env)
 
 
+async def held_misses(env, set_index, tags, count):
+    """Younger misses to new lines of one set, whose grants the L2 holds."""
+    env.l2.hold = True
+    requests = []
+    for _ in range(count):
+        request = await env.miss(make_line(next(tags), set_index))
+        if request.status != MISS_MSHR:
+            raise TbError(f"younger miss answered {request.status}")
+        requests.append(request)
+    for request in requests:
+        await wait_for_a(env, request.line)
+    return requests
+
+
+def on_accept(env, request, action):
+    """Run `action` once, in the cycle `request` is accepted."""
+
+    def hook():
+        if request.accept_cycle is not None:
+            env.hooks.remove(hook)
+            action()
+
+    env.hooks.append(hook)
+
+
+@cocotb.test()
+async def test_oldest_miss_ahead_of_fills(dut):
+    """The oldest load's miss request is taken once its set leaves C1 and C2,
+    ahead of the fills of other MSHRs to that set. The request goes out at
+    each cycle around two fills that follow each other into the set."""
+    env = await setup(dut, seed=71, latency=(3, 3), beat_gap=(0, 0))
+    set_index = 21
+    tags = iter(range(0x5100, 0x5400))
+    waits = []
+    for offset in range(7):
+        held = await held_misses(env, set_index, tags, 2)
+        since = len(env.l2.grant_log)
+        env.l2.hold = False
+        env.l2.release()
+        await env.wait_until(lambda: len(env.l2.grant_log) > since, 50, "first held grant")
+        await env.tick(offset)
+        oldest = await env.finish_request(env.issue_miss(make_line(next(tags), set_index), oldest=True))
+        if oldest.status != MISS_MSHR:
+            raise TbError(f"oldest miss answered {oldest.status}")
+        waits.append(oldest.accept_cycle - oldest.drive_cycle)
+        for request in held + [oldest]:
+            await env.wait_until(lambda: not env.mshr_busy(request.mshr), 300, "fill")
+        await env.quiesce()
+    env.dut._log.info("oldest miss request waits %s", waits)
+    if max(waits) > 2:
+        raise TbError(f"oldest miss request waited {waits} cycles, more than its set's two stages")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_oldest_fill_set_reserved(dut):
+    """From the grant of the MSHR that the oldest load sleeps on until its fill
+    enters, store buffer writes to the same set wait. The fill completes as
+    many cycles after the grant's last beat as with no writes."""
+    env = await setup(dut, seed=72, latency=(3, 3), beat_gap=(0, 0), exclusive_p=1.0)
+    set_index = 22
+    residents = await fill_set(env, set_index, 2, 0x5600)
+    tags = iter(range(0x5640, 0x5700))
+    running = {"on": False}
+
+    async def writes():
+        rng = env.rng
+        sent = []
+        while running["on"] or sent:
+            if running["on"] and len(env.csb_queue) < 2 and len(env.csb_held) < env.cfg["csb"]:
+                sent.append(env.issue_csb(rng.choice(residents), new_data(env), FULL_MASK))
+            for request in [request for request in sent if request.done]:
+                sent.remove(request)
+                if request.status == CSB_WR_RETRY:
+                    env.release_csb(request.idx)
+            await env.tick()
+
+    latencies = []
+    for round_index in range(8):
+        env.l2.hold = True
+        line = make_line(next(tags), set_index)
+        request = await env.finish_request(env.issue_miss(line, oldest=True, idx=12))
+        if request.status != MISS_MSHR:
+            raise TbError(f"oldest miss answered {request.status}")
+        await wait_for_a(env, line)
+        env.oldest_ptr = 12
+        env.oldest_wait = (line, True, request.mshr)
+        task = None
+        if round_index:
+            running["on"] = True
+            task = cocotb.start_soon(writes())
+            await env.tick(round_index % 3)
+        env.l2.hold = False
+        env.l2.release()
+        await env.wait_until(lambda: not env.mshr_busy(request.mshr), 200, "fill")
+        last_beat = [entry[0] for entry in env.l2.grant_log if entry[1] == request.mshr][-1]
+        latencies.append(env.cycle - last_beat)
+        running["on"] = False
+        if task is not None:
+            await task
+        env.oldest_wait = None
+        env.oldest_ptr = None
+        await env.quiesce()
+    env.dut._log.info("last beat to busy bit low %s, the first with no writes", latencies)
+    if any(latency != latencies[0] for latency in latencies):
+        raise TbError(f"fills of the slept-on MSHR took {latencies} cycles after the last beat, "
+                      f"{latencies[0]} with no store buffer writes")
+    await finish(env)
+
+
+async def fill_mshrs(env, tags):
+    """Busy MSHRs with held grants until one is left for the oldest load."""
+    env.l2.hold = True
+    set_index = 0
+    while True:
+        set_index += 1
+        request = await env.miss(make_line(next(tags), set_index))
+        if request.status == MISS_FULL:
+            break
+    request = await env.csb(make_line(next(tags), set_index + 1), new_data(env), FULL_MASK)
+    if request.status != CSB_WR_MSHR:
+        raise TbError(f"store buffer write answered {request.status}")
+
+
+@cocotb.test()
+async def test_oldest_by_pointer_takes_last_mshr(dut):
+    """A miss request that is not flagged oldest, from a load that becomes the
+    oldest while the request is in C1, takes the last free MSHR. Without that
+    pointer the same request is refused."""
+    env = await setup(dut, seed=73)
+    tags = iter(range(0x5800, 0x5900))
+    await fill_mshrs(env, tags)
+    line = make_line(next(tags), 30)
+    refused = await env.finish_request(env.issue_miss(line, idx=9))
+    if refused.status != MISS_FULL:
+        raise TbError(f"younger miss answered {refused.status} with one MSHR free")
+    request = env.issue_miss(line, idx=9)
+    on_accept(env, request, lambda: setattr(env, "oldest_ptr", 9))
+    await env.finish_request(request)
+    if request.status != MISS_MSHR:
+        raise TbError(f"miss of the load that became the oldest in C1 answered {request.status}")
+    env.oldest_ptr = None
+    env.l2.hold = False
+    env.l2.release()
+    await finish(env)
+
+
+@cocotb.test()
+async def test_oldest_by_pointer_present_line_kept(dut):
+    """A load whose MISS_PRESENT request was sent before it became the oldest
+    keeps its line from the store buffer write right behind it, as if it had
+    been flagged oldest."""
+    env = await setup(dut, seed=74, exclusive_p=1.0)
+    set_index = 57
+    _, kept = await set_with_victim(env, set_index, 0x3500, 1)
+    since = env.cycle
+    present = env.issue_miss(kept, idx=5)
+    sent = {}
+
+    def become_oldest():
+        env.oldest_ptr = 5
+        sent["write"] = env.issue_csb(make_line(0x3540, set_index), new_data(env), FULL_MASK)
+
+    on_accept(env, present, become_oldest)
+    await env.finish_request(present)
+    write = await env.finish_request(sent["write"])
+    if present.status != MISS_PRESENT or write.status != CSB_WR_MSHR:
+        raise TbError(f"answers {present.status} and {write.status}")
+    await env.tick(2)
+    env.oldest_ptr = None
+    evicted = evictions(env, since)
+    if kept in evicted:
+        raise TbError(f"the write evicted {kept:#x} of the load that became the oldest")
+    await env.wait_until(lambda: not env.mshr_busy(write.mshr), 200, "fill of the write")
+    await finish(env)
+
+
 # ATOMICS
 
 
