@@ -581,8 +581,9 @@ Which grants wait is decided when the request is allocated an MSHR. Every
 other grant is acknowledged when the fill completes. Either way the CompAck
 leaves on E at most 38 + ``MSHRS`` cycles after the last beat of the grant on
 D (54 cycles in the large build, 42 in the small), plus any cycles in which
-the fill waits to enter the controller behind another fill, an operation on
-its set or an atomic's write. While a
+the fill waits to enter the controller behind another fill, the oldest
+unfinished load's miss, a victim read that the oldest load's read waits for,
+an operation on its set or an atomic's write. While a
 grant waits for its CompAck, the L1 sends no other request for the line.
 
 Where requests meet
@@ -639,8 +640,21 @@ Probe and an AMO or SC to the same line        The probe waits until the write i
 Probe and the reserved line                    The probe waits while the LR window is open, then
                                                clears the reservation, so a later SC fails.
 Younger miss or store-buffer write and the     The line is not evicted before that load's next
-line that the oldest load waits for, after a   pass. The miss or write takes another way or is
-present answer or its MSHR's fill              refused and sent again.
+line that the oldest load waits for, after a   pass, also when the load became the oldest with
+present answer or its MSHR's fill              its request or answer in flight. The miss or
+                                               write takes another way or is refused and sent
+                                               again.
+Oldest load's miss request and fills, store-   The request is taken once the work already in the
+buffer writes or younger misses to its set     controller for its set has left (at most two
+                                               cycles, or an atomic's write), ahead of fills of
+                                               other MSHRs and of every later write or miss to
+                                               the set.
+Fill that the oldest load sleeps on and        From the grant's first beat until the fill, no
+store-buffer writes, younger misses or probes  such write, miss or probe enters the set. Only the
+to its set                                     latency of the delayed operation shows.
+Read of the oldest load and the Writeback of   The Writeback leaves C ahead of other Writebacks
+its line, evicted by another miss              and probe answers waiting with it, and the read
+                                               follows after its last beat, before the WbAck.
 Oldest load's miss and the reserved line, all  The miss evicts the reserved line at once, the
 other ways of its set reserved                 reservation and window end, and the next SC fails.
 Flush and an AMO or succeeding SC              Removed in or before the announcement cycle: no

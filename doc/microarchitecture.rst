@@ -398,9 +398,20 @@ C3     Data RAM read of a victim, a dirty probed line or an atomic's dword.
 C4     Read data registered.
 =====  ======================================================================
 
-The arbiter order is fill completion, atomic, the oldest load's miss, probe,
-deferred victim read, CSB write, other misses. An operation whose set is in
-C1 or C2 waits.
+The arbiter order is the oldest load's miss, a deferred victim read that an
+MSHR with priority waits for, fill completion, atomic, probe, other deferred
+victim reads, CSB write and other misses. An operation whose set is in C1 or
+C2 waits. Because every requester sees the same busy sets, no operation
+enters the set of a waiting oldest-load miss ahead of it, and the miss waits
+at most the two cycles that its set spends in C1 and C2 (longer only behind
+an atomic's write).
+
+The set of the busy MSHR that the oldest load sleeps on is reserved from the
+first beat of its grant until its fill enters C0. Only the oldest load's
+miss, the priority victim read and fills enter a reserved set, so a CSB
+write or a younger miss cannot take the set in the cycles before the fill is
+ready. ``mfl_mshr`` keeps the reservation in flops, started from the D input,
+so C0 compares each set with a registered one.
 
 A miss allocates an MSHR, evicts its victim at once (dirty data to a
 writeback buffer) and reserves the way for the fill. An Upgrade reserves its
@@ -439,7 +450,11 @@ drains, replays and misses count. The rules are:
   falls back to a clean victim. A victim whose Writeback the oldest load's
   MSHR waits for (its own line, evicted just before) may take it too.
 * Victim reads, A requests and fill completions go in allocation order with
-  the oldest load's MSHR first.
+  the oldest load's MSHR first. A victim read that this MSHR waits for (its
+  own victim, or its line's dirty copy evicted by another MSHR) is read
+  before other victims and enters C0 ahead of fills. Once buffered, a
+  Writeback that holds back its read leaves C ahead of other Writebacks and
+  of a waiting probe answer.
 * While the oldest load's line owes its CompAck, no deferred victim read of
   its way runs, because it would take the read port and replay the load.
 * An MSHR frees once its CompAck and its victim's WbAck are done, and its busy
@@ -452,14 +467,24 @@ drains, replays and misses count. The rules are:
   fill.
 * The line that the oldest load waits for is kept from every victim choice
   until its next pass. C1 compares ``lq_oldest_wait_line`` with the set's
-  tags. A MISS_PRESENT answer to the oldest load's request also keeps its
-  way for four cycles, until the LQ names the line. A held load's line is not
-  kept, because a barrier ahead of it may need that way for the store buffer.
+  tags. The ways of the MISS_PRESENT answers of the last four cycles are
+  also kept, each while its load is the oldest, until the LQ names the line.
+  A held load's line is not kept, because a barrier ahead of it may need
+  that way for the store buffer.
 * A busy MSHR that the oldest load sleeps on moves to the front and may
   take the last writeback buffer, like one it joins as the oldest, because
-  the load may have joined or allocated it before it was the oldest. Its
-  CompAck is not held for that load, since the line is kept by the rule
-  above and a held CompAck keeps the MSHR from the next oldest load's miss.
+  the load may have joined or allocated it before it was the oldest. An
+  MSHR answer to the load that is the oldest in the answer's cycle moves the
+  MSHR to the front then, a cycle before the LQ names it. Its CompAck is not
+  held for that load, since the line is kept by the rule above and a held
+  CompAck keeps the MSHR from the next oldest load's miss.
+
+A miss has the oldest load's privileges in a stage when its LQ index equals
+``lq_oldest_ptr`` in that cycle: the window yield in C1, and the kept MSHR,
+the last writeback buffer, the clean-victim fallback and the front of the
+MSHR order in C2. A load that becomes the oldest while its request is in C1
+or C2 therefore has them from that cycle. The C0 pick uses the request's
+oldest flag, which the LQ registers from the same state as the pointer.
 
 A load that becomes the oldest after its MSHR's CompAck has left and before
 its replay is kept only from the next cycle, so a victim chosen in C1 in
@@ -481,11 +506,14 @@ reserved, and the MSHR records the loss. A line that is absent, or read by an
 MSHR before its grant, is answered ProbeAck and the MSHR is left alone.
 
 Channel C carries one message at a time. An answer and a Writeback that both
-wait alternate, and an answer waits for the Writebacks it must follow.
+wait alternate, and an answer waits for the Writebacks it must follow. A
+Writeback that holds back the read of an MSHR with priority goes first.
 
 The bound on the wait for ``o_l2b_ready`` is an estimate with margin, not a
-proof. The oldest entry waits behind fill completions and the oldest load's
-miss, for its set, five stages, at most two Writebacks and channel C.
+proof. The oldest entry waits behind fill completions, the oldest load's
+miss and the priority victim read, for its set, five stages, a reservation
+of its set while a grant's beats arrive, at most two Writebacks and channel
+C.
 ``probe_wait_bound_a`` checks it in the L1 unit tests, where
 ``test_random_probes`` (C ready in 30 % to 100 % of cycles) saw at most 8
 cycles in the large build and 6 in the small.

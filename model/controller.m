@@ -331,6 +331,7 @@ var
   have_way: boolean;
   have_mshr: boolean;
   got: boolean;
+  reserved: boolean;
   msg: DMsg;
   next_ld: LdStage;
 begin
@@ -572,9 +573,15 @@ begin
 
   -- ARBITER
   -- An operation enters only when the pipeline was empty at the start of the
-  -- cycle, because every operation is to the one set. Fill completions go
-  -- first, then the load, then probes, then the CSB, then victims of outside
-  -- misses, then a prefetch.
+  -- cycle, because every operation is to the one set. The load goes first,
+  -- then fill completions, then probes, then the CSB, then victims of
+  -- outside misses, then a prefetch. From the first beat of the grant of the
+  -- MSHR that the load sleeps on until its fill enters, the set is reserved
+  -- for the load and fills.
+  reserved := false;
+  if ld_stage0 = LD_SLEEP then
+    reserved := mshr0[ld_m].phase = MP_BEAT | mshr0[ld_m].phase = MP_FILL;
+  endif;
   if !op_valid0 then
     got := false;
     for x: Midx do
@@ -583,15 +590,16 @@ begin
         m := x;
       endif;
     endfor;
-    if got then
+    if ld_stage0 = LD_MISS then
+      op_valid := true;
+      op_kind := OP_LOAD;
+      op_line := ld_line;
+    elsif got then
       op_valid := true;
       op_kind := OP_FILL;
       op_m := m;
       mshr[m].phase := MP_FILLING;
-    elsif ld_stage0 = LD_MISS then
-      op_valid := true;
-      op_kind := OP_LOAD;
-      op_line := ld_line;
+    elsif reserved then
     elsif b_valid & !(wb_valid0 & wb_line = b_line) then
       -- a probe to a line still in the writeback buffer waits for the Writeback
       op_valid := true;

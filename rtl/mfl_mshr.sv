@@ -364,6 +364,8 @@ module mfl_mshr
   logic [     MSHRS-1:0] fill_cand;
   logic [     MSHRS-1:0] wbread_cand;
   logic [     MSHRS-1:0] send_cand;
+  logic [     MSHRS-1:0] send_cand_after_wb;
+  logic [     MSHRS-1:0] wb_last_beat;
   logic                  fill_any;
   logic [MSHR_IDX_W-1:0] fill_pick;
   logic                  wbread_any;
@@ -395,6 +397,8 @@ module mfl_mshr
       // the fill would overwrite it.
       send_cand[mshr] = send_r[mshr] && (wait_r[mshr] == '0)
           && !(wb_pending_r[mshr] && !wb_buffered_r[mshr]) && !i_send_hold_ways[way_r[mshr]];
+      send_cand_after_wb[mshr] = send_r[mshr] && ((wait_r[mshr] & ~wb_last_beat) == '0)
+          && !(wb_pending_r[mshr] && !wb_buffered_r[mshr]) && !i_send_hold_ways[way_r[mshr]];
     end
   end
 
@@ -409,12 +413,22 @@ module mfl_mshr
     end
   end
 
+  logic [MSHRS-1:0] send_first;
+
+  always_comb begin
+    if (i_wbc_ready) begin
+      send_first = first_of(send_cand_after_wb, ahead_r);
+    end else begin
+      send_first = first_of(send_cand, ahead_r);
+    end
+  end
+
   assign fill_any             = |fill_cand;
   assign fill_pick            = index_of(first_of(fill_cand, ahead_r));
   assign wbread_any           = |wbread_cand;
   assign wbread_pick          = index_of(wbread_first);
-  assign send_any             = |send_cand;
-  assign send_pick            = index_of(first_of(send_cand, ahead_r));
+  assign send_any             = |send_first;
+  assign send_pick            = index_of(send_first);
 
   assign o_fill_req_valid     = fill_any;
   assign o_fill_req_mshr      = fill_pick;
@@ -640,11 +654,15 @@ module mfl_mshr
   end
 
   // The victim whose Writeback is on C is the one buffered there and not yet
-  // sent, because a buffer holds one line at a time.
+  // sent, because a buffer holds one line at a time. A read that waits only
+  // for that Writeback is loaded into the A register in the cycle its last
+  // beat is accepted, so it is on A in the next cycle. Both picks are made
+  // ahead of C ready, which only selects between them.
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      o_wb_sent[mshr] = c_busy_r && c_beat_r && i_wbc_ready && wb_pending_r[mshr]
-          && wb_buffered_r[mshr] && !wb_sent_r[mshr] && (wb_buffer_r[mshr] == c_buffer_r);
+      wb_last_beat[mshr] = c_busy_r && c_beat_r && wb_pending_r[mshr] && wb_buffered_r[mshr]
+          && !wb_sent_r[mshr] && (wb_buffer_r[mshr] == c_buffer_r);
+      o_wb_sent[mshr] = wb_last_beat[mshr] && i_wbc_ready;
     end
   end
 
