@@ -1866,6 +1866,68 @@ async def test_oldest_by_pointer_present_line_kept(dut):
     await finish(env)
 
 
+@cocotb.test()
+async def test_oldest_read_follows_its_writeback(dut):
+    """The oldest load misses on a line that another miss has just evicted
+    dirty. Its Writeback waits in the second buffer, behind a probe answer on
+    C and beside an older Writeback in the first buffer. Once C is ready that
+    Writeback leaves right after the answer, and the read is taken on A in
+    the cycle after its last beat."""
+    env = await setup(dut, seed=75, latency=(3, 3), wb_latency=(1, 2))
+    ways = env.cfg["ways"]
+    probed = (await fill_set(env, 46, 1, 0x5c00, dirty=True))[0]
+    await fill_set(env, 44, ways, 0x5a00, dirty=True)
+    dirty = await fill_set(env, 45, ways - 1, 0x5b00, dirty=True)
+    clean = make_line(0x5bf0, 45)
+    await env.load_until_hit(0, clean, 0)
+    by_way = await way_map(env, dirty + [clean])
+    victim_way = next(way for way, line in sorted(by_way.items()) if line != clean)
+    for way in plru_victim_touches(victim_way, ways):
+        await env.load(0, by_way[way], 0)
+    line = by_way[victim_way]
+
+    # the probe answer holds C, then the two buffers fill behind it
+    env.l2.c_ready_p = 0.0
+    env.l2.probe(probed, True)
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 100, "probe answer on C")
+    since = env.cycle
+    younger = await env.miss(make_line(0x5aff, 44))
+    evictor = await env.miss(make_line(0x5bfe, 45), oldest=True)
+    if younger.status != MISS_MSHR or evictor.status != MISS_MSHR:
+        raise TbError(f"misses answered {younger.status} and {evictor.status}")
+    if line not in evictions(env, since):
+        raise TbError(f"{line:#x} was not evicted by the miss in its set")
+    await env.tick(8)
+    oldest = await env.finish_request(env.issue_miss(line, oldest=True, idx=14))
+    if oldest.status != MISS_MSHR:
+        raise TbError(f"oldest miss answered {oldest.status}")
+    env.oldest_ptr = 14
+    env.oldest_wait = (line, True, oldest.mshr)
+    await env.tick(4)
+    earlier = len(a_requests(env, line))
+    if [entry for entry in env.l2.c_log if entry[0] >= since]:
+        raise TbError("a Writeback left while C was stalled")
+
+    release = env.cycle
+    env.l2.c_ready_p = 1.0
+    read = await wait_for_a(env, line, earlier + 1)
+    order = [entry[1] for entry in env.l2.c_log if entry[0] >= release]
+    last_beat = [entry[0] for entry in env.l2.c_log if entry[1] == line and entry[0] >= release][0]
+    env.dut._log.info("Writebacks after the answer %s, read of %#x taken %d cycles after its "
+                      "Writeback's last beat", [hex(entry) for entry in order], line,
+                      read[0] - last_beat)
+    if order[0] != line:
+        raise TbError(f"Writebacks left in the order {[hex(entry) for entry in order]}, not "
+                      f"{line:#x} first")
+    if read[0] != last_beat + 1:
+        raise TbError(f"read of {line:#x} taken {read[0] - last_beat} cycles after the last "
+                      "beat of its Writeback")
+    await env.wait_until(lambda: not env.mshr_busy(oldest.mshr), 200, "fill")
+    env.oldest_wait = None
+    env.oldest_ptr = None
+    await finish(env)
+
+
 # ATOMICS
 
 
