@@ -47,7 +47,9 @@ write lines the L1 lacks. A miss to a line outside the model evicts a named
 way, which makes dirty victims and WbAcks occur. A store address may resolve
 and ask for ownership of either line at the lowest arbiter priority. The
 prefetch's MSHR has no requester, and the load and the CSB entry meet it as
-they meet any MSHR.
+they meet any MSHR. The arbiter takes the load's miss first and fills next,
+and from the first beat of the grant that the load sleeps on until its fill,
+the set takes only the load and fills.
 
 ``run.sh`` checks the model twice. The first run, as written, has no
 prefetch. The second sets ``PREFETCH_SCOPE``, which adds the prefetch and

@@ -332,6 +332,7 @@ var
   have_mshr: boolean;
   got: boolean;
   reserved: boolean;
+  beats: boolean;
   msg: DMsg;
   next_ld: LdStage;
 begin
@@ -577,15 +578,17 @@ begin
   -- then fill completions, then probes, then the CSB, then victims of
   -- outside misses, then a prefetch. From the first beat of the grant of the
   -- MSHR that the load sleeps on until its fill enters, the set is reserved
-  -- for the load and fills.
+  -- for the load and fills, and other fills wait until that fill is ready.
   reserved := false;
+  beats := false;
   if ld_stage0 = LD_SLEEP then
     reserved := mshr0[ld_m].phase = MP_BEAT | mshr0[ld_m].phase = MP_FILL;
+    beats := mshr0[ld_m].phase = MP_BEAT;
   endif;
   if !op_valid0 then
     got := false;
     for x: Midx do
-      if mshr0[x].valid & mshr0[x].phase = MP_FILL then
+      if mshr0[x].valid & mshr0[x].phase = MP_FILL & !beats then
         got := true;
         m := x;
       endif;

@@ -146,6 +146,7 @@ module mfl_l1d
   logic                                       wbc_want;
   logic                                       wbc_front;
   logic                                       front_fill_valid;
+  logic                                       front_fill_beats;
   logic    [  SET_IDX_W-1:0]                  front_fill_set;
   logic                                       sleep_valid;
   logic    [ MSHR_IDX_W-1:0]                  sleep_mshr;
@@ -303,6 +304,7 @@ module mfl_l1d
       .i_fill_req_tag_write  (fill_req_tag_write),
       .o_fill_req_accept     (fill_req_accept),
       .i_front_fill_valid    (front_fill_valid),
+      .i_front_fill_beats    (front_fill_beats),
       .i_front_fill_set      (front_fill_set),
       .i_wbread_req_valid    (wbread_req_valid),
       .i_wbread_req_mshr     (wbread_req_mshr),
@@ -588,6 +590,7 @@ module mfl_l1d
       .i_fill_done_valid   (c2_fill),
       .i_fill_done_mshr    (c2_mshr),
       .o_front_fill_valid  (front_fill_valid),
+      .o_front_fill_beats  (front_fill_beats),
       .o_front_fill_set    (front_fill_set),
       .o_wbread_req_valid  (wbread_req_valid),
       .o_wbread_req_mshr   (wbread_req_mshr),

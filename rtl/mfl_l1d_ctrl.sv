@@ -29,6 +29,7 @@ module mfl_l1d_ctrl
     input  logic                    i_fill_req_tag_write,
     output logic                    o_fill_req_accept,
     input  logic                    i_front_fill_valid,
+    input  logic                    i_front_fill_beats,
     input  logic  [  SET_IDX_W-1:0] i_front_fill_set,
     input  logic                    i_wbread_req_valid,
     input  logic  [ MSHR_IDX_W-1:0] i_wbread_req_mshr,
@@ -307,7 +308,8 @@ module mfl_l1d_ctrl
   // From the first beat of its grant until its fill enters, the set of the
   // MSHR that the oldest load sleeps on takes only the operations that are
   // ahead of fills, so the fill does not queue behind a store buffer write or
-  // a younger miss that reaches the set first.
+  // a younger miss that reaches the set first. Other fills to the set wait
+  // only while its beats arrive, since that fill is not requested before.
   function automatic logic set_reserved(input logic [SET_IDX_W-1:0] set, input logic valid,
                                         input logic [SET_IDX_W-1:0] reserved_set);
     return valid && reserved_set == set;
@@ -328,6 +330,8 @@ module mfl_l1d_ctrl
       c2_line_r[SET_IDX_W-1:0],
       atom_hold,
       atom_held_set
+  ) && !set_reserved(
+      fill_set, i_front_fill_beats, i_front_fill_set
   );
   assign wbread_go = i_wbread_req_valid && !set_busy(
       wbread_set,
@@ -973,6 +977,8 @@ module mfl_l1d_ctrl
       |-> !(pick_any && pick_set == miss_set));
   fill_behind_front_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go && !pick_fill |-> front_go);
+  front_beats_reserved_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_front_fill_beats |-> i_front_fill_valid);
   front_fill_set_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_front_fill_valid && pick_any && pick_set == i_front_fill_set

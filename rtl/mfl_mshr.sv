@@ -66,6 +66,7 @@ module mfl_mshr
     input  logic                    i_fill_done_valid,
     input  logic  [ MSHR_IDX_W-1:0] i_fill_done_mshr,
     output logic                    o_front_fill_valid,
+    output logic                    o_front_fill_beats,
     output logic  [  SET_IDX_W-1:0] o_front_fill_set,
 
     // DEFERRED VICTIM READ REQUEST
@@ -588,7 +589,11 @@ module mfl_mshr
   // The set of the busy MSHR that the oldest load sleeps on is reserved from
   // the first beat of its grant until its fill enters the controller. The
   // reservation starts from the D input, one cycle ahead of the beat write.
+  // Until the fill is ready, fills of other MSHRs to the set wait too. Once
+  // it is ready they no longer do, so a fill picked ahead of it in the
+  // service order cannot hold it back.
   logic                  front_fill_r;
+  logic                  front_beats_r;
   logic [MSHR_IDX_W-1:0] front_fill_mshr_r;
   logic [ SET_IDX_W-1:0] front_fill_set_r;
   logic                  front_grant_in;
@@ -602,9 +607,11 @@ module mfl_mshr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      front_fill_r <= 1'b0;
+      front_fill_r  <= 1'b0;
+      front_beats_r <= 1'b0;
     end else begin
-      front_fill_r <= front_fill_nxt;
+      front_fill_r  <= front_fill_nxt;
+      front_beats_r <= front_fill_nxt && !fill_ready_nxt[i_sleep_mshr];
     end
   end
 
@@ -614,6 +621,7 @@ module mfl_mshr
   end
 
   assign o_front_fill_valid = front_fill_r;
+  assign o_front_fill_beats = front_beats_r;
   assign o_front_fill_set   = front_fill_set_r;
 
   // Qualified by the control bits above, so no reset.
