@@ -410,7 +410,8 @@ The set of the busy MSHR that the oldest load sleeps on is reserved from the
 first beat of its grant until its fill enters C0. Only the oldest load's
 miss, the priority victim read and fills enter a reserved set, so a CSB
 write or a younger miss cannot take the set in the cycles before the fill is
-ready. ``mfl_mshr`` keeps the reservation in flops, started from the D input,
+ready. Fills of other MSHRs wait only while the beats arrive, so a fill that
+the service order puts first can never hold the reserved one back. ``mfl_mshr`` keeps the reservation in flops, started from the D input,
 so C0 compares each set with a registered one.
 
 A miss allocates an MSHR, evicts its victim at once (dirty data to a
@@ -454,7 +455,12 @@ drains, replays and misses count. The rules are:
   own victim, or its line's dirty copy evicted by another MSHR) is read
   before other victims and enters C0 ahead of fills. Once buffered, a
   Writeback that holds back its read leaves C ahead of other Writebacks and
-  of a waiting probe answer.
+  of a waiting probe answer, and the read is loaded into the A register in
+  the cycle that Writeback's last beat is accepted.
+* When the oldest load's miss finds its line's dirty copy still in the data
+  RAM as another MSHR's unread victim, it gives the free writeback buffer and
+  its own C3 read to that copy. Its own dirty victim then waits for a victim
+  read of its own, unless a clean victim can be taken instead.
 * While the oldest load's line owes its CompAck, no deferred victim read of
   its way runs, because it would take the read port and replay the load.
 * An MSHR frees once its CompAck and its victim's WbAck are done, and its busy

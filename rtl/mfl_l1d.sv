@@ -133,6 +133,8 @@ module mfl_l1d
   logic    [ MSHR_IDX_W-1:0]                  mshr_lookup_mshr;
   logic    [   L1D_WAYS-1:0]                  mshr_lookup_reserved;
   logic    [      MSHRS-1:0]                  mshr_lookup_wb_match;
+  logic    [      MSHRS-1:0]                  wb_unread;
+  logic    [      MSHRS-1:0][  WAY_IDX_W-1:0] mshr_ways;
   logic    [      MSHRS-1:0]                  mshr_lookup_lines;
   logic    [      MSHRS-1:0]                  mshr_grant;
   logic    [      MSHRS-1:0][LINE_ADDR_W-1:0] mshr_lines;
@@ -366,6 +368,8 @@ module mfl_l1d
       .i_mshr_lookup_mshr    (mshr_lookup_mshr),
       .i_mshr_lookup_reserved(mshr_lookup_reserved),
       .i_mshr_lookup_wb_match(mshr_lookup_wb_match),
+      .i_wb_unread           (wb_unread),
+      .i_mshr_ways           (mshr_ways),
       .i_mshr_lookup_lines   (mshr_lookup_lines),
       .i_free_count          (mshr_free_count),
       .i_free_mshr           (mshr_free_mshr),
@@ -555,6 +559,8 @@ module mfl_l1d
       .o_lookup_mshr       (mshr_lookup_mshr),
       .o_lookup_reserved   (mshr_lookup_reserved),
       .o_lookup_wb_match   (mshr_lookup_wb_match),
+      .o_wb_unread         (wb_unread),
+      .o_ways              (mshr_ways),
       .o_lookup_lines      (mshr_lookup_lines),
       .o_free_count        (mshr_free_count),
       .o_free_mshr         (mshr_free_mshr),

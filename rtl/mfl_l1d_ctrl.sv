@@ -91,21 +91,23 @@ module mfl_l1d_ctrl
     output logic                   o_probe_req_accept,
 
     // TAG READ AND C1 LOOKUP
-    output logic                               o_tag_rd_valid,
-    output logic  [  SET_IDX_W-1:0]            o_tag_rd_set,
-    input  logic  [   L1D_WAYS-1:0][TAG_W-1:0] i_tag_rd_tags,
-    output logic  [LINE_ADDR_W-1:0]            o_lookup_line,
-    output logic  [   L1D_WAYS-1:0]            o_lookup_reserved,
-    input  mesi_e [   L1D_WAYS-1:0]            i_lookup_state,
-    input  logic                               i_victim_valid,
-    input  logic  [  WAY_IDX_W-1:0]            i_victim_way,
-    input  logic                               i_clean_valid,
-    input  logic  [  WAY_IDX_W-1:0]            i_clean_way,
-    input  logic                               i_mshr_lookup_hit,
-    input  logic  [ MSHR_IDX_W-1:0]            i_mshr_lookup_mshr,
-    input  logic  [   L1D_WAYS-1:0]            i_mshr_lookup_reserved,
-    input  logic  [      MSHRS-1:0]            i_mshr_lookup_wb_match,
-    input  logic  [      MSHRS-1:0]            i_mshr_lookup_lines,
+    output logic                                   o_tag_rd_valid,
+    output logic  [  SET_IDX_W-1:0]                o_tag_rd_set,
+    input  logic  [   L1D_WAYS-1:0][    TAG_W-1:0] i_tag_rd_tags,
+    output logic  [LINE_ADDR_W-1:0]                o_lookup_line,
+    output logic  [   L1D_WAYS-1:0]                o_lookup_reserved,
+    input  mesi_e [   L1D_WAYS-1:0]                i_lookup_state,
+    input  logic                                   i_victim_valid,
+    input  logic  [  WAY_IDX_W-1:0]                i_victim_way,
+    input  logic                                   i_clean_valid,
+    input  logic  [  WAY_IDX_W-1:0]                i_clean_way,
+    input  logic                                   i_mshr_lookup_hit,
+    input  logic  [ MSHR_IDX_W-1:0]                i_mshr_lookup_mshr,
+    input  logic  [   L1D_WAYS-1:0]                i_mshr_lookup_reserved,
+    input  logic  [      MSHRS-1:0]                i_mshr_lookup_wb_match,
+    input  logic  [      MSHRS-1:0]                i_wb_unread,
+    input  logic  [      MSHRS-1:0][WAY_IDX_W-1:0] i_mshr_ways,
+    input  logic  [      MSHRS-1:0]                i_mshr_lookup_lines,
 
     // MSHR FILE
     input logic [MSHR_CNT_W-1:0] i_free_count,
@@ -645,6 +647,25 @@ module mfl_l1d_ctrl
   csb_wr_status_e                  csb_resp_status;
   logic           [MSHR_IDX_W-1:0] csb_resp_mshr;
 
+  // LINE'S DIRTY COPY NOT YET READ
+  // Another MSHR's victim with this line, still in the data RAM. The oldest
+  // load's miss reads it in C3 in place of that MSHR's deferred victim read.
+  logic           [     MSHRS-1:0] unread_match;
+  logic                            unread_valid;
+  logic           [MSHR_IDX_W-1:0] unread_mshr;
+
+  always_comb begin
+    unread_match = c2_wb_match_r & i_wb_unread;
+    unread_mshr  = '0;
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (unread_match[mshr]) begin
+        unread_mshr = MSHR_IDX_W'(mshr);
+      end
+    end
+  end
+
+  assign unread_valid = |unread_match;
+
   assign c2_set    = c2_line_r[SET_IDX_W-1:0];
   assign c2_miss   = c2_valid_r && c2_op_r == OP_MISS;
   assign c2_csb    = c2_valid_r && c2_op_r == OP_CSB;
@@ -691,6 +712,9 @@ module mfl_l1d_ctrl
       .i_clean_way         (c2_clean_way_r),
       .i_clean_state       (c2_clean_state_r),
       .i_clean_tag         (c2_clean_tag_r),
+      .i_unread_valid      (unread_valid),
+      .i_unread_mshr       (unread_mshr),
+      .i_unread_way        (i_mshr_ways[unread_mshr]),
       .i_free_count        (i_free_count),
       .i_free_mshr         (i_free_mshr),
       .i_wb_free           (i_wb_free),

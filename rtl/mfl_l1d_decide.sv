@@ -47,6 +47,9 @@ module mfl_l1d_decide
     input logic  [ WAY_IDX_W-1:0] i_clean_way,
     input mesi_e                  i_clean_state,
     input logic  [     TAG_W-1:0] i_clean_tag,
+    input logic                   i_unread_valid,
+    input logic  [MSHR_IDX_W-1:0] i_unread_mshr,
+    input logic  [ WAY_IDX_W-1:0] i_unread_way,
 
     // MSHR FILE
     input logic [MSHR_CNT_W-1:0] i_free_count,
@@ -121,6 +124,8 @@ module mfl_l1d_decide
   logic  [    TAG_W-1:0] evict_tag;
   logic                  evict;
   logic                  victim_buffered;
+  logic                  unread_take;
+  logic                  unread_read;
   logic                  probe_hit;
   mesi_e                 probe_state;
   logic                  probe_state_write;
@@ -177,7 +182,15 @@ module mfl_l1d_decide
   // Only the oldest load falls back to a clean line, because a clean line is
   // often one just filled for a load that has not replayed yet.
   assign wb_take_ok = i_oldest ? i_wb_free : (i_wb_spare && !i_wbread_waiting);
-  assign use_clean = i_oldest && (i_victim_state == MESI_M) && !i_wb_free && i_clean_valid;
+
+  // When another MSHR's dirty victim of this line is still in the data RAM,
+  // the oldest load's miss gives its buffer and its C3 read to that victim,
+  // whose Writeback its read must follow, and its own dirty victim waits for
+  // a victim read of its own. A clean victim is taken instead where there is
+  // one. The read then leaves a deferred victim read earlier.
+  assign unread_take = i_miss && i_oldest && i_unread_valid && i_wb_free;
+  assign use_clean = i_oldest && (i_victim_state == MESI_M) && (!i_wb_free || unread_take)
+      && i_clean_valid;
   assign evict_way = use_clean ? i_clean_way : i_victim_way;
   assign evict_state = use_clean ? i_clean_state : i_victim_state;
   assign evict_tag = use_clean ? i_clean_tag : i_victim_tag;
@@ -265,16 +278,29 @@ module mfl_l1d_decide
   // Applies to a new line only, never to an Upgrade.
   assign evict = o_alloc_valid && (o_alloc_opcode != A_UPGRADE) && (evict_state != MESI_I);
   assign o_evict_dirty = evict && (evict_state == MESI_M);
-  assign victim_buffered = o_evict_dirty && wb_take_ok;
+  assign unread_read = unread_take && o_alloc_valid;
+  assign victim_buffered = o_evict_dirty && wb_take_ok && !unread_read;
 
-  assign o_wb_alloc_valid = victim_buffered || (i_wbread && (i_oldest ? i_wb_free : i_wb_spare));
-  assign o_wb_alloc_mshr = i_wbread ? i_mshr : i_free_mshr;
-  assign o_wb_alloc_line = i_wbread ? i_line : {evict_tag, set};
+  always_comb begin
+    o_wb_alloc_valid = victim_buffered || unread_read
+        || (i_wbread && (i_oldest ? i_wb_free : i_wb_spare));
+    o_wb_alloc_mshr = i_wbread ? i_mshr : i_free_mshr;
+    o_wb_alloc_line = i_wbread ? i_line : {evict_tag, set};
+    if (unread_read) begin
+      o_wb_alloc_mshr = i_unread_mshr;
+      o_wb_alloc_line = i_line;
+    end
+  end
 
   assign o_evict_line = {evict_tag, set};
   // C3 reads the hit way only for an operation that uses its line in C2. An
   // atomic that misses reads its victim like any other miss.
-  assign o_rd_way = (i_probe || o_atom_run) ? i_hit_way : (i_wbread ? i_way : evict_way);
+  always_comb begin
+    o_rd_way = (i_probe || o_atom_run) ? i_hit_way : (i_wbread ? i_way : evict_way);
+    if (unread_read) begin
+      o_rd_way = i_unread_way;
+    end
+  end
 
   // The oldest load sleeping on another load's MSHR moves it to the front.
   assign o_promote_valid = i_miss && i_oldest && !i_hit && i_mshr_hit;
@@ -347,6 +373,9 @@ module mfl_l1d_decide
   victim_read_way_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       victim_buffered |-> o_rd_way == evict_way);
+  unread_read_apart_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unread_read |-> !victim_buffered && !o_probe_data_read && !o_atom_run);
   events_apart_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(evict && probe_state_write));
 

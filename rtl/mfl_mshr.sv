@@ -16,12 +16,14 @@ module mfl_mshr
     input logic i_rst_n,
 
     // LOOKUP IN C1
-    input  logic [LINE_ADDR_W-1:0] i_lookup_line,
-    output logic                   o_lookup_hit,
-    output logic [ MSHR_IDX_W-1:0] o_lookup_mshr,
-    output logic [   L1D_WAYS-1:0] o_lookup_reserved,
-    output logic [      MSHRS-1:0] o_lookup_wb_match,
-    output logic [      MSHRS-1:0] o_lookup_lines,
+    input  logic [LINE_ADDR_W-1:0]                i_lookup_line,
+    output logic                                  o_lookup_hit,
+    output logic [ MSHR_IDX_W-1:0]                o_lookup_mshr,
+    output logic [   L1D_WAYS-1:0]                o_lookup_reserved,
+    output logic [      MSHRS-1:0]                o_lookup_wb_match,
+    output logic [      MSHRS-1:0]                o_wb_unread,
+    output logic [      MSHRS-1:0][WAY_IDX_W-1:0] o_ways,
+    output logic [      MSHRS-1:0]                o_lookup_lines,
 
     // FREE ENTRIES
     output logic [MSHR_CNT_W-1:0] o_free_count,
@@ -652,6 +654,8 @@ module mfl_mshr
   end
 
   assign o_busy = busy_r | freed_r;
+  assign o_wb_unread = wb_pending_r & ~wb_buffered_r & ~wbread_inflight_r;
+  assign o_ways = way_r;
   assign o_lines = line_r;
   assign o_wb_unsent = wb_pending_r & ~wb_sent_r;
 

@@ -1928,6 +1928,61 @@ async def test_oldest_read_follows_its_writeback(dut):
     await finish(env)
 
 
+@cocotb.test()
+async def test_oldest_miss_reads_unread_victim(dut):
+    """A store buffer write evicts line X dirty while no spare writeback
+    buffer is free, so X stays in the data RAM for a later victim read. The
+    oldest load then misses on X with one buffer free. Its miss reads X into
+    that buffer, and its own dirty victim waits for a victim read of its own,
+    so X's Writeback, which the load's read must follow, leaves C before
+    that victim's."""
+    env = await setup(dut, seed=76, latency=(3, 3), wb_latency=(1, 2))
+    ways = env.cfg["ways"]
+    await fill_set(env, 48, ways, 0x5d00, dirty=True)
+    lines = await fill_set(env, 47, ways, 0x5e00, dirty=True)
+
+    # the first buffer holds a Writeback stalled on C
+    env.l2.c_ready_p = 0.0
+    await env.miss(make_line(0x5dff, 48))
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 100, "Writeback on C")
+    since = env.cycle
+    write = await env.csb(make_line(0x5eff, 47), new_data(env), FULL_MASK)
+    if write.status != CSB_WR_MSHR:
+        raise TbError(f"store buffer write answered {write.status}")
+    evicted = [line for line in evictions(env, since) if line in lines]
+    if len(evicted) != 1:
+        raise TbError(f"the write evicted {evicted}")
+    line = evicted[0]
+    await env.tick(6)
+    since = env.cycle
+    oldest = await env.finish_request(env.issue_miss(line, oldest=True, idx=14))
+    if oldest.status != MISS_MSHR:
+        raise TbError(f"oldest miss answered {oldest.status}")
+    own = [entry for entry in evictions(env, since) if entry in lines and entry != line]
+    if len(own) != 1:
+        raise TbError(f"the oldest load's miss evicted {own}")
+    env.oldest_ptr = 14
+    env.oldest_wait = (line, True, oldest.mshr)
+    earlier = len(a_requests(env, line))
+    await env.tick(4)
+
+    release = env.cycle
+    env.l2.c_ready_p = 1.0
+    read = await wait_for_a(env, line, earlier + 1, 300)
+    await env.wait_until(lambda: any(entry[1] == own[0] for entry in env.l2.c_log
+                                     if entry[0] >= release), 300, "Writeback of the own victim")
+    order = [entry[1] for entry in env.l2.c_log if entry[0] >= release]
+    env.dut._log.info("Writebacks after C was released %s, read of %#x taken at %d",
+                      [hex(entry) for entry in order], line, read[0])
+    if order.index(line) > order.index(own[0]):
+        raise TbError(f"Writebacks left in the order {[hex(entry) for entry in order]}, the oldest "
+                      f"load's own victim {own[0]:#x} ahead of {line:#x}")
+    await env.wait_until(lambda: not env.mshr_busy(oldest.mshr), 300, "fill")
+    env.oldest_wait = None
+    env.oldest_ptr = None
+    await finish(env)
+
+
 # ATOMICS
 
 
