@@ -521,8 +521,8 @@ miss and the priority victim read, for its set, five stages, a reservation
 of its set while a grant's beats arrive, at most two Writebacks and channel
 C.
 ``probe_wait_bound_a`` checks it in the L1 unit tests, where
-``test_random_probes`` (C ready in 30 % to 100 % of cycles) saw at most 8
-cycles in the large build and 6 in the small.
+``test_random_probes`` (C ready in 30 % to 100 % of cycles) saw at most 4
+cycles in the large build and 8 in the small.
 
 CompAck
 ~~~~~~~

@@ -76,7 +76,8 @@ the L2 then interleave with it freely. The model checks:
 It leaves out the sequencer, a second load or pipe, younger loads and CSB
 entries, the open CSB state, reads before the WbAck, load-load marks, byte
 masks beyond covering the loaded doubleword, bank collisions, the second
-writeback buffer and beat, Exclusive grants to ReadShared, PLRU and flushes.
+writeback buffer and beat (so also the oldest load's miss reading another
+MSHR's unread victim), Exclusive grants to ReadShared, PLRU and flushes.
 For the prefetch it leaves out the queue, because a request that waits there
 is the same as one made later, and a request that cannot enter at once is
 dropped. With two MSHRs the prefetch takes one only while both are free, the
@@ -188,26 +189,26 @@ Results
 
 The channel model is unchanged since its last run, by ``model/run.sh
 --counterexamples`` (``make model`` runs it without the flag) on eight
-hardware threads shared with other jobs. The two controller runs and the two
-prefetch counterexamples were run with the same commands on two threads
-(``MODEL_THREADS=2``) of a machine shared with other jobs. Times are for the
-checker alone, and building each takes about 15 s more.
+hardware threads shared with other jobs. The two controller runs below are
+of the model with the arbiter order and set reservation of the current RTL,
+run with the commands of ``run.sh`` on two threads of a machine shared with
+other jobs. Times are for the checker alone, and building each takes about
+15 s more.
 
 ==========================  =========  ===========  =====  =========  ==============================
 Model                       States     Rules fired  Time   Threads    Result
 ==========================  =========  ===========  =====  =========  ==============================
 channels                    5,113,631  25,877,975   160 s  8          no error, every cover reached
-controller                  1,080,434  30,568,820   452 s  2          no error, every cover reached
-controller, prefetch scope  3,182,229  61,815,070   763 s  2          no error, every cover reached
+controller                  1,075,802  30,457,236   275 s  2          no error, every cover reached
+controller, prefetch scope  3,164,983  61,546,112   387 s  2          no error, every cover reached
 ==========================  =========  ===========  =====  =========  ==============================
 
-The controller model as written has a third of its former 3,498,297 states,
-because the drain no longer adds states. The prefetch scope has about as
-many states as the model had before, but on two threads of a loaded machine
-neither controller run meets the limit of 300 s, and ``make model`` runs
-them on every hardware thread, where they were not timed.
-On two threads ``prefetch_ack_held`` and ``busy_until_free`` were found in
-under 1 s, ``state_with_tag`` in 48 s and ``prefetch_upgrade_owed`` after
+On two threads the controller model as written meets the limit of 300 s and
+the prefetch scope does not. ``make model`` runs them on every hardware
+thread, where they were not timed. With the current model,
+``prefetch_ack_held`` and ``busy_until_free`` were found in under 1 s and
+``state_with_tag`` in 61 s, each on one thread. ``prefetch_upgrade_owed``
+was not run again since the arbiter change, and was last found after
 2,193,583 states in 517 s. The six channel counterexamples were last found
 in the run before the prefetch, each within 1 s except
 ``lr_window_restart``, whose liveness check took 198 s.
