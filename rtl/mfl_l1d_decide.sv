@@ -119,6 +119,7 @@ module mfl_l1d_decide
   logic                  victim_ready;
   logic                  line_owed;
   logic                  use_clean;
+  logic                  take_clean;
   logic  [WAY_IDX_W-1:0] evict_way;
   mesi_e                 evict_state;
   logic  [    TAG_W-1:0] evict_tag;
@@ -189,11 +190,11 @@ module mfl_l1d_decide
   // a victim read of its own. A clean victim is taken instead where there is
   // one. The read then leaves a deferred victim read earlier.
   assign unread_take = i_miss && i_oldest && i_unread_valid && i_wb_free;
-  assign use_clean = i_oldest && (i_victim_state == MESI_M) && (!i_wb_free || unread_take)
-      && i_clean_valid;
-  assign evict_way = use_clean ? i_clean_way : i_victim_way;
-  assign evict_state = use_clean ? i_clean_state : i_victim_state;
-  assign evict_tag = use_clean ? i_clean_tag : i_victim_tag;
+  assign use_clean = i_oldest && (i_victim_state == MESI_M) && !i_wb_free && i_clean_valid;
+  assign take_clean = use_clean || (unread_take && (i_victim_state == MESI_M) && i_clean_valid);
+  assign evict_way = take_clean ? i_clean_way : i_victim_way;
+  assign evict_state = take_clean ? i_clean_state : i_victim_state;
+  assign evict_tag = take_clean ? i_clean_tag : i_victim_tag;
 
   // Another load whose dirty victim finds no buffer is told MISS_FULL instead
   // of waiting in an MSHR. It asks again, and once it is the oldest its
