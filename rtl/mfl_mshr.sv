@@ -16,12 +16,14 @@ module mfl_mshr
     input logic i_rst_n,
 
     // LOOKUP IN C1
-    input  logic [LINE_ADDR_W-1:0] i_lookup_line,
-    output logic                   o_lookup_hit,
-    output logic [ MSHR_IDX_W-1:0] o_lookup_mshr,
-    output logic [   L1D_WAYS-1:0] o_lookup_reserved,
-    output logic [      MSHRS-1:0] o_lookup_wb_match,
-    output logic [      MSHRS-1:0] o_lookup_lines,
+    input  logic [LINE_ADDR_W-1:0]                i_lookup_line,
+    output logic                                  o_lookup_hit,
+    output logic [ MSHR_IDX_W-1:0]                o_lookup_mshr,
+    output logic [   L1D_WAYS-1:0]                o_lookup_reserved,
+    output logic [      MSHRS-1:0]                o_lookup_wb_match,
+    output logic [      MSHRS-1:0]                o_wb_unread,
+    output logic [      MSHRS-1:0][WAY_IDX_W-1:0] o_ways,
+    output logic [      MSHRS-1:0]                o_lookup_lines,
 
     // FREE ENTRIES
     output logic [MSHR_CNT_W-1:0] o_free_count,
@@ -65,6 +67,9 @@ module mfl_mshr
     input  logic                    i_fill_req_accept,
     input  logic                    i_fill_done_valid,
     input  logic  [ MSHR_IDX_W-1:0] i_fill_done_mshr,
+    output logic                    o_front_fill_valid,
+    output logic                    o_front_fill_beats,
+    output logic  [  SET_IDX_W-1:0] o_front_fill_set,
 
     // DEFERRED VICTIM READ REQUEST
     output logic                   o_wbread_req_valid,
@@ -110,6 +115,7 @@ module mfl_mshr
 
     // WRITEBACK MESSAGES TO CHANNEL C
     output logic                   o_wbc_want,
+    output logic                   o_wbc_front,
     input  logic                   i_wbc_start_ok,
     output logic                   o_wbc_valid,
     input  logic                   i_wbc_ready,
@@ -361,6 +367,8 @@ module mfl_mshr
   logic [     MSHRS-1:0] fill_cand;
   logic [     MSHRS-1:0] wbread_cand;
   logic [     MSHRS-1:0] send_cand;
+  logic [     MSHRS-1:0] send_cand_after_wb;
+  logic [     MSHRS-1:0] wb_last_beat;
   logic                  fill_any;
   logic [MSHR_IDX_W-1:0] fill_pick;
   logic                  wbread_any;
@@ -392,15 +400,38 @@ module mfl_mshr
       // the fill would overwrite it.
       send_cand[mshr] = send_r[mshr] && (wait_r[mshr] == '0)
           && !(wb_pending_r[mshr] && !wb_buffered_r[mshr]) && !i_send_hold_ways[way_r[mshr]];
+      send_cand_after_wb[mshr] = send_r[mshr] && ((wait_r[mshr] & ~wb_last_beat) == '0)
+          && !(wb_pending_r[mshr] && !wb_buffered_r[mshr]) && !i_send_hold_ways[way_r[mshr]];
+    end
+  end
+
+  // A victim that an MSHR with priority waits for is read first.
+  logic [MSHRS-1:0] wbread_first;
+
+  always_comb begin
+    if (|(wbread_cand & prio_victim)) begin
+      wbread_first = first_of(wbread_cand & prio_victim, ahead_r);
+    end else begin
+      wbread_first = first_of(wbread_cand, ahead_r);
+    end
+  end
+
+  logic [MSHRS-1:0] send_first;
+
+  always_comb begin
+    if (i_wbc_ready) begin
+      send_first = first_of(send_cand_after_wb, ahead_r);
+    end else begin
+      send_first = first_of(send_cand, ahead_r);
     end
   end
 
   assign fill_any             = |fill_cand;
   assign fill_pick            = index_of(first_of(fill_cand, ahead_r));
   assign wbread_any           = |wbread_cand;
-  assign wbread_pick          = index_of(first_of(wbread_cand, ahead_r));
-  assign send_any             = |send_cand;
-  assign send_pick            = index_of(first_of(send_cand, ahead_r));
+  assign wbread_pick          = index_of(wbread_first);
+  assign send_any             = |send_first;
+  assign send_pick            = index_of(send_first);
 
   assign o_fill_req_valid     = fill_any;
   assign o_fill_req_mshr      = fill_pick;
@@ -556,6 +587,45 @@ module mfl_mshr
     end
   end
 
+  // FILL OF THE OLDEST LOAD'S MSHR
+  // The set of the busy MSHR that the oldest load sleeps on is reserved from
+  // the first beat of its grant until its fill enters the controller. The
+  // reservation starts from the D input, one cycle ahead of the beat write.
+  // Until the fill is ready, fills of other MSHRs to the set wait too. Once
+  // it is ready they no longer do, so a fill picked ahead of it in the
+  // service order cannot hold it back.
+  logic                  front_fill_r;
+  logic                  front_beats_r;
+  logic [MSHR_IDX_W-1:0] front_fill_mshr_r;
+  logic [ SET_IDX_W-1:0] front_fill_set_r;
+  logic                  front_grant_in;
+  logic                  front_fill_nxt;
+
+  assign front_grant_in = i_l2d_valid && i_l2d_source[MSHR_IDX_W-1:0] == i_sleep_mshr
+      && (i_l2d_opcode == D_GRANT_DATA || i_l2d_opcode == D_GRANT);
+  assign front_fill_nxt = i_sleep_valid && busy_nxt[i_sleep_mshr]
+      && !fill_inflight_nxt[i_sleep_mshr] && (front_grant_in || fill_ready_nxt[i_sleep_mshr]
+      || (front_fill_r && front_fill_mshr_r == i_sleep_mshr));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      front_fill_r  <= 1'b0;
+      front_beats_r <= 1'b0;
+    end else begin
+      front_fill_r  <= front_fill_nxt;
+      front_beats_r <= front_fill_nxt && !fill_ready_nxt[i_sleep_mshr];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    front_fill_mshr_r <= i_sleep_mshr;
+    front_fill_set_r  <= line_r[i_sleep_mshr][SET_IDX_W-1:0];
+  end
+
+  assign o_front_fill_valid = front_fill_r;
+  assign o_front_fill_beats = front_beats_r;
+  assign o_front_fill_set   = front_fill_set_r;
+
   // Qualified by the control bits above, so no reset.
   always_ff @(posedge i_clk) begin
     fill_state_r     <= fill_state_nxt;
@@ -584,6 +654,8 @@ module mfl_mshr
   end
 
   assign o_busy = busy_r | freed_r;
+  assign o_wb_unread = wb_pending_r & ~wb_buffered_r & ~wbread_inflight_r;
+  assign o_ways = way_r;
   assign o_lines = line_r;
   assign o_wb_unsent = wb_pending_r & ~wb_sent_r;
 
@@ -594,12 +666,47 @@ module mfl_mshr
   end
 
   // The victim whose Writeback is on C is the one buffered there and not yet
-  // sent, because a buffer holds one line at a time.
+  // sent, because a buffer holds one line at a time. A read that waits only
+  // for that Writeback is loaded into the A register in the cycle its last
+  // beat is accepted, so it is on A in the next cycle. Both picks are made
+  // ahead of C ready, which only selects between them.
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      o_wb_sent[mshr] = c_busy_r && c_beat_r && i_wbc_ready && wb_pending_r[mshr]
-          && wb_buffered_r[mshr] && !wb_sent_r[mshr] && (wb_buffer_r[mshr] == c_buffer_r);
+      wb_last_beat[mshr] = c_busy_r && c_beat_r && wb_pending_r[mshr] && wb_buffered_r[mshr]
+          && !wb_sent_r[mshr] && (wb_buffer_r[mshr] == c_buffer_r);
+      o_wb_sent[mshr] = wb_last_beat[mshr] && i_wbc_ready;
     end
+  end
+
+  // WRITEBACKS THAT HOLD BACK A READ WITH PRIORITY
+  // A buffered victim whose Writeback the read of an MSHR with priority waits
+  // for leaves C first, ahead of other Writebacks and of a probe answer.
+  logic [     MSHRS-1:0] read_blocker;
+  logic [WB_BUFFERS-1:0] buf_ready;
+  logic [WB_BUFFERS-1:0] buf_front;
+  logic                  wbc_front;
+
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      read_blocker[mshr] = 1'b0;
+      for (int other = 0; other < MSHRS; other++) begin
+        if (prio_r[other] && wait_r[other][mshr]) begin
+          read_blocker[mshr] = 1'b1;
+        end
+      end
+    end
+    for (int buffer = 0; buffer < WB_BUFFERS; buffer++) begin
+      buf_ready[buffer] = buf_full_r[buffer]
+          || (i_wb_data_valid && i_wb_data_buffer == WB_IDX_W'(buffer));
+      buf_front[buffer] = 1'b0;
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        if (read_blocker[mshr] && wb_buffered_r[mshr] && !wb_sent_r[mshr]
+            && wb_buffer_r[mshr] == WB_IDX_W'(buffer)) begin
+          buf_front[buffer] = 1'b1;
+        end
+      end
+    end
+    wbc_front = |(buf_ready & buf_front);
   end
 
   // BUFFER NEXT STATE
@@ -638,7 +745,7 @@ module mfl_mshr
       end
     end else if (i_wbc_start_ok) begin
       for (int buffer = WB_BUFFERS - 1; buffer >= 0; buffer--) begin
-        if (buf_full_r[buffer] || (i_wb_data_valid && i_wb_data_buffer == WB_IDX_W'(buffer))) begin
+        if (buf_ready[buffer] && (buf_front[buffer] || !wbc_front)) begin
           c_busy_nxt   = 1'b1;
           c_buffer_nxt = WB_IDX_W'(buffer);
           c_beat_nxt   = 1'b0;
@@ -700,6 +807,7 @@ module mfl_mshr
 
   // WRITEBACKS TO CHANNEL C
   assign o_wbc_want   = (|buf_full_r) || i_wb_data_valid;
+  assign o_wbc_front  = wbc_front;
   assign o_wbc_valid  = c_busy_r;
   assign o_wbc_addr   = buf_line_r[c_buffer_r];
   assign o_wbc_source = L2_SOURCE_W'(c_buffer_r);

@@ -1689,6 +1689,300 @@ async def test_oldest_sleep_mshr_first(dut):
     await finish(env)
 
 
+async def held_misses(env, set_index, tags, count):
+    """Younger misses to new lines of one set, whose grants the L2 holds."""
+    env.l2.hold = True
+    requests = []
+    for _ in range(count):
+        request = await env.miss(make_line(next(tags), set_index))
+        if request.status != MISS_MSHR:
+            raise TbError(f"younger miss answered {request.status}")
+        requests.append(request)
+    for request in requests:
+        await wait_for_a(env, request.line)
+    return requests
+
+
+def on_accept(env, request, action):
+    """Run `action` once, in the cycle `request` is accepted."""
+
+    def hook():
+        if request.accept_cycle is not None:
+            env.hooks.remove(hook)
+            action()
+
+    env.hooks.append(hook)
+
+
+@cocotb.test()
+async def test_oldest_miss_ahead_of_fills(dut):
+    """The oldest load's miss request is taken once its set leaves C1 and C2,
+    ahead of the fills of other MSHRs to that set. The request goes out at
+    each cycle around two fills that follow each other into the set."""
+    env = await setup(dut, seed=71, latency=(3, 3), beat_gap=(0, 0))
+    set_index = 21
+    tags = iter(range(0x5100, 0x5400))
+    waits = []
+    for offset in range(7):
+        held = await held_misses(env, set_index, tags, 2)
+        since = len(env.l2.grant_log)
+        env.l2.hold = False
+        env.l2.release()
+        await env.wait_until(lambda: len(env.l2.grant_log) > since, 50, "first held grant")
+        await env.tick(offset)
+        oldest = await env.finish_request(env.issue_miss(make_line(next(tags), set_index), oldest=True))
+        if oldest.status != MISS_MSHR:
+            raise TbError(f"oldest miss answered {oldest.status}")
+        waits.append(oldest.accept_cycle - oldest.drive_cycle)
+        for request in held + [oldest]:
+            await env.wait_until(lambda: not env.mshr_busy(request.mshr), 300, "fill")
+        await env.quiesce()
+    env.dut._log.info("oldest miss request waits %s", waits)
+    if max(waits) > 2:
+        raise TbError(f"oldest miss request waited {waits} cycles, more than its set's two stages")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_oldest_fill_set_reserved(dut):
+    """From the grant of the MSHR that the oldest load sleeps on until its fill
+    enters, store buffer writes to the same set wait. The fill completes as
+    many cycles after the grant's last beat as with no writes."""
+    env = await setup(dut, seed=72, latency=(3, 3), beat_gap=(0, 0), exclusive_p=1.0)
+    set_index = 22
+    residents = await fill_set(env, set_index, 2, 0x5600)
+    tags = iter(range(0x5640, 0x5700))
+    running = {"on": False}
+
+    async def writes():
+        rng = env.rng
+        sent = []
+        while running["on"] or sent:
+            if running["on"] and len(env.csb_queue) < 2 and len(env.csb_held) < env.cfg["csb"]:
+                sent.append(env.issue_csb(rng.choice(residents), new_data(env), FULL_MASK))
+            for request in [request for request in sent if request.done]:
+                sent.remove(request)
+                if request.status == CSB_WR_RETRY:
+                    env.release_csb(request.idx)
+            await env.tick()
+
+    latencies = []
+    for round_index in range(8):
+        env.l2.hold = True
+        line = make_line(next(tags), set_index)
+        request = await env.finish_request(env.issue_miss(line, oldest=True, idx=12))
+        if request.status != MISS_MSHR:
+            raise TbError(f"oldest miss answered {request.status}")
+        await wait_for_a(env, line)
+        env.oldest_ptr = 12
+        env.oldest_wait = (line, True, request.mshr)
+        task = None
+        if round_index:
+            running["on"] = True
+            task = cocotb.start_soon(writes())
+            await env.tick(round_index % 3)
+        env.l2.hold = False
+        env.l2.release()
+        await env.wait_until(lambda: not env.mshr_busy(request.mshr), 200, "fill")
+        last_beat = [entry[0] for entry in env.l2.grant_log if entry[1] == request.mshr][-1]
+        latencies.append(env.cycle - last_beat)
+        running["on"] = False
+        if task is not None:
+            await task
+        env.oldest_wait = None
+        env.oldest_ptr = None
+        await env.quiesce()
+    env.dut._log.info("last beat to busy bit low %s, the first with no writes", latencies)
+    if any(latency != latencies[0] for latency in latencies):
+        raise TbError(f"fills of the slept-on MSHR took {latencies} cycles after the last beat, "
+                      f"{latencies[0]} with no store buffer writes")
+    await finish(env)
+
+
+async def fill_mshrs(env, tags):
+    """Busy MSHRs with held grants until one is left for the oldest load."""
+    env.l2.hold = True
+    set_index = 0
+    while True:
+        set_index += 1
+        request = await env.miss(make_line(next(tags), set_index))
+        if request.status == MISS_FULL:
+            break
+    request = await env.csb(make_line(next(tags), set_index + 1), new_data(env), FULL_MASK)
+    if request.status != CSB_WR_MSHR:
+        raise TbError(f"store buffer write answered {request.status}")
+
+
+@cocotb.test()
+async def test_oldest_by_pointer_takes_last_mshr(dut):
+    """A miss request that is not flagged oldest, from a load that becomes the
+    oldest while the request is in C1, takes the last free MSHR. Without that
+    pointer the same request is refused."""
+    env = await setup(dut, seed=73)
+    tags = iter(range(0x5800, 0x5900))
+    await fill_mshrs(env, tags)
+    line = make_line(next(tags), 30)
+    refused = await env.finish_request(env.issue_miss(line, idx=9))
+    if refused.status != MISS_FULL:
+        raise TbError(f"younger miss answered {refused.status} with one MSHR free")
+    request = env.issue_miss(line, idx=9)
+    on_accept(env, request, lambda: setattr(env, "oldest_ptr", 9))
+    await env.finish_request(request)
+    if request.status != MISS_MSHR:
+        raise TbError(f"miss of the load that became the oldest in C1 answered {request.status}")
+    env.oldest_ptr = None
+    env.l2.hold = False
+    env.l2.release()
+    await finish(env)
+
+
+@cocotb.test()
+async def test_oldest_by_pointer_present_line_kept(dut):
+    """A load whose MISS_PRESENT request was sent before it became the oldest
+    keeps its line from the store buffer write right behind it, as if it had
+    been flagged oldest."""
+    env = await setup(dut, seed=74, exclusive_p=1.0)
+    set_index = 57
+    _, kept = await set_with_victim(env, set_index, 0x3500, 1)
+    since = env.cycle
+    present = env.issue_miss(kept, idx=5)
+    sent = {}
+
+    def become_oldest():
+        env.oldest_ptr = 5
+        sent["write"] = env.issue_csb(make_line(0x3540, set_index), new_data(env), FULL_MASK)
+
+    on_accept(env, present, become_oldest)
+    await env.finish_request(present)
+    write = await env.finish_request(sent["write"])
+    if present.status != MISS_PRESENT or write.status != CSB_WR_MSHR:
+        raise TbError(f"answers {present.status} and {write.status}")
+    await env.tick(2)
+    env.oldest_ptr = None
+    evicted = evictions(env, since)
+    if kept in evicted:
+        raise TbError(f"the write evicted {kept:#x} of the load that became the oldest")
+    await env.wait_until(lambda: not env.mshr_busy(write.mshr), 200, "fill of the write")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_oldest_read_follows_its_writeback(dut):
+    """The oldest load misses on a line that another miss has just evicted
+    dirty. Its Writeback waits in the second buffer, behind a probe answer on
+    C and beside an older Writeback in the first buffer. Once C is ready that
+    Writeback leaves right after the answer, and the read is taken on A in
+    the cycle after its last beat."""
+    env = await setup(dut, seed=75, latency=(3, 3), wb_latency=(1, 2))
+    ways = env.cfg["ways"]
+    probed = (await fill_set(env, 46, 1, 0x5c00, dirty=True))[0]
+    await fill_set(env, 44, ways, 0x5a00, dirty=True)
+    dirty = await fill_set(env, 45, ways - 1, 0x5b00, dirty=True)
+    clean = make_line(0x5bf0, 45)
+    await env.load_until_hit(0, clean, 0)
+    by_way = await way_map(env, dirty + [clean])
+    victim_way = next(way for way, line in sorted(by_way.items()) if line != clean)
+    for way in plru_victim_touches(victim_way, ways):
+        await env.load(0, by_way[way], 0)
+    line = by_way[victim_way]
+
+    # the probe answer holds C, then the two buffers fill behind it
+    env.l2.c_ready_p = 0.0
+    env.l2.probe(probed, True)
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 100, "probe answer on C")
+    since = env.cycle
+    younger = await env.miss(make_line(0x5aff, 44))
+    evictor = await env.miss(make_line(0x5bfe, 45), oldest=True)
+    if younger.status != MISS_MSHR or evictor.status != MISS_MSHR:
+        raise TbError(f"misses answered {younger.status} and {evictor.status}")
+    if line not in evictions(env, since):
+        raise TbError(f"{line:#x} was not evicted by the miss in its set")
+    await env.tick(8)
+    oldest = await env.finish_request(env.issue_miss(line, oldest=True, idx=14))
+    if oldest.status != MISS_MSHR:
+        raise TbError(f"oldest miss answered {oldest.status}")
+    env.oldest_ptr = 14
+    env.oldest_wait = (line, True, oldest.mshr)
+    await env.tick(4)
+    earlier = len(a_requests(env, line))
+    if [entry for entry in env.l2.c_log if entry[0] >= since]:
+        raise TbError("a Writeback left while C was stalled")
+
+    release = env.cycle
+    env.l2.c_ready_p = 1.0
+    read = await wait_for_a(env, line, earlier + 1)
+    order = [entry[1] for entry in env.l2.c_log if entry[0] >= release]
+    last_beat = [entry[0] for entry in env.l2.c_log if entry[1] == line and entry[0] >= release][0]
+    env.dut._log.info("Writebacks after the answer %s, read of %#x taken %d cycles after its "
+                      "Writeback's last beat", [hex(entry) for entry in order], line,
+                      read[0] - last_beat)
+    if order[0] != line:
+        raise TbError(f"Writebacks left in the order {[hex(entry) for entry in order]}, not "
+                      f"{line:#x} first")
+    if read[0] != last_beat + 1:
+        raise TbError(f"read of {line:#x} taken {read[0] - last_beat} cycles after the last "
+                      "beat of its Writeback")
+    await env.wait_until(lambda: not env.mshr_busy(oldest.mshr), 200, "fill")
+    env.oldest_wait = None
+    env.oldest_ptr = None
+    await finish(env)
+
+
+@cocotb.test()
+async def test_oldest_miss_reads_unread_victim(dut):
+    """A store buffer write evicts line X dirty while no spare writeback
+    buffer is free, so X stays in the data RAM for a later victim read. The
+    oldest load then misses on X with one buffer free. Its miss reads X into
+    that buffer, and its own dirty victim waits for a victim read of its own,
+    so X's Writeback, which the load's read must follow, leaves C before
+    that victim's."""
+    env = await setup(dut, seed=76, latency=(3, 3), wb_latency=(1, 2))
+    ways = env.cfg["ways"]
+    await fill_set(env, 48, ways, 0x5d00, dirty=True)
+    lines = await fill_set(env, 47, ways, 0x5e00, dirty=True)
+
+    # the first buffer holds a Writeback stalled on C
+    env.l2.c_ready_p = 0.0
+    await env.miss(make_line(0x5dff, 48))
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 100, "Writeback on C")
+    since = env.cycle
+    write = await env.csb(make_line(0x5eff, 47), new_data(env), FULL_MASK)
+    if write.status != CSB_WR_MSHR:
+        raise TbError(f"store buffer write answered {write.status}")
+    evicted = [line for line in evictions(env, since) if line in lines]
+    if len(evicted) != 1:
+        raise TbError(f"the write evicted {evicted}")
+    line = evicted[0]
+    await env.tick(6)
+    since = env.cycle
+    oldest = await env.finish_request(env.issue_miss(line, oldest=True, idx=14))
+    if oldest.status != MISS_MSHR:
+        raise TbError(f"oldest miss answered {oldest.status}")
+    own = [entry for entry in evictions(env, since) if entry in lines and entry != line]
+    if len(own) != 1:
+        raise TbError(f"the oldest load's miss evicted {own}")
+    env.oldest_ptr = 14
+    env.oldest_wait = (line, True, oldest.mshr)
+    earlier = len(a_requests(env, line))
+    await env.tick(4)
+
+    release = env.cycle
+    env.l2.c_ready_p = 1.0
+    read = await wait_for_a(env, line, earlier + 1, 300)
+    await env.wait_until(lambda: any(entry[1] == own[0] for entry in env.l2.c_log
+                                     if entry[0] >= release), 300, "Writeback of the own victim")
+    order = [entry[1] for entry in env.l2.c_log if entry[0] >= release]
+    env.dut._log.info("Writebacks after C was released %s, read of %#x taken at %d",
+                      [hex(entry) for entry in order], line, read[0])
+    if order.index(line) > order.index(own[0]):
+        raise TbError(f"Writebacks left in the order {[hex(entry) for entry in order]}, the oldest "
+                      f"load's own victim {own[0]:#x} ahead of {line:#x}")
+    await env.wait_until(lambda: not env.mshr_busy(oldest.mshr), 300, "fill")
+    env.oldest_wait = None
+    env.oldest_ptr = None
+    await finish(env)
+
+
 # ATOMICS
 
 
