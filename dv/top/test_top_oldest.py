@@ -1,0 +1,522 @@
+import os
+import random
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parent / "common"))
+
+import cocotb  # noqa: E402
+
+from env import MemOp  # noqa: E402
+from env.config import C_WRITEBACK, EXT_SIGN, EXT_ZERO, LINE_BYTES, LOAD, PAGE_BYTES, STA  # noqa: E402
+from env.l2 import A_NAMES  # noqa: E402
+from scripted import EAGER, scripted_env  # noqa: E402
+from test_perf import FullWidth  # noqa: E402
+from test_top_repairs import (  # noqa: E402
+    BOUND_L2, LATER, NOMINAL_L2_LATENCY, READ_LATENCY, allow_retire, bound_env, channel_events, check_episodes,
+    dirty_lines, episode_of, episodes, first_read, line_at, load, once, pa_line, quiet, reads, release,
+    scripted_run, set_of, store, sweep_runs, warm,
+)
+
+BUILD = os.environ.get("MFL_BUILD", "large")
+TIMEOUT_MS = 10
+SETS = (0, 63)
+BASE_PAGE = 0x8000_0000
+STRESS_SEEDS = range(211, 236)
+STRESS_OPS = 1000
+
+# Everything issues a cycle after allocation, in random order among ready
+# micro-ops, and rename and retire move four a cycle.
+STRESS = EAGER.but(oldest_first_rate=0.0, store_split_rate=1.0, **BOUND_L2)
+
+
+# PYTEST ENTRY
+
+@pytest.mark.parametrize("build", ("large", "small"))
+def test_oldest(build):
+    import runner
+    runner.run("top_oldest", "mfl_lsu", "test_top_oldest", HERE, build=build)
+
+
+# OPERATIONS AND HELPERS
+
+def stress_env(dut, seed, knobs=STRESS):
+    env, core, recorder = scripted_env(dut, BUILD, seed, knobs, log=dut._log)
+    core.rng = FullWidth(core.rng, (knobs.alloc_width, knobs.retire_width))
+    return env, core, recorder
+
+
+def two_set_stream(rng, count, pages, load_rate=0.6):
+    """Naturally aligned loads and stores of 1 to 8 bytes to two lines of each of `pages` pages.
+
+    Every page holds one line of set 0 and one of set 63, so lines of the
+    pages share page offsets and each set has more lines than ways. Each
+    doubleword is accessed with one size, which changes from page to page,
+    so a load is never partly covered by an older store but meets stores of
+    other pages at its page offset.
+    """
+    ops = []
+    for _ in range(count):
+        line = line_at(rng.choice(SETS), 1 + rng.randrange(pages))
+        dword = rng.randrange(8)
+        size = (line // PAGE_BYTES + dword) % 4
+        address = line + 8 * dword + rng.randrange(0, 8, 1 << size)
+        if rng.random() < load_rate:
+            ops.append(MemOp("load", address, size, ext=rng.choice((EXT_ZERO, EXT_SIGN))))
+        else:
+            ops.append(MemOp("store", address, size, data=rng.getrandbits(64)))
+    return ops
+
+
+def byte_span(op):
+    return set(range(op.addr, op.addr + (1 << op.size)))
+
+
+def store_relation(store_op, load_op):
+    """How an older store meets a load: "covers", "partial", "offset" (page offset on another page) or None."""
+    stored, loaded = byte_span(store_op), byte_span(load_op)
+    if stored & loaded:
+        return "covers" if loaded <= stored else "partial"
+    if store_op.addr // PAGE_BYTES != load_op.addr // PAGE_BYTES:
+        offsets = {address % PAGE_BYTES for address in stored}
+        if offsets & {address % PAGE_BYTES for address in loaded}:
+            return "offset"
+    return None
+
+
+def older_stores(results, episode, window=64):
+    """Older stores that meet the episode's load and retired no earlier than `window` cycles before its start."""
+    load_op = results[episode.index].op
+    found = []
+    for index in range(episode.index - 1, -1, -1):
+        result = results[index]
+        if not result.op.is_store:
+            continue
+        relation = store_relation(result.op, load_op)
+        retired = result.std_retire if result.std_retire is not None else result.retire
+        if relation is not None and (retired is None or retired >= episode.start - window):
+            found.append((index, relation, result))
+    return found
+
+
+def own_writebacks(env, episode, before=16):
+    """Writebacks of the episode's line taken on C from `before` cycles ahead of its start to its end."""
+    return [c for c, _, line in channel_events(env, "C", episode.start - before, C_WRITEBACK)
+            if line == episode.line and c <= episode.end]
+
+
+def episode_shape(env, results, episode):
+    """The first of the shapes below that the episode has, for the report."""
+    relations = [relation for _, relation, _ in older_stores(results, episode)]
+    if own_writebacks(env, episode):
+        return "its line evicted dirty"
+    if relations.count("offset") >= 3:
+        return "three or more older stores at its page offset"
+    if episode.in_flight is not None:
+        return "read of its line in flight at the start"
+    if episode.rereads and episode.rereads[0][2] > episode.start + 8:
+        return "its read taken late"
+    return "other"
+
+
+def explain_over(env, results, found, label="this run"):
+    for episode in found:
+        if episode.over:
+            explain(env.log, env, results, episode, label)
+
+
+def explain(log, env, results, episode, label):
+    result = results[episode.index]
+    log.info("over the bound in %s (%s): %s; load %s %d bytes, wakeups %s", label,
+                  episode_shape(env, results, episode), episode.describe(), hex(result.op.addr),
+                  1 << result.op.size, result.wakeups)
+    for index, relation, store_result in older_stores(results, episode)[:8]:
+        log.info("  older store %d (%s) at %#x, %d bytes: STA issued %s, completed %s, STD issued %s, "
+                      "completed %s, retired %s and %s", index, relation, store_result.op.addr,
+                      1 << store_result.op.size, store_result.issue, store_result.complete, store_result.std_issue,
+                      store_result.std_complete, store_result.retire, store_result.std_retire)
+    if own_writebacks(env, episode):
+        log.info("  Writebacks of its line at %s", own_writebacks(env, episode))
+    set_reads = [(hex(entry[0]), A_NAMES[entry[1]], entry[2], entry[3]) for entry in reads(env, episode.start - 40)
+                 if set_of(entry[0]) == set_of(episode.line) and entry[2] <= episode.end]
+    log.info("  reads of its set from 40 cycles before the start (line, opcode, taken, last beat): %s", set_reads)
+    writebacks = [(c, hex(line)) for c, _, line in channel_events(env, "C", episode.start - 40, C_WRITEBACK)
+                  if set_of(line) == set_of(episode.line) and c <= episode.end]
+    log.info("  Writebacks of its set from 40 cycles before the start: %s", writebacks)
+
+
+# RANDOM STRESS ON TWO SETS
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 60, timeout_unit="ms")
+async def oldest_load_bound_two_sets(dut):
+    """Random loads and stores on two sets of WAYS + 3 pages, against the oldest-load bound.
+
+    Every page has a line in set 0 and one in set 63, 60 % of the accesses
+    are loads, and each access is 1 to 8 bytes, naturally aligned, with one
+    size for each doubleword of a page. Micro-ops issue a cycle after
+    allocation in random order, rename and retire move four a cycle, reads
+    are granted 30 cycles after acceptance and WbAck comes at once. 25
+    streams of 1,000 operations run, each after a reset and followed by a
+    memory check. Every load value is checked against the model, and every
+    oldest-load episode must end within L2 latency plus 24 cycles.
+    """
+    env, core, recorder = stress_env(dut, 201)
+    await env.start()
+    pages = env.cfg.l1d_ways + 3
+    runs = []
+    shapes = {}
+    for seed in STRESS_SEEDS:
+        await env.reset()
+        rng = random.Random(seed)
+        start = env.cycle
+        core.clear_script()
+        results = await env.run(two_set_stream(rng, STRESS_OPS, pages))
+        found = episodes(env, results, start)
+        runs.append((f"stream seed {seed}", found))
+        for episode in found:
+            if episode.over:
+                explain(dut._log, env, results, episode, f"stream seed {seed}")
+                shape = episode_shape(env, results, episode)
+                shapes[shape] = shapes.get(shape, 0) + 1
+        await quiet(env)
+        await env.check_memory()
+    dut._log.info("shapes of the episodes over the bound: %s", shapes)
+    check_episodes(dut, "oldest_load_bound_two_sets", runs, [label for label, found in runs if found],
+                   "an oldest-load episode")
+
+
+# MISS REQUEST BEHIND WORK ON ITS SET
+
+async def set_work_case(env, point):
+    lead, gap, early, late = point
+    core = env.core
+    ways = env.cfg.l1d_ways
+    set_index, other_set = 5, 6
+    resident = [line_at(set_index, 1 + way) for way in range(ways)]
+    neighbours = [line_at(other_set, 1 + way) for way in range(ways)]
+    await warm(env, resident + neighbours)
+    rng = random.Random(300 + lead * 7 + gap)
+
+    # Stores to lines of both sets retire in two groups, around the oldest load's request and its fill
+    early_stores = [store(resident[0] + 8, rng.getrandbits(64)), store(neighbours[0], rng.getrandbits(64)),
+                    store(resident[1] + 16, rng.getrandbits(64))]
+    late_stores = [store(resident[2] + 24, rng.getrandbits(64)), store(resident[3], rng.getrandbits(64))]
+    ops = early_stores + late_stores
+    oldest = len(ops)
+    target = line_at(set_index, 30)
+    ops.append(load(target + 8))
+    first = len(ops)
+    younger = 3 if env.cfg.name == "large" else 2
+    ops += [load(line_at(set_index, 40 + k) + 8 * k) for k in range(younger)]
+    line = pa_line(env, target)
+    first_line = pa_line(env, ops[first].addr)
+    start = env.cycle
+    seen = {}
+    done = set()
+
+    def hook(c):
+        if core.t0 is None:
+            return
+        accepted = seen.get("accepted") or first_read(env, first_line, start)
+        if accepted is None:
+            return
+        seen["accepted"] = accepted
+        due = accepted + READ_LATENCY - lead
+        if once(done, "oldest", c, due):
+            release(core, oldest, c)
+        if once(done, "early", c, due + early):
+            allow_retire(core, 0, c)
+        if once(done, "late", c, due + NOMINAL_L2_LATENCY + late):
+            allow_retire(core, len(early_stores), c)
+
+    core.clear_script()
+    core.issue(oldest, LOAD, LATER)
+    for k in range(younger):
+        core.issue(first + k, LOAD, k * gap)
+    core.hold(0, LATER)
+    core.hold(len(early_stores), LATER)
+    results = await scripted_run(env, ops, hook)
+    await quiet(env)
+    found = episodes(env, results, start)
+    episode = episode_of(found, oldest)
+    explain_over(env, results, found)
+    reached = False
+    if episode is not None:
+        fills = [entry[3] for entry in reads(env, start) if entry[0] != line and set_of(entry[0]) == set_of(line)
+                 and entry[3] is not None]
+        reached = any(episode.start <= c <= episode.start + 12 for c in fills)
+    return (f"oldest released {lead} cycles before the first fill, younger misses {gap} apart, stores retiring "
+            f"{early} and {NOMINAL_L2_LATENCY + late} cycles after the release"), found, reached
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
+async def oldest_load_request_behind_set_work(dut):
+    """The oldest load misses to a set into which fills and store-buffer writes of other lines arrive.
+
+    Two sets hold WAYS clean lines each. Two (small build) or three (large)
+    younger loads miss on new lines of the first set, two or three cycles
+    apart. The oldest load misses on another new line of the set from 2 to
+    10 cycles before the first of their fills. Committed stores to present
+    lines of both sets retire a few cycles after the oldest load issues, and
+    more stores to the first set retire around its fill. The oldest load
+    must complete within L2 latency plus 24 cycles of its issue.
+    """
+    env, core, recorder = bound_env(dut, 301)
+    await env.start()
+    points = [(lead, gap, early, late) for lead in range(2, 11, 2) for gap in (2, 3) for early in (2, 6)
+              for late in (4, 10)]
+    runs, landed = await sweep_runs(env, points, set_work_case)
+    check_episodes(dut, "oldest_load_request_behind_set_work", runs, landed,
+                   "a fill of another line of the set within 12 cycles of the oldest load's issue")
+
+
+# LOAD THAT BECOMES THE OLDEST WITH ITS REQUEST IN FLIGHT
+
+async def present_line_case(env, point):
+    lead, older, retire, rival = point
+    core = env.core
+    ways = env.cfg.l1d_ways
+    set_index = 8
+    resident = [line_at(set_index, 1 + way) for way in range(ways)]
+    older_line = line_at(50, 1)
+    target = line_at(set_index, 30)
+    await warm(env, resident + [older_line])
+
+    # A committed store to new line Y of the set and younger misses to the set choose victims
+    # around the oldest load's request
+    ops = [store(line_at(set_index, 31), 0x5A5A), load(older_line), load(target + 8), load(target + 16)]
+    held, older_index, oldest, younger = 0, 1, 2, 3
+    rivals = [len(ops), len(ops) + 1]
+    ops += [load(line_at(set_index, 32 + k)) for k in range(len(rivals))]
+    line = pa_line(env, target)
+    start = env.cycle
+    seen = {}
+    done = set()
+
+    def hook(c):
+        if core.t0 is None:
+            return
+        accepted = seen.get("accepted") or first_read(env, line, start)
+        if accepted is None:
+            return
+        seen["accepted"] = accepted
+        due = accepted + NOMINAL_L2_LATENCY + lead
+        if once(done, "oldest", c, due):
+            release(core, oldest, c)
+        if once(done, "older", c, due + older):
+            release(core, older_index, c)
+        if once(done, "retire", c, due + retire):
+            allow_retire(core, held, c)
+        for k, index in enumerate(rivals):
+            if once(done, ("rival", k), c, due + rival + k):
+                release(core, index, c)
+
+    core.clear_script()
+    core.issue(younger, LOAD, 0)
+    for index in (older_index, oldest, *rivals):
+        core.issue(index, LOAD, LATER)
+    core.hold(held, LATER)
+    results = await scripted_run(env, ops, hook)
+    await quiet(env)
+    found = episodes(env, results, start)
+    explain_over(env, results, found)
+    episode = episode_of(found, oldest)
+    fill = next((entry for entry in reads(env, start) if entry[0] == line), None)
+    reached = False
+    if episode is not None and fill is not None and fill[3] is not None:
+        reached = (results[older_index].data > results[oldest].issue and episode.in_flight is None
+                   and episode.start >= fill[3] - 4 and bool(episode.rereads))
+    return (f"oldest issued {lead:+d} cycles from the younger fill's last beat, older load {older:+d} cycles after "
+            f"it, store to the set retiring {retire:+d}, younger misses to the set {rival:+d}"), found, reached
+
+
+async def last_mshr_case(env, point):
+    lead, older = point
+    core = env.core
+    cfg = env.cfg
+    older_line = line_at(50, 1)
+    await warm(env, [older_line])
+    # Younger misses to other sets leave two MSHRs free, the number a request flagged oldest needs
+    younger = cfg.mshrs - 2
+    ops = [load(older_line), load(line_at(8, 30) + 8)]
+    older_index, oldest = 0, 1
+    ops += [load(line_at(10 + k, 30)) for k in range(younger)]
+    first = 2
+    spread = younger // cfg.load_pipes
+    start = env.cycle
+
+    core.clear_script()
+    for index in range(first, len(ops)):
+        core.issue(index, LOAD, 0, pipe=(index - first) % cfg.load_pipes)
+    core.issue(oldest, LOAD, spread + lead)
+    core.issue(older_index, LOAD, spread + lead + older)
+    results = await env.run(ops)
+    await quiet(env)
+    found = episodes(env, results, start)
+    explain_over(env, results, found)
+    episode = episode_of(found, oldest)
+    reached = False
+    if episode is not None:
+        busy = [entry for entry in reads(env, start) if entry[0] != episode.line and entry[2] < episode.start
+                and (entry[3] is None or entry[3] > episode.start)]
+        reached = results[older_index].data > results[oldest].issue and len(busy) >= younger
+    return (f"oldest issued {lead} cycles after the last of {younger} younger misses, older load {older:+d} cycles "
+            f"after it"), found, reached
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
+async def load_becomes_oldest_with_request_in_flight(dut):
+    """An older load completes while the miss request of the next load is in flight.
+
+    In a first sweep a younger load's miss brings line X into a set of WAYS
+    clean lines, and load L to X issues from 1 cycle before to 3 after the
+    last beat of that fill, so that its request can find X present. The only
+    older load hits and completes from 1 to 3 cycles after L's issue, and a
+    committed store to a new line of the set retires around L's request, so
+    its miss chooses a victim then. In a second sweep WAYS - 2 younger loads
+    miss in other sets first, so that two MSHRs are left, and L misses while
+    the older load completes from 1 cycle before to 3 after L's issue.
+    L must complete within L2 latency plus 24 cycles of becoming the oldest.
+    """
+    env, core, recorder = bound_env(dut, 302)
+    await env.start()
+    points = [(lead, older, retire, rival) for lead in (-1, 0, 1, 2) for older in (1, 2) for retire in (-12, -8) for rival in (0, 2)]
+    runs, landed = await sweep_runs(env, points, present_line_case)
+    points = [(lead, older) for lead in (8, 14, 20) for older in range(-1, 4)]
+    mshr_runs, mshr_landed = await sweep_runs(env, points, last_mshr_case)
+    dut._log.info("line present: %d of %d runs reached the shape; MSHRs taken: %d of %d", len(landed), len(runs),
+                  len(mshr_landed), len(mshr_runs))
+    check_episodes(dut, "load_becomes_oldest_with_request_in_flight", runs + mshr_runs, landed + mshr_landed,
+                   "an older load completing after the oldest load's issue, with its line present and then read "
+                   "again, or with two MSHRs left")
+
+
+# OLDER STORES AT THE PAGE OFFSET ON OTHER PAGES
+
+async def same_offset_case(env, point):
+    late, count, present = point
+    core = env.core
+    rng = random.Random(400 + late * 10 + count)
+    offset = 0x2C8
+    target = BASE_PAGE + offset
+    if present:
+        await warm(env, [target])
+    head = store(BASE_PAGE + 40 * PAGE_BYTES + 0x100, rng.getrandbits(64))
+    same = [store(BASE_PAGE + (8 + 4 * k) * PAGE_BYTES + offset + 4 * (k % 2), rng.getrandbits(32), 2)
+            for k in range(count)]
+    # A store without its address between the last two keeps the first narrowed pass waiting
+    unresolved = store(BASE_PAGE + 44 * PAGE_BYTES + 0x640, rng.getrandbits(64))
+    ops = [head] + same[:-1] + [unresolved, same[-1], load(target)]
+    held, late_index, oldest = 0, count, count + 2
+    start = env.cycle
+    done = set()
+
+    def hook(c):
+        if core.t0 is not None and once(done, "retire", c, core.t0 + late + 2 * NOMINAL_L2_LATENCY + 24):
+            allow_retire(core, held, c)
+
+    core.clear_script()
+    core.issue(oldest, LOAD, 2)
+    core.issue(late_index, STA, 2 + late)
+    core.hold(held, LATER)
+    results = await scripted_run(env, ops, hook)
+    await quiet(env)
+    found = episodes(env, results, start)
+    explain_over(env, results, found)
+    episode = episode_of(found, oldest)
+    result = results[oldest]
+    reached = episode is not None and len(result.wakeups) >= 3 and results[late_index].issue > result.issue
+    return (f"{count} stores at the offset, the STA between the last two {late} cycles after the load, its line "
+            f"{'present' if present else 'absent'}, {len(result.wakeups)} passes"), found, reached
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
+async def oldest_load_behind_same_offset_stores(dut):
+    """The oldest load meets three to five older stores at its page offset on other physical pages.
+
+    Behind a store at the SQ head that cannot retire, word stores overlap the
+    oldest load's doubleword at the same page offset on other pages, and a
+    store between the last two of them issues its STA from 1 to 11 cycles
+    after the load. The load's line is absent in half of the runs. It must
+    return memory and complete within L2 latency plus 24 cycles of its
+    issue.
+    """
+    env, core, recorder = bound_env(dut, 303)
+    await env.start()
+    points = [(late, count, present) for late in range(1, 12, 2) for count in (3, 4, 5) for present in (False, True)]
+    runs, landed = await sweep_runs(env, points, same_offset_case)
+    check_episodes(dut, "oldest_load_behind_same_offset_stores", runs, landed,
+                   "three or more passes of the oldest load, with the STA between the stores after its issue")
+
+
+# LINE JUST EVICTED DIRTY
+
+async def evicted_dirty_case(env, point):
+    delay, pressure = point
+    core = env.core
+    ways = env.cfg.l1d_ways
+    set_index = 24
+    other_sets = [25 + k for k in range(pressure)]
+    dirty = [line_at(index, 1 + way) for index in [set_index] + other_sets for way in range(ways)]
+    missing = [line_at(index, 40) for index in [set_index] + other_sets]
+
+    # Find the set's dirty victim of the younger miss, then start again from the same state
+    await dirty_lines(env, random.Random(500), dirty)
+    start = env.cycle
+    core.clear_script()
+    await env.run([load(missing[0])])
+    await quiet(env)
+    victims = [line for _, _, line in channel_events(env, "C", start, C_WRITEBACK) if set_of(line) == set_index]
+    assert victims, f"the miss to set {set_index} wrote back no dirty line"
+    victim = victims[0] << 6
+    await env.reset()
+    await dirty_lines(env, random.Random(500), dirty)
+
+    ops = [load(victim + 8), load(missing[0])] + [load(address) for address in missing[1:]]
+    oldest = 0
+    start = env.cycle
+    core.clear_script()
+    for index in range(1, len(ops)):
+        core.issue(index, LOAD, 0)
+    core.issue(oldest, LOAD, delay)
+    results = await env.run(ops)
+    await quiet(env)
+    found = episodes(env, results, start)
+    explain_over(env, results, found)
+    episode = episode_of(found, oldest)
+    reached = False
+    if episode is not None and episode.rereads:
+        written = [c for c, _, line in channel_events(env, "C", start, C_WRITEBACK) if line == episode.line]
+        reached = any(episode.start - 2 <= c <= episode.rereads[0][2] for c in written)
+    return (f"oldest issued {delay} cycles after the younger miss, {pressure} more dirty sets missed"), found, reached
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
+async def oldest_load_line_evicted_dirty(dut):
+    """The oldest load misses on its line right after a younger miss evicted it dirty.
+
+    Every way of a set holds a dirty line. A younger load misses on a new
+    line of the set, and a first run finds which line it writes back. After
+    a reset and the same stores, the oldest load to that line issues from 0
+    to 12 cycles after the younger load, alone or with younger misses into
+    one or two more sets of dirty lines. It must complete within L2 latency
+    plus 24 cycles of its issue, its read waiting for the Writeback.
+    """
+    env, core, recorder = bound_env(dut, 304)
+    await env.start()
+    points = [(delay, pressure) for delay in range(0, 13) for pressure in (0, 1, 2)]
+    runs, landed = await sweep_runs(env, points, evicted_dirty_case)
+    check_episodes(dut, "oldest_load_line_evicted_dirty", runs, landed,
+                   "a Writeback of the oldest load's line between its start and its read")
+
+
+# Keep pytest from collecting the cocotb tests, which the runner starts
+for _test in (oldest_load_bound_two_sets, oldest_load_request_behind_set_work,
+              load_becomes_oldest_with_request_in_flight, oldest_load_behind_same_offset_stores,
+              oldest_load_line_evicted_dirty):
+    _test.__test__ = False
+del _test
