@@ -18,7 +18,7 @@ from scripted import EAGER, scripted_env  # noqa: E402
 from test_perf import FullWidth  # noqa: E402
 from test_top_repairs import (  # noqa: E402
     BOUND_L2, LATER, NOMINAL_L2_LATENCY, READ_LATENCY, allow_retire, bound_env, channel_events, check_episodes,
-    dirty_lines, episode_of, episodes, first_read, line_at, load, once, pa_line, quiet, reads, release,
+    dirty_lines, episode_of, fence, episodes, first_read, line_at, load, once, pa_line, quiet, reads, release,
     scripted_run, set_of, store, sweep_runs, warm,
 )
 
@@ -277,7 +277,7 @@ async def oldest_load_request_behind_set_work(dut):
 # LOAD THAT BECOMES THE OLDEST WITH ITS REQUEST IN FLIGHT
 
 async def present_line_case(env, point):
-    lead, older, retire, rival = point
+    lead, older, retire, touch = point
     core = env.core
     ways = env.cfg.l1d_ways
     set_index = 8
@@ -286,12 +286,12 @@ async def present_line_case(env, point):
     target = line_at(set_index, 30)
     await warm(env, resident + [older_line])
 
-    # A committed store to new line Y of the set and younger misses to the set choose victims
-    # around the oldest load's request
+    # The younger miss evicts the first resident line, and hits on the others leave X's way as the
+    # replacement choice of the committed store to new line Y of the set
     ops = [store(line_at(set_index, 31), 0x5A5A), load(older_line), load(target + 8), load(target + 16)]
     held, older_index, oldest, younger = 0, 1, 2, 3
-    rivals = [len(ops), len(ops) + 1]
-    ops += [load(line_at(set_index, 32 + k)) for k in range(len(rivals))]
+    hits = list(range(len(ops), len(ops) + ways - 1))
+    ops += [load(line + 8) for line in resident[1:]]
     line = pa_line(env, target)
     start = env.cycle
     seen = {}
@@ -311,13 +311,13 @@ async def present_line_case(env, point):
             release(core, older_index, c)
         if once(done, "retire", c, due + retire):
             allow_retire(core, held, c)
-        for k, index in enumerate(rivals):
-            if once(done, ("rival", k), c, due + rival + k):
+        for k, index in enumerate(hits):
+            if once(done, ("hit", k), c, due + touch + k):
                 release(core, index, c)
 
     core.clear_script()
     core.issue(younger, LOAD, 0)
-    for index in (older_index, oldest, *rivals):
+    for index in (older_index, oldest, *hits):
         core.issue(index, LOAD, LATER)
     core.hold(held, LATER)
     results = await scripted_run(env, ops, hook)
@@ -331,30 +331,45 @@ async def present_line_case(env, point):
         reached = (results[older_index].data > results[oldest].issue and episode.in_flight is None
                    and episode.start >= fill[3] - 4 and bool(episode.rereads))
     return (f"oldest issued {lead:+d} cycles from the younger fill's last beat, older load {older:+d} cycles after "
-            f"it, store to the set retiring {retire:+d}, younger misses to the set {rival:+d}"), found, reached
+            f"it, store to the set retiring {retire:+d}, hits on the set from {touch:+d}"), found, reached
 
 
 async def last_mshr_case(env, point):
-    lead, older = point
+    lead, older, retire, early, late = point
     core = env.core
     cfg = env.cfg
+    set_index = 8
+    resident = [line_at(set_index, 1 + way) for way in range(cfg.l1d_ways)]
     older_line = line_at(50, 1)
-    await warm(env, [older_line])
-    # Younger misses to other sets leave two MSHRs free, the number a request flagged oldest needs
+    await warm(env, resident + [older_line])
+
+    # Younger misses to other sets leave two MSHRs free, the number a request flagged oldest needs.
+    # Committed stores to present lines of the load's set retire around its request, and younger
+    # misses to the set come around its request and its fill.
+    stores = [store(resident[2] + 8, 0x1234), store(resident[3] + 16, 0x5678)]
     younger = cfg.mshrs - 2
-    ops = [load(older_line), load(line_at(8, 30) + 8)]
-    older_index, oldest = 0, 1
+    ops = stores + [load(older_line), load(line_at(set_index, 30) + 8), load(line_at(set_index, 31)),
+                    load(line_at(set_index, 32))]
+    older_index, oldest, set_early, set_late = 2, 3, 4, 5
+    first = len(ops)
     ops += [load(line_at(10 + k, 30)) for k in range(younger)]
-    first = 2
     spread = younger // cfg.load_pipes
     start = env.cycle
+    done = set()
+
+    def hook(c):
+        if core.t0 is not None and once(done, "retire", c, core.t0 + spread + lead + retire):
+            allow_retire(core, 0, c)
 
     core.clear_script()
     for index in range(first, len(ops)):
         core.issue(index, LOAD, 0, pipe=(index - first) % cfg.load_pipes)
     core.issue(oldest, LOAD, spread + lead)
     core.issue(older_index, LOAD, spread + lead + older)
-    results = await env.run(ops)
+    core.issue(set_early, LOAD, spread + lead + early)
+    core.issue(set_late, LOAD, spread + lead + late)
+    core.hold(0, LATER)
+    results = await scripted_run(env, ops, hook)
     await quiet(env)
     found = episodes(env, results, start)
     explain_over(env, results, found)
@@ -364,8 +379,9 @@ async def last_mshr_case(env, point):
         busy = [entry for entry in reads(env, start) if entry[0] != episode.line and entry[2] < episode.start
                 and (entry[3] is None or entry[3] > episode.start)]
         reached = results[older_index].data > results[oldest].issue and len(busy) >= younger
-    return (f"oldest issued {lead} cycles after the last of {younger} younger misses, older load {older:+d} cycles "
-            f"after it"), found, reached
+    label = (f"oldest issued {lead} cycles after the last of {younger} younger misses, older load {older:+d} cycles "
+             f"after it, stores to its set retiring {retire:+d}, younger misses to its set {early:+d} and {late:+d}")
+    return label, found, reached
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
@@ -373,20 +389,26 @@ async def load_becomes_oldest_with_request_in_flight(dut):
     """An older load completes while the miss request of the next load is in flight.
 
     In a first sweep a younger load's miss brings line X into a set of WAYS
-    clean lines, and load L to X issues from 1 cycle before to 3 after the
-    last beat of that fill, so that its request can find X present. The only
-    older load hits and completes from 1 to 3 cycles after L's issue, and a
-    committed store to a new line of the set retires around L's request, so
-    its miss chooses a victim then. In a second sweep WAYS - 2 younger loads
-    miss in other sets first, so that two MSHRs are left, and L misses while
-    the older load completes from 1 cycle before to 3 after L's issue.
-    L must complete within L2 latency plus 24 cycles of becoming the oldest.
+    clean lines, and load L to X issues from the cycle of the fill's last
+    beat to 3 cycles after it, so that its request can find X present.
+    Younger loads hit on the set's other lines before or after L, the only
+    older load hits and completes 4 or 5 cycles after L's issue, and a
+    committed store to a new line of the set retires 14 or 10 cycles before
+    L's issue, so that its miss chooses a victim around L's request. In a
+    second sweep MSHRS - 2 younger loads miss in other sets first, so that
+    two MSHRs are left, L misses on a set of present lines, and the older
+    load completes 4 or 5 cycles after L's issue. Committed stores to the
+    set retire around L's request, and younger loads miss to the set 2 or 5
+    and 42 or 44 cycles after L. L must complete within L2 latency plus 24
+    cycles of becoming the oldest.
     """
     env, core, recorder = bound_env(dut, 302)
     await env.start()
-    points = [(lead, older, retire, rival) for lead in (-1, 0, 1, 2) for older in (1, 2) for retire in (-12, -8) for rival in (0, 2)]
+    points = [(lead, older, retire, touch) for lead in (-1, 0, 1, 2) for older in (1, 2) for retire in (-14, -10)
+              for touch in (-10, 3)]
     runs, landed = await sweep_runs(env, points, present_line_case)
-    points = [(lead, older) for lead in (8, 14, 20) for older in range(-1, 4)]
+    points = [(lead, older, retire, early, late) for lead in (8, 14) for older in (1, 2) for retire in (-10, -6)
+              for early in (2, 5) for late in (42, 44)]
     mshr_runs, mshr_landed = await sweep_runs(env, points, last_mshr_case)
     dut._log.info("line present: %d of %d runs reached the shape; MSHRs taken: %d of %d", len(landed), len(runs),
                   len(mshr_landed), len(mshr_runs))
@@ -456,19 +478,23 @@ async def oldest_load_behind_same_offset_stores(dut):
 # LINE JUST EVICTED DIRTY
 
 async def evicted_dirty_case(env, point):
-    delay, pressure = point
+    evicter, delay, pressure = point
     core = env.core
     ways = env.cfg.l1d_ways
     set_index = 24
     other_sets = [25 + k for k in range(pressure)]
     dirty = [line_at(index, 1 + way) for index in [set_index] + other_sets for way in range(ways)]
     missing = [line_at(index, 40) for index in [set_index] + other_sets]
+    if evicter == "store":
+        first = [store(missing[0] + 16, 0x7E57)] + [store(address, 0x7E58) for address in missing[1:]]
+    else:
+        first = [load(missing[0])] + [load(address) for address in missing[1:]]
 
     # Find the set's dirty victim of the younger miss, then start again from the same state
     await dirty_lines(env, random.Random(500), dirty)
     start = env.cycle
     core.clear_script()
-    await env.run([load(missing[0])])
+    await env.run(first[:1] + [fence()])
     await quiet(env)
     victims = [line for _, _, line in channel_events(env, "C", start, C_WRITEBACK) if set_of(line) == set_index]
     assert victims, f"the miss to set {set_index} wrote back no dirty line"
@@ -476,14 +502,33 @@ async def evicted_dirty_case(env, point):
     await env.reset()
     await dirty_lines(env, random.Random(500), dirty)
 
-    ops = [load(victim + 8), load(missing[0])] + [load(address) for address in missing[1:]]
-    oldest = 0
     start = env.cycle
     core.clear_script()
-    for index in range(1, len(ops)):
-        core.issue(index, LOAD, 0)
-    core.issue(oldest, LOAD, delay)
-    results = await env.run(ops)
+    if evicter == "store":
+        # The stores are older and retire together, and the load follows the first one's commit
+        ops = first + [load(victim + 8)]
+        oldest = len(first)
+        core.hold(0, LATER)
+        core.issue(oldest, LOAD, LATER)
+        done = set()
+
+        def hook(c):
+            if core.t0 is None:
+                return
+            if once(done, "retire", c, core.t0 + 8):
+                allow_retire(core, 0, c)
+            committed = core.results[0].std_retire
+            if once(done, "load", c, None if committed is None else committed + delay):
+                release(core, oldest, c)
+
+        results = await scripted_run(env, ops, hook)
+    else:
+        ops = [load(victim + 8)] + first
+        oldest = 0
+        for index in range(1, len(ops)):
+            core.issue(index, LOAD, 0)
+        core.issue(oldest, LOAD, delay)
+        results = await env.run(ops)
     await quiet(env)
     found = episodes(env, results, start)
     explain_over(env, results, found)
@@ -492,23 +537,24 @@ async def evicted_dirty_case(env, point):
     if episode is not None and episode.rereads:
         written = [c for c, _, line in channel_events(env, "C", start, C_WRITEBACK) if line == episode.line]
         reached = any(episode.start - 2 <= c <= episode.rereads[0][2] for c in written)
-    return (f"oldest issued {delay} cycles after the younger miss, {pressure} more dirty sets missed"), found, reached
+    after = "the younger load's issue" if evicter == "load" else "the store's commit"
+    return f"oldest issued {delay} cycles after {after}, {pressure} more dirty sets missed", found, reached
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
 async def oldest_load_line_evicted_dirty(dut):
-    """The oldest load misses on its line right after a younger miss evicted it dirty.
+    """The oldest load misses on its line right after another miss evicted it dirty.
 
-    Every way of a set holds a dirty line. A younger load misses on a new
-    line of the set, and a first run finds which line it writes back. After
-    a reset and the same stores, the oldest load to that line issues from 0
-    to 12 cycles after the younger load, alone or with younger misses into
-    one or two more sets of dirty lines. It must complete within L2 latency
-    plus 24 cycles of its issue, its read waiting for the Writeback.
+    Every way of a set holds a dirty line. A younger load, or a committed
+    store, misses on a new line of the set, and a first run finds which line
+    it writes back. After a reset and the same stores, the oldest load to
+    that line issues from 0 to 22 cycles after the younger load's issue or
+    the store's commit, alone or with misses into two more sets of dirty
+    lines. It must complete within L2 latency plus 24 cycles of its issue.
     """
     env, core, recorder = bound_env(dut, 304)
     await env.start()
-    points = [(delay, pressure) for delay in range(0, 13) for pressure in (0, 1, 2)]
+    points = [(evicter, delay, pressure) for evicter in ("load", "store") for delay in range(0, 24, 2) for pressure in (0, 2)]
     runs, landed = await sweep_runs(env, points, evicted_dirty_case)
     check_episodes(dut, "oldest_load_line_evicted_dirty", runs, landed,
                    "a Writeback of the oldest load's line between its start and its read")
