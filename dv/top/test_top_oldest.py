@@ -12,13 +12,13 @@ sys.path.insert(0, str(HERE.parent / "common"))
 import cocotb  # noqa: E402
 
 from env import MemOp  # noqa: E402
-from env.config import C_WRITEBACK, EXT_SIGN, EXT_ZERO, LINE_BYTES, LOAD, PAGE_BYTES, STA  # noqa: E402
+from env.config import C_WRITEBACK, EXT_SIGN, EXT_ZERO, LOAD, PAGE_BYTES, STA  # noqa: E402
 from env.l2 import A_NAMES  # noqa: E402
 from scripted import EAGER, scripted_env  # noqa: E402
 from test_perf import FullWidth  # noqa: E402
 from test_top_repairs import (  # noqa: E402
     BOUND_L2, LATER, NOMINAL_L2_LATENCY, READ_LATENCY, allow_retire, bound_env, channel_events, check_episodes,
-    dirty_lines, episode_of, fence, episodes, first_read, line_at, load, once, pa_line, quiet, reads, release,
+    dirty_lines, episode_of, episodes, fence, first_read, line_at, load, once, pa_line, quiet, reads, release,
     scripted_run, set_of, store, sweep_runs, warm,
 )
 
@@ -29,8 +29,7 @@ BASE_PAGE = 0x8000_0000
 STRESS_SEEDS = range(211, 236)
 STRESS_OPS = 1000
 
-# Everything issues a cycle after allocation, in random order among ready
-# micro-ops, and rename and retire move four a cycle.
+# Everything issues a cycle after allocation, in random order among ready micro-ops
 STRESS = EAGER.but(oldest_first_rate=0.0, store_split_rate=1.0, **BOUND_L2)
 
 
@@ -45,6 +44,7 @@ def test_oldest(build):
 # OPERATIONS AND HELPERS
 
 def stress_env(dut, seed, knobs=STRESS):
+    """The stress environment, whose core stub renames and retires four micro-ops a cycle."""
     env, core, recorder = scripted_env(dut, BUILD, seed, knobs, log=dut._log)
     core.rng = FullWidth(core.rng, (knobs.alloc_width, knobs.retire_width))
     return env, core, recorder
@@ -132,13 +132,13 @@ def explain_over(env, results, found, label="this run"):
 def explain(log, env, results, episode, label):
     result = results[episode.index]
     log.info("over the bound in %s (%s): %s; load %s %d bytes, wakeups %s", label,
-                  episode_shape(env, results, episode), episode.describe(), hex(result.op.addr),
-                  1 << result.op.size, result.wakeups)
+             episode_shape(env, results, episode), episode.describe(), hex(result.op.addr), 1 << result.op.size,
+             result.wakeups)
     for index, relation, store_result in older_stores(results, episode)[:8]:
         log.info("  older store %d (%s) at %#x, %d bytes: STA issued %s, completed %s, STD issued %s, "
-                      "completed %s, retired %s and %s", index, relation, store_result.op.addr,
-                      1 << store_result.op.size, store_result.issue, store_result.complete, store_result.std_issue,
-                      store_result.std_complete, store_result.retire, store_result.std_retire)
+                 "completed %s, retired %s and %s", index, relation, store_result.op.addr, 1 << store_result.op.size,
+                 store_result.issue, store_result.complete, store_result.std_issue, store_result.std_complete,
+                 store_result.retire, store_result.std_retire)
     if own_writebacks(env, episode):
         log.info("  Writebacks of its line at %s", own_writebacks(env, episode))
     set_reads = [(hex(entry[0]), A_NAMES[entry[1]], entry[2], entry[3]) for entry in reads(env, episode.start - 40)
@@ -276,22 +276,37 @@ async def oldest_load_request_behind_set_work(dut):
 
 # LOAD THAT BECOMES THE OLDEST WITH ITS REQUEST IN FLIGHT
 
+def plru_groups(count):
+    """Ways 1 to `count` - 1 grouped so that hits on them in this order leave way 0 as the tree-PLRU choice."""
+    groups = []
+    size = 1
+    while size < count:
+        groups.append(list(range(size, 2 * size)))
+        size *= 2
+    return groups
+
+
 async def present_line_case(env, point):
     lead, older, retire, touch = point
     core = env.core
-    ways = env.cfg.l1d_ways
+    cfg = env.cfg
+    ways = cfg.l1d_ways
     set_index = 8
     resident = [line_at(set_index, 1 + way) for way in range(ways)]
     older_line = line_at(50, 1)
     target = line_at(set_index, 30)
     await warm(env, resident + [older_line])
 
-    # The younger miss evicts the first resident line, and hits on the others leave X's way as the
-    # replacement choice of the committed store to new line Y of the set
+    # The set fills from way 0, so the younger miss evicts the first resident line and X takes way 0.
+    # Hits on the other resident lines after the fill leave way 0 as the replacement choice of the
+    # committed store to new line Y of the set.
     ops = [store(line_at(set_index, 31), 0x5A5A), load(older_line), load(target + 8), load(target + 16)]
     held, older_index, oldest, younger = 0, 1, 2, 3
-    hits = list(range(len(ops), len(ops) + ways - 1))
-    ops += [load(line + 8) for line in resident[1:]]
+    hits = {}
+    for step, group in enumerate(plru_groups(ways)):
+        for k, way in enumerate(group):
+            hits[len(ops)] = (step * len(group) // cfg.load_pipes + k // cfg.load_pipes, k % cfg.load_pipes)
+            ops.append(load(resident[way] + 8))
     line = pa_line(env, target)
     start = env.cycle
     seen = {}
@@ -311,9 +326,9 @@ async def present_line_case(env, point):
             release(core, older_index, c)
         if once(done, "retire", c, due + retire):
             allow_retire(core, held, c)
-        for k, index in enumerate(hits):
-            if once(done, ("hit", k), c, due + touch + k):
-                release(core, index, c)
+        if once(done, "hits", c, due + touch):
+            for index, (offset, pipe) in hits.items():
+                core.issue_at[(index, LOAD)] = (c + 1 + offset - core.t0, pipe)
 
     core.clear_script()
     core.issue(younger, LOAD, 0)
@@ -330,8 +345,8 @@ async def present_line_case(env, point):
     if episode is not None and fill is not None and fill[3] is not None:
         reached = (results[older_index].data > results[oldest].issue and episode.in_flight is None
                    and episode.start >= fill[3] - 4 and bool(episode.rereads))
-    return (f"oldest issued {lead:+d} cycles from the younger fill's last beat, older load {older:+d} cycles after "
-            f"it, store to the set retiring {retire:+d}, hits on the set from {touch:+d}"), found, reached
+    return (f"oldest issued {lead + 1:+d} cycles from the younger fill's last beat, older load {older:+d} cycles "
+            f"after it, store to the set retiring {retire:+d}, hits on the set from {touch:+d}"), found, reached
 
 
 async def last_mshr_case(env, point):
@@ -388,24 +403,24 @@ async def last_mshr_case(env, point):
 async def load_becomes_oldest_with_request_in_flight(dut):
     """An older load completes while the miss request of the next load is in flight.
 
-    In a first sweep a younger load's miss brings line X into a set of WAYS
-    clean lines, and load L to X issues from the cycle of the fill's last
-    beat to 3 cycles after it, so that its request can find X present.
-    Younger loads hit on the set's other lines before or after L, the only
-    older load hits and completes 4 or 5 cycles after L's issue, and a
-    committed store to a new line of the set retires 14 or 10 cycles before
-    L's issue, so that its miss chooses a victim around L's request. In a
-    second sweep MSHRS - 2 younger loads miss in other sets first, so that
-    two MSHRs are left, L misses on a set of present lines, and the older
-    load completes 4 or 5 cycles after L's issue. Committed stores to the
-    set retire around L's request, and younger loads miss to the set 2 or 5
-    and 42 or 44 cycles after L. L must complete within L2 latency plus 24
-    cycles of becoming the oldest.
+    In a first sweep a younger load's miss brings line X into way 0 of a set
+    of WAYS clean lines, and load L to X issues from 1 to 3 cycles after the
+    fill's last beat, so that its request can find X present. Younger loads
+    then hit on the set's other lines in an order that leaves way 0 as the
+    tree-PLRU choice, the only older load hits and completes 5 or 6 cycles
+    after L's issue, and a committed store to a new line of the set retires
+    8 to 16 cycles before L's issue, so that its miss chooses a victim around
+    L's request. In a second sweep MSHRS - 2 younger loads miss in other
+    sets first, so that two MSHRs are left, L misses on a set of present
+    lines, and the older load completes 5 or 6 cycles after L's issue.
+    Committed stores to the set retire around L's request, and younger
+    loads miss to the set 2 or 5 and 42 or 44 cycles after L. L must
+    complete within L2 latency plus 24 cycles of becoming the oldest.
     """
     env, core, recorder = bound_env(dut, 302)
     await env.start()
-    points = [(lead, older, retire, touch) for lead in (-1, 0, 1, 2) for older in (1, 2) for retire in (-14, -10)
-              for touch in (-10, 3)]
+    points = [(lead, older, retire, touch) for lead in (0, 1, 2) for older in (1, 2) for retire in (-16, -12, -8)
+              for touch in (3,)]
     runs, landed = await sweep_runs(env, points, present_line_case)
     points = [(lead, older, retire, early, late) for lead in (8, 14) for older in (1, 2) for retire in (-10, -6)
               for early in (2, 5) for late in (42, 44)]
@@ -554,7 +569,8 @@ async def oldest_load_line_evicted_dirty(dut):
     """
     env, core, recorder = bound_env(dut, 304)
     await env.start()
-    points = [(evicter, delay, pressure) for evicter in ("load", "store") for delay in range(0, 24, 2) for pressure in (0, 2)]
+    points = [(evicter, delay, pressure) for evicter in ("load", "store") for delay in range(0, 24, 2)
+              for pressure in (0, 2)]
     runs, landed = await sweep_runs(env, points, evicted_dirty_case)
     check_episodes(dut, "oldest_load_line_evicted_dirty", runs, landed,
                    "a Writeback of the oldest load's line between its start and its read")
