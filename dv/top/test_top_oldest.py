@@ -493,57 +493,47 @@ async def oldest_load_behind_same_offset_stores(dut):
 # LINE JUST EVICTED DIRTY
 
 async def evicted_dirty_case(env, point):
-    evicter, delay, pressure = point
+    delay, other = point
     core = env.core
     ways = env.cfg.l1d_ways
-    set_index = 24
-    other_sets = [25 + k for k in range(pressure)]
-    dirty = [line_at(index, 1 + way) for index in [set_index] + other_sets for way in range(ways)]
-    missing = [line_at(index, 40) for index in [set_index] + other_sets]
-    if evicter == "store":
-        first = [store(missing[0] + 16, 0x7E57)] + [store(address, 0x7E58) for address in missing[1:]]
-    else:
-        first = [load(missing[0])] + [load(address) for address in missing[1:]]
+    set_index, other_set = 24, 25
+    dirty = [line_at(index, 1 + way) for index in (set_index, other_set) for way in range(ways)]
+    evicter = store(line_at(set_index, 40) + 16, 0x7E57)
 
-    # Find the set's dirty victim of the younger miss, then start again from the same state
+    # Find the store's dirty victim in the set, then start again from the same state
     await dirty_lines(env, random.Random(500), dirty)
     start = env.cycle
     core.clear_script()
-    await env.run(first[:1] + [fence()])
+    await env.run([evicter, fence()])
     await quiet(env)
     victims = [line for _, _, line in channel_events(env, "C", start, C_WRITEBACK) if set_of(line) == set_index]
-    assert victims, f"the miss to set {set_index} wrote back no dirty line"
+    assert victims, f"the store's miss to set {set_index} wrote back no dirty line"
     victim = victims[0] << 6
     await env.reset()
     await dirty_lines(env, random.Random(500), dirty)
 
+    # A younger miss into the other set of dirty lines takes a writeback buffer around the store's miss
+    ops = [evicter, load(victim + 8), load(line_at(other_set, 40))]
+    oldest, younger = 1, 2
     start = env.cycle
     core.clear_script()
-    if evicter == "store":
-        # The stores are older and retire together, and the load follows the first one's commit
-        ops = first + [load(victim + 8)]
-        oldest = len(first)
-        core.hold(0, LATER)
-        core.issue(oldest, LOAD, LATER)
-        done = set()
+    core.hold(0, LATER)
+    core.issue(oldest, LOAD, LATER)
+    core.issue(younger, LOAD, LATER)
+    done = set()
 
-        def hook(c):
-            if core.t0 is None:
-                return
-            if once(done, "retire", c, core.t0 + 8):
-                allow_retire(core, 0, c)
-            committed = core.results[0].std_retire
-            if once(done, "load", c, None if committed is None else committed + delay):
-                release(core, oldest, c)
+    def hook(c):
+        if core.t0 is None:
+            return
+        if once(done, "retire", c, core.t0 + 8):
+            allow_retire(core, 0, c)
+        committed = core.results[0].std_retire
+        if once(done, "load", c, None if committed is None else committed + delay):
+            release(core, oldest, c)
+        if once(done, "younger", c, None if committed is None else committed + other):
+            release(core, younger, c)
 
-        results = await scripted_run(env, ops, hook)
-    else:
-        ops = [load(victim + 8)] + first
-        oldest = 0
-        for index in range(1, len(ops)):
-            core.issue(index, LOAD, 0)
-        core.issue(oldest, LOAD, delay)
-        results = await env.run(ops)
+    results = await scripted_run(env, ops, hook)
     await quiet(env)
     found = episodes(env, results, start)
     explain_over(env, results, found)
@@ -552,25 +542,26 @@ async def evicted_dirty_case(env, point):
     if episode is not None and episode.rereads:
         written = [c for c, _, line in channel_events(env, "C", start, C_WRITEBACK) if line == episode.line]
         reached = any(episode.start - 2 <= c <= episode.rereads[0][2] for c in written)
-    after = "the younger load's issue" if evicter == "load" else "the store's commit"
-    return f"oldest issued {delay} cycles after {after}, {pressure} more dirty sets missed", found, reached
+    return (f"oldest issued {delay + 1} cycles after the store's commit, a younger miss to another set of dirty lines "
+            f"{other + 1} cycles after it"), found, reached
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
 async def oldest_load_line_evicted_dirty(dut):
-    """The oldest load misses on its line right after another miss evicted it dirty.
+    """The oldest load misses on its line right after a committed store's miss evicted it dirty.
 
-    Every way of a set holds a dirty line. A younger load, or a committed
-    store, misses on a new line of the set, and a first run finds which line
-    it writes back. After a reset and the same stores, the oldest load to
-    that line issues from 0 to 22 cycles after the younger load's issue or
-    the store's commit, alone or with misses into two more sets of dirty
-    lines. It must complete within L2 latency plus 24 cycles of its issue.
+    Every way of two sets holds a dirty line. A committed store misses on a
+    new line of the first set, and a first run finds which line it writes
+    back. After a reset and the same stores, the oldest load to that line
+    issues from 17 to 20 cycles after the store's commit, and a younger load
+    misses into the second set from 11 to 14 cycles after the commit, so
+    that its dirty victim takes a writeback buffer around the store's miss.
+    The oldest load must complete within L2 latency plus 24 cycles of its
+    issue.
     """
     env, core, recorder = bound_env(dut, 304)
     await env.start()
-    points = [(evicter, delay, pressure) for evicter in ("load", "store") for delay in range(0, 24, 2)
-              for pressure in (0, 2)]
+    points = [(delay, other) for delay in range(16, 20) for other in range(10, 14)]
     runs, landed = await sweep_runs(env, points, evicted_dirty_case)
     check_episodes(dut, "oldest_load_line_evicted_dirty", runs, landed,
                    "a Writeback of the oldest load's line between its start and its read")
