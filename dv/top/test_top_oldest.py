@@ -260,10 +260,10 @@ async def oldest_load_request_behind_set_work(dut):
     Two sets hold WAYS clean lines each. Two (small build) or three (large)
     younger loads miss on new lines of the first set, two or three cycles
     apart. The oldest load misses on another new line of the set from 2 to
-    10 cycles before the first of their fills. Committed stores to present
-    lines of both sets retire a few cycles after the oldest load issues, and
-    more stores to the first set retire around its fill. The oldest load
-    must complete within L2 latency plus 24 cycles of its issue.
+    10 cycles before the last beat of their first fill. Committed stores to
+    present lines of both sets retire 2 or 6 cycles after the oldest load
+    issues, and more stores to the first set retire around its fill. The
+    oldest load must complete within L2 latency plus 24 cycles of its issue.
     """
     env, core, recorder = bound_env(dut, 301)
     await env.start()
@@ -287,7 +287,7 @@ def plru_groups(count):
 
 
 async def present_line_case(env, point):
-    lead, older, retire, touch = point
+    lead, older, retire, touch, rival = point
     core = env.core
     cfg = env.cfg
     ways = cfg.l1d_ways
@@ -299,14 +299,18 @@ async def present_line_case(env, point):
 
     # The set fills from way 0, so the younger miss evicts the first resident line and X takes way 0.
     # Hits on the other resident lines after the fill leave way 0 as the replacement choice of the
-    # committed store to new line Y of the set.
+    # committed store to new line Y of the set. Another younger load then misses to the set.
     ops = [store(line_at(set_index, 31), 0x5A5A), load(older_line), load(target + 8), load(target + 16)]
     held, older_index, oldest, younger = 0, 1, 2, 3
     hits = {}
-    for step, group in enumerate(plru_groups(ways)):
+    offset = 0
+    for group in plru_groups(ways):
         for k, way in enumerate(group):
-            hits[len(ops)] = (step * len(group) // cfg.load_pipes + k // cfg.load_pipes, k % cfg.load_pipes)
+            hits[len(ops)] = (offset + k // cfg.load_pipes, k % cfg.load_pipes)
             ops.append(load(resident[way] + 8))
+        offset += -(-len(group) // cfg.load_pipes)
+    rival_index = len(ops)
+    ops.append(load(line_at(set_index, 32)))
     line = pa_line(env, target)
     start = env.cycle
     seen = {}
@@ -326,13 +330,15 @@ async def present_line_case(env, point):
             release(core, older_index, c)
         if once(done, "retire", c, due + retire):
             allow_retire(core, held, c)
+        if rival is not None and once(done, "rival", c, due + rival):
+            release(core, rival_index, c)
         if once(done, "hits", c, due + touch):
             for index, (offset, pipe) in hits.items():
                 core.issue_at[(index, LOAD)] = (c + 1 + offset - core.t0, pipe)
 
     core.clear_script()
     core.issue(younger, LOAD, 0)
-    for index in (older_index, oldest, *hits):
+    for index in (older_index, oldest, rival_index, *hits):
         core.issue(index, LOAD, LATER)
     core.hold(held, LATER)
     results = await scripted_run(env, ops, hook)
@@ -346,7 +352,8 @@ async def present_line_case(env, point):
         reached = (results[older_index].data > results[oldest].issue and episode.in_flight is None
                    and episode.start >= fill[3] - 4 and bool(episode.rereads))
     return (f"oldest issued {lead + 1:+d} cycles from the younger fill's last beat, older load {older:+d} cycles "
-            f"after it, store to the set retiring {retire:+d}, hits on the set from {touch:+d}"), found, reached
+            f"after it, store to the set retiring {retire:+d}, hits on the set from {touch:+d}, a younger miss to "
+            f"the set {rival:+d}"), found, reached
 
 
 async def last_mshr_case(env, point):
@@ -404,26 +411,27 @@ async def load_becomes_oldest_with_request_in_flight(dut):
     """An older load completes while the miss request of the next load is in flight.
 
     In a first sweep a younger load's miss brings line X into way 0 of a set
-    of WAYS clean lines, and load L to X issues from 1 to 3 cycles after the
+    of WAYS clean lines, and load L to X issues 1 or 2 cycles after the
     fill's last beat, so that its request can find X present. Younger loads
     then hit on the set's other lines in an order that leaves way 0 as the
     tree-PLRU choice, the only older load hits and completes 5 or 6 cycles
-    after L's issue, and a committed store to a new line of the set retires
-    8 to 16 cycles before L's issue, so that its miss chooses a victim around
-    L's request. In a second sweep MSHRS - 2 younger loads miss in other
+    after L's issue, a committed store to a new line of the set retires 12
+    or 14 cycles before L's issue, so that its miss chooses a victim around
+    L's request, and another younger load misses to the set 6 or 8 cycles
+    after L. In a second sweep MSHRS - 2 younger loads miss in other
     sets first, so that two MSHRs are left, L misses on a set of present
     lines, and the older load completes 5 or 6 cycles after L's issue.
-    Committed stores to the set retire around L's request, and younger
-    loads miss to the set 2 or 5 and 42 or 44 cycles after L. L must
+    Committed stores to the set retire 9 cycles before L's issue, and
+    younger loads miss to the set 2 or 5 and 42 or 44 cycles after L. L must
     complete within L2 latency plus 24 cycles of becoming the oldest.
     """
     env, core, recorder = bound_env(dut, 302)
     await env.start()
-    points = [(lead, older, retire, touch) for lead in (0, 1, 2) for older in (1, 2) for retire in (-16, -12, -8)
-              for touch in (3,)]
+    points = [(lead, older, retire, 2, rival) for lead in (0, 1) for older in (1, 2) for retire in (-14, -12)
+              for rival in (6, 8)]
     runs, landed = await sweep_runs(env, points, present_line_case)
-    points = [(lead, older, retire, early, late) for lead in (8, 14) for older in (1, 2) for retire in (-10, -6)
-              for early in (2, 5) for late in (42, 44)]
+    points = [(lead, older, -10, early, late) for lead in (8, 14) for older in (1, 2) for early in (2, 5)
+              for late in (42, 44)]
     mshr_runs, mshr_landed = await sweep_runs(env, points, last_mshr_case)
     dut._log.info("line present: %d of %d runs reached the shape; MSHRs taken: %d of %d", len(landed), len(runs),
                   len(mshr_landed), len(mshr_runs))
