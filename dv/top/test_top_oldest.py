@@ -330,7 +330,7 @@ async def present_line_case(env, point):
             release(core, older_index, c)
         if once(done, "retire", c, due + retire):
             allow_retire(core, held, c)
-        if rival is not None and once(done, "rival", c, due + rival):
+        if once(done, "rival", c, due + rival):
             release(core, rival_index, c)
         if once(done, "hits", c, due + touch):
             for index, (offset, pipe) in hits.items():
@@ -443,7 +443,7 @@ async def load_becomes_oldest_with_request_in_flight(dut):
 # OLDER STORES AT THE PAGE OFFSET ON OTHER PAGES
 
 async def same_offset_case(env, point):
-    late, count, present = point
+    late, count, present, staggered = point
     core = env.core
     rng = random.Random(400 + late * 10 + count)
     offset = 0x2C8
@@ -467,6 +467,9 @@ async def same_offset_case(env, point):
     core.clear_script()
     core.issue(oldest, LOAD, 2)
     core.issue(late_index, STA, 2 + late)
+    if staggered:
+        for k, index in enumerate(list(range(1, count)) + [count + 1]):
+            core.issue(index, STA, 2 + late + 4 * k)
     core.hold(held, LATER)
     results = await scripted_run(env, ops, hook)
     await quiet(env)
@@ -475,8 +478,9 @@ async def same_offset_case(env, point):
     episode = episode_of(found, oldest)
     result = results[oldest]
     reached = episode is not None and len(result.wakeups) >= 3 and results[late_index].issue > result.issue
-    return (f"{count} stores at the offset, the STA between the last two {late} cycles after the load, its line "
-            f"{'present' if present else 'absent'}, {len(result.wakeups)} passes"), found, reached
+    resolving = "their STAs 4 cycles apart from then" if staggered else "their STAs before the load"
+    return (f"{count} stores at the offset, {resolving}, the STA between the last two {late} cycles after the load, "
+            f"its line {'present' if present else 'absent'}, {len(result.wakeups)} passes"), found, reached
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
@@ -485,14 +489,17 @@ async def oldest_load_behind_same_offset_stores(dut):
 
     Behind a store at the SQ head that cannot retire, word stores overlap the
     oldest load's doubleword at the same page offset on other pages, and a
-    store between the last two of them issues its STA from 1 to 11 cycles
-    after the load. The load's line is absent in half of the runs. It must
-    return memory and complete within L2 latency plus 24 cycles of its
-    issue.
+    store between the last two of them issues its STA 1, 5 or 9 cycles after
+    the load. In half of the runs the word stores issue their STAs before
+    the load, and in the others from that cycle on, 4 cycles apart, so that
+    they resolve while the load waits. The load's line is absent in half of
+    the runs. It must return memory and complete within L2 latency plus 24
+    cycles of its issue.
     """
     env, core, recorder = bound_env(dut, 303)
     await env.start()
-    points = [(late, count, present) for late in range(1, 12, 2) for count in (3, 4, 5) for present in (False, True)]
+    points = [(late, count, present, staggered) for late in (1, 5, 9) for count in (3, 4, 5) for present in (False, True)
+              for staggered in (False, True)]
     runs, landed = await sweep_runs(env, points, same_offset_case)
     check_episodes(dut, "oldest_load_behind_same_offset_stores", runs, landed,
                    "three or more passes of the oldest load, with the STA between the stores after its issue")
