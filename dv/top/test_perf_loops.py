@@ -1,0 +1,126 @@
+import random
+import sys
+import time
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parent / "common"))
+
+import cocotb  # noqa: E402
+
+from env.streams import static_pair_loop  # noqa: E402
+from test_perf import (  # noqa: E402
+    BUILD, EAGER, FLUSHES_COUNTED_FROM, FLUSHES_PER_1000_LOADS, LOADS_PER_CYCLE, LOOP_OPS, STORES_PER_CYCLE,
+    TIMEOUT_MS, TargetMissed, check_target, figure, loop_run, make, region,
+)
+
+BODY_SEEDS = tuple(range(40, 48))
+
+# The loops of the other throughput tests take PC bases 0 to 11 of this series
+PC_BASE = 0x100_0000
+PC_STRIDE = 0x2_5000
+PC_GROUPS = {("oldest", 1024): 12, ("random", 64): 20, ("random", 256): 28, ("random", 1024): 36}
+
+# KNOWN ISSUES
+# Targets this release misses, listed in the README. A listed test must still
+# miss its target, because a pass is reported as an error.
+KNOWN_ISSUES = {}
+
+
+def known_issue(name):
+    return (TargetMissed,) if (name, BUILD) in KNOWN_ISSUES else ()
+
+
+# PYTEST ENTRY
+
+TESTS = ("throughput_loop_bodies_1024", "throughput_loop_random_pick_64", "throughput_loop_random_pick_256",
+         "throughput_loop_random_pick_1024")
+
+
+@pytest.mark.parametrize("build", ("large", "small"))
+@pytest.mark.parametrize("test", TESTS)
+def test_perf_loops(build, test):
+    import runner
+    runner.run("top_perf_loops", "mfl_lsu", "test_perf_loops", HERE, build=build, testcase=test)
+
+
+# LOOPS OF EIGHT BODIES
+
+async def loop_bodies(dut, name, body, pick):
+    """Both throughput targets and the ordering-flush target on the loop of each body seed.
+
+    Each seed draws the first 10,000 ops of a loop of `body` ops, two loads
+    to a store, in which a fifth of the loads read one of the last four
+    stores before them in the body. PCs are fixed by position and every
+    line is warm. The core stub allocates four micro-ops a cycle, sending a
+    store's STD at the start of the next group when its STA falls in lane
+    3, and retires four a cycle. Loads and STDs are ready in the cycle
+    after allocation and STAs two cycles after it. With `pick` "oldest"
+    every port takes its oldest ready micro-op, with "random" any ready one
+    (a load that is held is never ready). Throughput counts from the first
+    op and ordering flushes from op 1,000.
+    """
+    oldest_first = 1.0 if pick == "oldest" else 0.0
+    env, core, recorder = make(dut, body, EAGER.but(sta_delay=(2, 2), oldest_first_rate=oldest_first),
+                               full_width=True)
+    await env.start()
+    load_lines = region(0, 64, 3)
+    store_lines = region(0, 64, 4)
+    missed = []
+    started = time.monotonic()
+
+    for run, seed in enumerate(BODY_SEEDS):
+        # Every run has PCs of its own, with another SSIT index order, so
+        # that training left from an earlier run cannot match its pairs.
+        pc_base = PC_BASE + PC_STRIDE * (PC_GROUPS[(pick, body)] + run)
+        ops = static_pair_loop(random.Random(seed), LOOP_OPS, body, load_lines, store_lines, recent_stores=4,
+                               pc_base=pc_base)
+        load_rate, store_rate, rate = await loop_run(dut, env, recorder, name, seed, ops, body,
+                                                     f"with {pick} picks")
+
+        short = []
+        if load_rate < LOADS_PER_CYCLE[BUILD]:
+            short.append(f"{load_rate:.3f} loads a cycle")
+        if BUILD in STORES_PER_CYCLE and store_rate < STORES_PER_CYCLE[BUILD]:
+            short.append(f"{store_rate:.3f} stores a cycle")
+        if rate >= FLUSHES_PER_1000_LOADS:
+            short.append(f"{rate:.2f} ordering flushes per 1,000 loads")
+        if short:
+            missed.append(f"seed {seed}: {', '.join(short)}")
+
+    targets = f"{LOADS_PER_CYCLE[BUILD]} loads" + (
+        f" and {STORES_PER_CYCLE[BUILD]} stores" if BUILD in STORES_PER_CYCLE else "")
+    figure(dut, name, f"{len(missed)} of {len(BODY_SEEDS)} bodies below {targets} a cycle or at or above "
+                      f"{FLUSHES_PER_1000_LOADS:g} ordering flush per 1,000 loads, "
+                      f"{time.monotonic() - started:.1f} s wall time")
+    check_target(not missed, "; ".join(missed))
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms", expect_error=known_issue("throughput_loop_bodies_1024"))
+async def throughput_loop_bodies_1024(dut):
+    """The 1,024-op loop with oldest-first picks on eight more bodies."""
+    await loop_bodies(dut, "throughput_loop_bodies_1024", 1024, "oldest")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms",
+             expect_error=known_issue("throughput_loop_random_pick_64"))
+async def throughput_loop_random_pick_64(dut):
+    """The 64-op loop with random picks."""
+    await loop_bodies(dut, "throughput_loop_random_pick_64", 64, "random")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms",
+             expect_error=known_issue("throughput_loop_random_pick_256"))
+async def throughput_loop_random_pick_256(dut):
+    """The 256-op loop with random picks."""
+    await loop_bodies(dut, "throughput_loop_random_pick_256", 256, "random")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms",
+             expect_error=known_issue("throughput_loop_random_pick_1024"))
+async def throughput_loop_random_pick_1024(dut):
+    """The 1,024-op loop with random picks."""
+    await loop_bodies(dut, "throughput_loop_random_pick_1024", 1024, "random")
