@@ -19,7 +19,7 @@ from test_perf import (  # noqa: E402
 
 BODY_SEEDS = tuple(range(40, 48))
 
-# The loops of the other throughput tests take PC bases 0 to 11 of this series
+# PC base of each run, in strides after the 12 that the other loop tests use
 PC_BASE = 0x100_0000
 PC_STRIDE = 0x2_5000
 PC_GROUPS = {("oldest", 1024): 12, ("random", 64): 20, ("random", 256): 28, ("random", 1024): 36}
