@@ -19,7 +19,8 @@ class ScriptedCore(CoreStub):
     Cycles of a script count from `t0`, the first cycle after the whole
     program has been allocated. A scripted micro-op issues at its cycle, or
     at the first cycle after it with its port ready, and only in its first
-    allocation. Micro-ops left out of the script follow the knobs.
+    allocation. A scripted load also waits while its hold bit is set, as the
+    scheduler must. Micro-ops left out of the script follow the knobs.
     """
 
     # Scripted programs give every op a PC of its own that no later program
@@ -90,6 +91,8 @@ class ScriptedCore(CoreStub):
             if self.t0 is None or c < self.t0 + offset:
                 continue
             if flush_seq is not None and uop.seq >= flush_seq:
+                continue
+            if uop.kind == LOAD and (obs.lq_hold >> uop.lq) & 1:
                 continue
             if uop.kind == LOAD and obs.ld_ready[pipe] and forced_loads[pipe] is None:
                 forced_loads[pipe] = uop
