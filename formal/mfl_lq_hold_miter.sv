@@ -27,6 +27,7 @@ module mfl_lq_hold_miter
     input logic [ALLOC_LANES-1:0] i_pred_valid,
     input logic [ALLOC_LANES-1:0][LQ_PTR_W-1:0] i_pred_lq_ptr,
     input logic [ALLOC_LANES-1:0] i_pred_store_valid,
+    input logic [ALLOC_LANES-1:0] i_pred_near,
     input logic [ALLOC_LANES-1:0][SQ_PTR_W-1:0] i_pred_sq_ptr,
     input logic [SQ_ENTRIES-1:0] i_sq_st_ready,
     input logic [RETIRE_LANES-1:0] i_retire_valid,
@@ -35,6 +36,8 @@ module mfl_lq_hold_miter
     input logic i_flush_valid,
     input logic [ROB_ID_W-1:0] i_flush_rob_id,
     input logic i_seq_slot_req,
+    input logic [LOAD_PIPES-1:0] i_issue_valid,
+    input logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] i_issue_idx,
     input logic i_sq_barrier_valid,
     input logic [SQ_PTR_W-1:0] i_sq_barrier_ptr,
     input logic [LOAD_PIPES-1:0][LQ_IDX_W-1:0] i_rd_idx,
@@ -64,6 +67,7 @@ module mfl_lq_hold_miter
     input logic i_line_event_invalid,
     input logic [SQ_ENTRIES-1:0] i_sq_data_valid,
     input logic [SQ_PTR_W-1:0] i_sq_head_ptr,
+    input logic [SQ_PTR_W-1:0] i_sq_tail_ptr,
     input logic i_tlb_refill,
     input logic [MSHRS-1:0] i_mshr_busy,
     input logic i_miss_req_ready,
@@ -80,6 +84,8 @@ module mfl_lq_hold_miter
   logic [LQ_CNT_W-1:0] o_free_mutant;
   logic [LQ_ENTRIES-1:0] o_hold;
   logic [LQ_ENTRIES-1:0] o_hold_mutant;
+  logic [LQ_ENTRIES-1:0] o_issue_hold;
+  logic [LQ_ENTRIES-1:0] o_issue_hold_mutant;
   logic [LOAD_PIPES-1:0] o_issue_ready;
   logic [LOAD_PIPES-1:0] o_issue_ready_mutant;
   logic [LOAD_PIPES-1:0] o_replay_valid;
@@ -165,6 +171,7 @@ module mfl_lq_hold_miter
       .o_tail_ptr(o_tail_ptr_mutant),
       .o_free(o_free_mutant),
       .o_hold(o_hold_mutant),
+      .o_issue_hold(o_issue_hold_mutant),
       .o_issue_ready(o_issue_ready_mutant),
       .o_replay_valid(o_replay_valid_mutant),
       .o_replay_idx(o_replay_idx_mutant),
@@ -220,6 +227,25 @@ module mfl_lq_hold_miter
   // The two copies differ only in the pending and hold bits of free entries.
   assign state_same =
       u_lq.dest_r == u_lq_mutant.dest_r &&
+      u_lq.alloc_e1_r == u_lq_mutant.alloc_e1_r &&
+      u_lq.alloc_e2_r == u_lq_mutant.alloc_e2_r &&
+      u_lq.asleep_r == u_lq_mutant.asleep_r &&
+      u_lq.early_cand_r == u_lq_mutant.early_cand_r &&
+      u_lq.oldest_asked_r == u_lq_mutant.oldest_asked_r &&
+      u_lq.oldest_seen_ptr_r == u_lq_mutant.oldest_seen_ptr_r &&
+      u_lq.oldest_seen_valid_r == u_lq_mutant.oldest_seen_valid_r &&
+      u_lq.updated_r == u_lq_mutant.updated_r &&
+      u_lq.waiting_r == u_lq_mutant.waiting_r &&
+      u_lq.u_order.near_load_ssit_idx_r == u_lq_mutant.u_order.near_load_ssit_idx_r &&
+      u_lq.u_order.near_store_sq_idx_r == u_lq_mutant.u_order.near_store_sq_idx_r &&
+      u_lq.u_order.near_valid_r == u_lq_mutant.u_order.near_valid_r &&
+      u_lq.u_order.sleeper_sq_idx_r == u_lq_mutant.u_order.sleeper_sq_idx_r &&
+      u_lq.u_order.sleeper_ssit_idx_r == u_lq_mutant.u_order.sleeper_ssit_idx_r &&
+      u_lq.u_order.sleeper_valid_r == u_lq_mutant.u_order.sleeper_valid_r &&
+      u_lq.u_miss.wait_asleep_r == u_lq_mutant.u_miss.wait_asleep_r &&
+      u_lq.u_miss.wait_line_r == u_lq_mutant.u_miss.wait_line_r &&
+      u_lq.u_miss.wait_mshr_r == u_lq_mutant.u_miss.wait_mshr_r &&
+      u_lq.u_miss.wait_valid_r == u_lq_mutant.u_miss.wait_valid_r &&
       u_lq.early_sent_r == u_lq_mutant.early_sent_r &&
       u_lq.executed_r == u_lq_mutant.executed_r &&
       u_lq.ext_r == u_lq_mutant.ext_r &&
@@ -249,6 +275,9 @@ module mfl_lq_hold_miter
       u_lq.wait_sq_ptr_r == u_lq_mutant.wait_sq_ptr_r &&
       u_lq.wrap_r == u_lq_mutant.wrap_r &&
       u_lq.u_hold.predicted_r == u_lq_mutant.u_hold.predicted_r &&
+      u_lq.u_hold.near_r == u_lq_mutant.u_hold.near_r &&
+      u_lq.u_hold.unissued_r == u_lq_mutant.u_hold.unissued_r &&
+      (u_lq.u_hold.issue_hold_r & allocated) == (u_lq_mutant.u_hold.issue_hold_r & allocated) &&
       u_lq.u_hold.store_ptr_r == u_lq_mutant.u_hold.store_ptr_r &&
       u_lq.u_miss.miss_req_idx_r == u_lq_mutant.u_miss.miss_req_idx_r &&
       u_lq.u_miss.miss_req_line_r == u_lq_mutant.u_miss.miss_req_line_r &&
@@ -305,6 +334,7 @@ module mfl_lq_hold_miter
       o_oldest_wait_line == o_oldest_wait_line_mutant &&
       o_oldest_wait_asleep == o_oldest_wait_asleep_mutant &&
       o_oldest_wait_mshr == o_oldest_wait_mshr_mutant &&
+      (o_issue_hold & allocated) == (o_issue_hold_mutant & allocated) &&
       (o_hold & allocated) == (o_hold_mutant & allocated);
 
   // LOAD PIPE UPDATES
