@@ -16,7 +16,11 @@ have yet. Findings 8.x come from a review of the oldest load's line keep,
 near-miss training of the store-set predictor, the translation block's
 context-change marks, registered fence done, refused-miss holds and fence
 removal of buffered faults, made after their RTL from the documents alone.
-Cases that held are not listed.
+Findings 9.x come from a review, made after their RTL from the documents
+alone, of the controller's arbiter order and set reservation for the oldest
+load, the page filter of the SQ search, the LQ's age and near holds with the
+near-miss queue, and the oldest load's line named in every state. Cases that
+held are not listed.
 
 .. list-table::
    :header-rows: 1
@@ -356,6 +360,68 @@ Cases that held are not listed.
        the interface expects another port to get the next walk.
      - low
      - Open. State one rule in the interface.
+     - none yet
+   * - 9.1
+     - A load to VA X translates to page P1 in its first pass and misses.
+       The DTLB then answers X with page P2 (the page was remapped, and no
+       fence is needed before an access may use the new entry), and an older
+       store to X translates to P2 and writes its entry. Its search misses
+       the load, whose recorded address is on P1. The replay filters the SQ
+       with P1 from the LQ entry and drops the store, E2 translates to P2
+       and hits, and the load returns memory instead of the store's bytes.
+     - high
+     - Open. E2 compares the DTLB's page with the page that the filter used,
+       and a pass whose pages differ replays with the new page instead of
+       completing.
+     - none yet
+   * - 9.2
+     - A flush removes a load whose miss request is in C0 and rolls the LQ
+       tail back to its index, and every older load has completed. Fourteen
+       MSHRs hold misses of the removed loads and one the store buffer's. A
+       new load takes the index in the next cycle and ``lq_oldest_ptr``
+       names it, so the removed load's request has the
+       oldest load's privileges in C2 and takes the last free MSHR. The new
+       load misses, finds every MSHR busy, and waits for one to free, about
+       two L2 round trips against L2 latency plus 24.
+     - medium
+     - Open. The LQ marks every request in C0 to C2 whose pointer a flush
+       removed, and a marked request has no oldest-load privilege.
+     - none yet
+   * - 9.3
+     - Seven ways of a set are reserved for fills sent a few cycles before,
+       and the eighth holds the LR window's line. A miss to the set passes
+       C1 as a younger load's, so the window does not yield, and its load
+       becomes the oldest in the C2 cycle. With no victim the miss is
+       refused, and the load sleeps until a busy bit falls. With every MSHR
+       recently sent it takes about two L2 round trips. A younger load
+       refused for want of an MSHR or a way that then becomes the oldest
+       waits the same way, the case of finding 7.1 without any prefetch.
+     - medium
+     - Open. An oldest load refused in C2 asks again at once, as finding 7.1
+       proposes, and its next pass yields the window in C1.
+     - none yet
+   * - 9.4
+     - The L2 sends beat 0 of the grant that the oldest load sleeps on, then
+       a probe to the same set and four more, and holds beat 1 for 100
+       cycles, which the interface allows. The reservation keeps the first
+       probe out of the set, so ``o_l2b_ready`` stays low for about 100
+       cycles with C ready, against the interface's 64.
+     - low
+     - Open. The interface's probe bound leaves out the cycles between the
+       beats of such a grant, or the L2 must send the two beats within a
+       stated gap.
+     - none yet
+   * - 9.5
+     - A load with a near prediction is younger than a FENCE or an LR that
+       has completed and waits for its retire. The interface counts only
+       older stores in the near rule, so the load is released in the cycle
+       after the completion. The microarchitecture holds it while the oldest
+       SQ entry with ``sq_st_ready`` low is at or before its predicted store,
+       and the barrier's entry never has data, so the load stays held until
+       that entry leaves the SQ, two cycles after its retire.
+     - low as written
+     - Open. Leave barrier entries out of the near rule's pick, or state the
+       longer hold in the interface.
      - none yet
 
 Mudflat-TLB plan
