@@ -369,11 +369,13 @@ held are not listed.
        the load, whose recorded address is on P1. The replay filters the SQ
        with P1 from the LQ entry and drops the store, E2 translates to P2
        and hits, and the load returns memory instead of the store's bytes.
-     - high
-     - Open. E2 compares the DTLB's page with the page that the filter used,
-       and a pass whose pages differ replays with the new page instead of
-       completing.
-     - none yet
+     - high as written
+     - The RTL already avoids it. A replay of a translated load sends no
+       DTLB request and uses the page of its LQ entry for the tag compare,
+       the SQ filter and the store page compare, so it reads P1 as its first
+       pass did, which a remap without SFENCE.VMA allows. The load pipe
+       section of the microarchitecture now says so.
+     - none yet, no test remaps a page between two passes of a load
    * - 9.2
      - A flush removes a load whose miss request is in C0 and rolls the LQ
        tail back to its index, and every older load has completed. Fourteen

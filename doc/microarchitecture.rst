@@ -92,6 +92,11 @@ The outcome in E2 is, in priority order:
 #. an L1 hit with a granted data read completes, a lost grant replays at
    once, and a miss sleeps until an MSHR has the line
 
+A replay of a translated load sends no DTLB request. It uses the page
+number of its LQ entry for the tag compare and for both SQ page compares,
+so every pass after the first translation reads the same page, even when
+the DTLB has since been refilled with another translation.
+
 A 44-bit compare over 48 stores does not fit next to the E1 select, so the
 page number is compared a cycle ahead. A replay of a translated load sends
 the page number of its LQ entry to the SQ in E0. The SQ compares it with the
