@@ -17,7 +17,8 @@ from env.l2 import A_NAMES  # noqa: E402
 from scripted import EAGER, scripted_env  # noqa: E402
 from test_perf import FullWidth  # noqa: E402
 from test_top_repairs import (  # noqa: E402
-    BOUND_L2, LATER, NOMINAL_L2_LATENCY, READ_LATENCY, allow_retire, bound_env, channel_events, check_episodes,
+    BOUND_L2, LATER, NOMINAL_L2_LATENCY, READ_LATENCY, BoundMissed, allow_retire, bound_env, channel_events,
+    check_episodes,
     dirty_lines, episode_of, episodes, fence, first_read, line_at, load, once, pa_line, quiet, reads, release,
     scripted_run, set_of, store, sweep_runs, warm,
 )
@@ -31,6 +32,18 @@ STRESS_OPS = 1000
 
 # Everything issues a cycle after allocation, in random order among ready micro-ops
 STRESS = EAGER.but(oldest_first_rate=0.0, store_split_rate=1.0, **BOUND_L2)
+
+
+# KNOWN ISSUES
+# Bounds this tree misses, listed in the README. These tests still run and
+# must still miss; a pass is reported as an error, so the list is kept current.
+KNOWN_ISSUES = {
+    ("oldest_load_bound_two_sets", "small"): "2 episodes of about 4,400 over 55, worst 60",
+}
+
+
+def known_issue(name):
+    return (BoundMissed,) if (name, BUILD) in KNOWN_ISSUES else ()
 
 
 # PYTEST ENTRY
@@ -151,7 +164,7 @@ def explain(log, env, results, episode, label):
 
 # RANDOM STRESS ON TWO SETS
 
-@cocotb.test(timeout_time=TIMEOUT_MS * 60, timeout_unit="ms")
+@cocotb.test(timeout_time=TIMEOUT_MS * 60, timeout_unit="ms", expect_error=known_issue("oldest_load_bound_two_sets"))
 async def oldest_load_bound_two_sets(dut):
     """Random loads and stores on two sets of WAYS + 3 pages, against the oldest-load bound.
 

@@ -91,6 +91,7 @@ class Knobs:
     # Issue
     issue_rate: float = 0.9           # a port with a candidate issues, per port and cycle
     oldest_first_rate: float = 0.5    # the oldest candidate is chosen rather than a random one
+    load_oldest_first_rate: float = None  # the same for the load ports alone, None for oldest_first_rate
     issue_delay: tuple = (1, 6)       # allocation to operands ready, per load or STA
     std_delay: tuple = (1, 10)        # allocation to data ready, per STD
     sta_delay: tuple = None           # allocation to address ready, per STA, None for issue_delay

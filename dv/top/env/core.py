@@ -433,19 +433,21 @@ class CoreStub:
             else:
                 stds.append(uop)
 
-        def choose(pool):
+        def choose(pool, oldest_first_rate=knobs.oldest_first_rate):
             if not pool or rng.random() >= knobs.issue_rate:
                 return None
-            if rng.random() < knobs.oldest_first_rate:
+            if rng.random() < oldest_first_rate:
                 pick = min(pool, key=lambda u: u.seq)
             else:
                 pick = rng.choice(pool)
             pool.remove(pick)
             return pick
 
+        load_oldest_first = knobs.oldest_first_rate if knobs.load_oldest_first_rate is None \
+            else knobs.load_oldest_first_rate
         load_picks = []
         for pipe in range(self.cfg.load_pipes):
-            load_picks.append(choose(loads) if obs.ld_ready[pipe] else None)
+            load_picks.append(choose(loads, load_oldest_first) if obs.ld_ready[pipe] else None)
         sta = choose(stas) if obs.sta_ready else None
         std = choose(stds) if obs.std_ready else None
         return load_picks, sta, std

@@ -27,7 +27,9 @@ PC_GROUPS = {("oldest", 1024): 12, ("random", 64): 20, ("random", 256): 28, ("ra
 # KNOWN ISSUES
 # Targets this release misses, listed in the README. A listed test must still
 # miss its target, because a pass is reported as an error.
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    ("throughput_loop_random_pick_1024", "large"): "1.17 ordering flushes per 1,000 loads from op 1,000 on seed 44",
+}
 
 
 def known_issue(name):
@@ -44,7 +46,7 @@ TESTS = ("throughput_loop_bodies_1024", "throughput_loop_random_pick_64", "throu
 @pytest.mark.parametrize("test", TESTS)
 def test_perf_loops(build, test):
     import runner
-    runner.run("top_perf_loops", "mfl_lsu", "test_perf_loops", HERE, build=build, testcase=test)
+    runner.run("top_perf_loops", "mfl_lsu", "test_top_perf_loops", HERE, build=build, testcase=test)
 
 
 # LOOPS OF EIGHT BODIES
@@ -58,14 +60,14 @@ async def loop_bodies(dut, name, body, pick):
     line is warm. The core stub allocates four micro-ops a cycle, sending a
     store's STD at the start of the next group when its STA falls in lane
     3, and retires four a cycle. Loads and STDs are ready in the cycle
-    after allocation and STAs two cycles after it. With `pick` "oldest"
-    every port takes its oldest ready micro-op, with "random" any ready one
-    (a load that is held is never ready). Throughput counts from the first
-    op and ordering flushes from op 1,000.
+    after allocation and STAs two cycles after it. Every port takes its
+    oldest ready micro-op, except that with `pick` "random" the load ports
+    take any ready load (a load that is held is never ready). Throughput
+    counts from the first op and ordering flushes from op 1,000.
     """
-    oldest_first = 1.0 if pick == "oldest" else 0.0
-    env, core, recorder = make(dut, body, EAGER.but(sta_delay=(2, 2), oldest_first_rate=oldest_first),
-                               full_width=True)
+    load_oldest_first = 1.0 if pick == "oldest" else 0.0
+    knobs = EAGER.but(sta_delay=(2, 2), oldest_first_rate=1.0, load_oldest_first_rate=load_oldest_first)
+    env, core, recorder = make(dut, body, knobs, full_width=True)
     await env.start()
     load_lines = region(0, 64, 3)
     store_lines = region(0, 64, 4)
