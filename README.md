@@ -77,15 +77,21 @@ there is no register header.
 - Store-load ordering: a store that resolves its address finds younger loads
   that read stale bytes and requests a flush from the oldest. A load whose
   page offset matches a lone older store on another page reads the L1 in the
-  same pass.
+  same pass, and a replay of a translated load leaves out every older store on
+  another page, so it passes any number of them in one replay.
 - A store-set predictor (1,024-entry SSIT in RAM macros, 64-entry LFST) read
   at allocation and trained on ordering flushes and on near misses (a load
-  that met an older store in the SQ without being held on it), in cycles
-  that allocation leaves the SSIT copies idle. A near miss's training never
-  blocks allocation on its own. A load of a PC with a near miss and no set
-  yet is held on the youngest older SQ entry. Loads that are known to wait
-  are held through registered per-entry hold bits, so the scheduler does
-  not spend pipe slots on them.
+  that met an older store in the SQ without being held on it), in cycles that
+  allocation leaves the SSIT copies idle. A near miss's training never blocks
+  allocation on its own, and near misses that arrive while a pair trains wait
+  in a four-entry queue. A load of a PC with a near miss and no set yet is
+  held on the youngest older SQ entry, and its first issue also waits until
+  every older store has its address and data. Loads that are known to wait are
+  held through registered per-entry hold bits, so the scheduler does not spend
+  pipe slots on them. While at most a quarter of the LQ is free, the hold bits
+  also hold every load that waits for its first issue except the oldest one
+  per load pipe, so a scheduler that picks any ready load cannot fill the LQ
+  behind an old load.
 - Partial flush to any ROB id in one cycle, precise misaligned, page-fault,
   access-fault and guest-page-fault exceptions with tval (causes 21 and 23,
   with the guest physical address shifted right by two beside tval as
@@ -96,9 +102,11 @@ there is no register header.
 - A 64-set VIPT L1 with MESI state, PLRU replacement, dirty victims written
   back through two buffers, and non-blocking MSHRs with secondary-miss merge,
   ReadShared, ReadUnique and Upgrade. An empty set fills from way (set mod
-  ways), so loads of neighbouring sets do not meet on one data RAM. The
-  oldest load is served first, and it asks for its line while it waits for a
-  partly covering store to drain.
+  ways), so loads of neighbouring sets do not meet on one data RAM. The oldest
+  load's miss goes first in the controller, the fill it sleeps on goes ahead
+  of other work on its set, the Writeback that its read waits for leaves
+  channel C first, and its line is kept from victims until it completes. It
+  asks for its line while it waits for a partly covering store to drain.
 - Probes on channel B (ProbeInvalidate and ProbeShared) against lines in the
   array, in MSHRs, in writeback buffers and under an Upgrade, answered in
   order on channel C. CompAck is held for the store-buffer head and the
@@ -173,6 +181,8 @@ Every test of `make test` runs on both builds.
 | Loads and stores a cycle, loop with aliasing pairs fixed by PC (stream below), 64-op body, worst of four seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.975 loads, 0.964 stores, seed 39 (1.853, 0.904 without the split) | 0.998 loads, seed 39 | 1.8 and 0.9 (large), 0.9 (small) |
 | The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.950 loads, 0.969 stores, seed 38 (1.857, 0.923 without the split) | 0.992 loads, seed 38 | 1.8 and 0.9 (large), 0.9 (small) |
 | The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.848 loads, 0.927 stores, seed 36 (seeds 1.848 to 1.893 loads; 1.757 and 0.881 without the split) | 0.992 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 1,024-op body, eight more bodies (seeds 40 to 47) (`make test`, `dv/top/test_top_perf_loops.py::throughput_loop_bodies_1024`) | 1.883 to 1.923 loads, 0.940 to 0.960 stores, at most 0.67 ordering flushes per 1,000 loads from op 1,000 | 0.983 to 0.999 loads | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| The same loops, seeds 40 to 47, with the load ports picking any ready load at random, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_random_pick_64`, `_256`, `_1024`) | loads at least 1.964 / 1.932 / 1.814, stores at least 0.960 / 0.961 / 0.906, at most 0.00 / 0.00 / 1.17 ordering flushes per 1,000 loads from op 1,000 (1,024-op body: known issue) | loads at least 0.998 / 0.994 / 0.971, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
 | Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 0.00 / 0.83, seed 37 | 0.00 / 0.00 / 0.00 | below 1 |
 | Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.615 loads, 0.832 stores, 101 ordering flushes (1.672, 0.862 without the split) | 0.990 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
 | The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.942 loads, 0.969 stores, 0.009 replay passes a load | 0.989 loads | none |
@@ -180,13 +190,15 @@ Every test of `make test` runs on both builds.
 | Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 0 | 0 | none |
 | Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`). The full-width loops above give at worst 0.83 (large build, 1,024-op body, seed 37, `throughput_loop_static_pairs_1024`) | 0.0 | 0.0 | below 1 |
 | Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 50 cycles | 50 cycles | 54 |
-| The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 51 cycles | 50 cycles | 54 |
+| The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 50 cycles | 50 cycles | 54 |
 | Oldest load whose line a younger miss has just written back, L2 latency 16 (`make test`, `oldest_load_after_writeback`) | 36 cycles | 36 cycles | 40 |
 | Oldest load to a set whose last way an LR window keeps, L2 latency 80 (`make test`, `dv/top/test_top_bounds.py::oldest_load_lr_window`) | 100 cycles | 100 cycles | 104 |
 | Oldest load partly covered by the SQ head while the store buffer waits for MSHRs, line absent / present, L2 latency 40 (`make test`, `oldest_load_partial_cover_full_csb`) | 61 / 49 cycles | 63 / 54 cycles | 64 |
 | The same when the stores commit after the load issues (`make test`, `oldest_load_partial_cover_late_commit`) | 71 / 71 cycles | 70 / 71 cycles | 64 |
-| Oldest load whose line could leave the L1 before its replay, worst of each directed case: joining a store-buffer read / line filled then chosen as a victim / line taken by a younger miss / joining a store read behind writebacks, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_repairs.py`) | 50 / 49 / 49 / 55 cycles | 51 / 52 / 42 / 52 cycles | 55 |
-| Oldest load in a random stress of word loads and stores over more lines per set than ways, 6 runs of 500 ops, L2 latency 31 to the last beat (`make test`, `oldest_load_bound_random`) | 57 cycles, 1 of 551 episodes over | 55 cycles, 0 of 479 over | 55 |
+| Oldest load whose line could leave the L1 before its replay, worst of each directed case: joining a store-buffer read / line filled then chosen as a victim / line taken by a younger miss / joining a store read behind writebacks, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_repairs.py`) | 50 / 49 / 48 / 55 cycles | 51 / 50 / 42 / 52 cycles | 55 |
+| Oldest load in a random stress of word loads and stores over more lines per set than ways, 6 runs of 500 ops, L2 latency 31 to the last beat (`make test`, `oldest_load_bound_random`) | 55 cycles, 0 of 539 episodes over | 52 cycles, 0 of 520 over | 55 |
+| Oldest load in a random stress of loads (60 %) and stores of 1 to 8 bytes over L1D_WAYS + 3 pages with a line in sets 0 and 63 each, 25 runs of 1,000 ops issued in random order, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py::oldest_load_bound_two_sets`) | 54 cycles, 0 of 3,277 episodes over | 60 cycles, 2 of 4,404 over (known issue) | 55 |
+| Oldest load, worst of each directed case: its miss behind fills and store-buffer writes to its set / becoming the oldest with its request in flight / behind three to five older stores at its page offset on other pages / its line just evicted dirty by another miss, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 50 / 45 / 54 / 53 cycles | 50 / 45 / 54 / 53 cycles | 55 |
 | Oldest load after an ordering flush, selecting an older store at its page offset on another page with resolved stores between (`make test`, `load_after_flush_selects_store_on_other_page`) | 4 cycles | 4 cycles | 55 |
 | Store-buffer drain with the second agent writing the head's line every 6 cycles (`make test`, `csb_head_line_contended`) | 63 cycles worst | 63 cycles worst | the test's bound, 102 |
 | ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
@@ -213,11 +225,13 @@ defines, which ends at the grant's last beat.
 The throughput and ordering-flush figures come from the streams and core-stub
 settings below. Every line is warm (L1 hits), and every micro-op issues in
 the first cycle in which it is ready and its port is free, the oldest ready
-one first.
+one first, except that in `throughput_loop_random_pick_N` the load ports take
+any ready load that is not held.
 
 | Test | Stream | Store read by an aliasing load | Ready to issue after allocation | Rename | Retire |
 |---|---|---|---|---|---|
 | `throughput_loop_static_pairs_N` | the first 10,000 ops of a loop of an N-op body, two loads to a store, PCs fixed by position in the body, seeds 36 to 39 | one of the last four stores before the load in the body, drawn once, for a fifth of the body's loads (rounded up) | loads and STDs 1 cycle, STAs 2 cycles | 4 micro-ops a cycle, a store whose STA falls in lane 3 sends its STD at the start of the next group; run again with every store in one group, reported only | 4 a cycle |
+| `throughput_loop_bodies_1024`, `throughput_loop_random_pick_N` | as above, seeds 40 to 47 | as above | as above | as above, every store split when its STA falls in lane 3 | 4 a cycle |
 | `throughput_aliasing_stream` | 10,000 ops, each a load with probability 2/3, PCs repeating every 1,024 ops, seed 33 | for a fifth of the loads at random, one of the last four stores at most eight ops before the load, at random (the last store if none is that close) | loads, STAs and STDs 1 cycle | as above | 4 a cycle |
 | `ordering_flush_rate` | 4,000 ops of a loop of a 12-op body, each op a load with probability one half and every store right after a load, PCs fixed by position in the body, seed 34 | the last store before the load, for half of the loads that have a store among the four body ops before them | loads and STDs 1 cycle, each STA in the cycle after the wakeup of the load before it, which gives its base | 1 or 2 micro-ops a cycle at random, a store split across two groups in half of the groups that end with an STA | 1 to 4 a cycle at random |
 
@@ -311,24 +325,25 @@ fails.
   cycle with 101 ordering flushes. The stream draws each aliasing pair at
   random, so a load and the store it reads never recur together and no
   predictor indexed by PC can learn them. It is kept as a stress figure.
-- `oldest_load_bound_random`, large build (`dv/top/test_top_repairs.py`):
-  one oldest-load episode of 551 takes 57 cycles against 55 (L2
-  latency 31 plus 24). In the case traced on an earlier version of the
-  stress (59 cycles), another miss had just evicted the load's line dirty,
-  and the load's own read waited until that Writeback had left. The case of
-  this version has not been traced. The small build passes the stress.
-- An oldest load with many older stores at its page offset on other pages
-  replays once for each such store, because each pass narrows the search to
-  the youngest one left (*Mudflat-LSU interface*, Where requests meet). A
-  first version of the stress above with doubleword accesses, in which most
-  pages shared offsets, gave 103 cycles against 56, so the bound is missed
-  in such streams. The stress in the suite gives every page an offset of its
-  own, and no test in the suite keeps this case.
-- Small build, 0.9 loads a cycle: the loop streams meet it with the core
-  stub issuing the oldest ready micro-op first. A probe outside the suite
-  with the stub picking a random ready load gave 0.871 to 0.892 loads a
-  cycle on the 256-op loop (seeds 36 to 39), with no ordering flush after op
-  1,000, so the figure depends on the scheduler's order.
+- `throughput_loop_random_pick_1024`, large build
+  (`dv/top/test_top_perf_loops.py`): with the load ports picking any ready
+  load at random, every body of seeds 40 to 47 meets 1.8 loads and 0.9 stores
+  a cycle (1.814 to 1.860 loads), but seed 44 gives 1.17 ordering flushes per
+  1,000 loads from op 1,000 against a target below 1 (6 over 6,005 loads on seeds 41 and 46, 0.999, just below it). Every one of those flushes is on a load PC that had no ordering flush
+  before op 1,000: with random picks a pair can first violate in a later
+  iteration of the 1,024-op body, and the predictor learns a pair only from a
+  flush or a near miss.
+- `oldest_load_bound_two_sets`, small build (`dv/top/test_top_oldest.py`): 2
+  of 4,404 oldest-load episodes are over their bound, 60 cycles against 55 and
+  57 against 56 (the bound follows each read's L2 latency). In the first (seed
+  216) a flush removes a load whose miss request was already registered, the
+  request keeps the oldest load's privileges at its LQ index in C2 and takes
+  the last free MSHR, and the new oldest load is refused until an MSHR frees
+  (review finding 9.2). In the second (seed 215) the oldest load replays once
+  behind an older store at its page offset on another page (4 cycles) and its
+  request then waits two cycles for a store-buffer write that entered its set
+  the cycle before, so 25 cycles pass outside the L2 against 24. The large
+  build passes (54 cycles, 0 of 3,277 over).
 - `oldest_load_partial_cover_late_commit`, both builds: the oldest load
   takes 70 to 71 cycles against 64 (L2 latency 40 plus 24) when it issues
   while a store that partly covers it waits to retire behind eight stores to
@@ -429,12 +444,28 @@ Weaknesses found and left open:
   would be cleaner.
 - A probe's data read can still refuse the oldest load's read of the same
   data RAM for a cycle.
-- The oldest load keeps the line it waits for from victims only until its
-  next pass. A pass that lost its data read to a victim read of another set
-  ends the keep, and a later miss to the load's set can then evict the line,
-  about two L2 round trips (review finding 8.1, open). A load that becomes
-  the oldest after its MSHR's CompAck has left and before its replay is kept
-  only from the next cycle.
+- A load that becomes the oldest after its MSHR's CompAck has left and before
+  its replay is kept only from the next cycle, so a victim chosen in C1 in
+  that cycle can still take its line.
+- The age hold leaves only the oldest load per pipe that waits for its first
+  issue free while at most a quarter of the LQ is free. If those loads wait
+  for operands in the scheduler (a load behind a long miss, for example), the
+  younger independent loads are held too, so their misses start later and the
+  load pipes can idle until the old loads are ready. No test measures that
+  loss of memory-level parallelism.
+- Findings 9.2 to 9.5 of the design review are open: a flushed load's
+  registered miss request takes the oldest load's privileges at its LQ index
+  (9.2, seen in `oldest_load_bound_two_sets`, small build), a miss that
+  becomes the oldest in its C2 cycle misses the LR window's yield in C1 and
+  sleeps until an MSHR frees (9.3), the set reservation can hold `o_l2b_ready`
+  low past 64 cycles if the L2 leaves a long gap between a grant's beats
+  (9.4), and the interface and the microarchitecture count different SQ
+  entries in the near hold (9.5).
+- A stream outside the suite (a trial change to the controller, not kept)
+  showed the oldest load's MSHR read held back about 17 cycles by the send
+  hold that a store refused for a fill beat sets on its way, while that store
+  waited at store-buffer priority behind a busy set. The current RTL has the
+  same hold, and no test in the suite reaches the case.
 - The CompAck of an MSHR that the oldest load sleeps on is not held for it,
   because the line is kept instead, and a hold on the small build kept MSHRs
   from the next oldest load's miss (64 and 56 cycles against 55 in
@@ -442,8 +473,7 @@ Weaknesses found and left open:
   the bound of the requirements allows.
 - *Mudflat-LSU interface*, CompAck timing, bounds the CompAck from the
   grant's last beat only when the fill enters the controller at once. A fill
-  that waits behind another fill, an operation on its set or an atomic's
-  write adds those cycles, and no fixed bound on that wait is given.
+  that waits behind another fill, an operation on its set, an atomic's write, the oldest load's miss or a victim read that the oldest load's read waits for adds those cycles, and no fixed bound on that wait is given.
 - The formal proofs read copies of the RTL without the units' assertion
   statements. The copy script keeps the logic after a module's
   `// ASSERTIONS` label and removes only assertion statements. The proofs
