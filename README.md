@@ -344,6 +344,13 @@ fails.
   request then waits two cycles for a store-buffer write that entered its set
   the cycle before, so 25 cycles pass outside the L2 against 24. The large
   build passes (54 cycles, 0 of 3,277 over).
+- The stress of `oldest_load_bound_two_sets` gives each doubleword of a page
+  one access size, so no load is partly covered by an older store. A run
+  outside the suite with the size drawn for every access (seeds 211 to 235)
+  gave 35 of 3,052 episodes over the bound on the large build, worst 132
+  cycles, 33 of them with an older store that partly covers the load, which is
+  the case of `oldest_load_partial_cover_late_commit` below and needs the
+  ownership prefetch. The small build passed that run.
 - `oldest_load_partial_cover_late_commit`, both builds: the oldest load
   takes 70 to 71 cycles against 64 (L2 latency 40 plus 24) when it issues
   while a store that partly covers it waits to retire behind eight stores to
