@@ -494,6 +494,41 @@ lists each episode over its bound with the reads of its line and set.
 Each directed bound test also fails when no run of its sweep reached the
 shape it aims at, as seen at the ports.
 
+Oldest-load tests (``dv/top/test_top_oldest.py``) use the same L2 timing and
+episode count:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and pass criterion
+   * - ``oldest_load_bound_two_sets``
+     - 25 streams of 1,000 loads (60%) and stores of 1 to 8 bytes over
+       WAYS + 3 pages, each with one line in set 0 and one in set 63, issued
+       a cycle after allocation in random order. Each doubleword of a page
+       has one access size, so no load is partly covered. Values, final
+       memory and every episode against its bound.
+   * - ``oldest_load_request_behind_set_work``
+     - The oldest load misses into a full set while fills of younger misses
+       and committed stores to the set and its neighbour keep arriving.
+   * - ``load_becomes_oldest_with_request_in_flight``
+     - The older load completes while the younger load's miss request is in
+       the controller, its line is present, and a store miss to the set would
+       choose that line. A second sweep holds the last MSHR.
+   * - ``oldest_load_behind_same_offset_stores``
+     - Three to five older word stores at the load's page offset on other
+       pages, one of them resolving after the load issues.
+   * - ``oldest_load_line_evicted_dirty``
+     - A committed store's miss evicts the oldest load's line dirty just
+       before the load misses, with a younger dirty miss in another set.
+
+The loop measurements run again in ``dv/top/test_top_perf_loops.py`` on body
+seeds 40 to 47: ``throughput_loop_bodies_1024`` with every port taking its
+oldest ready micro-op, and ``throughput_loop_random_pick_N`` (N = 64, 256 and
+1,024) with the load ports taking any ready load that is not held. Each body
+is checked against the throughput and ordering-flush targets.
+
 Unit testbenches
 ----------------
 
