@@ -209,11 +209,11 @@ Every test of `make test` runs on both builds.
 | Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.3 ps | +67.6 / +7.5 ps | no negative slack |
 | Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,940 loads and 1,210 stores in 4,560 cycles, the same cycle count and counters as the RTL run | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
-| Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s; controller: 3,498,297 states, no error, 168 s | | under 5 minutes each |
+| Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s (model unchanged since that run); controller with this tree's arbiter order and set reservation: 1,075,802 states, no error, 275 s on two threads, and with the prefetch scope 3,164,983 states, no error, 387 s on two threads | | under 5 minutes each |
 | Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 98.9% lines, 96.0% branches | 98.6% lines, 95.4% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
-| Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 54 rows, all run on this tree (`scripts/mutants.py run`): 47 killed, 4 proved equivalent (M07, M41, M49, M57, proofs outside CI), 2 waived (M19, M26) and M39 open. Every row applies to a copy of the RTL, which then passes Verilator lint on both builds (`scripts/mutants.py check`: 74 of 74 rows of both blocks) | | every survivor tested, proved or waived (at most two) |
+| Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 51 rows, all run on this tree (`scripts/mutants.py run`, every row applied and built): 44 killed, 4 proved equivalent (M07, M41, M49, M57, proofs outside CI), 2 waived (M19, M26) and M39 open. Rows M05, M50 and M51 left the table because the lines they changed are gone with the narrowed search | | every survivor tested, proved or waived (at most two) |
 
 The oldest-load rows count from the later of the load's issue and the cycle
 it becomes the oldest unfinished load to its completion. Their targets add 24
@@ -403,6 +403,10 @@ fails.
   probe answer once one answer or writeback has started, and no test keeps
   writebacks waiting while a probe answer is due. It is recorded as open in
   the table and needs a test.
+- `make model`: the controller model with the prefetch scope took 387 s on two
+  threads of a shared machine, past the five-minute limit for a model, and has
+  not been cut down. `make model` runs it on every hardware thread, where it
+  was not timed on this tree.
 
 Weaknesses found and left open:
 
