@@ -39,6 +39,7 @@ module mfl_l1d_probe_view
     input logic [MSHRS-1:0] i_wb_sent,
 
     input  logic                   i_wb_want,
+    input  logic                   i_wb_front,
     output logic                   o_wb_start_ok,
     input  logic                   i_wb_valid,
     output logic                   o_wb_ready,
