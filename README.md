@@ -50,7 +50,7 @@ the requirements to pass on one tree, and these are still open on this one:
 - `make pnr`: not every unit of `PNR_LAYOUTS` has been laid out to the end
   (see Layout below).
 - `make synth`: both builds were synthesized from this tree's RTL with no
-  negative slack, but the large build's worst setup slack (+225.1 ps) is
+  negative slack, but the large build's worst setup slack (+20.7 ps) is far
   under the project's 250 ps margin (see Known issues). The small build's
   synthesis, `make gate` and `make gate_test` ran on this tree's RTL and
   pass.
@@ -204,10 +204,10 @@ Every test of `make test` runs on both builds.
 | ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
 | Held CompAck of an atomic removed before its grant, after the grant's last beat (`make test`, `test_compack_held_to_limit`) | 39 cycles | 39 cycles | 32 after the fill |
 | Layout of every unit (`make pnr`) | see Layout below | see Layout below | every net routed, no DRC, no negative setup or hold slack at either corner |
-| Cells and area after synthesis, ASAP7 (`make synth`) | 499,864 cells, 81,564 um2 | 194,309 cells, 35,041 um2 | none |
-| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +225.1 / +659.2 ps; the slow corner's worst is a register of the load queue (`i_flush_rob_id` through the flush compare to an entry's state), and input to output +288.7 ps (`i_alloc_kind[4]` to `o_alloc_sq_idx[22]`) | +416.2 / +717.6 ps (input to output, `i_alloc_kind[2]` to `o_alloc_sq_idx[11]`); at least +613.7 ps on the register and macro inputs of each unit at the slow corner (the report finds no register of the L1D's own logic by name) | at least 250 ps (10 % of the period) |
-| Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.3 ps | +67.6 / +7.5 ps | no negative slack |
-| Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,940 loads and 1,210 stores in 4,560 cycles, the same cycle count and counters as the RTL run | passes |
+| Cells and area after synthesis, ASAP7 (`make synth`) | 518,143 cells, 83,720 um2 | 199,969 cells, 35,546 um2 | none |
+| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +20.7 / +651.9 ps; the slow corner's worst is the load queue's age-hold register (`i_alloc_kind` through the allocation match and the age rank to `o_issue_hold`), next the allocation unit (+186.9 ps) and the store queue (+297.3 ps), and input to output +277.5 ps (`i_alloc_kind[7]` to `o_alloc_lq_idx[22]`) | +448.4 / +730.2 ps (input to output, `i_alloc_kind[7]` to `o_alloc_lq_idx[14]`); at least +554.8 ps on the register and macro inputs of each unit at the slow corner (the load queue) | at least 250 ps (10 % of the period) |
+| Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +16.0 ps | +67.6 / +7.5 ps | no negative slack |
+| Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,928 loads and 1,192 stores in 4,611 cycles, the same cycle count and counters as the RTL run | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s (model unchanged since that run); controller with this tree's arbiter order and set reservation: 1,075,802 states, no error, 275 s on two threads, and with the prefetch scope 3,164,983 states, no error, 387 s on two threads | | under 5 minutes each |
 | Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 98.9% lines, 96.0% branches | 98.6% lines, 95.4% branches | 90% each |
@@ -366,13 +366,14 @@ fails.
   builds) fail for want of the request and are listed as known issues. The
   burst test of the same file passes.
 - Timing margin, large build (`make synth`): the worst setup slack before
-  placement is +225.1 ps at the slow corner against the project's 250 ps
-  (10 % of the period), on a path from `i_flush_rob_id` (arriving at 30 % of
-  the period, the port budget) through the load queue's flush compare to an
-  entry's state register. The next units are the store queue (+276.8 ps)
-  and the load pipe (+293.7 ps). Input to output, the allocation index
-  outputs have +288.7 ps. No path has negative slack, and no change to
-  shorten this one has been tried yet.
+  placement is +20.7 ps at the slow corner against the project's 250 ps (10 %
+  of the period). The path runs from `i_alloc_kind` (arriving at 30 % of the
+  period, the port budget) through the allocation match of the load queue's
+  hold unit, the hold bits of the entry being allocated and the age rank over
+  128 leaves to the registered age hold (`o_issue_hold`). The rank should take
+  its candidates from registered state, a cycle later, which has not been done
+  or measured. The next units are the allocation unit (+186.9 ps), the store
+  queue (+297.3 ps) and the load pipe (+312.8 ps). Other load queue paths, such as the flush compare that was worst on the previous tree (+225.1 ps), are hidden behind this one in the per-unit report. No path has negative slack. The small build has +448.4 ps.
 - Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, four have
   reached the end with a passing report (alloc, l1d ack, sequencer, and the
   store pipe from older RTL), each with every net routed, no DRC violation
