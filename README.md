@@ -333,6 +333,13 @@ fails.
   before op 1,000: with random picks a pair can first violate in a later
   iteration of the 1,024-op body, and the predictor learns a pair only from a
   flush or a near miss.
+- Large build, 1,024-op loop with the core stub taking the oldest ready load
+  only half the time: a probe outside the suite on seeds 36 to 43 gave 1.789
+  loads and 0.894 stores a cycle on seed 38, below both targets, and 1.8 or
+  more on the other seven. With oldest-first picks every body of seeds 36 to
+  47 meets both targets (1.848 to 1.926 loads), so the loss depends on the
+  scheduler's order, as with random picks above, through the ordering flushes
+  of the first iteration.
 - `oldest_load_bound_two_sets`, small build (`dv/top/test_top_oldest.py`): 2
   of 4,404 oldest-load episodes are over their bound, 60 cycles against 55 and
   57 against 56 (the bound follows each read's L2 latency). In the first (seed
