@@ -337,7 +337,7 @@ fails.
   only half the time: a probe outside the suite on seeds 36 to 43 gave 1.789
   loads and 0.894 stores a cycle on seed 38, below both targets, and 1.8 or
   more on the other seven. With oldest-first picks every body of seeds 36 to
-  47 meets both targets (1.848 to 1.926 loads), so the loss depends on the
+  47 meets both targets (1.848 to 1.923 loads), so the loss depends on the
   scheduler's order, as with random picks above, through the ordering flushes
   of the first iteration.
 - `oldest_load_bound_two_sets`, small build (`dv/top/test_top_oldest.py`): 2
