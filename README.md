@@ -139,9 +139,9 @@ It runs `make lint elab formal coverage` and then every mutant of
 `mutants/table.csv`. The test suite runs once, in the coverage build, which
 also checks coverage and the cover points. On this tree, `.ci/run` on a clean
 clone with an empty HOME, pinned to two cores with `taskset -c 0,1` on a
-machine that was also running layouts on its other cores, took 74 minutes
-(4,418 s): about 13 for the installs, lint, elab and formal, 38 for the test
-suite with coverage and 24 for the 74 mutant rows. The aim is under 90
+machine that was also running synthesis, layouts and mutants on its other
+cores, took 57 minutes (3,429 s): about 10 for the installs, lint, elab and
+formal, 30 for the test suite with coverage and 17 for the 71 mutant rows. The aim is under 90
 minutes on two cores. `.ci/run` installs ccache and points Verilator's
 `OBJCACHE` at it, so that the simulators of the mutants share their compiled
 objects. `dv/durations.csv` is written by `pytest --record-durations` (see
@@ -265,9 +265,10 @@ Every figure below is from `make pnr PNR_UNIT=<unit> PNR_BUILD=<build>`.
 The allocation unit and the CompAck unit were laid out from the tree of
 commit 747fb0a, and their RTL files have not changed since. The store pipe
 was laid out from the same tree, before its guest-page-fault bit, so its
-figures are from older RTL. The sequencer and the load pipe were laid out
-from this tree's RTL. Slack is given for the slow and the fast corner, after
-extraction.
+figures are from older RTL. The sequencer was laid out from an earlier tree
+whose sequencer RTL is this tree's. The load pipe and the probe unit were
+laid out from this tree's RTL. Slack is given for the slow and the fast
+corner, after extraction.
 
 | Unit | Build | Cells | Area (um2) | Utilization | Every net routed | DRC | Setup, slow / fast (ps) | Hold, slow / fast (ps) | Report |
 |---|---|---|---|---|---|---|---|---|---|
@@ -275,41 +276,44 @@ extraction.
 | `mfl_l1d_ack` | large | 4,949 | 573 | 46.9% | yes | 0 | +1387.3 / +1587.1 | +35.1 / +46.7 | passed |
 | `mfl_store_pipe` | large | 3,385 | 416 | 45.4% | yes | 0 | +515.0 / +779.4 | +29.7 / +50.6 | passed, older RTL |
 | `mfl_atomic` | large | 2,666 | 340 | 49.5% | yes | 0 | +440.9 / +738.9 | +31.6 / +44.7 | passed |
-| `mfl_load_pipe` | large | 6,850 | 818 | 48.2% | yes | 0 | +298.9 / +691.7 | +31.7 / +47.9 | failed: two loaded input ports (`i_tlb_resp_gpa[1:0]`) have no extracted parasitics |
+| `mfl_l1d_probe` | large | 16,422 | 2,087 | 45.3% | yes | 0 | +562.4 / +795.7 | +49.1 / +51.4 | passed |
+| `mfl_load_pipe` | large | 6,852 | 815 | 48.1% | yes | 0 | +287.6 / +688.3 | +32.8 / +48.6 | failed: two loaded input ports have no extracted parasitics |
 
 The runs that have not reached the end, with their last stage and the best
 figures they gave:
 
-- `mfl_store_set`, large build, this tree's RTL: not finished, last stage
-  detailed routing. It has 47,112 cells and 7,207 um2 at 41% utilization,
+- `mfl_l1d_ctrl`, large build, this tree's RTL: stopped in clock tree
+  synthesis. With 13,833 cells after synthesis and 2,061 um2 at 22%
+  utilization, the hold repair after the clock tree found 947 endpoints with
+  hold violations, inserted 3,510 buffers and reached the flow's buffer limit
+  (RSZ-0060).
+- `mfl_mshr`, large build, this tree's RTL: stopped in clock tree synthesis
+  the same way. With 27,981 cells and 3,916 um2 at 31% utilization, the hold
+  repair found 3,482 endpoints with hold violations and reached the buffer
+  limit after 6,305 buffers. The run of the previous tree ended alike.
+- `mfl_load_queue`, small build, this tree's RTL: LOAD_QUEUE_STAGE
+- `mfl_store_queue`, small build, this tree's RTL: STORE_QUEUE_STAGE
+- `mfl_store_set`, large build, an earlier tree: not finished, last stage
+  detailed routing. It had 47,112 cells and 7,207 um2 at 41% utilization,
   past the size that routes here. Its first detailed routing iteration
   ended with 17,948 violations, and the second stood at 14,007 when the run
-  was stopped at landing.
-- `mfl_mshr`, large build, this tree's RTL: stopped in clock tree synthesis.
-  With 28,050 cells and 3,732 um2 at 31% utilization, the hold repair after
-  the clock tree inserted 5,944 buffers on paths into its line registers,
-  reached the flow's buffer limit (RSZ-0060) and left -76.5 ps of hold
-  slack.
+  was stopped.
 - `mfl_store_buffer`, large build, this tree's RTL: not finished, last stage
   detailed routing. It has 44,534 cells and 5,928 um2 at 41% utilization,
   past the size that routes here, and its first detailed routing iteration
-  ended with 15,355 violations. It was stopped in the second to leave the
-  machine to synthesis and the CI measurement.
+  ended with 15,355 violations. It was stopped in the second.
 - `mfl_l1d_state`, large build, an earlier tree: not finished, last stage
   detailed routing. After global routing it had 15,959 cells, 1,955 um2 at
   40.2% utilization, no global routing overflow, and +53.0 ps setup and
   +43.9 ps hold slack at the slow corner with estimated parasitics. Detailed
   routing stood at 1,821 violations when the run was stopped.
-- `mfl_l1d_ctrl`, large build, an earlier tree, second attempt (pins on
-  every other track, 20% utilization, density 0.45): not finished, last
-  stage detailed routing, with 12,947 cells after synthesis and 3,137
-  violations in its second iteration after 35 minutes of routing when the
-  run was stopped.
-- Not run on this tree: `mfl_l1d_probe`, `mfl_l1d_arrays` and
-  `mfl_l1d_ctrl` (large build), and `mfl_load_queue`, `mfl_l1d` and
-  `mfl_store_queue` (small build). The L1D controller, the MSHRs, the load
-  queue and the store-set predictor changed in this tree, and of their
-  layouts only the store-set predictor's and the MSHRs' were started.
+- Not run on this tree: `mfl_store_set` and `mfl_l1d_arrays` (large build)
+  and `mfl_l1d` (small build). Of these, the store-set predictor and the
+  whole L1D changed in this tree.
+
+The repeated stop of the controller and the MSHRs at the hold repair after
+the clock tree has not been traced, and no setting of `syn/pnr.mk` has been
+tried against it.
 
 Unit-level slack is not the block's, because the unit port budgets are
 harsher than the neighbouring units in some places and milder in others.
@@ -381,31 +385,22 @@ fails.
   its candidates from registered state, a cycle later, which has not been done
   or measured. The next units are the allocation unit (+186.9 ps), the store
   queue (+297.3 ps) and the load pipe (+312.8 ps). Other load queue paths, such as the flush compare that was worst on the previous tree (+225.1 ps), are hidden behind this one in the per-unit report. No path has negative slack. The small build has +448.4 ps.
-- Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, four have
-  reached the end with a passing report (alloc, l1d ack, sequencer, and the
-  store pipe from older RTL), each with every net routed, no DRC violation
-  and no negative slack at either corner. The load pipe also routed with no
-  DRC violation and no negative slack, but its report fails because two
-  loaded input ports have no extracted parasitics. The others are listed
-  under Layout with their last stage and best figures. Of the units changed
-  in this tree, the store-set predictor (47,112 cells) did not finish
-  detailed routing and the MSHRs stopped at the clock tree's hold repair,
-  and the L1D controller and the load queue were not laid out from their
-  new RTL. The L1D controller
-  (large build, 17,757 cells) and the store queue (small build, 23,020
-  cells) reached detailed routing on an earlier tree and did not finish in
-  the time given. For their second attempt (`syn/pnr.mk`), the controller's
-  3,140 pins are spread to every other track on a die at 20% utilization,
-  and both are placed at a density of 0.45 instead of 0.60. The
-  controller's worst path before routing on that tree (+28 ps) runs from
-  `i_fill_req_line` through the line compare and a wide select to
-  `o_tag_rd_valid`. On the units routed so far, global routing showed no
-  overflow and the lower metal layers were far from full (the state unit
-  used 37% of M2 and 33% of M3), while detailed routing on this shared
-  machine got about one core for its two threads (the store pipe's took 20
-  minutes for 1,157 s of CPU time), so it ran at about half its speed. The
-  settings of `syn/pnr.mk` have not yet been shown to shorten detailed
-  routing.
+- Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, five have reached
+  the end with a passing report (alloc, l1d ack, sequencer, the probe unit
+  from this tree's RTL, and the store pipe from older RTL), each with every
+  net routed, no DRC violation and no negative slack at either corner. The
+  load pipe again routed with no DRC violation and no negative slack, but its
+  report fails because two loaded input ports have no extracted parasitics. Of
+  the other units changed in this tree, the L1D controller and the MSHRs
+  stopped at the clock tree's hold repair when it reached the flow's buffer
+  limit, the load queue and the store queue (small build) were in detailed
+  routing at landing, and the store-set predictor and the whole L1D were not
+  laid out from their new RTL. The others are listed under Layout with their
+  last stage and best figures. The L1D controller's pins are spread to every
+  other track on a die at 20% utilization, and it and the store queue are
+  placed at a density of 0.45 instead of 0.60 (`syn/pnr.mk`). Detailed routing
+  on this shared machine got about one core a run, and the settings of
+  `syn/pnr.mk` have not been shown to shorten it.
 - Mutant M39 (`last_answer_r` held at one in `mfl_l1d_probe.sv`) survives
   the L1 testbench. The copy lets a waiting writeback go ahead of every
   probe answer once one answer or writeback has started, and no test keeps
