@@ -291,8 +291,20 @@ figures they gave:
   the same way. With 27,981 cells and 3,916 um2 at 31% utilization, the hold
   repair found 3,482 endpoints with hold violations and reached the buffer
   limit after 6,305 buffers. The run of the previous tree ended alike.
-- `mfl_load_queue`, small build, this tree's RTL: LOAD_QUEUE_STAGE
-- `mfl_store_queue`, small build, this tree's RTL: STORE_QUEUE_STAGE
+- `mfl_load_queue`, small build, this tree's RTL: not finished, last
+  stage detailed routing (first iteration at 20% with no violation yet when
+  the run was stopped at landing). It has 38,234 cells after synthesis and
+  4,823 um2 at 42% utilization after the clock tree, and global routing had
+  no overflow. With estimated parasitics after global routing the worst
+  setup slack was -2.9 ps at the slow corner, on an input-to-output path of
+  the unit (`i_sta_search_lq_ptr` to `o_violation_rob_id`) under the unit's
+  port budgets, and no hold violation was left.
+- `mfl_store_queue`, small build, this tree's RTL: not finished, last
+  stage detailed routing, with 2,592 violations in the first iteration when
+  the run was stopped at landing. It has 23,086 cells after synthesis and
+  3,093 um2 at 32% utilization after the clock tree, and with estimated
+  parasitics after global routing the worst setup slack was +340.2 ps at the
+  slow corner.
 - `mfl_store_set`, large build, an earlier tree: not finished, last stage
   detailed routing. It had 47,112 cells and 7,207 um2 at 41% utilization,
   past the size that routes here. Its first detailed routing iteration
@@ -393,8 +405,7 @@ fails.
   report fails because two loaded input ports have no extracted parasitics. Of
   the other units changed in this tree, the L1D controller and the MSHRs
   stopped at the clock tree's hold repair when it reached the flow's buffer
-  limit, the load queue and the store queue (small build) were in detailed
-  routing at landing, and the store-set predictor and the whole L1D were not
+  limit, the load queue and the store queue (small build) were in detailed routing at landing (the load queue with -2.9 ps of estimated setup slack after global routing, on an input-to-output path of the unit), and the store-set predictor and the whole L1D were not
   laid out from their new RTL. The others are listed under Layout with their
   last stage and best figures. The L1D controller's pins are spread to every
   other track on a die at 20% utilization, and it and the store queue are
