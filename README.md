@@ -184,8 +184,8 @@ Every test of `make test` runs on both builds.
 | The same loop, 1,024-op body, eight more bodies (seeds 40 to 47) (`make test`, `dv/top/test_top_perf_loops.py::throughput_loop_bodies_1024`) | 1.883 to 1.923 loads, 0.940 to 0.960 stores, at most 0.67 ordering flushes per 1,000 loads from op 1,000 | 0.983 to 0.999 loads | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
 | The same loops, seeds 40 to 47, with the load ports picking any ready load at random, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_random_pick_64`, `_256`, `_1024`) | loads at least 1.964 / 1.932 / 1.814, stores at least 0.960 / 0.961 / 0.906, at most 0.00 / 0.00 / 1.17 ordering flushes per 1,000 loads from op 1,000 (1,024-op body: known issue) | loads at least 0.998 / 0.994 / 0.971, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
 | Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 0.00 / 0.83, seed 37 | 0.00 / 0.00 / 0.00 | below 1 |
-| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.615 loads, 0.832 stores, 101 ordering flushes (1.672, 0.862 without the split) | 0.990 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
-| The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.942 loads, 0.969 stores, 0.009 replay passes a load | 0.989 loads | none |
+| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.616 loads, 0.833 stores, 99 ordering flushes (1.651, 0.851 without the split) | 0.989 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
+| The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.941 loads, 0.968 stores, 0.009 replay passes a load | 0.987 loads | none |
 | Stores a cycle to lines not in the L1, one doubleword a line / an eight-doubleword memset, L2 latency 30 (`make test`, `store_miss_stream`) | 0.170 / 0.742 | 0.078 / 0.574 | none |
 | Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 0 | 0 | none |
 | Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`). The full-width loops above give at worst 0.83 (large build, 1,024-op body, seed 37, `throughput_loop_static_pairs_1024`) | 0.0 | 0.0 | below 1 |
@@ -337,8 +337,8 @@ Missed targets and failing tests. The measurement tests below run in
 error, so this list stays current); any failed value check in them still
 fails.
 
-- `throughput_aliasing_stream`, large build: 1.615 loads and 0.832 stores a
-  cycle with 101 ordering flushes. The stream draws each aliasing pair at
+- `throughput_aliasing_stream`, large build: 1.616 loads and 0.833 stores a
+  cycle with 99 ordering flushes. The stream draws each aliasing pair at
   random, so a load and the store it reads never recur together and no
   predictor indexed by PC can learn them. It is kept as a stress figure.
 - `throughput_loop_random_pick_1024`, large build
