@@ -422,9 +422,10 @@ held are not listed.
        and the barrier's entry never has data, so the load stays held until
        that entry leaves the SQ, two cycles after its retire.
      - low as written
-     - Open. Leave barrier entries out of the near rule's pick, or state the
-       longer hold in the interface.
-     - none yet
+     - Closed. The longer hold is correct and costs a few cycles behind a
+       completed barrier, so the interface now states it: every older SQ
+       entry counts, and an LR or FENCE entry never has data.
+     - none (rule of the documents)
 
 Mudflat-TLB plan
 ----------------

@@ -107,9 +107,10 @@ is held while:
   still in the SQ and lacks its data or its address, or an older store of the
   same set still in the SQ lacks its address
 * its PC has no valid store-set entry but an earlier load of its PC was a
-  near miss or caused an ordering flush, and a store older than it is still
-  in the SQ and lacks its data or its address, or an older store of that
-  store's set still in the SQ lacks its address
+  near miss or caused an ordering flush, and an SQ entry older than it is
+  still in the SQ and lacks its data or its address (an LR or FENCE entry
+  never has data), or an older store of that entry's set still in the SQ
+  lacks its address
 * a FENCE, AMO, LR or SC allocated before it has not completed
 * the age rule below holds it
 

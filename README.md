@@ -478,14 +478,13 @@ Weaknesses found and left open:
   younger independent loads are held too, so their misses start later and the
   load pipes can idle until the old loads are ready. No test measures that
   loss of memory-level parallelism.
-- Findings 9.2 to 9.5 of the design review are open: a flushed load's
+- Findings 9.2 to 9.4 of the design review are open: a flushed load's
   registered miss request takes the oldest load's privileges at its LQ index
   (9.2, seen in `oldest_load_bound_two_sets`, small build), a miss that
   becomes the oldest in its C2 cycle misses the LR window's yield in C1 and
   sleeps until an MSHR frees (9.3), the set reservation can hold `o_l2b_ready`
   low past 64 cycles if the L2 leaves a long gap between a grant's beats
-  (9.4), and the interface and the microarchitecture count different SQ
-  entries in the near hold (9.5).
+  (9.4).
 - A stream outside the suite (a trial change to the controller, not kept)
   showed the oldest load's MSHR read held back about 17 cycles by the send
   hold that a store refused for a fill beat sets on its way, while that store
