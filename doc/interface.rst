@@ -149,7 +149,8 @@ four near misses wait, and a further flush or near miss that arrives
 meanwhile is not learned.
 
 While the oldest unfinished load waits for an older store that covers it in
-part to leave the SQ, the LSU asks once for the load's line. If the line is
+part to leave the SQ, or replays because it met an older store on another
+page at its page offset, the LSU asks once for the load's line. If the line is
 not in the L1, a ReadShared for it is sent on A. The request counts as the
 oldest load's miss for every rule that favours that miss (the kept MSHR and
 writeback buffer, the arbiter order and the LR window's way), and its

@@ -399,13 +399,17 @@ cycle that ``lq_oldest_ptr`` names the load. ``lq_oldest_wait_asleep`` and
 ``lq_oldest_wait_mshr`` add the MSHR while the load sleeps on it, and from
 the cycle after a MISS_MSHR answer to the oldest load.
 
-The oldest unfinished load asleep on WAIT_SQ_DRAIN is a miss candidate once.
-Its request is flagged oldest and its answer is ignored, because the entry
-keeps sleeping on the store. The oldest load comes from last cycle's flops,
-so the request leaves two cycles after the sleep write at the earliest. An
-invalidating line event for its line, compared in the next cycle, lets it
-ask again, and a new pass clears the mark. When the line was already
-present, the request can delay a CSB write by an arbiter slot.
+The oldest unfinished load asks for its line once before its own miss in two
+cases: while it sleeps on WAIT_SQ_DRAIN, and from a page replay or a wake
+from that sleep until the replay's E2, unless it is held. Its request is
+flagged oldest and its answer is ignored, because the entry keeps sleeping
+on the store or is replayed anyway. The oldest load comes from last cycle's flops, so the request leaves
+two cycles after the update at the earliest. After a page replay this is the
+cycle in which the replay enters E0, four cycles ahead of the replay's own
+miss request, which then joins the MSHR. An invalidating line event for its
+line, compared in the next cycle, lets it ask again, and a new pass clears
+the mark. When the line was already present, the request can delay a CSB
+write by an arbiter slot.
 
 L1 data cache
 -------------

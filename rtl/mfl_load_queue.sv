@@ -554,9 +554,11 @@ module mfl_load_queue
 
   // MISS REQUEST AND OLDEST LOAD
   // The oldest load asleep on a store's drain asks for its line once, so that
-  // the line is in the L1 when the drain ends. The answer is ignored because
-  // the entry is not waiting for one, and a grant it caused is held for the
-  // oldest load like that of its own miss.
+  // the line is in the L1 when the drain ends. After a page replay, or a wake
+  // from that sleep, it asks in the same way while the replay runs, because
+  // the replay's own miss would ask four cycles later. The answer is ignored
+  // because the entry is not waiting for one, and a grant it caused is held
+  // for the oldest load like that of its own miss.
   logic [LQ_ENTRIES-1:0]                  miss_cand;
   logic [LQ_ENTRIES-1:0]                  early_cand;
   logic [LQ_ENTRIES-1:0]                  open_entry;
@@ -589,7 +591,8 @@ module mfl_load_queue
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       early_cand[i] = o_oldest_valid && o_oldest_ptr[LQ_IDX_W-1:0] == LQ_IDX_W'(i) &&
-          state_r[i] == ENTRY_SLEEP && wait_r[i] == WAIT_SQ_DRAIN && !early_sent_r[i];
+          wait_r[i] == WAIT_SQ_DRAIN && !early_sent_r[i] && (state_r[i] == ENTRY_SLEEP ||
+          (state_r[i] inside {ENTRY_READY, ENTRY_PIPE} && line_wait[i]));
       miss_cand[i] = state_r[i] == ENTRY_MISS || early_cand[i];
       open_entry[i] = entry_valid[i] && state_r[i] != ENTRY_DONE;
       entry_line[i] = {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:LINE_OFFSET_W]};

@@ -37,9 +37,7 @@ STRESS = EAGER.but(oldest_first_rate=0.0, store_split_rate=1.0, **BOUND_L2)
 # KNOWN ISSUES
 # Bounds this tree misses, listed in the README. These tests still run and
 # must still miss; a pass is reported as an error, so the list is kept current.
-KNOWN_ISSUES = {
-    ("oldest_load_bound_two_sets", "small"): "2 episodes of about 4,400 over 55, worst 60",
-}
+KNOWN_ISSUES = {}
 
 
 def known_issue(name):
@@ -601,3 +599,72 @@ for _test in (oldest_load_bound_two_sets, oldest_load_request_behind_set_work,
               oldest_load_line_evicted_dirty):
     _test.__test__ = False
 del _test
+
+
+# PAGE REPLAY AND A STORE-BUFFER WRITE TO THE SET
+
+async def page_replay_case(env, point):
+    retire, issue = point
+    core = env.core
+    rng = random.Random(600 + retire)
+    offset = 0xFE0
+    resident = line_at(63, 30)
+    await warm(env, [resident])
+
+    # A committed store to a present line of the load's set reaches the L1 around the load's miss.
+    # Two stores on other pages at the load's page offset wait behind a held store.
+    committed = store(resident + 8, rng.getrandbits(64))
+    held = store(BASE_PAGE + 40 * PAGE_BYTES + 0x100, rng.getrandbits(64))
+    word = store(BASE_PAGE + 8 * PAGE_BYTES + offset + 4, rng.getrandbits(32), 2)
+    half = store(BASE_PAGE + 12 * PAGE_BYTES + offset + 6, rng.getrandbits(16), 1)
+    ops = [committed, held, word, half, load(BASE_PAGE + offset)]
+    oldest = 4
+    start = env.cycle
+    done = set()
+
+    def hook(c):
+        if core.t0 is None:
+            return
+        if once(done, "commit", c, core.t0 + retire):
+            allow_retire(core, 0, c)
+        if once(done, "release", c, core.t0 + issue + 2 * NOMINAL_L2_LATENCY + 24):
+            allow_retire(core, 1, c)
+
+    core.clear_script()
+    core.issue(oldest, LOAD, issue)
+    core.hold(0, LATER)
+    core.hold(1, LATER)
+    results = await scripted_run(env, ops, hook)
+    await quiet(env)
+    found = episodes(env, results, start)
+    explain_over(env, results, found)
+    episode = episode_of(found, oldest)
+    result = results[oldest]
+    reached = episode is not None and len(result.wakeups) == 3 and len(episode.rereads) == 1
+    return (f"committed store to the set retiring {retire - issue:+d} cycles from the load's issue, "
+            f"{len(result.wakeups)} passes"), found, reached
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
+async def oldest_load_page_replay_behind_set_write(dut):
+    """The oldest load replays past two stores on other pages and misses while a store-buffer write enters its set.
+
+    The load reads 8 bytes at page offset 0xFE0 (set 63) of an absent line.
+    Behind a store that cannot retire, a 4-byte store at 0xFE4 and a 2-byte
+    store at 0xFE6 on two other pages have their addresses, so the first pass
+    selects a store on another page and replays once. A committed store to a
+    present line of set 63 retires from 24 to 8 cycles before the load
+    issues, so that its store-buffer write enters the set around the load's
+    miss request. The load must return memory and complete within L2
+    latency plus 24 cycles of its issue.
+    """
+    env, core, recorder = bound_env(dut, 305)
+    await env.start()
+    issue = 30
+    points = [(retire, issue) for retire in range(issue - 24, issue - 7)]
+    runs, landed = await sweep_runs(env, points, page_replay_case)
+    check_episodes(dut, "oldest_load_page_replay_behind_set_write", runs, landed,
+                   "a page replay of the oldest load and one read of its line")
+
+
+oldest_load_page_replay_behind_set_write.__test__ = False

@@ -108,7 +108,7 @@ class Entry:
     ssit: int = 0
     pending: bool = False
     predicted: bool = False
-    early_sent: bool = False  # the oldest load has asked for its line while it waits for a drain
+    early_sent: bool = False  # the oldest load has asked for its line before its own miss
     store_ptr: int = 0
     mark: bool = False
 
@@ -387,12 +387,18 @@ class LoadQueueModel:
         return {"idx": idx, "line": entry.line, "oldest": int(idx == open_entries[0])}
 
     def _early_candidate(self, idx):
-        """The previous cycle's oldest unfinished load, asleep on a store's
-        drain, asks for its line once per pass."""
+        """The previous cycle's oldest unfinished load asks for its line once
+        per pass while it sleeps on a store's drain, and, unless it is held,
+        from a page replay or a wake from that sleep until the replay's update."""
         entry = self.entries[idx]
-        return (self.oldest is not None and idx == self.oldest % self.cfg.lq
-                and entry.state == "sleeping" and entry.wait == WAIT_SQ_DRAIN
-                and not entry.early_sent)
+        if self.oldest is None or idx != self.oldest % self.cfg.lq or entry.early_sent:
+            return False
+        if entry.wait != WAIT_SQ_DRAIN:
+            return False
+        if entry.state == "sleeping":
+            return True
+        return (entry.state in ("eligible", "in_pipe") and bool(entry.translated)
+                and not (self.hold >> idx) & 1)
 
     def replay_pick(self, inp):
         picks = []
@@ -570,6 +576,9 @@ class LoadQueueModel:
                 self.events["miss_accept_killed"] += 1
             elif start_state.get(miss["idx"]) == "needs_request":
                 self.entries[miss["idx"]].state = "awaiting_answer"
+            elif miss["idx"] in seen:
+                # The update of a new pass clears the mark in the same cycle
+                self.events["early_request_at_update"] += 1
             else:
                 self.entries[miss["idx"]].early_sent = True
                 self.events["early_request"] += 1
@@ -697,6 +706,7 @@ class LoadQueueModel:
             # A lost read grant, or a selected store on another page, which the
             # next pass leaves out by its page number
             entry.state = "eligible"
+            entry.wait = upd.wait
             if upd.wait == WAIT_SQ_DRAIN:
                 self.events["page_replay"] += 1
         else:

@@ -1328,3 +1328,52 @@ async def test_random_replay_heavy(dut):
     knobs = Knobs(replay=8, sleep=8, done=2, tlb_refill=0.2, miss_ready=0.4)
     await random_run(dut, 41, 3000, knobs, ["two_picks"] if CFG.pipes > 1 else ["retire"])
 
+
+
+# EARLY REQUEST OF A PAGE REPLAY
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_early_request_on_page_replay(dut):
+    """The oldest load that replays past a store on another page asks once for
+    its line in the cycle its replay leaves and ignores the answer. The miss
+    of its replay then asks as usual. A younger load's page replay asks for
+    nothing."""
+    bench = await start(dut, 1212, quiet_knobs())
+    done = dict(outcome=LD_DONE)
+    ppn, va = address(0x913, 0x3F)
+    line = (ppn << 6) | ((va >> 6) & 0x3F)
+    page_replay = dict(outcome=LD_REPLAY, wait=WAIT_SQ_DRAIN, wait_sq_ptr=bench.sq_ptr(1), ppn=ppn, va=va,
+                       size=3, mask=0xFF, translated=1)
+    miss = dict(outcome=LD_SLEEP, wait=WAIT_MISS, ppn=ppn, va=va, size=3, mask=0xFF, translated=1)
+
+    # The request leaves with the replay, flagged oldest
+    load, = await alloc(bench, ["store", "store", "load"])
+    await issue(bench, load, [page_replay, miss, done])
+    await expect_request(bench, load, 2)
+    if not replayed(bench, load):
+        bench.fail("the early request did not leave with the page replay")
+    if (bench.obs["miss_line"], bench.obs["miss_oldest"]) != (line, 1):
+        bench.fail(f"early request {bench.obs} does not name the line as the oldest")
+    bench.answer_plan[load] = (MISS_PRESENT, 0)
+    bench.pending["miss_ready"] = 1
+    await bench.step()
+
+    # The replay's update comes two cycles after the early request, and its miss asks two later
+    await expect_request(bench, load, 3)
+    bench.answer_plan[load] = (MISS_PRESENT, 0)
+    bench.pending["miss_ready"] = 1
+    await bench.step()
+    await bench.run_until(lambda: bench.state(load) == "completed", 12, "the load's completion")
+
+    # A younger load's page replay waits behind an older sleeper without asking
+    older_load, younger = await alloc(bench, ["store", "store", "load", "load"])
+    await issue(bench, older_load, [dict(outcome=LD_SLEEP, wait=WAIT_STD,
+                                         wait_sq_ptr=bench.sq_ptr(1)), done])
+    await issue(bench, younger, [dict(page_replay, wait_sq_ptr=bench.sq_ptr(1)), done])
+    for _ in range(6):
+        await bench.step()
+        if bench.obs["miss_valid"]:
+            bench.fail("a page replay of a load that is not the oldest asked for its line")
+    bench.sq_valid[1] = 1
+    await expect_replay(bench, older_load, 3)
+    require_events(bench, ["early_request", "page_replay", "answer_ignored"])
+    await drain(bench)
