@@ -19,7 +19,7 @@ from test_perf import (  # noqa: E402
 
 BODY_SEEDS = tuple(range(40, 48))
 
-# The 1,024-op loop under both schedulers of its target runs on two more bodies
+# Bodies of the 1,024-op loop under either order of the load ports
 SCHEDULER_SEEDS = tuple(range(40, 50))
 
 # Share of the load ports' picks that take the oldest ready load
