@@ -603,6 +603,21 @@ LOOP_BODIES = (64, 256, 1024)
 LOOP_SEEDS = (36, 37, 38, 39)
 LOOP_OPS = 10_000
 FLUSHES_COUNTED_FROM = 1_000  # ops before this one train the predictor
+LOOP_LOAD_LINES = region(0, 64, 3)
+LOOP_STORE_LINES = region(0, 64, 4)
+
+
+async def loop_env(dut, body, load_oldest_first=None):
+    """A started environment whose core stub sends, issues and retires as the loop tests define."""
+    knobs = EAGER.but(sta_delay=(2, 2), load_oldest_first_rate=load_oldest_first)
+    env, core, recorder = make(dut, body, knobs, full_width=True)
+    await env.start()
+    return env, recorder
+
+
+def loop_stream(seed, body, pc_base):
+    return static_pair_loop(random.Random(seed), LOOP_OPS, body, LOOP_LOAD_LINES, LOOP_STORE_LINES,
+                            recent_stores=4, pc_base=pc_base)
 
 
 async def loop_run(dut, env, recorder, name, seed, ops, body, label):
@@ -615,10 +630,8 @@ async def loop_run(dut, env, recorder, name, seed, ops, body, label):
     """
     core = env.core
     clock = time.monotonic()
-    load_lines = region(0, 64, 3)
-    store_lines = region(0, 64, 4)
     await env.reset()
-    await warm(env, load_lines + store_lines)
+    await warm(env, LOOP_LOAD_LINES + LOOP_STORE_LINES)
     loads = sum(op.is_load for op in ops)
     stores = len(ops) - loads
 
@@ -690,10 +703,7 @@ async def loop_static_pairs(dut, body):
     lane 3 empty in front of such a store, and is reported only.
     """
     name = f"throughput_loop_static_pairs_{body}"
-    env, core, recorder = make(dut, body, EAGER.but(sta_delay=(2, 2)), full_width=True)
-    await env.start()
-    load_lines = region(0, 64, 3)
-    store_lines = region(0, 64, 4)
+    env, recorder = await loop_env(dut, body)
     missed = []
     rates = []
     started = time.monotonic()
@@ -703,8 +713,7 @@ async def loop_static_pairs(dut, body):
         measured = {}
         for split, base in ((True, 0x100_0000), (False, 0x200_0000)):
             pc_base = base + 0x2_5000 * (len(LOOP_SEEDS) * LOOP_BODIES.index(body) + run)
-            ops = static_pair_loop(random.Random(seed), LOOP_OPS, body, load_lines, store_lines, recent_stores=4,
-                                   pc_base=pc_base)
+            ops = loop_stream(seed, body, pc_base)
             env.knobs.store_split_rate = 1.0 if split else 0.0
             label = "with stores split across groups" if split else "without split stores"
             measured[split] = await loop_run(dut, env, recorder, name, seed, ops, body, label)

@@ -1,4 +1,3 @@
-import random
 import sys
 import time
 from pathlib import Path
@@ -11,10 +10,9 @@ sys.path.insert(0, str(HERE.parent / "common"))
 
 import cocotb  # noqa: E402
 
-from env.streams import static_pair_loop  # noqa: E402
 from test_perf import (  # noqa: E402
-    BUILD, EAGER, FLUSHES_COUNTED_FROM, LOOP_OPS, TIMEOUT_MS, TargetMissed, check_target, figure, loop_misses,
-    loop_run, loop_targets, make, region,
+    BUILD, FLUSHES_COUNTED_FROM, TIMEOUT_MS, TargetMissed, check_target, figure, loop_env, loop_misses, loop_run,
+    loop_stream, loop_targets,
 )
 
 BODY_SEEDS = tuple(range(40, 48))
@@ -77,11 +75,7 @@ async def loop_bodies(dut, name, body, pick, seeds=BODY_SEEDS):
     ready load otherwise. Throughput counts from the first op and ordering
     flushes from op 1,000. Every body is checked against every target.
     """
-    knobs = EAGER.but(sta_delay=(2, 2), oldest_first_rate=1.0, load_oldest_first_rate=OLDEST_FIRST[pick])
-    env, core, recorder = make(dut, body, knobs, full_width=True)
-    await env.start()
-    load_lines = region(0, 64, 3)
-    store_lines = region(0, 64, 4)
+    env, recorder = await loop_env(dut, body, OLDEST_FIRST[pick])
     missed = []
     rows = []
     started = time.monotonic()
@@ -90,8 +84,7 @@ async def loop_bodies(dut, name, body, pick, seeds=BODY_SEEDS):
         # Every run has PCs of its own, with another SSIT index order, so
         # that training left from an earlier run cannot match its pairs.
         pc_base = PC_BASE + PC_STRIDE * (PC_GROUPS[(pick, body)] + run)
-        ops = static_pair_loop(random.Random(seed), LOOP_OPS, body, load_lines, store_lines, recent_stores=4,
-                               pc_base=pc_base)
+        ops = loop_stream(seed, body, pc_base)
         clock = time.monotonic()
         load_rate, store_rate, rate = await loop_run(dut, env, recorder, name, seed, ops, body,
                                                      f"with {pick} picks")
