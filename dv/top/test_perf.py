@@ -445,6 +445,7 @@ class StreamProfile:
         self.counts = dict.fromkeys(self.REASONS, 0)
         self.longest_training = 0
         self.flushed = []         # op index of each ordering flush's load
+        self.flush_cycles = []    # cycle of each ordering flush
         self.costs = []           # (STA issue, request, flush, refilled, micro-ops removed) per ordering flush
         self._run = 0
         self._request = None      # (load, cycle) of the pending ordering-flush request
@@ -463,6 +464,7 @@ class StreamProfile:
         def counted_flush(c, seq, reason, subject):
             if reason == "order":
                 self.flushed.append(subject.index)
+                self.flush_cycles.append(c)
                 self._flush_started(c, seq, subject)
             flush(c, seq, reason, subject)
 
@@ -579,10 +581,43 @@ def replay_split(ops, results, window):
                      for name, (loads, replays) in groups.items())
 
 
+def loop_misses(load_rate, store_rate, rate):
+    """The loop targets that one run misses, as text, empty when it meets them all."""
+    short = []
+    if load_rate < LOADS_PER_CYCLE[BUILD]:
+        short.append(f"{load_rate:.3f} loads a cycle")
+    if BUILD in STORES_PER_CYCLE and store_rate < STORES_PER_CYCLE[BUILD]:
+        short.append(f"{store_rate:.3f} stores a cycle")
+    if rate >= FLUSHES_PER_1000_LOADS:
+        short.append(f"{rate:.3f} ordering flushes per 1,000 loads")
+    return ", ".join(short)
+
+
+def loop_targets():
+    stores = f" and {STORES_PER_CYCLE[BUILD]} stores" if BUILD in STORES_PER_CYCLE else ""
+    return (f"{LOADS_PER_CYCLE[BUILD]} loads{stores} a cycle or at or above {FLUSHES_PER_1000_LOADS:g} "
+            f"ordering flush per 1,000 loads")
+
+
 LOOP_BODIES = (64, 256, 1024)
 LOOP_SEEDS = (36, 37, 38, 39)
 LOOP_OPS = 10_000
 FLUSHES_COUNTED_FROM = 1_000  # ops before this one train the predictor
+LOOP_LOAD_LINES = region(0, 64, 3)
+LOOP_STORE_LINES = region(0, 64, 4)
+
+
+async def loop_env(dut, body, load_oldest_first=None):
+    """A started environment whose core stub sends, issues and retires as the loop tests define."""
+    knobs = EAGER.but(sta_delay=(2, 2), load_oldest_first_rate=load_oldest_first)
+    env, core, recorder = make(dut, body, knobs, full_width=True)
+    await env.start()
+    return env, recorder
+
+
+def loop_stream(seed, body, pc_base):
+    return static_pair_loop(random.Random(seed), LOOP_OPS, body, LOOP_LOAD_LINES, LOOP_STORE_LINES,
+                            recent_stores=4, pc_base=pc_base)
 
 
 async def loop_run(dut, env, recorder, name, seed, ops, body, label):
@@ -595,10 +630,8 @@ async def loop_run(dut, env, recorder, name, seed, ops, body, label):
     """
     core = env.core
     clock = time.monotonic()
-    load_lines = region(0, 64, 3)
-    store_lines = region(0, 64, 4)
     await env.reset()
-    await warm(env, load_lines + store_lines)
+    await warm(env, LOOP_LOAD_LINES + LOOP_STORE_LINES)
     loads = sum(op.is_load for op in ops)
     stores = len(ops) - loads
 
@@ -640,6 +673,13 @@ async def loop_run(dut, env, recorder, name, seed, ops, body, label):
     figure(dut, name, f"{where}: {rate:.2f} ordering flushes per 1,000 loads from op {FLUSHES_COUNTED_FROM:,} "
                       f"({len(late)} over {late_loads} loads, {late_new} of a load PC not flushed before op "
                       f"{FLUSHES_COUNTED_FROM:,}; flushed ops {late}), target below {FLUSHES_PER_1000_LOADS:g}")
+    late_pcs = []
+    for pc in dict.fromkeys(ops[index].pc for index in late):
+        times = [(index, c - start) for index, c in zip(profile.flushed, profile.flush_cycles) if ops[index].pc == pc]
+        late_pcs.append(f"{pc:#x} (body op {times[0][0] % body}, {len(times)} flushes, first at op {times[0][0]}, "
+                        f"cycle {times[0][1]})")
+    if late_pcs:
+        figure(dut, name, f"{where}: load PCs flushed from op {FLUSHES_COUNTED_FROM:,}: {', '.join(late_pcs)}")
     figure(dut, name, f"{where}: {carried} loads held before the first ordering flush, "
                       f"{time.monotonic() - clock:.1f} s wall time")
     return load_rate, store_rate, rate
@@ -663,10 +703,7 @@ async def loop_static_pairs(dut, body):
     lane 3 empty in front of such a store, and is reported only.
     """
     name = f"throughput_loop_static_pairs_{body}"
-    env, core, recorder = make(dut, body, EAGER.but(sta_delay=(2, 2)), full_width=True)
-    await env.start()
-    load_lines = region(0, 64, 3)
-    store_lines = region(0, 64, 4)
+    env, recorder = await loop_env(dut, body)
     missed = []
     rates = []
     started = time.monotonic()
@@ -676,8 +713,7 @@ async def loop_static_pairs(dut, body):
         measured = {}
         for split, base in ((True, 0x100_0000), (False, 0x200_0000)):
             pc_base = base + 0x2_5000 * (len(LOOP_SEEDS) * LOOP_BODIES.index(body) + run)
-            ops = static_pair_loop(random.Random(seed), LOOP_OPS, body, load_lines, store_lines, recent_stores=4,
-                                   pc_base=pc_base)
+            ops = loop_stream(seed, body, pc_base)
             env.knobs.store_split_rate = 1.0 if split else 0.0
             label = "with stores split across groups" if split else "without split stores"
             measured[split] = await loop_run(dut, env, recorder, name, seed, ops, body, label)
@@ -687,23 +723,14 @@ async def loop_static_pairs(dut, body):
                           f"ordering flushes per 1,000 loads from op {FLUSHES_COUNTED_FROM:,} with split stores, "
                           f"{measured[False][0]:.3f}, {measured[False][1]:.3f} and {measured[False][2]:.2f} without")
 
-        short = []
-        if load_rate < LOADS_PER_CYCLE[BUILD]:
-            short.append(f"{load_rate:.3f} loads a cycle")
-        if BUILD in STORES_PER_CYCLE and store_rate < STORES_PER_CYCLE[BUILD]:
-            short.append(f"{store_rate:.3f} stores a cycle")
-        if rate >= FLUSHES_PER_1000_LOADS:
-            short.append(f"{rate:.2f} ordering flushes per 1,000 loads")
+        short = loop_misses(load_rate, store_rate, rate)
         if short:
-            missed.append(f"seed {seed}: {', '.join(short)}")
+            missed.append(f"seed {seed}: {short}")
 
-    targets = f"{LOADS_PER_CYCLE[BUILD]} loads" + (
-        f" and {STORES_PER_CYCLE[BUILD]} stores" if BUILD in STORES_PER_CYCLE else "")
     worst, worst_seed = max(rates)
     figure(dut, name, f"worst {worst:.2f} ordering flushes per 1,000 loads from op {FLUSHES_COUNTED_FROM:,} "
                       f"(seed {worst_seed}, target below {FLUSHES_PER_1000_LOADS:g})")
-    figure(dut, name, f"{len(missed)} of {len(LOOP_SEEDS)} runs with split stores below {targets} a cycle or at "
-                      f"or above {FLUSHES_PER_1000_LOADS:g} ordering flush per 1,000 loads, "
+    figure(dut, name, f"{len(missed)} of {len(LOOP_SEEDS)} runs with split stores below {loop_targets()}, "
                       f"{time.monotonic() - started:.1f} s wall time")
     check_target(not missed, "; ".join(missed))
 
