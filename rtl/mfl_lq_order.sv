@@ -58,6 +58,13 @@ module mfl_lq_order
     input logic [LINE_ADDR_W-1:0] i_line_event_line,
     input logic                   i_line_event_invalid,
 
+    // STORES LEAVING THE SQ
+    input logic                    i_left_valid,
+    input logic [DWORD_ADDR_W-1:0] i_left_dword,
+    input logic [ DWORD_BYTES-1:0] i_left_mask,
+    input logic [    SQ_PTR_W-1:0] i_left_sq_ptr,
+    input logic [  SSIT_IDX_W-1:0] i_left_ssit_idx,
+
     // VIOLATION
     output logic                  o_violation_valid,
     output logic [  ROB_ID_W-1:0] o_violation_rob_id,
@@ -66,9 +73,11 @@ module mfl_lq_order
     output logic [SSIT_IDX_W-1:0] o_violation_store_ssit_idx,
 
     // NEAR MISS
-    output logic                  o_near_train_valid,
-    output logic [SSIT_IDX_W-1:0] o_near_train_load_ssit_idx,
-    output logic [  SQ_IDX_W-1:0] o_near_train_sq_idx
+    output logic [LOAD_PIPES-1:0]                 o_near_train_valid,
+    output logic [LOAD_PIPES-1:0][SSIT_IDX_W-1:0] o_near_train_load_ssit_idx,
+    output logic [LOAD_PIPES-1:0][  SQ_IDX_W-1:0] o_near_train_sq_idx,
+    output logic [LOAD_PIPES-1:0]                 o_near_train_left,
+    output logic [LOAD_PIPES-1:0][SSIT_IDX_W-1:0] o_near_store_ssit_idx
 );
 
   localparam int ROB_IDX_W = ROB_ID_W - 1;
@@ -276,15 +285,13 @@ module mfl_lq_order
   // A load that took its data from an older store, or sleeps on one, without
   // having been held on that store was saved only by timing. The pair is sent
   // for training at once rather than at the flush that a later pass may
-  // cause. The lowest pipe wins.
-  logic [LOAD_PIPES-1:0]               near;
-  logic [LOAD_PIPES-1:0][SQ_PTR_W-1:0] near_sq_ptr;
-  logic                                near_found;
-  logic [SSIT_IDX_W-1:0]               near_load_ssit_idx;
-  logic [  SQ_IDX_W-1:0]               near_store_sq_idx;
-  logic                                near_valid_r;
-  logic [SSIT_IDX_W-1:0]               near_load_ssit_idx_r;
-  logic [  SQ_IDX_W-1:0]               near_store_sq_idx_r;
+  // cause. Each pipe has a request port of its own, because aliasing loads
+  // often meet their stores in the same cycle.
+  logic [LOAD_PIPES-1:0]                 near;
+  logic [LOAD_PIPES-1:0][  SQ_PTR_W-1:0] near_sq_ptr;
+  logic [LOAD_PIPES-1:0]                 near_valid_r;
+  logic [LOAD_PIPES-1:0][SSIT_IDX_W-1:0] near_load_ssit_idx_r;
+  logic [LOAD_PIPES-1:0][  SQ_IDX_W-1:0] near_store_sq_idx_r;
 
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -301,16 +308,18 @@ module mfl_lq_order
     end
   end
 
-  always_comb begin
-    near_found = 1'b0;
-    near_load_ssit_idx = '0;
-    near_store_sq_idx = '0;
-    for (int p = LOAD_PIPES - 1; p >= 0; p--) begin
-      if (near[p]) begin
-        near_found = 1'b1;
-        near_load_ssit_idx = i_ssit_idx[i_upd_idx[p]];
-        near_store_sq_idx = near_sq_ptr[p][SQ_IDX_W-1:0];
-      end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      near_valid_r <= '0;
+    end else begin
+      near_valid_r <= near;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      near_load_ssit_idx_r[p] <= i_ssit_idx[i_upd_idx[p]];
+      near_store_sq_idx_r[p]  <= near_sq_ptr[p][SQ_IDX_W-1:0];
     end
   end
 
@@ -344,28 +353,134 @@ module mfl_lq_order
     end
   end
 
-  // NEAR-MISS REGISTERS
-  // A load's own near miss goes first, and a search's in the same cycle is dropped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      near_valid_r    <= 1'b0;
       sleeper_valid_r <= 1'b0;
     end else begin
-      near_valid_r    <= near_found;
       sleeper_valid_r <= i_sta_search_valid && sleeper_found;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    near_load_ssit_idx_r <= near_load_ssit_idx;
-    near_store_sq_idx_r  <= near_store_sq_idx;
-    sleeper_ssit_idx_r   <= sleeper_ssit_idx;
-    sleeper_sq_idx_r     <= i_sta_search_sq_ptr[SQ_IDX_W-1:0];
+    sleeper_ssit_idx_r <= sleeper_ssit_idx;
+    sleeper_sq_idx_r   <= i_sta_search_sq_ptr[SQ_IDX_W-1:0];
   end
 
-  assign o_near_train_valid = near_valid_r || sleeper_valid_r;
-  assign o_near_train_load_ssit_idx = near_valid_r ? near_load_ssit_idx_r : sleeper_ssit_idx_r;
-  assign o_near_train_sq_idx = near_valid_r ? near_store_sq_idx_r : sleeper_sq_idx_r;
+  // RECENTLY LEFT STORES
+  // A load that reads memory after its store has left the SQ never meets the
+  // store there. The last LEFT_STORES stores to leave are kept with the SSIT
+  // index they had, because their SQ slots can be reused at once.
+  localparam int LEFT_STORES = 4;
+  localparam int LEFT_PTR_W = $clog2(LEFT_STORES);
+
+  logic [LEFT_STORES-1:0]                   left_valid_r;
+  logic [LEFT_STORES-1:0][DWORD_ADDR_W-1:0] left_dword_r;
+  logic [LEFT_STORES-1:0][ DWORD_BYTES-1:0] left_mask_r;
+  logic [LEFT_STORES-1:0][    SQ_PTR_W-1:0] left_sq_ptr_r;
+  logic [LEFT_STORES-1:0][  SSIT_IDX_W-1:0] left_ssit_idx_r;
+  logic [ LEFT_PTR_W-1:0]                   left_wr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      left_valid_r <= '0;
+      left_wr_r    <= '0;
+    end else if (i_left_valid) begin
+      left_valid_r[left_wr_r] <= 1'b1;
+      left_wr_r               <= left_wr_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_left_valid) begin
+      left_dword_r[left_wr_r]    <= i_left_dword;
+      left_mask_r[left_wr_r]     <= i_left_mask;
+      left_sq_ptr_r[left_wr_r]   <= i_left_sq_ptr;
+      left_ssit_idx_r[left_wr_r] <= i_left_ssit_idx;
+    end
+  end
+
+  // A load that completed without a forward is compared in the next cycle,
+  // from its entry's dword and mask. It must not have been held on the store.
+  logic [LOAD_PIPES-1:0]                 read_valid_r;
+  logic [LOAD_PIPES-1:0][  LQ_IDX_W-1:0] read_idx_r;
+  logic [LOAD_PIPES-1:0]                 left_found;
+  logic [LOAD_PIPES-1:0][SSIT_IDX_W-1:0] left_store_ssit_idx;
+  logic [LOAD_PIPES-1:0]                 left_hit_r;
+  logic [LOAD_PIPES-1:0][SSIT_IDX_W-1:0] left_load_ssit_idx_r;
+  logic [LOAD_PIPES-1:0][SSIT_IDX_W-1:0] left_store_ssit_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= '0;
+    end else begin
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        read_valid_r[p] <= i_upd_valid[p] && i_upd_outcome[p] == LD_DONE && !i_upd_fwd_valid[p];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_idx_r <= i_upd_idx;
+  end
+
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      left_found[p] = 1'b0;
+      left_store_ssit_idx[p] = '0;
+      for (int k = 0; k < LEFT_STORES; k++) begin
+        logic held_on_store;
+        held_on_store = i_predicted[read_idx_r[p]] &&
+            i_predicted_sq_ptr[read_idx_r[p]] == left_sq_ptr_r[k];
+        if (read_valid_r[p] && i_entry_valid[read_idx_r[p]] && left_valid_r[k] && !held_on_store &&
+            left_dword_r[k] == i_dword[read_idx_r[p]] && |(left_mask_r[k] & i_mask[read_idx_r[p]])) begin
+          left_found[p] = 1'b1;
+          left_store_ssit_idx[p] = left_ssit_idx_r[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      left_hit_r <= '0;
+    end else begin
+      left_hit_r <= left_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      left_load_ssit_idx_r[p]  <= i_ssit_idx[read_idx_r[p]];
+      left_store_ssit_idx_r[p] <= left_store_ssit_idx[p];
+    end
+  end
+
+  // REQUEST PORTS
+  // Port p carries its pipe's near miss, or else a read after the store left
+  // on that pipe. A search's near miss takes the lowest port left idle, and
+  // is dropped when there is none.
+  logic [LOAD_PIPES-1:0] port_busy;
+  logic                  sleeper_placed;
+
+  always_comb begin
+    sleeper_placed = 1'b0;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      port_busy[p] = near_valid_r[p] || left_hit_r[p];
+      o_near_train_valid[p] = port_busy[p];
+      o_near_train_left[p] = !near_valid_r[p] && left_hit_r[p];
+      o_near_store_ssit_idx[p] = left_store_ssit_idx_r[p];
+      o_near_train_load_ssit_idx[p] = near_valid_r[p] ? near_load_ssit_idx_r[p] :
+          left_load_ssit_idx_r[p];
+      o_near_train_sq_idx[p] = near_store_sq_idx_r[p];
+      if (!port_busy[p] && sleeper_valid_r && !sleeper_placed) begin
+        sleeper_placed = 1'b1;
+        o_near_train_valid[p] = 1'b1;
+        o_near_train_left[p] = 1'b0;
+        o_near_train_load_ssit_idx[p] = sleeper_ssit_idx_r;
+        o_near_train_sq_idx[p] = sleeper_sq_idx_r;
+      end
+    end
+  end
 
   // ASSERTIONS
   logic store_flushed;

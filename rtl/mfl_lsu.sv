@@ -179,9 +179,13 @@ module mfl_lsu
   logic                                                              violation_train;
   logic           [  SSIT_IDX_W-1:0]                                 violation_load_ssit_idx;
   logic           [  SSIT_IDX_W-1:0]                                 violation_store_ssit_idx;
-  logic                                                              near_train_valid;
-  logic           [  SSIT_IDX_W-1:0]                                 near_train_load_ssit_idx;
-  logic           [    SQ_IDX_W-1:0]                                 near_train_sq_idx;
+  logic           [  LOAD_PIPES-1:0]                                 near_train_valid;
+  logic           [  LOAD_PIPES-1:0][     SSIT_IDX_W-1:0]            near_train_load_ssit_idx;
+  logic           [  LOAD_PIPES-1:0][       SQ_IDX_W-1:0]            near_train_sq_idx;
+  logic           [  LOAD_PIPES-1:0]                                 near_train_left;
+  logic           [  LOAD_PIPES-1:0][     SSIT_IDX_W-1:0]            near_store_ssit_idx;
+  logic           [  SSIT_IDX_W-1:0]                                 sq_head_ssit_idx;
+  logic                                                              store_left;
 
   // STORE-SET PREDICTION
   logic           [ ALLOC_LANES-1:0]                                 ss_alloc_hold;
@@ -441,7 +445,8 @@ module mfl_lsu
   // STORE-SET PREDICTOR
   mfl_store_set #(
       .LQ_ENTRIES(LQ_ENTRIES),
-      .SQ_ENTRIES(SQ_ENTRIES)
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .NEAR_PORTS(LOAD_PIPES)
   ) u_store_set (
       .i_clk                     (i_clk),
       .i_rst_n                   (i_rst_n),
@@ -454,12 +459,15 @@ module mfl_lsu
       .i_flush_valid             (i_flush_valid),
       .i_sq_head_ptr             (sq_head_ptr),
       .i_sq_tail_ptr             (sq_tail_ptr),
+      .o_head_ssit_idx           (sq_head_ssit_idx),
       .i_train_valid             (violation_valid & violation_train),
       .i_train_load_ssit_idx     (violation_load_ssit_idx),
       .i_train_store_ssit_idx    (violation_store_ssit_idx),
       .i_near_train_valid        (near_train_valid),
       .i_near_train_load_ssit_idx(near_train_load_ssit_idx),
       .i_near_train_sq_idx       (near_train_sq_idx),
+      .i_near_train_left         (near_train_left),
+      .i_near_store_ssit_idx     (near_store_ssit_idx),
       .o_alloc_hold              (ss_alloc_hold),
       .o_alloc_block             (ss_alloc_block),
       .o_ld_pred_valid           (ss_ld_pred_valid),
@@ -559,6 +567,13 @@ module mfl_lsu
       .o_near_train_valid        (near_train_valid),
       .o_near_train_load_ssit_idx(near_train_load_ssit_idx),
       .o_near_train_sq_idx       (near_train_sq_idx),
+      .o_near_train_left         (near_train_left),
+      .o_near_store_ssit_idx     (near_store_ssit_idx),
+      .i_left_valid              (store_left),
+      .i_left_dword              (drain_dword),
+      .i_left_mask               (drain_mask),
+      .i_left_sq_ptr             (sq_head_ptr),
+      .i_left_ssit_idx           (sq_head_ssit_idx),
       .i_line_event_valid        (line_event_valid),
       .i_line_event_line         (line_event_line),
       .i_line_event_invalid      (line_event_invalid),
@@ -874,6 +889,8 @@ module mfl_lsu
       .o_drain_data         (drain_data),
       .i_drain_ready        (drain_ready)
   );
+
+  assign store_left = drain_valid && drain_ready;
 
   // COMMITTED STORE BUFFER
   mfl_store_buffer #(

@@ -5,6 +5,7 @@ module mfl_store_set
     parameter int LQ_ENTRIES = BUILD_CFG.lq_entries,
     parameter int SQ_ENTRIES = BUILD_CFG.sq_entries,
     parameter int CLEAR_PERIOD_W = SSIT_CLEAR_PERIOD_W,
+    parameter int NEAR_PORTS = BUILD_CFG.load_pipes,
     localparam int LQ_PTR_W = $clog2(LQ_ENTRIES) + 1,
     localparam int SQ_IDX_W = $clog2(SQ_ENTRIES),
     localparam int SQ_PTR_W = SQ_IDX_W + 1
@@ -23,17 +24,20 @@ module mfl_store_set
     output logic                                      o_alloc_block,
 
     // FLUSH AND SQ POINTERS
-    input logic                i_flush_valid,
-    input logic [SQ_PTR_W-1:0] i_sq_head_ptr,
-    input logic [SQ_PTR_W-1:0] i_sq_tail_ptr,
+    input  logic                  i_flush_valid,
+    input  logic [  SQ_PTR_W-1:0] i_sq_head_ptr,
+    input  logic [  SQ_PTR_W-1:0] i_sq_tail_ptr,
+    output logic [SSIT_IDX_W-1:0] o_head_ssit_idx,
 
     // TRAINING
-    input logic                  i_train_valid,
-    input logic [SSIT_IDX_W-1:0] i_train_load_ssit_idx,
-    input logic [SSIT_IDX_W-1:0] i_train_store_ssit_idx,
-    input logic                  i_near_train_valid,
-    input logic [SSIT_IDX_W-1:0] i_near_train_load_ssit_idx,
-    input logic [  SQ_IDX_W-1:0] i_near_train_sq_idx,
+    input logic                                  i_train_valid,
+    input logic [SSIT_IDX_W-1:0]                 i_train_load_ssit_idx,
+    input logic [SSIT_IDX_W-1:0]                 i_train_store_ssit_idx,
+    input logic [NEAR_PORTS-1:0]                 i_near_train_valid,
+    input logic [NEAR_PORTS-1:0][SSIT_IDX_W-1:0] i_near_train_load_ssit_idx,
+    input logic [NEAR_PORTS-1:0][  SQ_IDX_W-1:0] i_near_train_sq_idx,
+    input logic [NEAR_PORTS-1:0]                 i_near_train_left,
+    input logic [NEAR_PORTS-1:0][SSIT_IDX_W-1:0] i_near_store_ssit_idx,
 
     // PREDICTIONS TO THE LQ
     output logic [ALLOC_LANES-1:0]               o_ld_pred_valid,
@@ -108,8 +112,9 @@ module mfl_store_set
   assign o_alloc_hold = lane_load & (lane_known | lane_near);
 
   // STORE INDICES BY SQ SLOT
-  // A near miss names its store by SQ pointer. The index is written at
-  // allocation, before any load can find the store.
+  // A near miss names its store by SQ pointer, or by index once the store has
+  // left the SQ. The index is written at allocation, before any load can find
+  // the store.
   localparam int SQ_SLOTS = 2 ** SQ_IDX_W;
 
   logic [SQ_SLOTS-1:0][SSIT_IDX_W-1:0] store_ssit_r;
@@ -121,6 +126,8 @@ module mfl_store_set
       end
     end
   end
+
+  assign o_head_ssit_idx = store_ssit_r[i_sq_head_ptr[SQ_IDX_W-1:0]];
 
   // TRAINING
   // A request trains one pair at a time: both rows are read, the id is merged,
@@ -241,11 +248,12 @@ module mfl_store_set
   // REQUEST BUFFER
   // A violation that arrives while a pair trains waits in one buffer entry,
   // and one that finds the entry taken is dropped. Near misses wait in a
-  // queue of their own, with the store's index looked up on arrival because
-  // its SQ slot can be reused, and one that finds the queue full is dropped.
+  // queue of their own, up to NEAR_PORTS a cycle in port order, with the
+  // store's index looked up on arrival because its SQ slot can be reused.
+  // One that finds the queue full is dropped.
   localparam int NEAR_DEPTH = 4;
   localparam int NEAR_PTR_W = $clog2(NEAR_DEPTH);
-  localparam int NEAR_CNT_W = $clog2(NEAR_DEPTH + 1);
+  localparam int NEAR_CNT_W = $clog2(NEAR_DEPTH + NEAR_PORTS + 1);
 
   logic [NEAR_DEPTH-1:0][SSIT_IDX_W-1:0] near_load_q_r;
   logic [NEAR_DEPTH-1:0][SSIT_IDX_W-1:0] near_store_q_r;
@@ -253,7 +261,10 @@ module mfl_store_set
   logic [NEAR_PTR_W-1:0]                 near_wr_r;
   logic [NEAR_CNT_W-1:0]                 near_count_r;
   logic                                  near_queued;
-  logic                                  near_push;
+  logic [NEAR_PORTS-1:0]                 near_push;
+  logic [NEAR_PORTS-1:0][NEAR_PTR_W-1:0] near_slot;
+  logic [NEAR_CNT_W-1:0]                 near_pushed;
+  logic [NEAR_CNT_W-1:0]                 near_room;
   logic                                  near_pop;
 
   assign near_queued = near_count_r != '0;
@@ -263,7 +274,16 @@ module mfl_store_set
   assign take_direct = train_start && !pend_valid_r && !take_near;
   assign buffer_in = i_train_valid && !take_direct && (!pend_valid_r || train_start);
   assign near_pop = take_near;
-  assign near_push = i_near_train_valid && (near_count_r != NEAR_CNT_W'(NEAR_DEPTH) || near_pop);
+  assign near_room = NEAR_CNT_W'(NEAR_DEPTH) - near_count_r + NEAR_CNT_W'(near_pop);
+
+  always_comb begin
+    near_pushed = '0;
+    for (int port = 0; port < NEAR_PORTS; port++) begin
+      near_push[port] = i_near_train_valid[port] && near_pushed < near_room;
+      near_slot[port] = near_wr_r + NEAR_PTR_W'(near_pushed);
+      near_pushed = near_pushed + NEAR_CNT_W'(near_push[port]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -272,15 +292,18 @@ module mfl_store_set
       near_count_r <= '0;
     end else begin
       near_rd_r    <= near_rd_r + NEAR_PTR_W'(near_pop);
-      near_wr_r    <= near_wr_r + NEAR_PTR_W'(near_push);
-      near_count_r <= near_count_r + NEAR_CNT_W'(near_push) - NEAR_CNT_W'(near_pop);
+      near_wr_r    <= near_wr_r + NEAR_PTR_W'(near_pushed);
+      near_count_r <= near_count_r + near_pushed - NEAR_CNT_W'(near_pop);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (near_push) begin
-      near_load_q_r[near_wr_r]  <= i_near_train_load_ssit_idx;
-      near_store_q_r[near_wr_r] <= store_ssit_r[i_near_train_sq_idx];
+    for (int port = 0; port < NEAR_PORTS; port++) begin
+      if (near_push[port]) begin
+        near_load_q_r[near_slot[port]] <= i_near_train_load_ssit_idx[port];
+        near_store_q_r[near_slot[port]] <= i_near_train_left[port] ? i_near_store_ssit_idx[port] :
+            store_ssit_r[i_near_train_sq_idx[port]];
+      end
     end
   end
 
@@ -549,13 +572,23 @@ module mfl_store_set
   // A load index with a near miss and no set yet is held on the youngest
   // older SQ entry. The bit is set by every near miss and violation, trained
   // or dropped, so a load is covered from its next allocation on.
+  logic [SSIT_ENTRIES-1:0] near_set;
+
+  always_comb begin
+    near_set = '0;
+    for (int port = 0; port < NEAR_PORTS; port++) begin
+      if (i_near_train_valid[port]) begin
+        near_set[i_near_train_load_ssit_idx[port]] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       near_seen_r <= '0;
     end else begin
       for (int entry = 0; entry < SSIT_ENTRIES; entry++) begin
-        if (i_near_train_valid && i_near_train_load_ssit_idx == SSIT_IDX_W'(entry) ||
-            i_train_valid && i_train_load_ssit_idx == SSIT_IDX_W'(entry)) begin
+        if (near_set[entry] || i_train_valid && i_train_load_ssit_idx == SSIT_IDX_W'(entry)) begin
           near_seen_r[entry] <= 1'b1;
         end else if (clear_now) begin
           near_seen_r[entry] <= 1'b0;
@@ -768,6 +801,16 @@ module mfl_store_set
   a_near_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       near_count_r <= NEAR_CNT_W'(NEAR_DEPTH) && !(near_pop && !near_queued));
+
+  // Every dropped near miss is on a higher port than every queued one.
+  logic [NEAR_PORTS-1:0] near_dropped;
+
+  assign near_dropped = i_near_train_valid & ~near_push;
+
+  a_near_push_in_port_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      near_dropped == '0 || near_push < (near_dropped & ~(near_dropped - 1'b1)))
+  else $error("a near miss was dropped ahead of a higher port");
 
   a_one_row_per_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
