@@ -136,7 +136,9 @@ correctness.
 
 The predictor learns from the ordering flushes that a store's address
 causes, and from near misses: a load that took its data from an older store
-in the SQ, or waits on one, without having been held on that store. Training
+in the SQ, or waits on one, without having been held on that store, and a
+load that read memory after one of the last four stores to leave the SQ
+that overlaps its bytes, without having been held on that store. Training
 uses the predictor's RAMs only in cycles that allocation leaves free. A load
 of the trained pair that is allocated after the ordering flush is held on
 its new prediction, unless its training waited behind an earlier one. If

@@ -277,7 +277,7 @@ Training reads both rows, merges the id and writes the two new rows to every
 copy. It uses a copy only in a cycle in which no allocation lane reads it.
 
 A pair whose timing collides only now and then would be learned only at its
-first flush, so near misses train as well. ``mfl_lq_order`` finds two kinds:
+first flush, so near misses train as well. ``mfl_lq_order`` finds three kinds:
 
 * A load that, in its E2, took its data from an older SQ entry or went to
   sleep on one (WAIT_STD, or WAIT_SQ_DRAIN on a partial cover) without having
@@ -286,13 +286,22 @@ first flush, so near misses train as well. ``mfl_lq_order`` finds two kinds:
   of an older store hits, and which was not held on that store. Such a load
   reads memory only after its store has drained, so it never meets the store
   in the SQ.
+* A load that completed in its E2 without a forward and whose dword and bytes
+  overlap one of the last four stores to leave the SQ, unless it was held on
+  that store. The LQ keeps those four stores with their dword, byte mask, SQ
+  pointer and SSIT index (read from the predictor's slot table as the store
+  leaves) and compares the load's entry with them in the next cycle. A load
+  sent again after an ordering flush often meets an older store this way,
+  because the store has retired and drained meanwhile.
 
-Each kind is registered (pipe 0 first, the lowest LQ entry first) and sent
-in the next cycle with the load's SSIT index and the store's SQ index. When
-both kinds are found in one cycle, the search's is dropped. The predictor keeps the SSIT index of every SQ slot from
-its allocation and looks the store up there. A load that reads a store only
-after the store has left the SQ, and was not asleep on it, is not a near
-miss.
+Each load pipe has a request port of its own, because aliasing loads often
+meet their stores on both pipes in one cycle. A port carries its pipe's near
+miss of the first kind, or else of the third, registered and sent in the next
+cycle with the load's SSIT index and the store's SQ index (first kind) or
+SSIT index (third kind). A near miss of the second kind (the lowest LQ entry
+first) takes the lowest idle port and is dropped when none is idle. The
+predictor keeps the SSIT index of every SQ slot from its allocation and looks
+up a store named by its SQ index there.
 
 A near miss has two effects:
 
@@ -305,10 +314,12 @@ A near miss has two effects:
   issue while any older store in the SQ is not ready, because the store it
   met may be an older one and a scheduler can resolve stores in any order.
 * It joins a four-entry near-miss queue with the SSIT index of its store,
-  read on arrival because the SQ slot can be reused. The queue head starts a
-  training like a violation's when no training runs, the buffer is empty and
-  no violation arrives in the same cycle. A near miss that finds the queue
-  full is dropped, and the load's next near miss asks again.
+  which for the first two kinds is read on arrival because the SQ slot can
+  be reused. The ports enter in port order, up to one each a cycle, while
+  the queue has room. The queue head starts a training like a violation's
+  when no training runs, the buffer is empty and no violation arrives in the
+  same cycle. A near miss that finds the queue full is dropped, and the
+  load's next near miss asks again.
 
 =====  ==================================================================
 Step   Work

@@ -8,6 +8,7 @@ SSID_W = 6
 ROW_SLOTS = 4
 TRAIN_WAIT_LIMIT = 32  # cycles a training step waits for idle copies before it blocks allocation
 NEAR_DEPTH = 4  # near misses that wait for training
+NEAR_PORTS = 2  # near-miss request ports of the large build, one per load pipe
 
 
 def ssit_index(pc):
@@ -19,9 +20,11 @@ def ssit_row(index):
     return index // ROW_SLOTS
 
 
-def idle_inputs():
+def idle_inputs(near_ports=NEAR_PORTS):
     """Inputs of a cycle in which nothing happens. Pointers are absolute SQ
-    and LQ positions here and are packed into {wrap, index} by the harness."""
+    and LQ positions here and are packed into {wrap, index} by the harness.
+    A near miss on a port names its store by SQ slot, or by SSIT index when
+    `near_left` is set (the store has left the SQ)."""
     return {
         "alloc_kind": [LOAD] * ALLOC_LANES,
         "alloc_pc": [0] * ALLOC_LANES,
@@ -35,9 +38,11 @@ def idle_inputs():
         "train_valid": 0,
         "train_load_ssit_idx": 0,
         "train_store_ssit_idx": 0,
-        "near_valid": 0,
-        "near_load_ssit_idx": 0,
-        "near_sq_slot": 0,
+        "near_valid": [0] * near_ports,
+        "near_load_ssit_idx": [0] * near_ports,
+        "near_sq_slot": [0] * near_ports,
+        "near_left": [0] * near_ports,
+        "near_store_ssit_idx": [0] * near_ports,
     }
 
 
@@ -59,6 +64,7 @@ class StoreSetModel:
         self.valid = set()
         self.near = set()  # load indices with a near miss
         self.lfst = {}
+        self.slots_written = set()  # SQ slots allocated since the reset
         self.cycle = 0
         self.pending = None  # group allocated in the previous cycle
         self.presented = None  # predictions and links on the outputs now
@@ -76,6 +82,8 @@ class StoreSetModel:
         self.bypasses = 0
         self.near_predictions = 0
         self.near_trains = 0
+        self.near_left_queued = 0
+        self.near_same_cycle = 0
 
     # OUTPUTS OF THE CURRENT CYCLE
     def block(self):
@@ -115,6 +123,10 @@ class StoreSetModel:
             index = ssit_index(inputs["alloc_pc"][lane])
             hold.append(int(load and (self.known(index) or self.near_only(index))))
         out = {"alloc_hold": hold, "alloc_block": int(self.block())}
+        # The SSIT index of the store at the SQ head, from its allocation. A
+        # slot written only by the junk allocations of a reset is not checked.
+        head_slot = inputs["sq_head_pos"] % self.sq_entries
+        out["head_ssit_idx"] = self.store_index[head_slot] if head_slot in self.slots_written else None
         presented = self.presented or {}
         out["ld_pred"] = presented.get("ld_pred", [None] * ALLOC_LANES)
         out["st_link"] = presented.get("st_link", [None] * ALLOC_LANES)
@@ -261,10 +273,18 @@ class StoreSetModel:
                 self.waiting = (request[1], request[2])
             else:
                 self.dropped_trains += 1
-        if inputs["near_valid"]:
+        # Near misses join their queue in port order, each while it has room.
+        for port, valid in enumerate(inputs["near_valid"]):
+            if not valid:
+                continue
             if len(self.near_queue) < NEAR_DEPTH:
-                self.near_queue.append((inputs["near_load_ssit_idx"],
-                                        self.store_index[inputs["near_sq_slot"] % self.sq_entries]))
+                if inputs["near_left"][port]:
+                    store_idx = inputs["near_store_ssit_idx"][port]
+                else:
+                    store_idx = self.store_index[inputs["near_sq_slot"][port] % self.sq_entries]
+                self.near_queue.append((inputs["near_load_ssit_idx"][port], store_idx))
+                self.near_left_queued += inputs["near_left"][port]
+                self.near_same_cycle += port > 0 and inputs["near_valid"][0]
             else:
                 self.dropped_near += 1
 
@@ -273,14 +293,16 @@ class StoreSetModel:
         if self.cycle % self.clear_period == self.clear_period - 1:
             self.valid = set()
             self.near = set()
-        if inputs["near_valid"]:
-            self.near.add(inputs["near_load_ssit_idx"])
+        for port, valid in enumerate(inputs["near_valid"]):
+            if valid:
+                self.near.add(inputs["near_load_ssit_idx"][port])
         if inputs["train_valid"]:
             self.near.add(inputs["train_load_ssit_idx"])
         for lane in range(ALLOC_LANES):
             if inputs["sq_alloc_valid"][lane]:
                 slot = inputs["sq_alloc_pos"][lane] % self.sq_entries
                 self.store_index[slot] = ssit_index(inputs["alloc_pc"][lane])
+                self.slots_written.add(slot)
         if done is not None:
             self.valid |= {done["load"], done["store"]}
             self.merges.append((done["load"], done["store"], done["ssid"]))

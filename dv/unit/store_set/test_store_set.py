@@ -10,12 +10,14 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from store_set_model import (ALLOC_LANES, AMO, FENCE, LOAD, LR, SC, SSID_W, STA, STD,
-                             TRAIN_WAIT_LIMIT, StoreSetModel, idle_inputs, ssit_index, ssit_row)
+                             TRAIN_WAIT_LIMIT, StoreSetModel, idle_inputs as model_idle_inputs,
+                             ssit_index, ssit_row)
 
 PARAMETERS = json.loads(os.environ["SS_PARAMETERS"])
 LQ_N = PARAMETERS["LQ_ENTRIES"]
 SQ_N = PARAMETERS["SQ_ENTRIES"]
 CLEAR_PERIOD_W = PARAMETERS["CLEAR_PERIOD_W"]
+NEAR_PORTS = PARAMETERS["NEAR_PORTS"]
 LQ_IDX_W = (LQ_N - 1).bit_length()
 SQ_IDX_W = (SQ_N - 1).bit_length()
 LQ_PTR_W = LQ_IDX_W + 1
@@ -40,6 +42,10 @@ def pack(values, width):
 
 def unpack(word, width, lanes=ALLOC_LANES):
     return [(word >> (lane * width)) & ((1 << width) - 1) for lane in range(lanes)]
+
+
+def idle_inputs():
+    return model_idle_inputs(NEAR_PORTS)
 
 
 def pc_for(index, salt=0):
@@ -78,9 +84,11 @@ class Harness:
             inputs[name] = [rng.getrandbits(16) for _ in range(ALLOC_LANES)]
         inputs["alloc_kind"] = [rng.randrange(7) for _ in range(ALLOC_LANES)]
         for name in ("flush_valid", "train_valid", "train_load_ssit_idx",
-                     "train_store_ssit_idx", "near_valid", "near_load_ssit_idx",
-                     "near_sq_slot", "sq_head_pos", "sq_tail_pos"):
+                     "train_store_ssit_idx", "sq_head_pos", "sq_tail_pos"):
             inputs[name] = rng.getrandbits(10)
+        for name in ("near_valid", "near_load_ssit_idx", "near_sq_slot", "near_left",
+                     "near_store_ssit_idx"):
+            inputs[name] = [rng.getrandbits(10) for _ in range(NEAR_PORTS)]
         return inputs
 
     def idle(self):
@@ -104,15 +112,19 @@ class Harness:
         dut.i_train_valid.value = inputs["train_valid"] & 1
         dut.i_train_load_ssit_idx.value = inputs["train_load_ssit_idx"] & 0x3FF
         dut.i_train_store_ssit_idx.value = inputs["train_store_ssit_idx"] & 0x3FF
-        dut.i_near_train_valid.value = inputs["near_valid"] & 1
-        dut.i_near_train_load_ssit_idx.value = inputs["near_load_ssit_idx"] & 0x3FF
-        dut.i_near_train_sq_idx.value = inputs["near_sq_slot"] % SQ_N
+        dut.i_near_train_valid.value = pack(inputs["near_valid"], 1)
+        dut.i_near_train_load_ssit_idx.value = pack(inputs["near_load_ssit_idx"], 10)
+        dut.i_near_train_sq_idx.value = pack([slot % SQ_N for slot in inputs["near_sq_slot"]],
+                                             SQ_IDX_W)
+        dut.i_near_train_left.value = pack(inputs["near_left"], 1)
+        dut.i_near_store_ssit_idx.value = pack(inputs["near_store_ssit_idx"], 10)
 
     def read(self):
         dut = self.dut
         return {
             "alloc_hold": unpack(int(dut.o_alloc_hold.value), 1),
             "alloc_block": int(dut.o_alloc_block.value),
+            "head_ssit_idx": dut.o_head_ssit_idx.value,
             "pred_valid": unpack(int(dut.o_ld_pred_valid.value), 1),
             "pred_lq_ptr": unpack(int(dut.o_ld_pred_lq_ptr.value), LQ_PTR_W),
             "pred_store_valid": unpack(int(dut.o_ld_pred_store_valid.value), 1),
@@ -160,6 +172,9 @@ class Harness:
                     self.check(f"o_st_link_prev_sq_ptr[{lane}]", got["link_prev_sq_ptr"][lane],
                                sq_ptr(prev_pos), errors)
         self.check("o_alloc_block", got["alloc_block"], expected["alloc_block"], errors)
+        if expected["head_ssit_idx"] is not None:
+            self.check("o_head_ssit_idx", int(got["head_ssit_idx"]), expected["head_ssit_idx"],
+                       errors)
         if errors:
             for cycle, reset, inputs in self.trace:
                 active = {k: v for k, v in inputs.items()
@@ -217,6 +232,8 @@ class Harness:
         self.cover["pair lookup"] = self.model.pair_lookups
         self.cover["near-miss prediction"] = self.model.near_predictions
         self.cover["near-miss training"] = self.model.near_trains
+        self.cover["near miss on a store that left"] = self.model.near_left_queued
+        self.cover["near misses on two ports"] = self.model.near_same_cycle
         for item in needed:
             assert self.cover[item] > 0, f"stimulus never reached: {item}"
         self.dut._log.info("compared %d port values over %d cycles; %s", self.checks,
@@ -260,12 +277,20 @@ class Script:
         inputs["train_load_ssit_idx"] = load_idx
         inputs["train_store_ssit_idx"] = store_idx
 
-    def near(self, inputs, load_idx, store_pos):
+    def near(self, inputs, load_idx, store_pos, port=0):
         """A near miss of a load index on the store at SQ position `store_pos`,
         which must have been allocated since the last reset."""
-        inputs["near_valid"] = 1
-        inputs["near_load_ssit_idx"] = load_idx
-        inputs["near_sq_slot"] = store_pos % SQ_N
+        inputs["near_valid"][port] = 1
+        inputs["near_load_ssit_idx"][port] = load_idx
+        inputs["near_sq_slot"][port] = store_pos % SQ_N
+
+    def near_left(self, inputs, load_idx, store_idx, port=0):
+        """A near miss of a load index on a store that has left the SQ, named
+        by its SSIT index."""
+        inputs["near_valid"][port] = 1
+        inputs["near_load_ssit_idx"][port] = load_idx
+        inputs["near_left"][port] = 1
+        inputs["near_store_ssit_idx"][port] = store_idx
 
     async def flush(self, new_tail):
         """Flush cycle, then the cycle in which the SQ shows its new tail."""
@@ -577,6 +602,67 @@ async def near_miss_hold_then_set(dut):
     h.finish(200, needed=("near-miss prediction", "near-miss training"))
 
 
+async def predicted_on(h, s, load_pc, store_pc):
+    """Allocates a store of `store_pc` and then a load of `load_pc`, and
+    returns whether the load's prediction names that store."""
+    inputs = s.inputs()
+    stores = s.alloc(inputs, [(STA, store_pc), (STD, 0), (STA, pc_for(OTHER)), (LOAD, load_pc)])
+    await h.cycle(inputs)
+    await h.cycle()
+    got = await h.cycle()
+    return (got["pred_valid"][3] == 1 and got["pred_store_valid"][3] == 1
+            and got["pred_sq_ptr"][3] == sq_ptr(stores[0]))
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def near_misses_in_one_cycle(dut):
+    """Near misses on every port in one cycle each join the queue, and every
+    pair is trained. With one port this is the single near miss."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    pairs = [(LOAD_A, STORE_A), (LOAD_B, STORE_B)][:NEAR_PORTS]
+    inputs = s.inputs()
+    stores = s.alloc(inputs, [(STA, pc_for(store)) for _, store in pairs])
+    await h.cycle(inputs)
+    inputs = s.inputs()
+    for port, (load, _) in enumerate(pairs):
+        s.near(inputs, load, stores[port], port=port)
+    await h.cycle(inputs)
+    await s.drain(len(pairs))
+    await s.idle(24)
+    for load, store in pairs:
+        expect(await predicted_on(h, s, pc_for(load), pc_for(store)),
+               f"near miss of load index {load:#x} on port {pairs.index((load, store))} not trained")
+    h.finish(100, needed=("near-miss training",) + (("near misses on two ports",) if NEAR_PORTS > 1 else ()))
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def near_miss_on_store_that_left(dut):
+    """A near miss that names its store by SSIT index trains that store's
+    index, even after the store's SQ slot holds a store of another PC."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    inputs = s.inputs()
+    first = s.alloc(inputs, [(STA, pc_for(STORE_B)), (STD, 0)])
+    await h.cycle(inputs)
+    expect(h.model.store_index[first[0] % SQ_N] == STORE_B, "store index not kept by slot")
+    for _ in range(SQ_N):
+        await s.drain(1)
+        inputs = s.inputs()
+        s.alloc(inputs, [(STA, pc_for(OTHER)), (STD, 0)])
+        await h.cycle(inputs)
+    await s.drain(SQ_N)
+    inputs = s.inputs()
+    s.near_left(inputs, LOAD_B, STORE_B, port=NEAR_PORTS - 1)
+    await h.cycle(inputs)
+    await s.idle(24)
+    expect(await predicted_on(h, s, pc_for(LOAD_B), pc_for(STORE_B)),
+           "near miss on a store that left did not train the load with that store")
+    h.finish(100, needed=("near miss on a store that left", "near-miss training"))
+
+
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def near_miss_never_blocks(dut):
     """A near miss's training waits for idle copies without blocking
@@ -772,8 +858,13 @@ async def random_run(dut, seed, cycles, train_rate, flush_rate, reset_rate=0.0, 
             s.alloc(inputs, lanes)
         if rng.random() < train_rate:
             s.train(inputs, ssit_index(rng.choice(pool)), ssit_index(rng.choice(pool)))
-        if near_rate and settled > h.sq_head and rng.random() < near_rate:
-            s.near(inputs, ssit_index(rng.choice(pool)), rng.randrange(h.sq_head, settled))
+        for port in range(NEAR_PORTS if near_rate else 0):
+            if rng.random() >= near_rate:
+                continue
+            if rng.random() < 0.3:
+                s.near_left(inputs, ssit_index(rng.choice(pool)), ssit_index(rng.choice(pool)), port)
+            elif settled > h.sq_head:
+                s.near(inputs, ssit_index(rng.choice(pool)), rng.randrange(h.sq_head, settled), port)
         await h.cycle(inputs)
     return h
 
@@ -796,7 +887,8 @@ async def random_near_misses(dut):
     h = await random_run(dut, seed=14, cycles=4000, train_rate=0.06, flush_rate=0.02,
                          near_rate=0.15)
     h.finish(30000, needed=("near-miss prediction", "near-miss training", "prediction with store",
-                            "training dropped"))
+                            "training dropped", "near miss on a store that left")
+             + (("near misses on two ports",) if NEAR_PORTS > 1 else ()))
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")

@@ -13,8 +13,8 @@ import runner  # noqa: E402
 
 # The clear period is shortened so that a test reaches it.
 PARAMETERS = {
-    "large": {"LQ_ENTRIES": 64, "SQ_ENTRIES": 48, "CLEAR_PERIOD_W": 7},
-    "small": {"LQ_ENTRIES": 16, "SQ_ENTRIES": 12, "CLEAR_PERIOD_W": 7},
+    "large": {"LQ_ENTRIES": 64, "SQ_ENTRIES": 48, "CLEAR_PERIOD_W": 7, "NEAR_PORTS": 2},
+    "small": {"LQ_ENTRIES": 16, "SQ_ENTRIES": 12, "CLEAR_PERIOD_W": 7, "NEAR_PORTS": 1},
 }
 SOURCES = ["rtl/mfl_pkg.sv", "rtl/mfl_ram_1rw.sv", "rtl/mfl_store_set.sv"]
 
