@@ -523,11 +523,33 @@ episode count:
      - A committed store's miss evicts the oldest load's line dirty just
        before the load misses, with a younger dirty miss in another set.
 
-The loop measurements run again in ``dv/top/test_top_perf_loops.py`` on body
-seeds 40 to 47: ``throughput_loop_bodies_1024`` with every port taking its
-oldest ready micro-op, and ``throughput_loop_random_pick_N`` (N = 64, 256 and
-1,024) with the load ports taking any ready load that is not held. Each body
-is checked against the throughput and ordering-flush targets.
+The loop measurements run again in ``dv/top/test_top_perf_loops.py`` on more
+bodies and with other scheduler orders. The stream and the core stub are those
+of ``throughput_loop_static_pairs_N`` with every store split when its STA falls
+in lane 3, and the STA and STD ports take their oldest ready micro-op. Each
+body is checked on its own against both throughput targets and the
+ordering-flush target, and each body's figures are printed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 24 40
+
+   * - Test
+     - Bodies
+     - Load port picks
+   * - ``throughput_loop_bodies_1024``
+     - 1,024 ops, seeds 40 to 47
+     - the oldest ready load
+   * - ``throughput_loop_random_pick_64``, ``_256``
+     - 64 and 256 ops, seeds 40 to 47
+     - any ready load that is not held
+   * - ``throughput_loop_random_pick_1024``
+     - 1,024 ops, seeds 40 to 49
+     - any ready load that is not held
+   * - ``throughput_loop_half_oldest_1024``
+     - 1,024 ops, seeds 40 to 49
+     - the oldest ready load half the time, otherwise any ready load that is
+       not held, drawn for each port in each cycle
 
 Unit testbenches
 ----------------

@@ -445,6 +445,7 @@ class StreamProfile:
         self.counts = dict.fromkeys(self.REASONS, 0)
         self.longest_training = 0
         self.flushed = []         # op index of each ordering flush's load
+        self.flush_cycles = []    # cycle of each ordering flush
         self.costs = []           # (STA issue, request, flush, refilled, micro-ops removed) per ordering flush
         self._run = 0
         self._request = None      # (load, cycle) of the pending ordering-flush request
@@ -463,6 +464,7 @@ class StreamProfile:
         def counted_flush(c, seq, reason, subject):
             if reason == "order":
                 self.flushed.append(subject.index)
+                self.flush_cycles.append(c)
                 self._flush_started(c, seq, subject)
             flush(c, seq, reason, subject)
 
@@ -579,6 +581,24 @@ def replay_split(ops, results, window):
                      for name, (loads, replays) in groups.items())
 
 
+def loop_misses(load_rate, store_rate, rate):
+    """The loop targets that one run misses, as text, empty when it meets them all."""
+    short = []
+    if load_rate < LOADS_PER_CYCLE[BUILD]:
+        short.append(f"{load_rate:.3f} loads a cycle")
+    if BUILD in STORES_PER_CYCLE and store_rate < STORES_PER_CYCLE[BUILD]:
+        short.append(f"{store_rate:.3f} stores a cycle")
+    if rate >= FLUSHES_PER_1000_LOADS:
+        short.append(f"{rate:.3f} ordering flushes per 1,000 loads")
+    return ", ".join(short)
+
+
+def loop_targets():
+    stores = f" and {STORES_PER_CYCLE[BUILD]} stores" if BUILD in STORES_PER_CYCLE else ""
+    return (f"{LOADS_PER_CYCLE[BUILD]} loads{stores} a cycle or at or above {FLUSHES_PER_1000_LOADS:g} "
+            f"ordering flush per 1,000 loads")
+
+
 LOOP_BODIES = (64, 256, 1024)
 LOOP_SEEDS = (36, 37, 38, 39)
 LOOP_OPS = 10_000
@@ -640,6 +660,13 @@ async def loop_run(dut, env, recorder, name, seed, ops, body, label):
     figure(dut, name, f"{where}: {rate:.2f} ordering flushes per 1,000 loads from op {FLUSHES_COUNTED_FROM:,} "
                       f"({len(late)} over {late_loads} loads, {late_new} of a load PC not flushed before op "
                       f"{FLUSHES_COUNTED_FROM:,}; flushed ops {late}), target below {FLUSHES_PER_1000_LOADS:g}")
+    late_pcs = []
+    for pc in dict.fromkeys(ops[index].pc for index in late):
+        times = [(index, c - start) for index, c in zip(profile.flushed, profile.flush_cycles) if ops[index].pc == pc]
+        late_pcs.append(f"{pc:#x} (body op {times[0][0] % body}, {len(times)} flushes, first at op {times[0][0]}, "
+                        f"cycle {times[0][1]})")
+    if late_pcs:
+        figure(dut, name, f"{where}: load PCs flushed from op {FLUSHES_COUNTED_FROM:,}: {', '.join(late_pcs)}")
     figure(dut, name, f"{where}: {carried} loads held before the first ordering flush, "
                       f"{time.monotonic() - clock:.1f} s wall time")
     return load_rate, store_rate, rate
@@ -687,23 +714,14 @@ async def loop_static_pairs(dut, body):
                           f"ordering flushes per 1,000 loads from op {FLUSHES_COUNTED_FROM:,} with split stores, "
                           f"{measured[False][0]:.3f}, {measured[False][1]:.3f} and {measured[False][2]:.2f} without")
 
-        short = []
-        if load_rate < LOADS_PER_CYCLE[BUILD]:
-            short.append(f"{load_rate:.3f} loads a cycle")
-        if BUILD in STORES_PER_CYCLE and store_rate < STORES_PER_CYCLE[BUILD]:
-            short.append(f"{store_rate:.3f} stores a cycle")
-        if rate >= FLUSHES_PER_1000_LOADS:
-            short.append(f"{rate:.2f} ordering flushes per 1,000 loads")
+        short = loop_misses(load_rate, store_rate, rate)
         if short:
-            missed.append(f"seed {seed}: {', '.join(short)}")
+            missed.append(f"seed {seed}: {short}")
 
-    targets = f"{LOADS_PER_CYCLE[BUILD]} loads" + (
-        f" and {STORES_PER_CYCLE[BUILD]} stores" if BUILD in STORES_PER_CYCLE else "")
     worst, worst_seed = max(rates)
     figure(dut, name, f"worst {worst:.2f} ordering flushes per 1,000 loads from op {FLUSHES_COUNTED_FROM:,} "
                       f"(seed {worst_seed}, target below {FLUSHES_PER_1000_LOADS:g})")
-    figure(dut, name, f"{len(missed)} of {len(LOOP_SEEDS)} runs with split stores below {targets} a cycle or at "
-                      f"or above {FLUSHES_PER_1000_LOADS:g} ordering flush per 1,000 loads, "
+    figure(dut, name, f"{len(missed)} of {len(LOOP_SEEDS)} runs with split stores below {loop_targets()}, "
                       f"{time.monotonic() - started:.1f} s wall time")
     check_target(not missed, "; ".join(missed))
 

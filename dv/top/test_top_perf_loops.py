@@ -13,22 +13,32 @@ import cocotb  # noqa: E402
 
 from env.streams import static_pair_loop  # noqa: E402
 from test_perf import (  # noqa: E402
-    BUILD, EAGER, FLUSHES_COUNTED_FROM, FLUSHES_PER_1000_LOADS, LOADS_PER_CYCLE, LOOP_OPS, STORES_PER_CYCLE,
-    TIMEOUT_MS, TargetMissed, check_target, figure, loop_run, make, region,
+    BUILD, EAGER, FLUSHES_COUNTED_FROM, LOOP_OPS, TIMEOUT_MS, TargetMissed, check_target, figure, loop_misses,
+    loop_run, loop_targets, make, region,
 )
 
 BODY_SEEDS = tuple(range(40, 48))
 
+# The 1,024-op loop under both schedulers of its target runs on two more bodies
+SCHEDULER_SEEDS = tuple(range(40, 50))
+
+# Share of the load ports' picks that take the oldest ready load
+OLDEST_FIRST = {"oldest": 1.0, "half": 0.5, "random": 0.0}
+
 # PC base of each run, in strides after the 12 that the other loop tests use
 PC_BASE = 0x100_0000
 PC_STRIDE = 0x2_5000
-PC_GROUPS = {("oldest", 1024): 12, ("random", 64): 20, ("random", 256): 28, ("random", 1024): 36}
+PC_GROUPS = {("oldest", 1024): 12, ("random", 64): 20, ("random", 256): 28, ("random", 1024): 36,
+             ("half", 1024): 46}
 
 # KNOWN ISSUES
 # Targets this release misses, listed in the README. A listed test must still
 # miss its target, because a pass is reported as an error.
 KNOWN_ISSUES = {
-    ("throughput_loop_random_pick_1024", "large"): "1.17 ordering flushes per 1,000 loads from op 1,000 on seed 44",
+    ("throughput_loop_random_pick_1024", "large"): "1.17 ordering flushes per 1,000 loads from op 1,000 on seed 44, "
+                                                   "1.796 loads and 0.897 stores a cycle on seed 49",
+    ("throughput_loop_half_oldest_1024", "large"): "1.00 ordering flushes per 1,000 loads from op 1,000 on seeds 44 "
+                                                   "and 48",
 }
 
 
@@ -39,7 +49,7 @@ def known_issue(name):
 # PYTEST ENTRY
 
 TESTS = ("throughput_loop_bodies_1024", "throughput_loop_random_pick_64", "throughput_loop_random_pick_256",
-         "throughput_loop_random_pick_1024")
+         "throughput_loop_random_pick_1024", "throughput_loop_half_oldest_1024")
 
 
 @pytest.mark.parametrize("build", ("large", "small"))
@@ -49,9 +59,9 @@ def test_perf_loops(build, test):
     runner.run("top_perf_loops", "mfl_lsu", "test_top_perf_loops", HERE, build=build, testcase=test)
 
 
-# LOOPS OF EIGHT BODIES
+# LOOPS OF SEVERAL BODIES
 
-async def loop_bodies(dut, name, body, pick):
+async def loop_bodies(dut, name, body, pick, seeds=BODY_SEEDS):
     """Both throughput targets and the ordering-flush target on the loop of each body seed.
 
     Each seed draws the first 10,000 ops of a loop of `body` ops, two loads
@@ -62,41 +72,39 @@ async def loop_bodies(dut, name, body, pick):
     3, and retires four a cycle. Loads and STDs are ready in the cycle
     after allocation and STAs two cycles after it. Every port takes its
     oldest ready micro-op, except that with `pick` "random" the load ports
-    take any ready load (a load that is held is never ready). Throughput
-    counts from the first op and ordering flushes from op 1,000.
+    take any ready load (a load that is held is never ready), and with
+    "half" each load port takes the oldest ready load half the time and any
+    ready load otherwise. Throughput counts from the first op and ordering
+    flushes from op 1,000. Every body is checked against every target.
     """
-    load_oldest_first = 1.0 if pick == "oldest" else 0.0
-    knobs = EAGER.but(sta_delay=(2, 2), oldest_first_rate=1.0, load_oldest_first_rate=load_oldest_first)
+    knobs = EAGER.but(sta_delay=(2, 2), oldest_first_rate=1.0, load_oldest_first_rate=OLDEST_FIRST[pick])
     env, core, recorder = make(dut, body, knobs, full_width=True)
     await env.start()
     load_lines = region(0, 64, 3)
     store_lines = region(0, 64, 4)
     missed = []
+    rows = []
     started = time.monotonic()
 
-    for run, seed in enumerate(BODY_SEEDS):
+    for run, seed in enumerate(seeds):
         # Every run has PCs of its own, with another SSIT index order, so
         # that training left from an earlier run cannot match its pairs.
         pc_base = PC_BASE + PC_STRIDE * (PC_GROUPS[(pick, body)] + run)
         ops = static_pair_loop(random.Random(seed), LOOP_OPS, body, load_lines, store_lines, recent_stores=4,
                                pc_base=pc_base)
+        clock = time.monotonic()
         load_rate, store_rate, rate = await loop_run(dut, env, recorder, name, seed, ops, body,
                                                      f"with {pick} picks")
-
-        short = []
-        if load_rate < LOADS_PER_CYCLE[BUILD]:
-            short.append(f"{load_rate:.3f} loads a cycle")
-        if BUILD in STORES_PER_CYCLE and store_rate < STORES_PER_CYCLE[BUILD]:
-            short.append(f"{store_rate:.3f} stores a cycle")
-        if rate >= FLUSHES_PER_1000_LOADS:
-            short.append(f"{rate:.2f} ordering flushes per 1,000 loads")
+        short = loop_misses(load_rate, store_rate, rate)
         if short:
-            missed.append(f"seed {seed}: {', '.join(short)}")
+            missed.append(f"seed {seed}: {short}")
+        rows.append(f"seed {seed}: {load_rate:.3f} loads and {store_rate:.3f} stores a cycle, {rate:.3f} ordering "
+                    f"flushes per 1,000 loads from op {FLUSHES_COUNTED_FROM:,}, {time.monotonic() - clock:.0f} s"
+                    + (", missed" if short else ""))
 
-    targets = f"{LOADS_PER_CYCLE[BUILD]} loads" + (
-        f" and {STORES_PER_CYCLE[BUILD]} stores" if BUILD in STORES_PER_CYCLE else "")
-    figure(dut, name, f"{len(missed)} of {len(BODY_SEEDS)} bodies below {targets} a cycle or at or above "
-                      f"{FLUSHES_PER_1000_LOADS:g} ordering flush per 1,000 loads, "
+    for row in rows:
+        figure(dut, name, row)
+    figure(dut, name, f"{len(missed)} of {len(seeds)} bodies below {loop_targets()}, "
                       f"{time.monotonic() - started:.1f} s wall time")
     check_target(not missed, "; ".join(missed))
 
@@ -124,5 +132,12 @@ async def throughput_loop_random_pick_256(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms",
              expect_error=known_issue("throughput_loop_random_pick_1024"))
 async def throughput_loop_random_pick_1024(dut):
-    """The 1,024-op loop with random picks."""
-    await loop_bodies(dut, "throughput_loop_random_pick_1024", 1024, "random")
+    """The 1,024-op loop with random picks, ten bodies."""
+    await loop_bodies(dut, "throughput_loop_random_pick_1024", 1024, "random", SCHEDULER_SEEDS)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms",
+             expect_error=known_issue("throughput_loop_half_oldest_1024"))
+async def throughput_loop_half_oldest_1024(dut):
+    """The 1,024-op loop with each load port taking the oldest ready load half the time, ten bodies."""
+    await loop_bodies(dut, "throughput_loop_half_oldest_1024", 1024, "half", SCHEDULER_SEEDS)

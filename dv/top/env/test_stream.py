@@ -3,7 +3,10 @@ import random
 
 import pytest
 
+from .config import BUILDS, STA, STD, Knobs
+from .core import CoreStub, Counters
 from .model import PageMap, store_dependences
+from .ports import Obs
 from .streams import static_pair_loop
 
 LOAD_LINES = [0x8000_3000 + 64 * k for k in range(64)]
@@ -58,3 +61,38 @@ def test_static_pair_loop_recent_stores(body):
     for k, store in pairs:
         assert store in [s for s in stores if s < k][-4:]
         assert first[k].addr & ~7 == first[store].addr
+
+
+class WidestGroups(random.Random):
+    """Random source that always draws the widest group, as the loop tests' core stub does."""
+
+    def randint(self, low, high):
+        return high if low == 1 else super().randint(low, high)
+
+
+def test_full_width_groups_split_a_lane_3_store():
+    ops = static_pair_loop(random.Random(5), 2_000, 1024, LOAD_LINES, STORE_LINES, recent_stores=4)
+    knobs = Knobs(alloc_rate=1.0, rob_gap=(0, 0), store_split_rate=1.0)
+    core = CoreStub(BUILDS["large"], knobs, WidestGroups(5), None, Counters())
+    core.load_program(ops, [None] * len(ops), [None] * len(ops))
+    obs = Obs(2)
+    obs.lq_free = 64
+    obs.sq_free = 48
+
+    # Allocate group after group with every queue entry free
+    groups = []
+    while core.ptr < len(core.slots):
+        group = core._build_group(len(groups), obs, False)
+        groups.append([(index, kind) for _, index, kind, _ in group])
+        core.ptr += len(group)
+        core.next_seq += len(group)
+
+    assert all(len(group) == 4 for group in groups[:-1])
+    splits = 0
+    for group, after in zip(groups, groups[1:]):
+        index, kind = group[3]
+        if kind == STA:
+            assert after[0] == (index, STD)
+            splits += 1
+        assert all(kind != STA or (index, STD) in group + after[:1] for index, kind in group)
+    assert splits > 0
