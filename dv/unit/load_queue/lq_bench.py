@@ -218,9 +218,11 @@ class Bench:
             "violation_train": int(dut.o_violation_train.value),
             "violation_load_ssit": int(dut.o_violation_load_ssit_idx.value),
             "violation_store_ssit": int(dut.o_violation_store_ssit_idx.value),
-            "near_valid": int(dut.o_near_train_valid.value),
-            "near_load_ssit": int(dut.o_near_train_load_ssit_idx.value),
-            "near_sq_idx": int(dut.o_near_train_sq_idx.value),
+            "near_valid": unpack(int(dut.o_near_train_valid.value), 1, pipes),
+            "near_load_ssit": unpack(int(dut.o_near_train_load_ssit_idx.value), 10, pipes),
+            "near_sq_idx": unpack(int(dut.o_near_train_sq_idx.value), cfg.sq_idx_w, pipes),
+            "near_left": unpack(int(dut.o_near_train_left.value), 1, pipes),
+            "near_store_ssit": unpack(int(dut.o_near_store_ssit_idx.value), 10, pipes),
         }
 
     def fail(self, text):
@@ -335,6 +337,12 @@ class Bench:
         dut.i_sta_search_lq_ptr.value = search.lq_ptr
         dut.i_sta_search_rob_id.value = search.rob
         dut.i_sta_search_ssit_idx.value = search.ssit
+        left = inp.left or (0, 0, 0, 0)
+        dut.i_left_valid.value = int(inp.left is not None)
+        dut.i_left_dword.value = left[0]
+        dut.i_left_mask.value = left[1]
+        dut.i_left_sq_ptr.value = left[2]
+        dut.i_left_ssit_idx.value = left[3]
         dut.i_sq_data_valid.value = inp.sq_data_valid
         dut.i_sq_head_ptr.value = inp.sq_head_ptr
         dut.i_sq_tail_ptr.value = inp.sq_tail_ptr
@@ -436,6 +444,7 @@ class Bench:
         self.make_search(inp, plan)
         self.make_predictions(inp, plan)
         self.make_line_event(inp, plan)
+        inp.left = plan.get("left")
 
         inp.miss_req_ready = plan.get("miss_ready", int(rng.random() < k.miss_ready))
         if self.answers and self.answers[0][0] == self.cycle:

@@ -178,6 +178,7 @@ class Inputs:
     rd_idx: list = None
     updates: list = None
     search: Search = None
+    left: tuple = None  # (dword, mask, sq_ptr, ssit) of a store leaving the SQ
     sq_data_valid: int = 0
     sq_head_ptr: int = 0
     tlb_refill: int = 0

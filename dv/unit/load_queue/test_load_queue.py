@@ -1017,17 +1017,57 @@ async def test_near_miss(dut):
     plain, forwarded = await alloc(bench, ["store", "load", "load"])
     await issue(bench, plain, [dict(outcome=LD_DONE, ppn=ppn, va=va, size=3, mask=0xFF, fwd_valid=0)])
     await bench.step()
-    if bench.obs["near_valid"]:
+    if any(bench.obs["near_valid"]):
         bench.fail("near miss sent for a load that read the L1")
     store = bench.sq_ptr(0)
     await issue(bench, forwarded, [dict(outcome=LD_DONE, ppn=ppn, va=va, size=3, mask=0xFF, fwd_valid=1,
                                         fwd_sq_ptr=store)])
     await bench.step()
     obs = bench.obs
-    got = (obs["near_valid"], obs["near_load_ssit"], obs["near_sq_idx"])
-    want = (1, ssit_index(bench.info[forwarded]["pc"]), store & ((1 << bench.cfg.sq_idx_w) - 1))
+    got = (obs["near_valid"][0], obs["near_load_ssit"][0], obs["near_sq_idx"][0], obs["near_left"][0])
+    want = (1, ssit_index(bench.info[forwarded]["pc"]), store & ((1 << bench.cfg.sq_idx_w) - 1), 0)
     if got != want:
         bench.fail(f"near miss {got}, expected {want}")
+    await drain(bench)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_near_miss_after_store_left(dut):
+    """A load that completes without a forward on bytes of one of the last four
+    stores to leave the SQ is a near miss, sent two cycles after its E2 on its
+    pipe's port with the store's SSIT index. A load on other bytes of the same
+    dword is not, and neither is one on a store that left before four others."""
+    bench = await start(dut, 1517, quiet_knobs())
+    ppn, va = address(0x77, 0x31)
+    dword = (ppn << 9) | 0x31
+    store_ssit = 0x1C3
+    loads = await alloc(bench, ["load", "load", "load"])
+    bench.pending["left"] = (dword, 0x0F, bench.sq_ptr(0), store_ssit)
+    await bench.step()
+    pipe = bench.cfg.pipes - 1
+    await issue(bench, loads[0], [dict(outcome=LD_DONE, ppn=ppn, va=va, size=2, mask=0x0F, fwd_valid=0)],
+                pipe=pipe)
+    await bench.step()
+    if any(bench.obs["near_valid"]):
+        bench.fail("near miss of a read after a store left sent one cycle after E2")
+    await bench.step()
+    obs = bench.obs
+    got = (obs["near_valid"][pipe], obs["near_left"][pipe], obs["near_load_ssit"][pipe],
+           obs["near_store_ssit"][pipe])
+    want = (1, 1, ssit_index(bench.info[loads[0]]["pc"]), store_ssit)
+    if got != want:
+        bench.fail(f"near miss {got}, expected {want}")
+    await issue(bench, loads[1], [dict(outcome=LD_DONE, ppn=ppn, va=va | 4, size=2, mask=0xF0, fwd_valid=0)])
+    await bench.run(2)
+    if any(bench.obs["near_valid"]):
+        bench.fail("near miss sent for a load on other bytes of the store's dword")
+    for other in range(4):
+        bench.pending["left"] = (dword + 1 + other, 0xFF, bench.sq_ptr(1 + other), 0x10 + other)
+        await bench.step()
+    await issue(bench, loads[2], [dict(outcome=LD_DONE, ppn=ppn, va=va, size=2, mask=0x0F, fwd_valid=0)])
+    await bench.run(2)
+    if any(bench.obs["near_valid"]):
+        bench.fail("near miss sent for a store that left before the last four")
     await drain(bench)
 
 
