@@ -34,12 +34,7 @@ PC_GROUPS = {("oldest", 1024): 12, ("random", 64): 20, ("random", 256): 28, ("ra
 # KNOWN ISSUES
 # Targets this release misses, listed in the README. A listed test must still
 # miss its target, because a pass is reported as an error.
-KNOWN_ISSUES = {
-    ("throughput_loop_random_pick_1024", "large"): "1.17 ordering flushes per 1,000 loads from op 1,000 on seed 44, "
-                                                   "1.796 loads and 0.897 stores a cycle on seed 49",
-    ("throughput_loop_half_oldest_1024", "large"): "1.00 ordering flushes per 1,000 loads from op 1,000 on seeds 44 "
-                                                   "and 48",
-}
+KNOWN_ISSUES = {}
 
 
 def known_issue(name):
