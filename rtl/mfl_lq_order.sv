@@ -386,7 +386,7 @@ module mfl_lq_order
       left_wr_r    <= '0;
     end else if (i_left_valid) begin
       left_valid_r[left_wr_r] <= 1'b1;
-      left_wr_r               <= left_wr_r + 1'b1;
+      left_wr_r               <= left_wr_r + LEFT_PTR_W'(1);
     end
   end
 

@@ -809,7 +809,7 @@ module mfl_store_set
 
   a_near_push_in_port_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      near_dropped == '0 || near_push < (near_dropped & ~(near_dropped - 1'b1)))
+      near_dropped == '0 || near_push < (near_dropped & ~(near_dropped - NEAR_PORTS'(1))))
   else $error("a near miss was dropped ahead of a higher port");
 
   a_one_row_per_copy :
