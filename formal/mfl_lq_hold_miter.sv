@@ -65,6 +65,11 @@ module mfl_lq_hold_miter
     input logic i_line_event_valid,
     input logic [LINE_ADDR_W-1:0] i_line_event_line,
     input logic i_line_event_invalid,
+    input logic i_left_valid,
+    input logic [DWORD_ADDR_W-1:0] i_left_dword,
+    input logic [DWORD_BYTES-1:0] i_left_mask,
+    input logic [SQ_PTR_W-1:0] i_left_sq_ptr,
+    input logic [SSIT_IDX_W-1:0] i_left_ssit_idx,
     input logic [SQ_ENTRIES-1:0] i_sq_data_valid,
     input logic [SQ_PTR_W-1:0] i_sq_head_ptr,
     input logic [SQ_PTR_W-1:0] i_sq_tail_ptr,
@@ -138,12 +143,16 @@ module mfl_lq_hold_miter
   logic [LINE_ADDR_W-1:0] o_miss_req_line_mutant;
   logic o_miss_req_oldest;
   logic o_miss_req_oldest_mutant;
-  logic o_near_train_valid;
-  logic o_near_train_valid_mutant;
-  logic [SSIT_IDX_W-1:0] o_near_train_load_ssit_idx;
-  logic [SSIT_IDX_W-1:0] o_near_train_load_ssit_idx_mutant;
-  logic [SQ_IDX_W-1:0] o_near_train_sq_idx;
-  logic [SQ_IDX_W-1:0] o_near_train_sq_idx_mutant;
+  logic [LOAD_PIPES-1:0] o_near_train_valid;
+  logic [LOAD_PIPES-1:0] o_near_train_valid_mutant;
+  logic [LOAD_PIPES-1:0][SSIT_IDX_W-1:0] o_near_train_load_ssit_idx;
+  logic [LOAD_PIPES-1:0][SSIT_IDX_W-1:0] o_near_train_load_ssit_idx_mutant;
+  logic [LOAD_PIPES-1:0][SQ_IDX_W-1:0] o_near_train_sq_idx;
+  logic [LOAD_PIPES-1:0][SQ_IDX_W-1:0] o_near_train_sq_idx_mutant;
+  logic [LOAD_PIPES-1:0] o_near_train_left;
+  logic [LOAD_PIPES-1:0] o_near_train_left_mutant;
+  logic [LOAD_PIPES-1:0][SSIT_IDX_W-1:0] o_near_store_ssit_idx;
+  logic [LOAD_PIPES-1:0][SSIT_IDX_W-1:0] o_near_store_ssit_idx_mutant;
   logic o_oldest_wait_valid;
   logic o_oldest_wait_valid_mutant;
   logic [LINE_ADDR_W-1:0] o_oldest_wait_line;
@@ -201,6 +210,8 @@ module mfl_lq_hold_miter
       .o_near_train_valid(o_near_train_valid_mutant),
       .o_near_train_load_ssit_idx(o_near_train_load_ssit_idx_mutant),
       .o_near_train_sq_idx(o_near_train_sq_idx_mutant),
+      .o_near_train_left(o_near_train_left_mutant),
+      .o_near_store_ssit_idx(o_near_store_ssit_idx_mutant),
       .o_oldest_wait_valid(o_oldest_wait_valid_mutant),
       .o_oldest_wait_line(o_oldest_wait_line_mutant),
       .o_oldest_wait_asleep(o_oldest_wait_asleep_mutant),
@@ -242,6 +253,17 @@ module mfl_lq_hold_miter
       u_lq.u_order.sleeper_sq_idx_r == u_lq_mutant.u_order.sleeper_sq_idx_r &&
       u_lq.u_order.sleeper_ssit_idx_r == u_lq_mutant.u_order.sleeper_ssit_idx_r &&
       u_lq.u_order.sleeper_valid_r == u_lq_mutant.u_order.sleeper_valid_r &&
+      u_lq.u_order.left_valid_r == u_lq_mutant.u_order.left_valid_r &&
+      u_lq.u_order.left_dword_r == u_lq_mutant.u_order.left_dword_r &&
+      u_lq.u_order.left_mask_r == u_lq_mutant.u_order.left_mask_r &&
+      u_lq.u_order.left_sq_ptr_r == u_lq_mutant.u_order.left_sq_ptr_r &&
+      u_lq.u_order.left_ssit_idx_r == u_lq_mutant.u_order.left_ssit_idx_r &&
+      u_lq.u_order.left_wr_r == u_lq_mutant.u_order.left_wr_r &&
+      u_lq.u_order.read_valid_r == u_lq_mutant.u_order.read_valid_r &&
+      u_lq.u_order.read_idx_r == u_lq_mutant.u_order.read_idx_r &&
+      u_lq.u_order.left_hit_r == u_lq_mutant.u_order.left_hit_r &&
+      u_lq.u_order.left_load_ssit_idx_r == u_lq_mutant.u_order.left_load_ssit_idx_r &&
+      u_lq.u_order.left_store_ssit_idx_r == u_lq_mutant.u_order.left_store_ssit_idx_r &&
       u_lq.u_miss.wait_asleep_r == u_lq_mutant.u_miss.wait_asleep_r &&
       u_lq.u_miss.wait_line_r == u_lq_mutant.u_miss.wait_line_r &&
       u_lq.u_miss.wait_mshr_r == u_lq_mutant.u_miss.wait_mshr_r &&
@@ -330,6 +352,8 @@ module mfl_lq_hold_miter
       o_near_train_valid == o_near_train_valid_mutant &&
       o_near_train_load_ssit_idx == o_near_train_load_ssit_idx_mutant &&
       o_near_train_sq_idx == o_near_train_sq_idx_mutant &&
+      o_near_train_left == o_near_train_left_mutant &&
+      o_near_store_ssit_idx == o_near_store_ssit_idx_mutant &&
       o_oldest_wait_valid == o_oldest_wait_valid_mutant &&
       o_oldest_wait_line == o_oldest_wait_line_mutant &&
       o_oldest_wait_asleep == o_oldest_wait_asleep_mutant &&
