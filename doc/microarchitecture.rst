@@ -518,13 +518,16 @@ drains, replays and misses count. The rules are:
   also kept, each while its load is the oldest, until the LQ names the line.
   A held load's line is not kept, because a barrier ahead of it may need
   that way for the store buffer.
-* A busy MSHR that the oldest load sleeps on moves to the front and may
-  take the last writeback buffer, like one it joins as the oldest, because
-  the load may have joined or allocated it before it was the oldest. An
-  MSHR answer to the load that is the oldest in the answer's cycle moves the
-  MSHR to the front then, a cycle before the LQ names it. Its CompAck is not
-  held for that load, since the line is kept by the rule above and a held
-  CompAck keeps the MSHR from the next oldest load's miss.
+* The rules above that name the oldest load's MSHR apply to every marked
+  MSHR: one that the load allocates or joins as the oldest in C2, and a busy
+  one that it sleeps on, because the load may have allocated or joined it
+  before it was the oldest. An MSHR answer to the load that is the oldest in
+  the answer's cycle marks the MSHR then, a cycle before the LQ names it.
+  While a marked MSHR waits for its grant it needs no writeback buffer, so
+  the last free one may go to other requests. The CompAck of an MSHR that
+  the load only sleeps on is not held for it, since the line is kept by the
+  rule above and a held CompAck keeps the MSHR from the next oldest load's
+  miss.
 
 A miss has the oldest load's privileges in a stage when its LQ index equals
 ``lq_oldest_ptr`` in that cycle: the window yield in C1, and the kept MSHR,
@@ -532,6 +535,16 @@ the last writeback buffer, the clean-victim fallback and the front of the
 MSHR order in C2. A load that becomes the oldest while its request is in C1
 or C2 therefore has them from that cycle. The C0 pick uses the request's
 oldest flag, which the LQ registers from the same state as the pointer.
+
+The marks end with their load. The MSHR file registers ``lq_oldest_ptr`` and
+keeps a mark only while the pointer names the same load as in the cycle
+before, so every mark ends in the cycle after the LQ names another oldest
+load or none. A flush of the oldest load leaves no unfinished load for a
+cycle, because an allocation in a flush cycle is dropped, so a new load
+that takes the same pointer does not inherit the marks. The marks are used
+from flops only, because the pointer compare would lengthen the victim read
+pick. A victim read picked with priority keeps it until C2, where it may
+still take the last writeback buffer after its load has left.
 
 A load that becomes the oldest after its MSHR's CompAck has left and before
 its replay is kept only from the next cycle, so a victim chosen in C1 in

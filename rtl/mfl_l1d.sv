@@ -550,7 +550,8 @@ module mfl_l1d
   mfl_mshr #(
       .L1D_WAYS  (L1D_WAYS),
       .MSHRS     (MSHRS),
-      .WB_BUFFERS(WB_BUFFERS)
+      .WB_BUFFERS(WB_BUFFERS),
+      .LQ_ENTRIES(LQ_ENTRIES)
   ) u_mshr (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -576,6 +577,8 @@ module mfl_l1d
       .i_alloc_wb_match    (c2_wb_match),
       .i_alloc_victim_dirty(evict_dirty),
       .i_alloc_victim_line (evict_line),
+      .i_oldest_valid      (i_oldest_valid),
+      .i_oldest_lq_ptr     (i_oldest_lq_ptr),
       .i_promote_valid     (promote_valid),
       .i_promote_mshr      (c2_mshr_hit_idx),
       .i_sleep_valid       (sleep_valid),

@@ -5,6 +5,8 @@ module mfl_mshr
     parameter  int L1D_WAYS    = BUILD_CFG.l1d_ways,
     parameter  int MSHRS       = BUILD_CFG.mshrs,
     parameter  int WB_BUFFERS  = BUILD_CFG.wb_buffers,
+    parameter  int LQ_ENTRIES  = BUILD_CFG.lq_entries,
+    localparam int LQ_PTR_W    = $clog2(LQ_ENTRIES) + 1,
     localparam int MSHR_IDX_W  = $clog2(MSHRS),
     localparam int MSHR_CNT_W  = $clog2(MSHRS + 1),
     localparam int WAY_IDX_W   = $clog2(L1D_WAYS),
@@ -43,7 +45,9 @@ module mfl_mshr
     input logic                      i_alloc_victim_dirty,
     input logic    [LINE_ADDR_W-1:0] i_alloc_victim_line,
 
-    // OLDEST LOAD MERGE IN C2, AND THE MSHR IT SLEEPS ON
+    // OLDEST LOAD, ITS MERGE IN C2 AND THE MSHR IT SLEEPS ON
+    input logic                  i_oldest_valid,
+    input logic [  LQ_PTR_W-1:0] i_oldest_lq_ptr,
     input logic                  i_promote_valid,
     input logic [MSHR_IDX_W-1:0] i_promote_mshr,
     input logic                  i_sleep_valid,
@@ -153,7 +157,8 @@ module mfl_mshr
   logic [MSHRS-1:0][MSHR_CNT_W-1:0] wb_rank_r;  // earlier WbAcks due on the buffer
   logic [MSHRS-1:0][LINE_ADDR_W-1:0] victim_line_r;
   logic [MSHRS-1:0] wbread_inflight_r;
-  logic [MSHRS-1:0] prio_r;  // named by the oldest load's request
+  logic [MSHRS-1:0] prio_r;  // named by the oldest load, while it stays the oldest
+  logic [MSHRS-1:0][MSHRS-1:0] order_r;  // row allocated before column
   logic [MSHRS-1:0][MSHRS-1:0] ahead_r;  // row served before column
 
   logic [MSHRS-1:0] valid_nxt;
@@ -172,6 +177,7 @@ module mfl_mshr
   logic [MSHRS-1:0][MSHR_CNT_W-1:0] wb_rank_nxt;
   logic [MSHRS-1:0] wbread_inflight_nxt;
   logic [MSHRS-1:0] prio_nxt;
+  logic [MSHRS-1:0][MSHRS-1:0] order_nxt;
   logic [MSHRS-1:0][MSHRS-1:0] ahead_nxt;
 
   // WRITEBACK BUFFERS
@@ -227,6 +233,31 @@ module mfl_mshr
           && (wb_buffer_r[mshr] == d_buffer) && (wb_rank_r[mshr] == '0);
     end
   end
+
+  // OLDEST LOAD'S MARKS
+  // A mark lasts while the load queue names the same oldest load as in the
+  // cycle before, and ends in the cycle after it names another one. A flush
+  // of the oldest load leaves no unfinished load for a cycle, so a load that
+  // takes the same LQ pointer afterwards is not taken for it. The marks are
+  // used only from flops, because the pointer compare would lengthen the
+  // victim read pick, which already starts from late inputs.
+  logic                oldest_valid_r;
+  logic [LQ_PTR_W-1:0] oldest_ptr_r;
+  logic                oldest_kept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oldest_valid_r <= 1'b0;
+    end else begin
+      oldest_valid_r <= i_oldest_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    oldest_ptr_r <= i_oldest_lq_ptr;
+  end
+
+  assign oldest_kept = i_oldest_valid && oldest_valid_r && i_oldest_lq_ptr == oldest_ptr_r;
 
   // LOOKUP
   logic [MSHRS-1:0] lookup_hits;
@@ -302,15 +333,23 @@ module mfl_mshr
   assign o_wbread_waiting = |(wb_pending_r & ~wb_buffered_r);
 
   // SERVICE ORDER
-  // Victim reads, requests and fill completions go in allocation order, except
-  // that an MSHR named by the oldest load's request moves to the front. So
-  // does a busy MSHR that the oldest load sleeps on, in a cycle with no
-  // allocation or merge, because it may have been named before that load was
-  // the oldest.
-  logic sleep_promote;
+  // Victim reads, requests and fill completions go in allocation order, with
+  // the marked MSHRs first. An MSHR that the oldest load sleeps on is marked
+  // too, since the load may have allocated or joined it before it was the
+  // oldest.
+  logic [MSHRS-1:0] alloc_hit;
+  logic [MSHRS-1:0] prio_set;
 
-  assign sleep_promote = i_sleep_valid && busy_r[i_sleep_mshr] && !i_alloc_valid
-      && !i_promote_valid;
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      alloc_hit[mshr] = i_alloc_valid && o_free_mshr == MSHR_IDX_W'(mshr);
+      prio_set[mshr] = (alloc_hit[mshr] && i_alloc_oldest)
+          || (i_promote_valid && i_promote_mshr == MSHR_IDX_W'(mshr))
+          || (i_sleep_valid && i_sleep_mshr == MSHR_IDX_W'(mshr) && busy_r[mshr]);
+      prio_nxt[mshr] = prio_set[mshr]
+          || (prio_r[mshr] && oldest_kept && valid_r[mshr] && !alloc_hit[mshr]);
+    end
+  end
 
   function automatic logic [MSHRS-1:0] first_of(input logic [MSHRS-1:0] candidates,
                                                 input logic [MSHRS-1:0][MSHRS-1:0] ahead);
@@ -338,27 +377,17 @@ module mfl_mshr
   endfunction
 
   always_comb begin
-    ahead_nxt = ahead_r;
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       for (int other = 0; other < MSHRS; other++) begin
-        if (other != mshr) begin
-          if (i_alloc_valid && o_free_mshr == MSHR_IDX_W'(mshr)) begin
-            ahead_nxt[mshr][other] = i_alloc_oldest;
-          end else if (i_alloc_valid && o_free_mshr == MSHR_IDX_W'(other)) begin
-            ahead_nxt[mshr][other] = !i_alloc_oldest;
-          end
-          if (i_promote_valid && i_promote_mshr == MSHR_IDX_W'(mshr)) begin
-            ahead_nxt[mshr][other] = 1'b1;
-          end else if (i_promote_valid && i_promote_mshr == MSHR_IDX_W'(other)) begin
-            ahead_nxt[mshr][other] = 1'b0;
-          end else if (sleep_promote && i_sleep_mshr == MSHR_IDX_W'(mshr)) begin
-            ahead_nxt[mshr][other] = 1'b1;
-          end else if (sleep_promote && i_sleep_mshr == MSHR_IDX_W'(other)) begin
-            ahead_nxt[mshr][other] = 1'b0;
-          end
+        if (other == mshr || alloc_hit[mshr]) begin
+          order_nxt[mshr][other] = 1'b0;
+        end else if (alloc_hit[other]) begin
+          order_nxt[mshr][other] = 1'b1;
         end else begin
-          ahead_nxt[mshr][other] = 1'b0;
+          order_nxt[mshr][other] = order_r[mshr][other];
         end
+        ahead_nxt[mshr][other] = (other != mshr) && (prio_nxt[mshr] != prio_nxt[other] ?
+            prio_nxt[mshr] : order_nxt[mshr][other]);
       end
     end
   end
@@ -466,13 +495,11 @@ module mfl_mshr
     wb_buffer_nxt       = wb_buffer_r;
     wb_rank_nxt         = wb_rank_r;
     wbread_inflight_nxt = wbread_inflight_r;
-    prio_nxt            = prio_r;
 
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       // allocation
-      if (i_alloc_valid && o_free_mshr == MSHR_IDX_W'(mshr)) begin
+      if (alloc_hit[mshr]) begin
         valid_nxt[mshr]           = 1'b1;
-        prio_nxt[mshr]            = i_alloc_oldest;
         busy_nxt[mshr]            = 1'b1;
         send_nxt[mshr]            = 1'b1;
         wait_nxt[mshr]            = i_alloc_wb_match & wb_pending_r & ~wb_sent_r;
@@ -483,10 +510,6 @@ module mfl_mshr
         lost_nxt[mshr]            = 1'b0;
         wb_buffered_nxt[mshr]     = 1'b0;
         wbread_inflight_nxt[mshr] = 1'b0;
-      end
-      if ((i_promote_valid && i_promote_mshr == MSHR_IDX_W'(mshr))
-          || (sleep_promote && i_sleep_mshr == MSHR_IDX_W'(mshr))) begin
-        prio_nxt[mshr] = 1'b1;
       end
       wait_nxt[mshr] = wait_nxt[mshr] & ~o_wb_sent;
       if (i_probe_lost_valid && i_probe_lost_mshr == MSHR_IDX_W'(mshr)) begin
@@ -567,6 +590,7 @@ module mfl_mshr
       prio_r            <= '0;
       for (int mshr = 0; mshr < MSHRS; mshr++) begin
         for (int other = 0; other < MSHRS; other++) begin
+          order_r[mshr][other] <= mshr < other;
           ahead_r[mshr][other] <= mshr < other;
         end
       end
@@ -583,6 +607,7 @@ module mfl_mshr
       wb_buffered_r     <= wb_buffered_nxt;
       wbread_inflight_r <= wbread_inflight_nxt;
       prio_r            <= prio_nxt;
+      order_r           <= order_nxt;
       ahead_r           <= ahead_nxt;
     end
   end
@@ -859,6 +884,18 @@ module mfl_mshr
     end
   end
 
+  // The controller takes a victim read's buffer in C2 with the priority of
+  // its pick, which the oldest load may have lost since.
+  logic [MSHRS-1:0] wbread_prio_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wbread_prio_r <= '0;
+    end else if (i_wbread_req_accept) begin
+      wbread_prio_r[wbread_pick] <= prio_victim[wbread_pick];
+    end
+  end
+
   a_hold_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_l2a_valid && !i_l2a_ready |=> o_l2a_valid && $stable(
@@ -910,12 +947,14 @@ module mfl_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (busy_r & ~valid_r) == '0);
   alloc_promote_apart_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_valid && i_promote_valid));
+  marks_of_oldest_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prio_set != '0 |-> i_oldest_valid);
   promote_busy_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_promote_valid |-> busy_r[i_promote_mshr]);
   wb_last_kept_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wb_alloc_valid && !(i_alloc_valid ? i_alloc_oldest : prio_victim[i_wb_alloc_mshr])
+      i_wb_alloc_valid && !(i_alloc_valid ? i_alloc_oldest : wbread_prio_r[i_wb_alloc_mshr])
       |-> o_wb_spare);
 
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_entry_checks
@@ -929,7 +968,8 @@ module mfl_mshr
           !(busy_r[mshr] && busy_r[other] && line_r[mshr] == line_r[other]));
       order_total_a :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          ahead_r[mshr][other] != ahead_r[other][mshr]);
+          ahead_r[mshr][other] != ahead_r[other][mshr]
+          && order_r[mshr][other] != order_r[other][mshr]);
     end
   end
 

@@ -357,6 +357,121 @@ async def test_last_buffer_kept_for_oldest(dut):
     await finish(env)
 
 
+async def last_buffer_after_oldest_leaves(env, flushed, tag_base):
+    """Load X, the oldest, sleeps on an MSHR whose read waits for its grant,
+    and then leaves: it completes, and the next load is the oldest, or a flush
+    removes it, no load is unfinished for a cycle, and the new oldest load
+    takes its LQ pointer. One writeback buffer is free and channel C is
+    stalled. The free buffer is kept for the new oldest load L, whose miss
+    into an all-dirty set must complete within the L2 latency plus 24 cycles.
+    A younger miss and a store buffer write that need a buffer for a dirty
+    victim come first and are denied it."""
+    ways = env.cfg["ways"]
+    stalled_set, younger_set, store_set, oldest_set, first_set = 36, 37, 38, 39, 35
+    for index, set_index in enumerate((stalled_set, younger_set, store_set, oldest_set)):
+        await fill_set(env, set_index, ways, tag_base + 0x20 * index, dirty=True)
+    tags = iter(range(tag_base + 0x100, tag_base + 0x200))
+
+    # one Writeback stalled on channel C holds one of the two buffers
+    env.l2.c_ready_p = 0.0
+    stalled = await env.finish_request(env.issue_miss(make_line(next(tags), stalled_set), idx=5))
+    if stalled.status != MISS_MSHR:
+        raise TbError(f"miss with both buffers free answered {stalled.status}")
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 50, "stalled Writeback")
+
+    # X sleeps on its MSHR, whose read is out and whose grant the L2 holds
+    first_ptr = 2
+    oldest_ptr = first_ptr if flushed else first_ptr + 1
+    env.oldest_ptr = first_ptr
+    first_line = make_line(next(tags), first_set)
+    env.l2.hold = True
+    first = await env.finish_request(env.issue_miss(first_line, oldest=True, idx=first_ptr))
+    if first.status != MISS_MSHR:
+        raise TbError(f"miss of the oldest load X answered {first.status}")
+    await wait_for_a(env, first_line)
+    env.l2.hold = False
+    env.oldest_wait = (first_line, True, first.mshr)
+    await env.tick(4)
+
+    # X leaves while its MSHR still waits for the grant
+    env.oldest_wait = None
+    if flushed:
+        env.oldest_ptr = None
+        await env.tick(2)
+    env.oldest_ptr = oldest_ptr
+    await env.tick(2)
+    if env.mshr_busy(first.mshr) == 0 or any(entry[1] == first.mshr for entry in env.l2.grant_log):
+        raise TbError("the MSHR that X slept on was granted before the new oldest load's miss")
+
+    # younger requests that would need the last buffer for a dirty victim
+    if env.cfg["mshrs"] > 4:
+        younger = await env.finish_request(
+            env.issue_miss(make_line(next(tags), younger_set), idx=7))
+        if younger.status != MISS_FULL:
+            raise TbError(f"younger miss with a dirty victim answered {younger.status} while "
+                          "one buffer was free for the oldest load")
+    else:
+        env.dut._log.info("small build: a younger miss is refused for want of MSHRs, not sent")
+    store_line = make_line(next(tags), store_set)
+    store = await env.csb(store_line, new_data(env), FULL_MASK)
+    if store.status != CSB_WR_MSHR:
+        raise TbError(f"store buffer miss answered {store.status}")
+
+    # the new oldest load misses into an all-dirty set
+    oldest_line = make_line(next(tags), oldest_set)
+    op = await env.load(0, oldest_line, 1, ptr=oldest_ptr)
+    if op.result != "miss":
+        raise TbError(f"new oldest load gave {op.result} where a miss was expected")
+    issue = op.e1_cycle
+    request = await env.finish_request(env.issue_miss(oldest_line, oldest=True, idx=oldest_ptr))
+    if request.status != MISS_MSHR:
+        raise TbError(f"miss of the new oldest load answered {request.status}")
+    limit = 200
+    await env.wait_until(lambda: not env.mshr_busy(request.mshr) or env.cycle - issue > limit,
+                         limit + 10, "fill of the new oldest load")
+    reads = a_requests(env, oldest_line)
+    if not reads:
+        raise TbError(f"read of the new oldest load not sent within {limit} cycles of its "
+                      "issue: its victim found no free writeback buffer")
+    op = await env.load(0, oldest_line, 1, ptr=oldest_ptr)
+    if op.result != "hit":
+        raise TbError(f"new oldest load after its fill gave {op.result}")
+    done = env.cycle
+    last_beat = [entry[0] for entry in env.l2.grant_log if entry[2] == oldest_line][-1]
+    bound = last_beat - reads[0][0] + 24
+    env.dut._log.info("new oldest load: data %d cycles after its issue, bound %d",
+                      done - issue, bound)
+    if done - issue > bound:
+        raise TbError(f"new oldest load had its data {done - issue} cycles after its issue, "
+                      f"bound {bound}")
+    if a_requests(env, store_line):
+        raise TbError("store buffer request sent while its dirty victim had no buffer")
+
+    env.oldest_ptr = None
+    env.l2.release()
+    env.l2.c_ready_p = 1.0
+    await env.quiesce()
+    await env.store(store_line, new_data(env), FULL_MASK)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_last_buffer_after_oldest_completes(dut):
+    """The last free writeback buffer follows the oldest load once the load
+    that slept on a waiting MSHR has completed."""
+    env = await setup(dut, seed=26, latency=(30, 30), beat_gap=(0, 0))
+    await last_buffer_after_oldest_leaves(env, False, 0x1300)
+
+
+@cocotb.test()
+async def test_last_buffer_after_oldest_flushed(dut):
+    """The last free writeback buffer follows the oldest load once a flush has
+    removed the load that slept on a waiting MSHR, and a new load has taken
+    its LQ pointer."""
+    env = await setup(dut, seed=27, latency=(30, 30), beat_gap=(0, 0))
+    await last_buffer_after_oldest_leaves(env, True, 0x1600)
+
+
 def first_invalid_way(set_index, invalid, ways):
     """Victim among invalid, unreserved ways: the first at or after way
     (set mod ways), wrapping."""
@@ -1684,6 +1799,40 @@ async def test_oldest_sleep_mshr_first(dut):
                       "younger load's read")
     await env.wait_until(lambda: not env.mshr_busy(requests[2].mshr), 200, "fill of the write")
     env.oldest_wait = None
+    env.oldest_ptr = None
+    await env.store(lines[2], data, FULL_MASK)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_service_order_after_oldest_leaves(dut):
+    """The store buffer write's MSHR that the oldest load sleeps on goes to
+    the front only while that load is the oldest. Once the load queue names
+    another oldest load, the waiting requests leave in allocation order."""
+    env = await setup(dut, seed=69)
+    env.l2.a_ready_p = 0.0
+    lines = [make_line(0xE80 + n, 52 + n) for n in range(3)]
+    requests = []
+    for n, line in enumerate(lines[:2]):
+        requests.append(await env.finish_request(env.issue_miss(line, idx=10 + n)))
+    data = new_data(env)
+    requests.append(await env.csb(lines[2], data, FULL_MASK))
+    if [request.status for request in requests] != [MISS_MSHR, MISS_MSHR, CSB_WR_MSHR]:
+        raise TbError(f"answers {[request.status for request in requests]}")
+    env.oldest_ptr = 12
+    env.oldest_wait = (lines[2], True, requests[2].mshr)
+    await env.tick(4)
+    env.oldest_wait = None
+    env.oldest_ptr = 13
+    await env.tick(4)
+    env.l2.a_ready_p = 1.0
+    for line in lines:
+        await wait_for_a(env, line)
+    order = [a_requests(env, line)[0][0] for line in lines]
+    if not order[0] < order[1] < order[2]:
+        raise TbError(f"A requests taken at {order}, not in allocation order once the load that "
+                      "slept on the write's MSHR was no longer the oldest")
+    await env.wait_until(lambda: not env.mshr_busy(requests[2].mshr), 200, "fill of the write")
     env.oldest_ptr = None
     await env.store(lines[2], data, FULL_MASK)
     await finish(env)
