@@ -543,8 +543,9 @@ load or none. A flush of the oldest load leaves no unfinished load for a
 cycle, because an allocation in a flush cycle is dropped, so a new load
 that takes the same pointer does not inherit the marks. The marks are used
 from flops only, because the pointer compare would lengthen the victim read
-pick. A victim read picked with priority keeps it until C2, where it may
-still take the last writeback buffer after its load has left.
+pick. A deferred victim read takes its priority in C2 from the marks of that
+cycle (``o_wbread_prio``), not from its pick, so its claim on the last
+writeback buffer ends with the marks.
 
 A load that becomes the oldest after its MSHR's CompAck has left and before
 its replay is kept only from the next cycle, so a victim chosen in C1 in

@@ -174,6 +174,7 @@ module mfl_l1d
   logic                                       wbread_req_valid;
   logic    [ MSHR_IDX_W-1:0]                  wbread_req_mshr;
   logic                                       wbread_req_prio;
+  logic    [      MSHRS-1:0]                  wbread_prio;
   logic    [LINE_ADDR_W-1:0]                  wbread_req_line;
   logic    [  WAY_IDX_W-1:0]                  wbread_req_way;
   logic                                       fill_wr_valid;
@@ -311,6 +312,7 @@ module mfl_l1d
       .i_wbread_req_valid    (wbread_req_valid),
       .i_wbread_req_mshr     (wbread_req_mshr),
       .i_wbread_req_prio     (wbread_req_prio),
+      .i_wbread_prio         (wbread_prio),
       .i_wbread_req_line     (wbread_req_line),
       .i_wbread_req_way      (wbread_req_way),
       .o_wbread_req_accept   (wbread_req_accept),
@@ -604,6 +606,7 @@ module mfl_l1d
       .o_wbread_req_valid  (wbread_req_valid),
       .o_wbread_req_mshr   (wbread_req_mshr),
       .o_wbread_req_prio   (wbread_req_prio),
+      .o_wbread_prio       (wbread_prio),
       .o_wbread_req_line   (wbread_req_line),
       .o_wbread_req_way    (wbread_req_way),
       .i_wbread_req_accept (wbread_req_accept),

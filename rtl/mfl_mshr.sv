@@ -79,6 +79,7 @@ module mfl_mshr
     output logic                   o_wbread_req_valid,
     output logic [ MSHR_IDX_W-1:0] o_wbread_req_mshr,
     output logic                   o_wbread_req_prio,
+    output logic [      MSHRS-1:0] o_wbread_prio,
     output logic [LINE_ADDR_W-1:0] o_wbread_req_line,
     output logic [  WAY_IDX_W-1:0] o_wbread_req_way,
     input  logic                   i_wbread_req_accept,
@@ -472,6 +473,7 @@ module mfl_mshr
   assign o_wbread_req_valid   = wbread_any && o_wb_free;
   assign o_wbread_req_mshr    = wbread_pick;
   assign o_wbread_req_prio    = prio_victim[wbread_pick];
+  assign o_wbread_prio        = prio_victim;
   assign o_wbread_req_line    = victim_line_r[wbread_pick];
   assign o_wbread_req_way     = way_r[wbread_pick];
 
@@ -884,18 +886,6 @@ module mfl_mshr
     end
   end
 
-  // The controller takes a victim read's buffer in C2 with the priority of
-  // its pick, which the oldest load may have lost since.
-  logic [MSHRS-1:0] wbread_prio_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wbread_prio_r <= '0;
-    end else if (i_wbread_req_accept) begin
-      wbread_prio_r[wbread_pick] <= prio_victim[wbread_pick];
-    end
-  end
-
   a_hold_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_l2a_valid && !i_l2a_ready |=> o_l2a_valid && $stable(
@@ -954,7 +944,7 @@ module mfl_mshr
       i_promote_valid |-> busy_r[i_promote_mshr]);
   wb_last_kept_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wb_alloc_valid && !(i_alloc_valid ? i_alloc_oldest : wbread_prio_r[i_wb_alloc_mshr])
+      i_wb_alloc_valid && !(i_alloc_valid ? i_alloc_oldest : prio_victim[i_wb_alloc_mshr])
       |-> o_wb_spare);
 
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_entry_checks
