@@ -174,6 +174,7 @@ module mfl_l1d
   logic                                       wbread_req_valid;
   logic    [ MSHR_IDX_W-1:0]                  wbread_req_mshr;
   logic                                       wbread_req_prio;
+  logic    [      MSHRS-1:0]                  wbread_prio;
   logic    [LINE_ADDR_W-1:0]                  wbread_req_line;
   logic    [  WAY_IDX_W-1:0]                  wbread_req_way;
   logic                                       fill_wr_valid;
@@ -311,6 +312,7 @@ module mfl_l1d
       .i_wbread_req_valid    (wbread_req_valid),
       .i_wbread_req_mshr     (wbread_req_mshr),
       .i_wbread_req_prio     (wbread_req_prio),
+      .i_wbread_prio         (wbread_prio),
       .i_wbread_req_line     (wbread_req_line),
       .i_wbread_req_way      (wbread_req_way),
       .o_wbread_req_accept   (wbread_req_accept),
@@ -550,7 +552,8 @@ module mfl_l1d
   mfl_mshr #(
       .L1D_WAYS  (L1D_WAYS),
       .MSHRS     (MSHRS),
-      .WB_BUFFERS(WB_BUFFERS)
+      .WB_BUFFERS(WB_BUFFERS),
+      .LQ_ENTRIES(LQ_ENTRIES)
   ) u_mshr (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -576,6 +579,8 @@ module mfl_l1d
       .i_alloc_wb_match    (c2_wb_match),
       .i_alloc_victim_dirty(evict_dirty),
       .i_alloc_victim_line (evict_line),
+      .i_oldest_valid      (i_oldest_valid),
+      .i_oldest_lq_ptr     (i_oldest_lq_ptr),
       .i_promote_valid     (promote_valid),
       .i_promote_mshr      (c2_mshr_hit_idx),
       .i_sleep_valid       (sleep_valid),
@@ -601,6 +606,7 @@ module mfl_l1d
       .o_wbread_req_valid  (wbread_req_valid),
       .o_wbread_req_mshr   (wbread_req_mshr),
       .o_wbread_req_prio   (wbread_req_prio),
+      .o_wbread_prio       (wbread_prio),
       .o_wbread_req_line   (wbread_req_line),
       .o_wbread_req_way    (wbread_req_way),
       .i_wbread_req_accept (wbread_req_accept),
