@@ -666,8 +666,10 @@ buffer writes or younger misses to its set     controller for its set has left (
                                                other MSHRs and of every later write or miss to
                                                the set.
 Fill that the oldest load sleeps on and        From the grant's first beat until the fill, no
-store-buffer writes, younger misses, probes    such write, miss or probe enters the set, and
-or other fills to its set                      other fills wait until its last beat. Only the
+store-buffer writes, younger misses, probes    such write or miss enters the set, and other
+or other fills to its set                      fills wait until its last beat. A probe waits
+                                               in the first 8 cycles after the first beat and
+                                               from the last beat until the fill. Only the
                                                latency of the delayed operation shows.
 Read of the oldest load and the Writeback of   The Writeback leaves C ahead of other Writebacks
 its line, evicted by another miss              and probe answers waiting with it, and the read

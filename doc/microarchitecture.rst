@@ -455,6 +455,13 @@ ready. Fills of other MSHRs wait only while the beats arrive, so a fill that
 the service order puts first can never hold the reserved one back. ``mfl_mshr`` keeps the reservation in flops, started from the D input,
 so C0 compares each set with a registered one.
 
+Probes are held by the reservation only in its first 8 cycles and from the
+cycle in which the last beat is written until the fill enters. The L2 may
+leave any number of idle cycles between the beats, and a probe held for all
+of them would stall the probe queue past the probe bound of *Mudflat-LSU
+interface*. A probe that enters in the cycle of a last beat that comes 8 or
+more cycles after the first delays the fill by one cycle.
+
 A miss allocates an MSHR, evicts its victim at once (dirty data to a
 writeback buffer) and reserves the way for the fill. An Upgrade reserves its
 Shared line's way the same way. The fill writes the beats, then tag and state,
@@ -508,10 +515,11 @@ drains, replays and misses count. The rules are:
   bit pulses again then, because a refused load asks again only when a busy
   bit falls.
 * The LR window keeps its way from every victim choice except that of the
-  oldest load's miss, which takes it in C1 when every other way of the set is
+  oldest load's miss, which takes it when every other way of the set is
   reserved (``window_yield``). The eviction clears the reservation. Otherwise
   the oldest load would wait for the window to end or for another miss's
-  fill.
+  fill. A miss that C1 passes as a younger load's registers the window's way
+  as a spare victim, which C2 takes if the miss is the oldest load's there.
 * The line that the oldest load waits for is kept from every victim choice
   until the load completes. C1 compares ``lq_oldest_wait_line`` with the set's
   tags. The ways of the MISS_PRESENT answers of the last four cycles are
@@ -527,11 +535,17 @@ drains, replays and misses count. The rules are:
   CompAck keeps the MSHR from the next oldest load's miss.
 
 A miss has the oldest load's privileges in a stage when its LQ index equals
-``lq_oldest_ptr`` in that cycle: the window yield in C1, and the kept MSHR,
-the last writeback buffer, the clean-victim fallback and the front of the
-MSHR order in C2. A load that becomes the oldest while its request is in C1
-or C2 therefore has them from that cycle. The C0 pick uses the request's
+``lq_oldest_ptr`` in that cycle: the window yield in C1 or C2, and the kept
+MSHR, the last writeback buffer, the clean-victim fallback and the front of
+the MSHR order in C2. A load that becomes the oldest while its request is in
+C1 or C2 therefore has them from that cycle. The C0 pick uses the request's
 oldest flag, which the LQ registers from the same state as the pointer.
+
+A flush can remove a load whose request is in C0 to C2, and the pointer then
+names the removed load for one more cycle and a new load at the same index
+later. The LQ passes its kill vector to the controller, which marks the
+request from the flush on. A marked request, its answer and its
+MISS_PRESENT keep have no oldest-load privilege.
 
 A load that becomes the oldest after its MSHR's CompAck has left and before
 its replay is kept only from the next cycle, so a victim chosen in C1 in
@@ -558,9 +572,9 @@ Writeback that holds back the read of an MSHR with priority goes first.
 
 The bound on the wait for ``o_l2b_ready`` is an estimate with margin, not a
 proof. The oldest entry waits behind fill completions, the oldest load's
-miss and the priority victim read, for its set, five stages, a reservation
-of its set while a grant's beats arrive, at most two Writebacks and channel
-C.
+miss and the priority victim read, for its set, five stages, the first 8
+cycles of a reservation of its set and the cycles from the reserved grant's
+last beat to its fill, at most two Writebacks and channel C.
 ``probe_wait_bound_a`` checks it in the L1 unit tests, where
 ``test_random_probes`` (C ready in 30 % to 100 % of cycles) saw at most 4
 cycles in the large build and 8 in the small.

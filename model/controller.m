@@ -579,6 +579,9 @@ begin
   -- outside misses, then a prefetch. From the first beat of the grant of the
   -- MSHR that the load sleeps on until its fill enters, the set is reserved
   -- for the load and fills, and other fills wait until that fill is ready.
+  -- A probe respects the reservation only once the last beat is in, because
+  -- the L2 may hold the last beat for any time. The RTL also holds a probe in
+  -- the first cycles of the beats, which this model leaves out.
   reserved := false;
   beats := false;
   if ld_stage0 = LD_SLEEP then
@@ -602,7 +605,7 @@ begin
       op_kind := OP_FILL;
       op_m := m;
       mshr[m].phase := MP_FILLING;
-    elsif reserved then
+    elsif reserved & !beats then
     elsif b_valid & !(wb_valid0 & wb_line = b_line) then
       -- a probe to a line still in the writeback buffer waits for the Writeback
       op_valid := true;
@@ -611,6 +614,7 @@ begin
       op_inv := b_inv;
       b_valid := false;
       p_out := true;
+    elsif reserved then
     elsif csb_valid0 & csb_state0 = CS_CLOSED then
       op_valid := true;
       op_kind := OP_CSB;

@@ -44,6 +44,7 @@ module mfl_l1d
     output miss_status_e                   o_miss_resp_status,
     output logic         [ MSHR_IDX_W-1:0] o_miss_resp_mshr,
     output logic         [      MSHRS-1:0] o_mshr_busy,
+    input  logic         [ LQ_ENTRIES-1:0] i_lq_kill,
     input  logic                           i_oldest_valid,
     input  logic         [   LQ_PTR_W-1:0] i_oldest_lq_ptr,
     input  logic                           i_oldest_wait_valid,
@@ -198,6 +199,7 @@ module mfl_l1d
   logic    [LINE_ADDR_W-1:0]                  resv_hold_line;
   logic    [LINE_ADDR_W-1:0]                  probe_match_line;
   logic                                       probe_match_waiting;
+  logic                                       miss_resp_removed;
   logic    [   L1D_WAYS-1:0]                  lookup_reserved;
   logic                                       c2_atom;
   logic    [  WAY_IDX_W-1:0]                  store_wr_way;
@@ -319,6 +321,7 @@ module mfl_l1d
       .i_miss_req_idx        (i_miss_req_idx),
       .i_miss_req_line       (i_miss_req_line),
       .i_miss_req_oldest     (i_miss_req_oldest),
+      .i_lq_kill             (i_lq_kill),
       .i_oldest_valid        (i_oldest_valid),
       .i_oldest_idx          (i_oldest_lq_ptr[LQ_IDX_W-1:0]),
       .i_keep_valid          (i_oldest_wait_valid),
@@ -380,6 +383,7 @@ module mfl_l1d
       .i_owed                (mshr_owed),
       .i_fill_wr_valid       (fill_wr_valid),
       .i_fill_wr_way         (fill_wr_way),
+      .i_fill_wr_set         (fill_wr_set),
       .i_fill_wr_beat        (fill_wr_beat),
       .i_ctrl_rd_data        (ctrl_rd_data),
       .o_c2_miss             (c2_miss),
@@ -434,6 +438,7 @@ module mfl_l1d
       .o_miss_resp_idx       (o_miss_resp_idx),
       .o_miss_resp_status    (o_miss_resp_status),
       .o_miss_resp_mshr      (o_miss_resp_mshr),
+      .o_miss_resp_removed   (miss_resp_removed),
       .o_csb_wr_resp_valid   (o_csb_wr_resp_valid),
       .o_csb_wr_resp_entry   (o_csb_wr_resp_entry),
       .o_csb_wr_resp_status  (o_csb_wr_resp_status),
@@ -538,11 +543,12 @@ module mfl_l1d
   // MSHR OF THE OLDEST LOAD
   // The MSHR that the oldest load sleeps on is the one the load queue names.
   // An MSHR answer to the load that is now the oldest names it one cycle
-  // earlier, while the answer is on its way to the load queue.
+  // earlier, while the answer is on its way to the load queue. An answer to a
+  // load that a flush removed names none, since its index may be taken again.
   logic answer_oldest;
 
-  assign answer_oldest = o_miss_resp_valid && o_miss_resp_status == MISS_MSHR && i_oldest_valid
-      && i_oldest_lq_ptr[LQ_IDX_W-1:0] == o_miss_resp_idx;
+  assign answer_oldest = o_miss_resp_valid && !miss_resp_removed && o_miss_resp_status == MISS_MSHR
+      && i_oldest_valid && i_oldest_lq_ptr[LQ_IDX_W-1:0] == o_miss_resp_idx;
   assign sleep_valid = i_oldest_wait_asleep || answer_oldest;
   assign sleep_mshr = i_oldest_wait_asleep ? i_oldest_wait_mshr : o_miss_resp_mshr;
 

@@ -46,6 +46,7 @@ module mfl_l1d_ctrl
     input  logic                   i_miss_req_oldest,
 
     // OLDEST LOAD AND ITS LINE
+    input logic [ LQ_ENTRIES-1:0] i_lq_kill,
     input logic                   i_oldest_valid,
     input logic [   LQ_IDX_W-1:0] i_oldest_idx,
     input logic                   i_keep_valid,
@@ -121,6 +122,7 @@ module mfl_l1d_ctrl
     // FILL BEAT WRITE AND C4 READ DATA
     input logic                 i_fill_wr_valid,
     input logic [WAY_IDX_W-1:0] i_fill_wr_way,
+    input logic [SET_IDX_W-1:0] i_fill_wr_set,
     input logic                 i_fill_wr_beat,
     input logic [   LINE_W-1:0] i_ctrl_rd_data,
 
@@ -187,6 +189,7 @@ module mfl_l1d_ctrl
     output logic           [  LQ_IDX_W-1:0] o_miss_resp_idx,
     output miss_status_e                    o_miss_resp_status,
     output logic           [MSHR_IDX_W-1:0] o_miss_resp_mshr,
+    output logic                            o_miss_resp_removed,
     output logic                            o_csb_wr_resp_valid,
     output logic           [ CSB_IDX_W-1:0] o_csb_wr_resp_entry,
     output csb_wr_status_e                  o_csb_wr_resp_status,
@@ -212,6 +215,7 @@ module mfl_l1d_ctrl
   logic                        c1_fill_tag_write_r;
   logic      [     LINE_W-1:0] c1_csb_data_r;
   logic      [ LINE_BYTES-1:0] c1_csb_mask_r;
+  logic                        c1_removed_r;  // miss of a load that a flush removed
 
   logic                        c2_valid_r;
   ctrl_op_e                    c2_op_r;
@@ -227,6 +231,7 @@ module mfl_l1d_ctrl
   logic                        c2_fill_tag_write_r;
   logic      [     LINE_W-1:0] c2_csb_data_r;
   logic      [ LINE_BYTES-1:0] c2_csb_mask_r;
+  logic                        c2_removed_r;
   logic                        c2_hit_r;
   logic      [  WAY_IDX_W-1:0] c2_hit_way_r;
   mesi_e                       c2_hit_state_r;
@@ -243,6 +248,11 @@ module mfl_l1d_ctrl
   logic      [  WAY_IDX_W-1:0] c2_clean_way_r;
   mesi_e                       c2_clean_state_r;
   logic      [      TAG_W-1:0] c2_clean_tag_r;
+  logic                        c2_yield_valid_r;  // window way kept for a late oldest
+  logic                        c2_yield_clean_r;
+  logic      [  WAY_IDX_W-1:0] c2_yield_way_r;
+  mesi_e                       c2_yield_state_r;
+  logic      [      TAG_W-1:0] c2_yield_tag_r;
 
   logic                        c3_rd_valid_r;
   logic      [  WAY_IDX_W-1:0] c3_rd_way_r;
@@ -317,6 +327,36 @@ module mfl_l1d_ctrl
     return valid && reserved_set == set;
   endfunction
 
+  // PROBES AND THE RESERVED SET
+  // The L2 may hold the second beat of a grant for any number of cycles, and
+  // the probe queue stalls behind its head. A probe therefore respects the
+  // reservation only in its first PROBE_RESERVE_CYCLES cycles and again from
+  // the write of the last beat until the fill enters. A probe picked in the
+  // cycle of a late last beat delays the fill by one cycle.
+  localparam int PROBE_RESERVE_CYCLES = 8;
+  localparam int RESERVE_AGE_W = $clog2(PROBE_RESERVE_CYCLES + 1);
+
+  logic [RESERVE_AGE_W-1:0] reserve_age_r;
+  logic                     reserve_young;
+  logic                     last_beat_write;
+  logic                     probe_reserved;
+
+  assign reserve_young = reserve_age_r != RESERVE_AGE_W'(PROBE_RESERVE_CYCLES);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserve_age_r <= '0;
+    end else if (!i_front_fill_valid) begin
+      reserve_age_r <= '0;
+    end else if (reserve_young) begin
+      reserve_age_r <= reserve_age_r + 1'b1;
+    end
+  end
+
+  assign last_beat_write = i_fill_wr_valid && i_fill_wr_beat && i_fill_wr_set == i_front_fill_set;
+  assign probe_reserved = i_front_fill_valid
+      && (reserve_young || !i_front_fill_beats || last_beat_write);
+
   assign fill_set = i_fill_req_line[SET_IDX_W-1:0];
   assign wbread_set = i_wbread_req_line[SET_IDX_W-1:0];
   assign miss_set = i_miss_req_line[SET_IDX_W-1:0];
@@ -377,7 +417,7 @@ module mfl_l1d_ctrl
       atom_hold,
       atom_held_set
   ) && !set_reserved(
-      probe_set, i_front_fill_valid, i_front_fill_set
+      probe_set, probe_reserved, i_front_fill_set
   );
 
   // PRIORITY
@@ -457,6 +497,7 @@ module mfl_l1d_ctrl
       c1_op_r      <= OP_MISS;
       c1_line_r    <= i_miss_req_line;
       c1_req_idx_r <= REQ_IDX_W'(i_miss_req_idx);
+      c1_removed_r <= i_lq_kill[i_miss_req_idx];
       c1_prio_r    <= 1'b0;
     end else if (pick_probe) begin
       c1_op_r         <= OP_PROBE;
@@ -486,6 +527,9 @@ module mfl_l1d_ctrl
   // the oldest load in that cycle, so a load that becomes the oldest while its
   // request is in C1 or C2 has them from that cycle on. Both sides of the
   // compare come from flops.
+  // A flush can remove the load of a request in flight, and its LQ index
+  // then names a new load or, for a cycle, still the removed one. The request
+  // carries a flag from the flush onwards and has no privilege after it.
   logic c1_oldest;
   logic c2_oldest;
 
@@ -494,10 +538,10 @@ module mfl_l1d_ctrl
     return valid && oldest == LQ_IDX_W'(index);
   endfunction
 
-  assign c1_oldest = c1_prio_r || (c1_op_r == OP_MISS && oldest_index(
+  assign c1_oldest = c1_prio_r || (c1_op_r == OP_MISS && !c1_removed_r && oldest_index(
       c1_req_idx_r, i_oldest_valid, i_oldest_idx
   ));
-  assign c2_oldest = c2_prio_r || (c2_op_r == OP_MISS && oldest_index(
+  assign c2_oldest = c2_prio_r || (c2_op_r == OP_MISS && !c2_removed_r && oldest_index(
       c2_req_idx_r, i_oldest_valid, i_oldest_idx
   ));
 
@@ -517,6 +561,28 @@ module mfl_l1d_ctrl
       | c1_keep_ways;
   assign c1_open_ways = ~o_lookup_reserved;
 
+  // LATE WINDOW YIELD
+  // A miss that passes C1 as a younger load's and is the oldest in C2 would
+  // find no victim. C1 keeps the window's way as a spare victim for it, and C2
+  // takes the spare when the compare with the oldest pointer holds, so the
+  // late pointer only drives a select and the victim fields come from flops.
+  logic [ L1D_WAYS-1:0] c1_yield_ways;
+  logic                 c1_yield_valid;
+  logic [WAY_IDX_W-1:0] c1_yield_way;
+
+  assign c1_yield_ways = window_ways & ~i_mshr_lookup_reserved & ~c1_keep_ways;
+  assign c1_yield_valid = c1_valid_r && (c1_op_r == OP_MISS) && !window_yield
+      && ((i_mshr_lookup_reserved | window_ways) == '1) && (|c1_yield_ways);
+
+  always_comb begin
+    c1_yield_way = '0;
+    for (int way = 0; way < L1D_WAYS; way++) begin
+      if (c1_yield_ways[way]) begin
+        c1_yield_way = WAY_IDX_W'(way);
+      end
+    end
+  end
+
   // OLDEST LOAD'S LINE KEPT FROM VICTIMS
   // The line that the oldest load waits for is no victim until its next pass.
   // The load queue names it from the cycle after the load became the oldest,
@@ -533,13 +599,22 @@ module mfl_l1d_ctrl
   logic [PRESENT_KEEP_CYCLES-1:0][WAY_IDX_W-1:0] present_way_r;
   logic                                          present_answer;
 
-  assign present_answer = c2_valid_r && c2_op_r == OP_MISS && c2_hit_r;
+  logic [PRESENT_KEEP_CYCLES-2:0]                present_live;
+
+  assign present_answer = c2_valid_r && c2_op_r == OP_MISS && c2_hit_r && !c2_removed_r
+      && !i_lq_kill[LQ_IDX_W'(c2_req_idx_r)];
+
+  always_comb begin
+    for (int answer = 0; answer < PRESENT_KEEP_CYCLES - 1; answer++) begin
+      present_live[answer] = present_valid_r[answer] && !i_lq_kill[present_idx_r[answer]];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       present_valid_r <= '0;
     end else begin
-      present_valid_r <= {present_valid_r[PRESENT_KEEP_CYCLES-2:0], present_answer};
+      present_valid_r <= {present_live[PRESENT_KEEP_CYCLES-2:0], present_answer};
     end
   end
 
@@ -579,9 +654,11 @@ module mfl_l1d_ctrl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      c2_valid_r <= 1'b0;
+      c2_valid_r       <= 1'b0;
+      c2_yield_valid_r <= 1'b0;
     end else begin
-      c2_valid_r <= c1_valid_r;
+      c2_valid_r       <= c1_valid_r;
+      c2_yield_valid_r <= c1_yield_valid;
     end
   end
 
@@ -589,6 +666,7 @@ module mfl_l1d_ctrl
     c2_op_r             <= c1_op_r;
     c2_line_r           <= c1_line_r;
     c2_req_idx_r        <= c1_req_idx_r;
+    c2_removed_r        <= c1_removed_r || i_lq_kill[LQ_IDX_W'(c1_req_idx_r)];
     c2_prio_r           <= c1_prio_r;
     c2_head_r           <= c1_head_r;
     c2_invalidate_r     <= c1_invalidate_r;
@@ -613,6 +691,10 @@ module mfl_l1d_ctrl
     c2_clean_way_r      <= i_clean_way;
     c2_clean_state_r    <= i_lookup_state[i_clean_way];
     c2_clean_tag_r      <= i_tag_rd_tags[i_clean_way];
+    c2_yield_clean_r    <= i_lookup_state[c1_yield_way] == MESI_E;
+    c2_yield_way_r      <= c1_yield_way;
+    c2_yield_state_r    <= i_lookup_state[c1_yield_way];
+    c2_yield_tag_r      <= i_tag_rd_tags[c1_yield_way];
     if (c1_valid_r && c1_op_r == OP_CSB) begin
       c2_csb_data_r <= c1_csb_data_r;
       c2_csb_mask_r <= c1_csb_mask_r;
@@ -666,6 +748,28 @@ module mfl_l1d_ctrl
 
   assign unread_valid = |unread_match;
 
+  // VICTIM AND CLEAN WAY
+  // A spare from C1 means that no other way was open, so it replaces both.
+  logic                  late_yield;
+  logic                  victim_valid;
+  logic  [WAY_IDX_W-1:0] victim_way;
+  mesi_e                 victim_state;
+  logic  [    TAG_W-1:0] victim_tag;
+  logic                  clean_valid;
+  logic  [WAY_IDX_W-1:0] clean_way;
+  mesi_e                 clean_state;
+  logic  [    TAG_W-1:0] clean_tag;
+
+  assign late_yield   = c2_yield_valid_r && c2_oldest;
+  assign victim_valid = c2_victim_valid_r || late_yield;
+  assign victim_way   = c2_yield_valid_r ? c2_yield_way_r : c2_victim_way_r;
+  assign victim_state = c2_yield_valid_r ? c2_yield_state_r : c2_victim_state_r;
+  assign victim_tag   = c2_yield_valid_r ? c2_yield_tag_r : c2_victim_tag_r;
+  assign clean_valid  = c2_clean_valid_r || (late_yield && c2_yield_clean_r);
+  assign clean_way    = c2_yield_valid_r ? c2_yield_way_r : c2_clean_way_r;
+  assign clean_state  = c2_yield_valid_r ? c2_yield_state_r : c2_clean_state_r;
+  assign clean_tag    = c2_yield_valid_r ? c2_yield_tag_r : c2_clean_tag_r;
+
   assign c2_set    = c2_line_r[SET_IDX_W-1:0];
   assign c2_miss   = c2_valid_r && c2_op_r == OP_MISS;
   assign c2_csb    = c2_valid_r && c2_op_r == OP_CSB;
@@ -703,15 +807,15 @@ module mfl_l1d_ctrl
       .i_mshr_hit          (c2_mshr_hit_r),
       .i_mshr_hit_idx      (c2_mshr_hit_idx_r),
       .i_line_hits         (c2_line_hits_r),
-      .i_victim_valid      (c2_victim_valid_r),
-      .i_victim_way        (c2_victim_way_r),
-      .i_victim_state      (c2_victim_state_r),
-      .i_victim_tag        (c2_victim_tag_r),
+      .i_victim_valid      (victim_valid),
+      .i_victim_way        (victim_way),
+      .i_victim_state      (victim_state),
+      .i_victim_tag        (victim_tag),
       .i_way_spare         (c2_way_spare_r),
-      .i_clean_valid       (c2_clean_valid_r),
-      .i_clean_way         (c2_clean_way_r),
-      .i_clean_state       (c2_clean_state_r),
-      .i_clean_tag         (c2_clean_tag_r),
+      .i_clean_valid       (clean_valid),
+      .i_clean_way         (clean_way),
+      .i_clean_state       (clean_state),
+      .i_clean_tag         (clean_tag),
       .i_unread_valid      (unread_valid),
       .i_unread_mshr       (unread_mshr),
       .i_unread_way        (i_mshr_ways[unread_mshr]),
@@ -789,6 +893,7 @@ module mfl_l1d_ctrl
     c4_wb_buffer_r       <= c3_rd_buffer_r;
     c4_probe_entry_r     <= c3_probe_entry_r;
     o_miss_resp_idx      <= LQ_IDX_W'(c2_req_idx_r);
+    o_miss_resp_removed  <= c2_removed_r || i_lq_kill[LQ_IDX_W'(c2_req_idx_r)];
     o_miss_resp_status   <= miss_resp_status;
     o_miss_resp_mshr     <= miss_resp_mshr;
     o_csb_wr_resp_entry  <= CSB_IDX_W'(c2_req_idx_r);
@@ -1006,7 +1111,11 @@ module mfl_l1d_ctrl
   front_fill_set_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_front_fill_valid && pick_any && pick_set == i_front_fill_set
-      |-> pick_fill || pick_oldest || (pick_wbread && i_wbread_req_prio));
+      |-> pick_fill || pick_oldest || (pick_wbread && i_wbread_req_prio)
+      || (pick_probe && !probe_reserved));
+  late_yield_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c2_yield_valid_r |-> !c2_victim_valid_r && !c2_clean_valid_r);
   probe_not_granted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_probe |-> (c2_line_hits_r & i_owed) == '0);

@@ -110,6 +110,7 @@ module mfl_load_queue
     input  logic                   i_line_event_valid,
     input  logic [LINE_ADDR_W-1:0] i_line_event_line,
     input  logic                   i_line_event_invalid,
+    output logic [ LQ_ENTRIES-1:0] o_kill,
     output logic                   o_oldest_valid,
     output logic [   LQ_PTR_W-1:0] o_oldest_ptr,
     output logic                   o_oldest_wait_valid,
@@ -886,6 +887,7 @@ module mfl_load_queue
 
   // OUTPUTS
   assign o_tail_ptr       = tail_r;
+  assign o_kill           = kill;
   assign o_free           = free_r;
   assign o_hold           = hold;
   assign o_issue_hold     = issue_hold;

@@ -203,6 +203,7 @@ module mfl_lsu
   logic                                                              line_event_valid;
   logic           [ LINE_ADDR_W-1:0]                                 line_event_line;
   logic                                                              line_event_invalid;
+  logic           [  LQ_ENTRIES-1:0]                                 lq_kill;
   logic                                                              lq_oldest_valid;
   logic           [    LQ_PTR_W-1:0]                                 lq_oldest_ptr;
   logic                                                              lq_oldest_wait_valid;
@@ -562,6 +563,7 @@ module mfl_lsu
       .i_line_event_valid        (line_event_valid),
       .i_line_event_line         (line_event_line),
       .i_line_event_invalid      (line_event_invalid),
+      .o_kill                    (lq_kill),
       .o_oldest_valid            (lq_oldest_valid),
       .o_oldest_ptr              (lq_oldest_ptr),
       .o_oldest_wait_valid       (lq_oldest_wait_valid),
@@ -942,6 +944,7 @@ module mfl_lsu
       .o_miss_resp_status  (miss_resp_status),
       .o_miss_resp_mshr    (miss_resp_mshr),
       .o_mshr_busy         (mshr_busy),
+      .i_lq_kill           (lq_kill),
       .i_oldest_valid      (lq_oldest_valid),
       .i_oldest_lq_ptr     (lq_oldest_ptr),
       .i_oldest_wait_valid (lq_oldest_wait_valid),

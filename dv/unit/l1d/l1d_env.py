@@ -535,6 +535,7 @@ class L1dEnv:
         self.line_gone = {}  # line -> cycle of the event that made it Invalid
         self.event_log = []  # (cycle, line, invalid)
         self.oldest_ptr = None  # LQ pointer driven as the oldest unfinished load
+        self.kill_at = {}  # cycle -> LQ entries that a flush removes in that cycle
         self.implied_oldest = None  # (LQ index, last cycle) of a request flagged oldest
         self.oldest_wait = None  # (line, asleep, mshr) driven as the oldest load's wait
         self.b_wait = 0  # cycles the probe on B has waited for ready with C ready
@@ -591,6 +592,7 @@ class L1dEnv:
         self.busy = 0
         self.line_gone = {}
         self.oldest_ptr = None
+        self.kill_at = {}
         self.implied_oldest = None
         self.oldest_wait = None
         for op in self.atom_queue + ([self.atom_current] if self.atom_current else []):
@@ -819,6 +821,7 @@ class L1dEnv:
         dut.i_csb_wr_data.value = 0
         dut.i_csb_wr_mask.value = 0
         dut.i_csb_wr_head.value = 0
+        dut.i_lq_kill.value = 0
         dut.i_oldest_valid.value = 0
         dut.i_oldest_lq_ptr.value = 0
         dut.i_oldest_wait_valid.value = 0
@@ -1132,6 +1135,10 @@ class L1dEnv:
         dut.i_data_rd_set.value = pack(rd_set, 6)
         dut.i_data_rd_bank.value = pack(rd_bank, 3)
         dut.i_data_rd_lq_ptr.value = pack(rd_ptr, self.cfg["lq"].bit_length())
+        kill = 0
+        for index in self.kill_at.pop(self.cycle, ()):
+            kill |= 1 << index
+        dut.i_lq_kill.value = kill
         oldest_ptr = self._oldest_driven()
         dut.i_oldest_valid.value = int(oldest_ptr is not None)
         dut.i_oldest_lq_ptr.value = oldest_ptr or 0

@@ -27,6 +27,7 @@ from l1d_env import (
     LINE_BYTES,
     MISS_FULL,
     MISS_MSHR,
+    MISS_NAMES,
     MISS_PRESENT,
     L1dEnv,
     TbError,
@@ -1369,6 +1370,66 @@ async def test_random_probes(dut):
 
 
 @cocotb.test()
+async def test_probes_during_slow_grant_of_oldest(dut):
+    """The L2 sends beat 0 of the grant that the oldest load sleeps on and
+    holds beat 1 for 70, 100 or 150 idle cycles. In the cycle after beat 0 it
+    offers a ProbeInvalidate to another line of the set, then five to lines
+    of other sets, each as soon as the previous one is accepted. With C
+    always ready, every probe must be accepted within 64 cycles."""
+    env = await setup(dut, seed=76, latency=(30, 30), c_ready_p=1.0, a_ready_p=1.0)
+    set_index = 5
+    index = 12
+    waits = {}
+    for round_index, gap in enumerate((70, 100, 150)):
+        env.l2.beat_gap = (0, 0)
+        base = 0x6000 + 0x100 * round_index
+        pages = [[make_line(base + page, other) for other in range(16)] for page in range(2)]
+        for line in pages[0] + pages[1]:
+            await env.load_until_hit(0, line, 0)
+        targets = [pages[page][other] for page in range(2) for other in range(16)
+                   if other != set_index][:5]
+        env.l2.beat_gap = (gap, gap)
+        env.oldest_ptr = index
+        line = make_line(base + 2, set_index)
+        request = await env.finish_request(env.issue_miss(line, oldest=True, idx=index))
+        if request.status != MISS_MSHR:
+            raise TbError(f"oldest miss answered {MISS_NAMES[request.status]}")
+        env.oldest_wait = (line, True, request.mshr)
+        first_beats = []
+
+        def beat_zero():
+            beats = [entry[0] for entry in env.l2.d_log if entry[0] == env.cycle
+                     and entry[1] == D_GRANT_DATA and entry[2] == request.mshr and entry[3] == 0]
+            if beats:
+                env.hooks.remove(beat_zero)
+                first_beats.append(beats[0])
+                probes.append(env.l2.probe(pages[1][set_index], True))
+
+        def next_probe():
+            if probes and probes[-1].accept_cycle is not None and len(probes) < 6:
+                probes.append(env.l2.probe(targets[len(probes) - 1], True))
+
+        probes = []
+        env.hooks += [beat_zero, next_probe]
+        await env.wait_until(lambda: len(probes) == 6 and all(probe.done for probe in probes),
+                             gap + 600, "answers to the six probes")
+        env.hooks.remove(next_probe)
+        if probes[0].valid_cycle != first_beats[0] + 1:
+            raise TbError(f"first probe offered in cycle {probes[0].valid_cycle}, beat 0 came in "
+                          f"{first_beats[0]}")
+        waits[gap] = [probe.accept_cycle - probe.valid_cycle for probe in probes]
+        env.dut._log.info("beats %d cycles apart: waits for B ready %s", gap, waits[gap])
+        await env.wait_until(lambda: not env.mshr_busy(request.mshr), gap + 200, "oldest fill")
+        env.oldest_wait = None
+        env.oldest_ptr = None
+        await env.quiesce()
+    over = {gap: wait for gap, wait in waits.items() if max(wait) > 64}
+    if over:
+        raise TbError(f"probes waited past 64 cycles with C ready: {over}")
+    await finish(env)
+
+
+@cocotb.test()
 async def test_write_while_compack_owed(dut):
     """A write to a Shared line whose grant still owes its CompAck sends no
     Upgrade until the CompAck has left, because the L2 allows one request
@@ -1863,6 +1924,57 @@ async def test_oldest_by_pointer_present_line_kept(dut):
     if kept in evicted:
         raise TbError(f"the write evicted {kept:#x} of the load that became the oldest")
     await env.wait_until(lambda: not env.mshr_busy(write.mshr), 200, "fill of the write")
+    await finish(env)
+
+
+def at_cycle(env, cycle, action):
+    """Run `action` once, at the end of `cycle`, so that what it sets is
+    driven from the next cycle."""
+
+    def hook():
+        if env.cycle >= cycle:
+            env.hooks.remove(hook)
+            action()
+
+    env.hooks.append(hook)
+
+
+@cocotb.test()
+async def test_removed_load_miss_loses_oldest_privileges(dut):
+    """The oldest load's miss request is accepted, and a flush removes the
+    load while the request is in C1 or C0. The LQ index then names the
+    removed load for one more cycle and a new load after that, so the pointer
+    still matches the request in C2. The request must be treated as a younger
+    load's and leave the last free MSHR, which the new oldest load at the same
+    index then takes."""
+    env = await setup(dut, seed=75)
+    tags = iter(range(0x5a00, 0x5b00))
+    index = 9
+    for stage, delay in (("C1", 1), ("C0", 0)):
+        await fill_mshrs(env, tags)
+        env.oldest_ptr = index
+        line = make_line(next(tags), 31)
+        removed = env.issue_miss(line, oldest=True, idx=index)
+        if delay:
+            on_accept(env, removed, lambda: env.kill_at.setdefault(env.cycle + delay, [index]))
+        else:
+            # The request is accepted in its first cycle, since its set is idle.
+            env.kill_at[env.cycle + 1] = [index]
+        await env.finish_request(removed)
+        if delay == 0 and removed.accept_cycle != removed.drive_cycle:
+            raise TbError("the removed load's request was not accepted in its first cycle")
+        if removed.status != MISS_FULL:
+            raise TbError(f"miss of a load removed with its request in {stage} answered "
+                          f"{MISS_NAMES[removed.status]} with one MSHR free")
+        new_load = await env.finish_request(env.issue_miss(make_line(next(tags), 32), oldest=True,
+                                                           idx=index))
+        if new_load.status != MISS_MSHR:
+            raise TbError(f"the new oldest load's miss at the same index answered "
+                          f"{MISS_NAMES[new_load.status]}")
+        env.oldest_ptr = None
+        env.l2.hold = False
+        env.l2.release()
+        await env.quiesce()
     await finish(env)
 
 
@@ -2493,6 +2605,43 @@ async def test_atomic_window_yields_to_oldest_load(dut):
         if (await env.load(0, target, 0)).result != "hit":
             raise TbError("oldest load's line missed after its fill")
         sc = await env.atom_once(UOP_SC, dword_of(line, 1), 0xFF, data=0x77)
+        if not sc.sc_fail:
+            raise TbError("SC succeeded after the window yielded its way")
+        env.l2.hold = False
+        env.l2.release()
+        await env.quiesce()
+    await finish(env)
+
+
+@cocotb.test()
+async def test_atomic_window_yields_to_load_oldest_in_c2(dut):
+    """As in the case above, but the miss request is not flagged oldest and
+    its load becomes the oldest in the request's C2 cycle, after C1 has
+    passed it as a younger load's. It must still take the LR's way at once,
+    and the SC fails."""
+    env = await setup(dut, seed=67, exclusive_p=1.0)
+    index = 9
+    for round_index, dirty in enumerate((False, True)):
+        set_index = 59 + round_index
+        line, lr = await reserve_ways_before_lr(env, set_index, 0x3800 + 0x40 * round_index, dirty)
+        target = make_line(0x3820 + 0x40 * round_index, set_index)
+        asked = env.cycle
+        request = env.issue_miss(target, idx=index)
+        on_accept(env, request,
+                  lambda: at_cycle(env, env.cycle + 1, lambda: setattr(env, "oldest_ptr", index)))
+        await env.finish_request(request)
+        if asked - lr.accept_cycle > LR_WINDOW_CYCLES - 16:
+            raise TbError("the window is nearly over, the test is too slow")
+        if request.status != MISS_MSHR:
+            raise TbError(f"miss of the load that became the oldest in C2 answered "
+                          f"{MISS_NAMES[request.status]}")
+        if not events_for(env, line, asked):
+            raise TbError("the miss did not take the reserved line's way")
+        await wait_for_a(env, target, limit=40)
+        env.l2.release(request.mshr)
+        await env.wait_until(lambda: not env.mshr_busy(request.mshr), 60, "oldest load's fill")
+        env.oldest_ptr = None
+        sc = await env.atom_once(UOP_SC, dword_of(line, 1), 0xFF, data=0x78)
         if not sc.sc_fail:
             raise TbError("SC succeeded after the window yielded its way")
         env.l2.hold = False
