@@ -34,6 +34,7 @@ module mfl_l1d_ctrl
     input  logic                    i_wbread_req_valid,
     input  logic  [ MSHR_IDX_W-1:0] i_wbread_req_mshr,
     input  logic                    i_wbread_req_prio,
+    input  logic  [      MSHRS-1:0] i_wbread_prio,
     input  logic  [LINE_ADDR_W-1:0] i_wbread_req_line,
     input  logic  [  WAY_IDX_W-1:0] i_wbread_req_way,
     output logic                    o_wbread_req_accept,
@@ -206,7 +207,6 @@ module mfl_l1d_ctrl
   ctrl_op_e                    c1_op_r;
   logic      [LINE_ADDR_W-1:0] c1_line_r;
   logic      [  REQ_IDX_W-1:0] c1_req_idx_r;
-  logic                        c1_prio_r;  // victim read for an MSHR with priority
   logic                        c1_head_r;
   logic                        c1_invalidate_r;
   logic      [ MSHR_IDX_W-1:0] c1_mshr_r;
@@ -221,7 +221,6 @@ module mfl_l1d_ctrl
   ctrl_op_e                    c2_op_r;
   logic      [LINE_ADDR_W-1:0] c2_line_r;
   logic      [  REQ_IDX_W-1:0] c2_req_idx_r;
-  logic                        c2_prio_r;
   logic                        c2_head_r;
   logic                        c2_invalidate_r;
   logic      [      MSHRS-1:0] c2_line_hits_r;
@@ -488,29 +487,24 @@ module mfl_l1d_ctrl
       c1_way_r            <= i_fill_req_way;
       c1_fill_state_r     <= i_fill_req_state;
       c1_fill_tag_write_r <= i_fill_req_tag_write;
-      c1_prio_r           <= 1'b0;
     end else if (pick_atom) begin
       c1_op_r   <= OP_ATOM;
       c1_line_r <= i_atom_req_dword[DWORD_ADDR_W-1:DWORD_OFFSET_W];
-      c1_prio_r <= 1'b0;
     end else if (pick_miss) begin
       c1_op_r      <= OP_MISS;
       c1_line_r    <= i_miss_req_line;
       c1_req_idx_r <= REQ_IDX_W'(i_miss_req_idx);
       c1_removed_r <= i_lq_kill[i_miss_req_idx];
-      c1_prio_r    <= 1'b0;
     end else if (pick_probe) begin
       c1_op_r         <= OP_PROBE;
       c1_line_r       <= i_probe_req_line;
       c1_req_idx_r    <= REQ_IDX_W'(i_probe_req_entry);
       c1_invalidate_r <= i_probe_req_invalidate;
-      c1_prio_r       <= 1'b0;
     end else if (pick_wbread) begin
       c1_op_r   <= OP_WBREAD;
       c1_line_r <= i_wbread_req_line;
       c1_mshr_r <= i_wbread_req_mshr;
       c1_way_r  <= i_wbread_req_way;
-      c1_prio_r <= i_wbread_req_prio;
     end else if (pick_csb) begin
       c1_op_r       <= OP_CSB;
       c1_line_r     <= i_csb_wr_line;
@@ -518,7 +512,6 @@ module mfl_l1d_ctrl
       c1_csb_data_r <= i_csb_wr_data;
       c1_csb_mask_r <= i_csb_wr_mask;
       c1_head_r     <= i_csb_wr_head;
-      c1_prio_r     <= 1'b0;
     end
   end
 
@@ -538,10 +531,10 @@ module mfl_l1d_ctrl
     return valid && oldest == LQ_IDX_W'(index);
   endfunction
 
-  assign c1_oldest = c1_prio_r || (c1_op_r == OP_MISS && !c1_removed_r && oldest_index(
+  assign c1_oldest = (c1_op_r == OP_MISS && !c1_removed_r && oldest_index(
       c1_req_idx_r, i_oldest_valid, i_oldest_idx
   ));
-  assign c2_oldest = c2_prio_r || (c2_op_r == OP_MISS && !c2_removed_r && oldest_index(
+  assign c2_oldest = (c2_op_r == OP_WBREAD && i_wbread_prio[c2_mshr_r]) || (c2_op_r == OP_MISS && !c2_removed_r && oldest_index(
       c2_req_idx_r, i_oldest_valid, i_oldest_idx
   ));
 
@@ -667,7 +660,6 @@ module mfl_l1d_ctrl
     c2_line_r           <= c1_line_r;
     c2_req_idx_r        <= c1_req_idx_r;
     c2_removed_r        <= c1_removed_r || i_lq_kill[LQ_IDX_W'(c1_req_idx_r)];
-    c2_prio_r           <= c1_prio_r;
     c2_head_r           <= c1_head_r;
     c2_invalidate_r     <= c1_invalidate_r;
     c2_line_hits_r      <= i_mshr_lookup_lines;

@@ -46,28 +46,29 @@ module mfl_lq_miss
   // left out of the next pick, but a request registered before the flush still
   // goes out, and its answer finds no waiting entry. The second oldest
   // candidate stands in when the first is accepted in this cycle.
-  logic                                 miss_req_valid_r;
-  logic [   LQ_IDX_W-1:0]               miss_req_idx_r;
-  logic [LINE_ADDR_W-1:0]               miss_req_line_r;
-  logic                                 miss_req_oldest_r;
-  logic [ LQ_ENTRIES-1:0][  LQ_IDX_W:0] kill_and_idx;
-  logic [ LQ_ENTRIES-1:0][LQ_IDX_W-1:0] entry_idx;
-  logic [            1:0]               miss_found;
-  logic [            1:0][  LQ_IDX_W:0] miss_choice;
-  logic                                 miss_accept;
-  logic                                 first_accepted;
-  logic                                 next_found;
-  logic [     LQ_IDX_W:0]               next_choice;
-  logic                                 miss_req_valid_nxt;
-  logic [   LQ_IDX_W-1:0]               miss_req_idx_nxt;
-  logic [LINE_ADDR_W-1:0]               miss_req_line_nxt;
-  logic                                 open_found;
-  logic [   LQ_IDX_W-1:0]               oldest_open_idx;
+  logic                               miss_req_valid_r;
+  logic [   LQ_IDX_W-1:0]             miss_req_idx_r;
+  logic [LINE_ADDR_W-1:0]             miss_req_line_r;
+  logic                               miss_req_oldest_r;
+  logic [ LQ_ENTRIES-1:0][LQ_IDX_W:0] kill_and_idx;
+  logic [            1:0]             miss_found;
+  logic [            1:0][LQ_IDX_W:0] miss_choice;
+  logic                               miss_accept;
+  logic                               first_accepted;
+  logic                               next_found;
+  logic [     LQ_IDX_W:0]             next_choice;
+  logic                               miss_req_valid_nxt;
+  logic [   LQ_IDX_W-1:0]             miss_req_idx_nxt;
+  logic [LINE_ADDR_W-1:0]             miss_req_line_nxt;
+  logic                               open_found;
+  logic [     LQ_IDX_W:0]             oldest_open_choice;
+  logic [   LQ_IDX_W-1:0]             oldest_open_idx;
+  logic                               oldest_open_killed;
+  logic                               oldest_live;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       kill_and_idx[i] = {i_kill[i], LQ_IDX_W'(i)};
-      entry_idx[i]    = LQ_IDX_W'(i);
     end
   end
 
@@ -86,14 +87,17 @@ module mfl_lq_miss
   mfl_lq_age_pick #(
       .ENTRIES(LQ_ENTRIES),
       .PICKS  (1),
-      .DATA_W (LQ_IDX_W)
+      .DATA_W (LQ_IDX_W + 1)
   ) u_oldest_open (
-      .i_data (entry_idx),
+      .i_data (kill_and_idx),
       .i_valid(i_open),
       .i_start(i_head_idx),
       .o_valid(open_found),
-      .o_data (oldest_open_idx)
+      .o_data (oldest_open_choice)
   );
+
+  assign oldest_open_idx    = oldest_open_choice[LQ_IDX_W-1:0];
+  assign oldest_open_killed = oldest_open_choice[LQ_IDX_W];
 
   // NEXT REQUEST
   assign miss_accept = miss_req_valid_r && i_miss_req_ready;
@@ -117,7 +121,7 @@ module mfl_lq_miss
   always_ff @(posedge i_clk) begin
     miss_req_idx_r    <= miss_req_idx_nxt;
     miss_req_line_r   <= miss_req_line_nxt;
-    miss_req_oldest_r <= open_found && oldest_open_idx == miss_req_idx_nxt;
+    miss_req_oldest_r <= oldest_live && oldest_open_idx == miss_req_idx_nxt;
   end
 
   assign o_miss_req_valid  = miss_req_valid_r;
@@ -126,7 +130,11 @@ module mfl_lq_miss
   assign o_miss_req_oldest = miss_req_oldest_r;
 
   // OLDEST UNFINISHED LOAD
-  // Registered from this cycle's states, like the oldest flag.
+  // Registered from this cycle's states, like the oldest flag. A flush that
+  // kills the oldest open entry kills every younger one too, so no load is
+  // named in the next cycle and no privilege outlives the removed load.
+  assign oldest_live = open_found && !oldest_open_killed;
+
   logic                oldest_valid_r;
   logic [LQ_PTR_W-1:0] oldest_ptr_r;
 
@@ -134,7 +142,7 @@ module mfl_lq_miss
     if (!i_rst_n) begin
       oldest_valid_r <= 1'b0;
     end else begin
-      oldest_valid_r <= open_found;
+      oldest_valid_r <= oldest_live;
     end
   end
 
@@ -158,8 +166,8 @@ module mfl_lq_miss
       wait_valid_r  <= 1'b0;
       wait_asleep_r <= 1'b0;
     end else begin
-      wait_valid_r  <= open_found && i_line_wait[oldest_open_idx];
-      wait_asleep_r <= open_found && i_mshr_wait[oldest_open_idx];
+      wait_valid_r  <= oldest_live && i_line_wait[oldest_open_idx];
+      wait_asleep_r <= oldest_live && i_mshr_wait[oldest_open_idx];
     end
   end
 
