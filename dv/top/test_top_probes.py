@@ -29,6 +29,25 @@ TIMEOUT_MS = 10
 BASE = 0x8000_0000
 OLDEST_LOAD_MARGIN = 24        # requirements: L2 latency plus 24 cycles
 CSB_OPEN_LIMIT = 16            # microarchitecture: an entry writes after 16 cycles open
+PROBE_WAIT_LIMIT = 64          # interface: cycles with C ready that a probe waits for o_l2b_ready
+
+
+class ProbeWaitMissed(Exception):
+    """A probe waited longer for o_l2b_ready than the interface allows. Raised instead of an
+    assertion so that a listed miss cannot hide a failed value check."""
+
+
+# KNOWN ISSUES
+# Bounds this tree misses, listed in the README. These tests still run and
+# must still miss; a pass is reported as an error, so the list is kept current.
+KNOWN_ISSUES = {
+    ("probes_while_second_beat_held", "large"): "the fifth probe waits until the held fill enters",
+    ("probes_while_second_beat_held", "small"): "the fifth probe waits until the held fill enters",
+}
+
+
+def known_issue(name):
+    return (ProbeWaitMissed,) if (name, BUILD) in KNOWN_ISSUES else ()
 
 
 def line_at(set_index, tag, base=BASE):
@@ -903,6 +922,87 @@ async def read_passes_writeback(dut):
     assert landed >= 4, f"only {landed} points read the line after its Writeback"
 
 
+# PROBES WHILE A GRANT'S SECOND BEAT IS HELD
+
+async def held_beat_case(env, set_index, hold):
+    core = env.core
+    l2 = env.l2
+    resident = [line_at(s, tag) for tag in (1, 2) for s in range(16)]
+    await warm(env, resident)
+    target = line_at(set_index, 30) + 8
+    line = env.pages.translate(target) >> 6
+    probed = [line_at(set_index, 1)] + [line_at((set_index + 1 + k) % 16, 2) for k in range(5)]
+    probed = [env.pages.translate(address) >> 6 for address in probed]
+    start = env.cycle
+    accesses = []
+    failure = None
+
+    def offer(c):
+        first = events(env, "D", line, D_GRANT_DATA, start)
+        if not accesses and first and c > first[0][0]:
+            accesses.extend(l2.access(c, address, force=B_PROBE_INVALIDATE) for address in probed)
+
+    l2.second_beat_hold = hold
+    l2.hooks.append(offer)
+    core.clear_script()
+    try:
+        await env.run([MemOp("load", target, 3)])
+        await quiet(env)
+    except CheckError as error:
+        # Only a probe past the model's limit ends the point early, after which the block is reset
+        if "o_l2b_ready" not in str(error):
+            raise
+        failure = str(error)
+        await env.reset()
+    finally:
+        l2.hooks.remove(offer)
+        l2.second_beat_hold = 0
+
+    beats = events(env, "D", line, D_GRANT_DATA, start)
+    label = f"set {set_index}, second beat held {hold} cycles"
+    assert len(accesses) == len(probed), f"{label}: the probes were never offered"
+    reached = (bool(beats) and accesses[0].valid_at == beats[0][0] + 1
+               and (len(beats) == 1 or beats[1][0] > accesses[0].valid_at))
+    waits = [access.waited for access in accesses]
+    return label, waits, failure, reached
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms", expect_error=known_issue("probes_while_second_beat_held"))
+async def probes_while_second_beat_held(dut):
+    """Six probes wait on B while the L2 holds the second beat of the oldest load's grant.
+
+    The lines of two pages in sets 0 to 15 are clean in the L1 and no LR is
+    open. A single load misses on a new line of set S, the L2 sends beat 0 of
+    its GrantData 30 cycles after the read and holds beat 1 for 70, 100 or
+    150 cycles. From the next cycle the L2 offers a ProbeInvalidate of
+    another line of S, then five of lines in other sets, each as soon as the
+    one before is taken. C is always ready, so every probe must be taken
+    within 64 cycles, whatever the gap between the beats.
+    """
+    # The model stops a point only past 120 cycles, ahead of the design's own 128-cycle assertion,
+    # so that longer waits are measured and the sweep goes on. The bound is checked below.
+    env, core, recorder = make(dut, 57, l2_latency=(30, 30), l2c_ready_rate=1.0, probe_wait_limit=120)
+    await env.start()
+    runs = []
+    for set_index in (5, 12):
+        for hold in (70, 100, 150):
+            await env.reset()
+            runs.append(await held_beat_case(env, set_index, hold))
+    worst = max(runs, key=lambda run: max(run[1]))
+    over = [run for run in runs if max(run[1]) > PROBE_WAIT_LIMIT or run[2] is not None]
+    for label, waits, failure, reached in runs:
+        dut._log.info("%s: C-ready cycles each probe waited %s%s", label, waits,
+                      f", stopped by the model: {failure}" if failure else "")
+    figure(dut, "probes_while_second_beat_held",
+           f"longest wait {max(worst[1])} cycles with C ready ({worst[0]}), {len(over)} of {len(runs)} points "
+           f"over {PROBE_WAIT_LIMIT}")
+    assert all(run[3] for run in runs), "a point offered its first probe outside the held gap"
+    if over:
+        label, waits, failure, _ = over[0]
+        raise ProbeWaitMissed(f"{len(over)} points with a probe waiting over {PROBE_WAIT_LIMIT} cycles with C "
+                              f"ready, first {label}: waits {waits}")
+
+
 # RANDOM WITH PROBES
 
 PROBE_KNOBS = dict(probe_rate=0.04, probe_after_reset_rate=1.0)
@@ -1091,6 +1191,14 @@ def test_compack_and_probe_wait_limits():
     with pytest.raises(CheckError, match="o_l2b_ready"):
         for c in range(0, 10):
             step(l2, cfg, c, b_ready=0)
+
+
+def test_second_beat_hold():
+    l2, cfg = l2_alone()
+    l2.second_beat_hold = 5
+    step(l2, cfg, 0, a=(A_READ_SHARED, 0xE0, 1))
+    beats = [c for c in range(1, 16) if step(l2, cfg, c).d_valid]
+    assert beats == [2, 8]
 
 
 def test_new_then_old_is_caught():

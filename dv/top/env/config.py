@@ -118,6 +118,7 @@ class Knobs:
     l2_latency: tuple = (8, 30)       # request taken to first D beat
     l2_wback_latency: tuple = (2, 12) # last Writeback beat to WbAck
     l2_beat_gap_rate: float = 0.3     # an idle cycle between the two GrantData beats
+    l2_second_beat_hold: int = 0      # idle cycles always held before a GrantData's second beat
     l2a_ready_rate: float = 1.0
     l2c_ready_rate: float = 1.0
     l2_exclusive_rate: float = 0.5    # a ReadShared is granted Exclusive

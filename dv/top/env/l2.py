@@ -144,6 +144,7 @@ class L2Model:
         self.agent_paused = False
         self.a_hold = False            # A ready held low, for tests that keep a request waiting
         self.c_hold = False            # C ready held low, for tests that keep a Writeback in its buffer
+        self.second_beat_hold = knobs.l2_second_beat_hold  # idle cycles before a GrantData's second beat
         self.accesses = []             # every access of the agent, for tests
         self.log = []                  # (cycle, channel, opcode, line, beat) of every message taken
         self.absorbed = []             # (cycle, line, performed counts per byte) of data from the L1
@@ -169,6 +170,7 @@ class L2Model:
         self.c_first = None            # beat 0 of a Writeback or ProbeAckData
         self.queue = []
         self.sending = None            # GrantData with its second beat to go
+        self.first_beat_at = None      # cycle of the first beat of that GrantData
         self.a_ready = 0
         self.c_ready = 0
         self.a_waiting = None          # (opcode, line) shown on A and not taken
@@ -328,6 +330,8 @@ class L2Model:
         self._check_waits(c)
 
         if self.sending is not None:
+            if c <= self.first_beat_at + self.second_beat_hold:
+                return
             if rng.random() < knobs.l2_beat_gap_rate:
                 return
             self._beat(drive, self.sending, 1)
@@ -391,6 +395,7 @@ class L2Model:
         self._beat(drive, response, 0)
         self.log.append((c, "D", D_GRANT_DATA, response.line, 0))
         self.sending = response
+        self.first_beat_at = c
 
     def _beat(self, drive, response, beat):
         half = LINE_BYTES // 2
