@@ -388,7 +388,7 @@ held are not listed.
      - medium
      - Open. The LQ marks every request in C0 to C2 whose pointer a flush
        removed, and a marked request has no oldest-load privilege.
-     - none yet
+     - ``oldest_load_after_flushed_request`` (small build)
    * - 9.3
      - Seven ways of a set are reserved for fills sent a few cycles before,
        and the eighth holds the LR window's line. A miss to the set passes
@@ -401,7 +401,8 @@ held are not listed.
      - medium
      - Open. An oldest load refused in C2 asks again at once, as finding 7.1
        proposes, and its next pass yields the window in C1.
-     - none yet
+     - ``load_becomes_oldest_after_refused_miss`` for the refused younger
+       miss. No test reaches the LR window case.
    * - 9.4
      - The L2 sends beat 0 of the grant that the oldest load sleeps on, then
        a probe to the same set and four more, and holds beat 1 for 100
@@ -412,7 +413,7 @@ held are not listed.
      - Open. The interface's probe bound leaves out the cycles between the
        beats of such a grant, or the L2 must send the two beats within a
        stated gap.
-     - none yet
+     - ``probes_while_second_beat_held``
    * - 9.5
      - A load with a near prediction is younger than a FENCE or an LR that
        has completed and waits for its retire. The interface counts only

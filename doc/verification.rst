@@ -47,8 +47,9 @@ high). By default the DTLB raises only the highest-ranked fault of a page,
 and with ``tlb_fault_bits`` set to ``all`` it raises every fault bit of the
 page, which the LSU must rank itself. The L2 keeps memory
 and a directory of the L1's copy, answers after a random latency, grants
-ReadShared as Shared or Exclusive at random, spaces GrantData beats and
-drives random ready on A and C. A second agent reads and writes lines as
+ReadShared as Shared or Exclusive at random, spaces GrantData beats (a test
+can hold every second beat for a set number of cycles) and drives random
+ready on A and C. A second agent reads and writes lines as
 another core would, which makes the L2 send probes. The L2 and the agent
 fail the test on:
 
@@ -265,6 +266,12 @@ name here, which ``test_probe_tests_cover_every_counterexample`` checks.
    * - ``read_passes_writeback``
      - As above with C held low. The read follows the Writeback's last beat
        and returns the written data.
+   * - ``probes_while_second_beat_held``
+     - A single load misses in set 5 or 12 of two clean pages, and the L2
+       holds the second beat of its grant for 70, 100 or 150 cycles. From
+       the cycle after the first beat the L2 offers a ProbeInvalidate of
+       another line of the set, then five of lines in other sets. Each probe
+       is taken within 64 cycles with C ready.
    * - ``random_probe_storm``
      - 2,000 operations on six lines, agent in 12% of cycles, a reset.
 
@@ -522,6 +529,21 @@ episode count:
    * - ``oldest_load_line_evicted_dirty``
      - A committed store's miss evicts the oldest load's line dirty just
        before the load misses, with a younger dirty miss in another set.
+   * - ``oldest_load_after_removed_sleeper``
+     - A mispredicted load sleeps on its miss as the oldest load and is
+       removed before its grant. The next oldest load misses into a set of
+       dirty lines while a younger load misses into the set and a committed
+       store misses into another dirty set.
+   * - ``oldest_load_offset_replay_behind_set_write``
+     - The oldest load replays once behind a half and a word store at its
+       page offset on other pages, and a committed store's write enters its
+       set around its miss request.
+   * - ``load_becomes_oldest_after_refused_miss``
+     - MSHRS - 2 younger misses in other sets, then a load whose only older
+       load completes around its miss request.
+   * - ``oldest_load_after_flushed_request``
+     - Streams 211 to 216 of ``oldest_load_bound_two_sets``, with the
+       episodes of stream 216 checked.
 
 The loop measurements run again in ``dv/top/test_top_perf_loops.py`` on body
 seeds 40 to 47: ``throughput_loop_bodies_1024`` with every port taking its

@@ -13,6 +13,7 @@ import cocotb  # noqa: E402
 
 from env import MemOp  # noqa: E402
 from env.config import C_WRITEBACK, EXT_SIGN, EXT_ZERO, LOAD, PAGE_BYTES, STA  # noqa: E402
+from env.core import WrongPath  # noqa: E402
 from env.l2 import A_NAMES  # noqa: E402
 from scripted import EAGER, scripted_env  # noqa: E402
 from test_perf import FullWidth  # noqa: E402
@@ -39,6 +40,10 @@ STRESS = EAGER.but(oldest_first_rate=0.0, store_split_rate=1.0, **BOUND_L2)
 # must still miss; a pass is reported as an error, so the list is kept current.
 KNOWN_ISSUES = {
     ("oldest_load_bound_two_sets", "small"): "2 episodes of about 4,400 over 55, worst 60",
+    ("oldest_load_after_removed_sleeper", "large"): "9 of 71 episodes at 56 against 55",
+    ("oldest_load_offset_replay_behind_set_write", "large"): "4 of 52 episodes at 56 against 55",
+    ("oldest_load_offset_replay_behind_set_write", "small"): "4 of 52 episodes at 56 against 55",
+    ("oldest_load_after_flushed_request", "small"): "stream 216 at 60 against 55",
 }
 
 
@@ -595,9 +600,255 @@ async def oldest_load_line_evicted_dirty(dut):
                    "a Writeback of the oldest load's line between its start and its read")
 
 
+# OLDEST LOAD AFTER A REMOVED LOAD LEFT ITS MSHR WAITING
+
+async def run_after_wrong_path(env, ops, wrong_ops, resolve):
+    """Run a program that a mispredicted path of `wrong_ops` precedes, removed `resolve` cycles after it starts."""
+    core = env.core
+    env._prepare(ops)
+    core.wp = WrongPath(wrong_ops, env._model_at(0).evaluate(wrong_ops), env.cycle + resolve, 0)
+    env.counters.wrong_paths += 1
+    while not core.done():
+        await env._cycle()
+    return core.results
+
+
+async def removed_sleeper_case(env, point):
+    resolve, lead, rival, write_lead = point
+    core = env.core
+    rng = random.Random(800 + 64 * resolve + 8 * lead + rival + 512 * write_lead)
+    ways = env.cfg.l1d_ways
+    set_index, other_set = 63, 0
+    present = line_at(41, 1)
+    await warm(env, [present])
+    await dirty_lines(env, rng, [line_at(index, 1 + way) for index in (set_index, other_set) for way in range(ways)])
+
+    # On a mispredicted path load X misses on a line of another set and becomes the oldest load
+    # while it sleeps, when the load ahead of it hits. Its read is still out when L misses into the
+    # full dirty set, a younger load misses into the same set and a committed store's write misses
+    # into the second dirty set.
+    wrong = [load(present + 8), load(line_at(40, 30) + 8)]
+    ops = [store(line_at(other_set, 31) + 24, rng.getrandbits(64)), load(line_at(set_index, 30) + 8),
+           load(line_at(set_index, 31) + 16)]
+    written, oldest, younger = 0, 1, 2
+    start = env.cycle
+
+    core.clear_script()
+    core.issue(oldest, LOAD, lead)
+    core.issue(younger, LOAD, lead + rival, pipe=env.cfg.load_pipes - 1)
+    core.hold(written, lead - write_lead)
+    results = await run_after_wrong_path(env, ops, wrong, resolve)
+    await quiet(env)
+    found = episodes(env, results, start)
+    explain_over(env, results, found)
+    episode = episode_of(found, oldest)
+    removed = pa_line(env, wrong[-1].addr)
+    pending = next((entry for entry in reads(env, start) if entry[0] == removed), None)
+    result = results[oldest]
+    reached = False
+    if episode is not None and pending is not None and episode.rereads:
+        writebacks = [c for c, _, _ in channel_events(env, "C", result.issue, C_WRITEBACK)
+                      if c <= episode.rereads[0][2] + 8]
+        reached = (pending[2] < result.issue and (pending[3] is None or pending[3] > episode.rereads[0][2])
+                   and len(writebacks) >= 2)
+    return (f"removed {resolve} cycles after the mispredicted load, oldest issued {lead} cycles after the program, "
+            f"younger miss to its set {rival:+d} from it, store to the other set retiring {write_lead} before it"), \
+        found, reached
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms",
+             expect_error=known_issue("oldest_load_after_removed_sleeper"))
+async def oldest_load_after_removed_sleeper(dut):
+    """The oldest load misses into a full dirty set while the MSHR of a removed oldest load waits for its grant.
+
+    Two sets hold WAYS dirty lines each. On a mispredicted path a load
+    misses on a line of a third set and becomes the oldest load while it
+    sleeps on its MSHR, and the path is removed 6 cycles after it was sent,
+    before the grant. Load L then misses on a new line of the first dirty
+    set 18 to 22 cycles after the program is sent, a younger load misses
+    into the same set 1 or 2 cycles before L, and a committed store to a
+    new line of the second dirty set retires from 23 to 14 cycles before L,
+    so that its write misses around L's request. L must complete within L2
+    latency plus 24 cycles of its issue.
+    """
+    env, core, recorder = bound_env(dut, 307)
+    await env.start()
+    points = [(6, lead, rival, write_lead) for lead in (18, 20, 22) for rival in (-2, -1)
+              for write_lead in range(14, 24)]
+    runs, landed = await sweep_runs(env, points, removed_sleeper_case)
+    check_episodes(dut, "oldest_load_after_removed_sleeper", runs, landed,
+                   "the removed load's read pending past the oldest load's read, with two Writebacks from the "
+                   "oldest load's issue to 8 cycles after its read")
+
+
+# ONE PAGE-OFFSET REPLAY AND A STORE-BUFFER WRITE TO THE SET
+
+async def offset_replay_case(env, point):
+    sta_lead, retire_lead, write_lead = point
+    core = env.core
+    rng = random.Random(600 + 64 * sta_lead + 8 * retire_lead + write_lead)
+    offset = 0xFE0
+    target = BASE_PAGE + 3 * PAGE_BYTES + offset
+    word = BASE_PAGE + 7 * PAGE_BYTES + offset + 4
+    half = BASE_PAGE + 11 * PAGE_BYTES + offset + 6
+    written = BASE_PAGE + 15 * PAGE_BYTES + offset + 16
+    await warm(env, [written])
+
+    # A committed store to a present line of set 63 retires ahead of the two stores at the load's
+    # page offset, so that its store-buffer write enters the set around the load's request.
+    ops = [store(written, rng.getrandbits(64)), store(half, rng.getrandbits(16), 1),
+           store(word, rng.getrandbits(32), 2), load(target)]
+    write_index, half_index, word_index, oldest = 0, 1, 2, 3
+    issue = 30
+    start = env.cycle
+
+    core.clear_script()
+    core.issue(oldest, LOAD, issue)
+    core.issue(word_index, STA, issue - sta_lead)
+    core.hold(write_index, issue - write_lead)
+    core.hold(half_index, issue - retire_lead)
+    results = await env.run(ops)
+    await quiet(env)
+    found = episodes(env, results, start)
+    explain_over(env, results, found)
+    episode = episode_of(found, oldest)
+    result = results[oldest]
+    reached = episode is not None and len(result.wakeups) >= 3 and bool(episode.rereads)
+    return (f"word store's STA {sta_lead} cycles before the load, half store retiring {retire_lead} cycles before "
+            f"it, store to set 63 retiring {write_lead} cycles before it, {len(result.wakeups)} passes"), found, reached
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms",
+             expect_error=known_issue("oldest_load_offset_replay_behind_set_write"))
+async def oldest_load_offset_replay_behind_set_write(dut):
+    """The oldest load replays once behind two stores at its page offset, then meets a store-buffer write.
+
+    The load reads 8 bytes at page offset 0xFE0 (set 63) and misses. Two
+    older stores on other pages match its page offset: a half at 0xFE6,
+    which retires in the cycle before the load issues or in the same cycle,
+    and a younger word at 0xFE4, whose STA issues 5 or 7 cycles before the
+    load. A committed store to a present line of set 63 retires from 18
+    to 6 cycles before the load, so that its store-buffer write enters the
+    set around the load's miss request. The load must return memory and
+    complete within L2 latency plus 24 cycles of its issue.
+    """
+    env, core, recorder = bound_env(dut, 305)
+    await env.start()
+    points = [(sta_lead, retire_lead, write_lead) for sta_lead in (5, 7) for retire_lead in (0, 1)
+              for write_lead in range(6, 19)]
+    runs, landed = await sweep_runs(env, points, offset_replay_case)
+    check_episodes(dut, "oldest_load_offset_replay_behind_set_write", runs, landed,
+                   "a replay of the oldest load")
+
+
+# LOAD THAT BECOMES THE OLDEST JUST AFTER ITS MISS WAS REFUSED
+
+async def refused_miss_case(env, point):
+    gap, older = point
+    core = env.core
+    cfg = env.cfg
+    younger = cfg.mshrs - 2
+    older_line = line_at(50, 1)
+    await warm(env, [older_line])
+
+    # Younger misses to other sets take every MSHR that a younger miss may have, so the next
+    # load's miss is refused unless it is the oldest. The older load hits and completes around
+    # that miss's request.
+    ops = [load(older_line + 8), load(line_at(20, 30) + 8)]
+    older_index, oldest = 0, 1
+    first = len(ops)
+    ops += [load(line_at(30 + k, 30)) for k in range(younger)]
+    spread = -(-younger // cfg.load_pipes)
+    start = env.cycle
+
+    core.clear_script()
+    for k in range(younger):
+        core.issue(first + k, LOAD, k // cfg.load_pipes, pipe=k % cfg.load_pipes)
+    core.issue(oldest, LOAD, spread + gap)
+    core.issue(older_index, LOAD, spread + gap + older, pipe=cfg.load_pipes - 1)
+    results = await env.run(ops)
+    await quiet(env)
+    found = episodes(env, results, start)
+    explain_over(env, results, found)
+    episode = episode_of(found, oldest)
+    result = results[oldest]
+    reached = False
+    if episode is not None:
+        busy = [entry for entry in reads(env, start) if entry[0] != episode.line and entry[2] < result.issue + 4
+                and (entry[3] is None or entry[3] > result.issue + 8)]
+        reached = result.issue < results[older_index].data <= result.issue + 10 and len(busy) == younger
+    return (f"oldest issued {gap} cycles after the last of {younger} younger misses, the older load {older:+d} "
+            f"cycles after it"), found, reached
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms",
+             expect_error=known_issue("load_becomes_oldest_after_refused_miss"))
+async def load_becomes_oldest_after_refused_miss(dut):
+    """A load becomes the oldest around the cycle its miss is refused for want of an MSHR.
+
+    MSHRS - 2 younger loads miss in other sets, which leaves only the
+    MSHRs kept for the oldest load and the store buffer. Load L misses
+    about as many cycles after the last of them as they take to be
+    allocated, and the only older load hits and issues from 1 cycle before
+    to 6 cycles after L, so that L becomes the oldest while its request is
+    in the controller or just after it was refused. L must complete within
+    L2 latency plus 24 cycles of becoming the oldest.
+    """
+    env, core, recorder = bound_env(dut, 306)
+    await env.start()
+    younger = env.cfg.mshrs - 2
+    points = [(gap, older) for gap in (max(1, younger - 3), younger + 1) for older in range(-1, 7)]
+    runs, landed = await sweep_runs(env, points, refused_miss_case)
+    check_episodes(dut, "load_becomes_oldest_after_refused_miss", runs, landed,
+                   "the older load completing after the oldest load's issue, with every MSHR open to a younger "
+                   "miss busy")
+
+
+# STRESS STREAMS WITH ONE CHECKED
+
+async def stress_seeds(dut, name, seeds, checked):
+    """Run the streams of `oldest_load_bound_two_sets` for `seeds` in its order and check the episodes of
+    those in `checked`. The streams ahead of them set the core stub's random issue order."""
+    env, core, recorder = stress_env(dut, 201)
+    await env.start()
+    pages = env.cfg.l1d_ways + 3
+    runs = []
+    for seed in seeds:
+        await env.reset()
+        rng = random.Random(seed)
+        start = env.cycle
+        core.clear_script()
+        results = await env.run(two_set_stream(rng, STRESS_OPS, pages))
+        if seed in checked:
+            found = episodes(env, results, start)
+            runs.append((f"stream seed {seed}", found))
+            for episode in found:
+                if episode.over:
+                    explain(dut._log, env, results, episode, f"stream seed {seed}")
+        await quiet(env)
+        await env.check_memory()
+    check_episodes(dut, name, runs, [label for label, found in runs if found], "an oldest-load episode")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms",
+             expect_error=known_issue("oldest_load_after_flushed_request"))
+async def oldest_load_after_flushed_request(dut):
+    """Streams 211 to 216 of ``oldest_load_bound_two_sets``, with the episodes of stream 216 checked.
+
+    On the small build stream 216 meets review finding 9.2: a flush
+    removes a load whose miss request is already registered, and a new
+    load takes its LQ index and becomes the oldest. Every oldest-load
+    episode of the stream must end within L2 latency plus 24 cycles, and
+    values and memory are checked in every stream.
+    """
+    await stress_seeds(dut, "oldest_load_after_flushed_request", range(211, 217), (216,))
+
+
 # Keep pytest from collecting the cocotb tests, which the runner starts
 for _test in (oldest_load_bound_two_sets, oldest_load_request_behind_set_work,
               load_becomes_oldest_with_request_in_flight, oldest_load_behind_same_offset_stores,
-              oldest_load_line_evicted_dirty):
+              oldest_load_line_evicted_dirty, oldest_load_after_removed_sleeper,
+              oldest_load_offset_replay_behind_set_write,
+              oldest_load_after_flushed_request, load_becomes_oldest_after_refused_miss):
     _test.__test__ = False
 del _test
