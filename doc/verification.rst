@@ -267,11 +267,12 @@ name here, which ``test_probe_tests_cover_every_counterexample`` checks.
      - As above with C held low. The read follows the Writeback's last beat
        and returns the written data.
    * - ``probes_while_second_beat_held``
-     - A single load misses in set 5 or 12 of two clean pages, and the L2
-       holds the second beat of its grant for 70, 100 or 150 cycles. From
-       the cycle after the first beat the L2 offers a ProbeInvalidate of
-       another line of the set, then five of lines in other sets. Each probe
-       is taken within 64 cycles with C ready.
+     - With the lines of two pages in sets 0 to 15 clean, a single load
+       misses on a new line of set 5 or 12, and the L2 holds the second beat
+       of its grant for 70, 100 or 150 cycles. From the cycle after the first
+       beat the L2 offers a ProbeInvalidate of another line of the set, then
+       five of lines in other sets. Each probe is taken within 64 cycles
+       with C ready.
    * - ``random_probe_storm``
      - 2,000 operations on six lines, agent in 12% of cycles, a reset.
 
