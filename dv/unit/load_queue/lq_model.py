@@ -452,9 +452,11 @@ class LoadQueueModel:
         elif self._oldest_changed():
             self.oldest_asked = False
         self.oldest_seen = self.oldest
-        self.oldest = self.entries[open_entries[0]].ptr if open_entries else None
+        # A flush that kills the oldest open entry leaves no oldest load named
+        live = bool(open_entries) and open_entries[0] not in killed
+        self.oldest = self.entries[open_entries[0]].ptr if live else None
         self.oldest_wait = None
-        if open_entries:
+        if live:
             first_idx = open_entries[0]
             first = self.entries[first_idx]
             if first.state != "unissued" and first.translated \
