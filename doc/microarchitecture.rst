@@ -379,10 +379,14 @@ an unissued flop, set at allocation and cleared by the scheduler's issue of
 that entry. While at most a quarter of the LQ is free, every unissued load
 without another hold is held except the ``AGE_LOADS`` oldest such loads
 (``LOAD_PIPES``). The rank of each entry is a count of the older candidates,
-saturated at ``AGE_LOADS``. It is a prefix sum over two copies of the
-entries, those at or above the head in the first copy and the others in the
-second, in log2(2 x ``LQ_ENTRIES``) levels of small adders. A load held by
-the near rule is no candidate. A scheduler that takes its oldest ready
+saturated at ``AGE_LOADS``. For the loads already in the LQ it is a prefix sum
+over two copies of the entries, those at or above the head in the first copy
+and the others in the second, in log2(2 x ``LQ_ENTRIES``) levels of small
+adders. Loads allocated in the cycle are younger than all of these and take
+consecutive entries from the tail, so each one adds the new candidates in the
+``ALLOC_LANES`` - 1 entries before it to the total of the tree. This keeps the
+allocation inputs, which arrive late in the cycle, out of the tree. A load
+held by the near rule is no candidate. A scheduler that takes its oldest ready
 loads, whose loads are all ready, makes the same picks with and without the
 rule.
 

@@ -394,7 +394,7 @@ module mfl_load_queue
   // a barrier that is already in the flops is held from the next cycle.
   logic [ALLOC_LANES-1:0] alloc_behind_barrier;
   logic [ LQ_ENTRIES-1:0] behind_barrier;
-  logic [ LQ_ENTRIES-1:0] hold_barrier;
+  logic [ LQ_ENTRIES-1:0] alloc_barrier;
 
   always_comb begin
     for (int lane = 0; lane < ALLOC_LANES; lane++) begin
@@ -403,7 +403,7 @@ module mfl_load_queue
     end
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       behind_barrier[i] = i_sq_barrier_valid && sq_before_snapshot(i_sq_barrier_ptr, sq_ptr_r[i]);
-      hold_barrier[i]   = alloc_hit[i] ? alloc_behind_barrier[alloc_lane[i]] : behind_barrier[i];
+      alloc_barrier[i]  = alloc_behind_barrier[alloc_lane[i]];
     end
   end
 
@@ -457,31 +457,32 @@ module mfl_load_queue
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES)
   ) u_hold (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_entry_valid     (entry_valid),
-      .i_entry_ptr       (entry_ptr),
-      .i_entry_sq_ptr    (sq_ptr_r),
-      .i_alloc_hit       (alloc_hit),
-      .i_alloc_hold      (alloc_hold),
-      .i_flush_valid     (i_flush_valid),
-      .i_pred_valid      (i_pred_valid),
-      .i_pred_lq_ptr     (i_pred_lq_ptr),
-      .i_pred_store_valid(i_pred_store_valid),
-      .i_pred_near       (i_pred_near),
-      .i_pred_sq_ptr     (i_pred_sq_ptr),
-      .i_sq_st_ready     (i_sq_st_ready),
-      .i_sq_head_ptr     (i_sq_head_ptr),
-      .i_sq_tail_ptr     (i_sq_tail_ptr),
-      .i_behind_barrier  (hold_barrier),
-      .i_issue_valid     (i_issue_valid),
-      .i_issue_idx       (i_issue_idx),
-      .i_head_idx        (head_idx),
-      .i_free            (free_r),
-      .o_hold            (hold),
-      .o_issue_hold      (issue_hold),
-      .o_predicted       (predicted),
-      .o_predicted_sq_ptr(predicted_sq_ptr)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_entry_valid         (entry_valid),
+      .i_entry_ptr           (entry_ptr),
+      .i_entry_sq_ptr        (sq_ptr_r),
+      .i_alloc_hit           (alloc_hit),
+      .i_alloc_hold          (alloc_hold),
+      .i_flush_valid         (i_flush_valid),
+      .i_pred_valid          (i_pred_valid),
+      .i_pred_lq_ptr         (i_pred_lq_ptr),
+      .i_pred_store_valid    (i_pred_store_valid),
+      .i_pred_near           (i_pred_near),
+      .i_pred_sq_ptr         (i_pred_sq_ptr),
+      .i_sq_st_ready         (i_sq_st_ready),
+      .i_sq_head_ptr         (i_sq_head_ptr),
+      .i_sq_tail_ptr         (i_sq_tail_ptr),
+      .i_behind_barrier      (behind_barrier),
+      .i_alloc_behind_barrier(alloc_barrier),
+      .i_issue_valid         (i_issue_valid),
+      .i_issue_idx           (i_issue_idx),
+      .i_head_idx            (head_idx),
+      .i_free                (free_r),
+      .o_hold                (hold),
+      .o_issue_hold          (issue_hold),
+      .o_predicted           (predicted),
+      .o_predicted_sq_ptr    (predicted_sq_ptr)
   );
 
   // REPLAY PICK

@@ -36,6 +36,7 @@ module mfl_lq_hold
 
     // PENDING BARRIER
     input logic [LQ_ENTRIES-1:0] i_behind_barrier,
+    input logic [LQ_ENTRIES-1:0] i_alloc_behind_barrier,
 
     // SCHEDULER ISSUE AND AGE
     input logic [LOAD_PIPES-1:0]               i_issue_valid,
@@ -145,29 +146,46 @@ module mfl_lq_hold
     i_sq_head_ptr[SQ_IDX_W] ^ (unready_idx < i_sq_head_ptr[SQ_IDX_W-1:0]), unready_idx
   };
 
+  // Allocated entries apart from the age rank
+  logic [LQ_ENTRIES-1:0] resident_hold_nxt;
+  logic [LQ_ENTRIES-1:0] resident_near_hold_nxt;
+  logic [LQ_ENTRIES-1:0] alloc_hold_nxt;
+
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic kept_predicted;
+      logic kept_near;
+      logic [SQ_PTR_W-1:0] kept_store_ptr;
+      logic kept_pending;
       logic store_in_sq;
       logic older_unready;
-      pending_nxt[i]   = pending_r[i] && !pred_hit[i] && !i_flush_valid;
-      predicted_nxt[i] = predicted_r[i];
-      near_nxt[i]      = near_r[i];
-      store_ptr_nxt[i] = store_ptr_r[i];
-      if (i_alloc_hit[i]) begin
-        pending_nxt[i]   = i_alloc_hold[i];
-        predicted_nxt[i] = 1'b0;
-        near_nxt[i]      = 1'b0;
-      end else if (pred_hit[i]) begin
-        predicted_nxt[i] = i_pred_store_valid[pred_lane[i]];
-        near_nxt[i]      = i_pred_near[pred_lane[i]];
-        store_ptr_nxt[i] = i_pred_sq_ptr[pred_lane[i]];
+
+      // Resident entry
+      kept_pending   = pending_r[i] && !pred_hit[i] && !i_flush_valid;
+      kept_predicted = predicted_r[i];
+      kept_near      = near_r[i];
+      kept_store_ptr = store_ptr_r[i];
+      if (pred_hit[i]) begin
+        kept_predicted = i_pred_store_valid[pred_lane[i]];
+        kept_near      = i_pred_near[pred_lane[i]];
+        kept_store_ptr = i_pred_sq_ptr[pred_lane[i]];
       end
-      store_in_sq = store_ptr_nxt[i] == i_sq_head_ptr || sq_older(i_sq_head_ptr, store_ptr_nxt[i]);
+      store_in_sq = kept_store_ptr == i_sq_head_ptr || sq_older(i_sq_head_ptr, kept_store_ptr);
       older_unready = unready_valid &&
-          (unready_ptr == store_ptr_nxt[i] || sq_older(unready_ptr, store_ptr_nxt[i]));
-      hold_nxt[i] = pending_nxt[i] || i_behind_barrier[i] ||
-          (predicted_nxt[i] && store_in_sq && !st_ready_slots[store_ptr_nxt[i][SQ_IDX_W-1:0]]);
-      near_hold_nxt[i] = predicted_nxt[i] && near_nxt[i] && store_in_sq && older_unready;
+          (unready_ptr == kept_store_ptr || sq_older(unready_ptr, kept_store_ptr));
+      resident_hold_nxt[i] = kept_pending || i_behind_barrier[i] ||
+          (kept_predicted && store_in_sq && !st_ready_slots[kept_store_ptr[SQ_IDX_W-1:0]]);
+      resident_near_hold_nxt[i] = kept_predicted && kept_near && store_in_sq && older_unready;
+
+      // Allocated entry
+      alloc_hold_nxt[i] = i_alloc_hold[i] || i_alloc_behind_barrier[i];
+
+      pending_nxt[i] = i_alloc_hit[i] ? i_alloc_hold[i] : kept_pending;
+      predicted_nxt[i] = i_alloc_hit[i] ? 1'b0 : kept_predicted;
+      near_nxt[i] = i_alloc_hit[i] ? 1'b0 : kept_near;
+      store_ptr_nxt[i] = i_alloc_hit[i] ? store_ptr_r[i] : kept_store_ptr;
+      hold_nxt[i] = i_alloc_hit[i] ? alloc_hold_nxt[i] : resident_hold_nxt[i];
+      near_hold_nxt[i] = !i_alloc_hit[i] && resident_near_hold_nxt[i];
     end
   end
 
@@ -202,6 +220,8 @@ module mfl_lq_hold
   logic [LQ_ENTRIES-1:0] unissued_r;
   logic [LQ_ENTRIES-1:0] unissued_nxt;
   logic [LQ_ENTRIES-1:0] issue_hit;
+  logic [LQ_ENTRIES-1:0] resident_cand;
+  logic [LQ_ENTRIES-1:0] alloc_cand;
   logic [LQ_ENTRIES-1:0] age_cand;
   logic [LQ_ENTRIES-1:0] below_head;
   logic [LQ_ENTRIES-1:0] age_hold_nxt;
@@ -217,15 +237,23 @@ module mfl_lq_hold
         end
       end
       unissued_nxt[i] = i_alloc_hit[i] || (unissued_r[i] && !issue_hit[i]);
-      age_cand[i] = (i_entry_valid[i] || i_alloc_hit[i]) && unissued_nxt[i] && !hold_nxt[i] &&
-          !near_hold_nxt[i];
+      resident_cand[i] = i_entry_valid[i] && unissued_r[i] && !issue_hit[i] &&
+          !resident_hold_nxt[i] && !resident_near_hold_nxt[i];
+      alloc_cand[i] = i_alloc_hit[i] && !alloc_hold_nxt[i];
+      age_cand[i] = i_alloc_hit[i] ? alloc_cand[i] : resident_cand[i];
     end
   end
 
-  // Older candidates of each entry, counted up to AGE_LOADS over two copies
-  // of the entries, with those at or above the head in the first copy.
+  // Loads allocated in this cycle are younger than every resident load, so
+  // the tree ranks the resident candidates alone, without the late
+  // allocation inputs. An allocated load adds the allocated candidates just
+  // before it (a group takes consecutive entries from the tail) to the
+  // resident total.
   logic [       STEPS:0][LEAVES-1:0][RANK_W-1:0] rank_step;
   logic [LQ_ENTRIES-1:0][RANK_W-1:0]             rank;
+  logic [    RANK_W-1:0]                         resident_total;
+  logic [LQ_ENTRIES-1:0][RANK_W-1:0]             alloc_before;
+  logic [LQ_ENTRIES-1:0][RANK_W-1:0]             alloc_rank;
 
   function automatic logic [RANK_W-1:0] rank_add(input logic [RANK_W-1:0] a,
                                                  input logic [RANK_W-1:0] b);
@@ -242,7 +270,7 @@ module mfl_lq_hold
     localparam int ENTRY = (leaf - 1) % LQ_ENTRIES;
     localparam bit YOUNGER_HALF = leaf - 1 >= LQ_ENTRIES;
 
-    assign rank_step[0][leaf] = RANK_W'(age_cand[ENTRY] && below_head[ENTRY] == YOUNGER_HALF);
+    assign rank_step[0][leaf] = RANK_W'(resident_cand[ENTRY] && below_head[ENTRY] == YOUNGER_HALF);
   end
 
   for (genvar step = 0; step < STEPS; step++) begin : g_rank_step
@@ -263,11 +291,41 @@ module mfl_lq_hold
     end
   end
 
+  // The total comes from a tree of its own, one level shallower than the rank.
+  localparam int COUNT_NODES = 2 * LQ_ENTRIES - 1;
+
+  logic [COUNT_NODES-1:0][RANK_W-1:0] count_node;
+
+  for (genvar entry = 0; entry < LQ_ENTRIES; entry++) begin : g_count_leaf
+    assign count_node[LQ_ENTRIES-1+entry] = RANK_W'(resident_cand[entry]);
+  end
+
+  for (genvar node = 0; node < LQ_ENTRIES - 1; node++) begin : g_count_node
+    assign count_node[node] = rank_add(count_node[2*node+1], count_node[2*node+2]);
+  end
+
+  assign resident_total = count_node[0];
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      alloc_before[i] = '0;
+      for (int back = 1; back < ALLOC_LANES; back++) begin
+        alloc_before[i] =
+            rank_add(alloc_before[i], RANK_W'(alloc_cand[(i+LQ_ENTRIES-back)%LQ_ENTRIES]));
+      end
+      alloc_rank[i] = rank_add(resident_total, alloc_before[i]);
+    end
+  end
+
   assign age_on = i_free <= LQ_CNT_W'(AGE_FREE);
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      age_hold_nxt[i] = age_on && age_cand[i] && rank[i] == RANK_W'(AGE_LOADS);
+      if (i_alloc_hit[i]) begin
+        age_hold_nxt[i] = age_on && alloc_cand[i] && alloc_rank[i] == RANK_W'(AGE_LOADS);
+      end else begin
+        age_hold_nxt[i] = age_on && resident_cand[i] && rank[i] == RANK_W'(AGE_LOADS);
+      end
     end
   end
 
@@ -325,6 +383,9 @@ module mfl_lq_hold
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       age_hold_nxt == (age_on ? age_cand & ~age_free_ref : '0))
   else $error("age hold on one of the oldest loads that wait for issue");
+
+  a_alloc_to_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_alloc_hit & i_entry_valid) == '0);
 
   a_age_hold_only_unissued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -179,6 +179,7 @@ class Bench:
             "tail": int(dut.o_tail_ptr.value),
             "free": int(dut.o_free.value),
             "hold": int(dut.o_hold.value),
+            "issue_hold": int(dut.o_issue_hold.value),
             "issue_ready": unpack(int(dut.o_issue_ready.value), 1, cfg.pipes),
             "replay_valid": unpack(int(dut.o_replay_valid.value), 1, cfg.pipes),
             "replay_idx": unpack(int(dut.o_replay_idx.value), cfg.lq_idx_w, cfg.pipes),
@@ -300,6 +301,7 @@ class Bench:
         dut.i_pred_valid.value = pack([int(p is not None) for p in inp.preds], 1)
         dut.i_pred_lq_ptr.value = pack([p.lq_ptr for p in preds], lq_ptr_w)
         dut.i_pred_store_valid.value = pack([p.store_valid for p in preds], 1)
+        dut.i_pred_near.value = 0
         dut.i_pred_sq_ptr.value = pack([p.sq_ptr for p in preds], sq_ptr_w)
         dut.i_sq_st_ready.value = inp.sq_st_ready
         event = inp.line_event or (0, 0)
@@ -312,6 +314,8 @@ class Bench:
         dut.i_flush_valid.value = inp.flush_valid
         dut.i_flush_rob_id.value = inp.flush_rob
         dut.i_rd_idx.value = pack(inp.rd_idx, cfg.lq_idx_w)
+        dut.i_issue_valid.value = pack(inp.issue_valid, 1)
+        dut.i_issue_idx.value = pack(inp.issue_idx, cfg.lq_idx_w)
         updates = [u if u is not None else Update(idx=0, outcome=0) for u in inp.updates]
         dut.i_upd_valid.value = pack([int(u is not None) for u in inp.updates], 1)
         dut.i_upd_idx.value = pack([u.idx for u in updates], cfg.lq_idx_w)
@@ -373,6 +377,8 @@ class Bench:
         inp.miss_resp = (rng.randrange(cfg.lq), rng.randrange(3), bits(cfg.mshr_idx_w))
         inp.alloc_pc = [bits(VA_W) for _ in range(ALLOC_LANES)]
         inp.alloc_hold = [bits(1) for _ in range(ALLOC_LANES)]
+        inp.issue_valid = [bits(1) for _ in range(cfg.pipes)]
+        inp.issue_idx = [rng.randrange(cfg.lq) for _ in range(cfg.pipes)]
         inp.preds = [Prediction(lq_ptr=bits(cfg.lq_idx_w + 1), store_valid=bits(1),
                                 sq_ptr=bits(cfg.sq_idx_w + 1)) if bits(1) else None
                      for _ in range(ALLOC_LANES)]
@@ -626,6 +632,7 @@ class Bench:
                 idx = issue_plan[pipe]
                 stages[0] = (idx, model.entries[idx].rob)
                 self.issued.add(idx)
+                inp.issue_valid[pipe], inp.issue_idx[pipe] = 1, idx
             elif rng.random() < self.k.issue:
                 waiting = [idx for idx in model.age_order()
                            if model.entries[idx].state == "unissued" and idx not in self.issued
@@ -639,6 +646,7 @@ class Bench:
                     stages[0] = (idx, model.entries[idx].rob)
                     self.issued.add(idx)
                     taken.add(idx)
+                    inp.issue_valid[pipe], inp.issue_idx[pipe] = 1, idx
             inp.rd_idx[pipe] = stages[0][0] if stages[0] else rng.randrange(cfg.lq)
 
     def behind_barrier(self, idx):

@@ -176,6 +176,8 @@ class Inputs:
     flush_valid: int = 0
     flush_rob: int = 0
     rd_idx: list = None
+    issue_valid: list = None
+    issue_idx: list = None
     updates: list = None
     search: Search = None
     sq_data_valid: int = 0
@@ -191,6 +193,10 @@ class Inputs:
     def __post_init__(self):
         if self.rd_idx is None:
             self.rd_idx = [0] * self.cfg.pipes
+        if self.issue_valid is None:
+            self.issue_valid = [0] * self.cfg.pipes
+        if self.issue_idx is None:
+            self.issue_idx = [0] * self.cfg.pipes
         if self.updates is None:
             self.updates = [None] * self.cfg.pipes
 

@@ -1298,6 +1298,57 @@ async def test_random_holds_and_probes(dut):
     await random_run(dut, 51, 4000, knobs, ORDER_EVENTS)
 
 
+# AGE HOLD
+def age_hold_expected(bench, free, waiting):
+    """Issue-hold bits that the age rule of the interface gives in the next cycle.
+
+    free is o_free of this cycle, and waiting lists, oldest first, the loads
+    that are allocated and not yet issued after this cycle.
+    """
+    if free > CFG.lq // 4:
+        return 0
+    candidates = [idx for idx in waiting if not (bench.model.hold >> idx) & 1]
+    return sum(1 << idx for idx in candidates[CFG.pipes:])
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_age_hold(dut):
+    # A nearly full queue with slow retirement, and a scheduler that picks
+    # among the four oldest waiting loads or the youngest one, ignoring the
+    # age hold, which the interface allows. No prediction is near, so
+    # o_issue_hold carries the age rule alone.
+    knobs = Knobs(alloc=0.9, retire=0.3, issue=0.5, issue_young=0.3, hold=0.3, flush=0.005)
+    bench = await start(dut, 71, knobs)
+    seen = {"rule_on": 0, "held": 0, "held_at_alloc": 0, "released_by_issue": 0}
+    expected = None
+    for _ in range(4000):
+        await bench.step()
+        live = sum(1 << idx for idx in bench.model.age_order())
+        got = bench.obs["issue_hold"]
+        if expected is not None:
+            if got & expected_live != expected:
+                bench.fail(f"issue hold {got & expected_live:#x}, age rule {expected:#x}")
+            if expected:
+                seen["held"] += 1
+            if expected & allocated_mask:
+                seen["held_at_alloc"] += 1
+            if issued_before and (previous & expected_live & ~expected):
+                seen["released_by_issue"] += 1
+        # Loads allocated by this cycle and not yet issued, oldest first
+        waiting = [idx for idx in bench.model.age_order() if idx not in bench.issued]
+        expected = age_hold_expected(bench, bench.obs["free"], waiting)
+        expected_live = live
+        previous = got
+        allocated_mask = sum(1 << idx for idx, _ in bench.last_alloc)
+        issued_before = any(bench.inp.issue_valid)
+        seen["rule_on"] += int(bench.obs["free"] <= CFG.lq // 4)
+    await drain(bench)
+    dut._log.info("%s age hold %s", BUILD, seen)
+    for name, count in seen.items():
+        if count == 0:
+            bench.fail(f"no cycle with {name}")
+
+
 BARRIER_EVENTS = ["hold_on_barrier", "barrier_done", "slot_grant", "slot_refused_after_grant",
                   "lr_retire_ignored", "retire"]
 
