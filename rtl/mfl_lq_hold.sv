@@ -246,12 +246,11 @@ module mfl_lq_hold
 
   // Loads allocated in this cycle are younger than every resident load, so
   // the tree ranks the resident candidates alone, without the late
-  // allocation inputs. An allocated load adds the allocated candidates just
-  // before it (a group takes consecutive entries from the tail) to the
-  // resident total.
+  // allocation inputs. At an allocated entry the tree gives the count of all
+  // resident candidates, and the allocated candidates just before it (a group
+  // takes consecutive entries from the tail) are added after the tree.
   logic [       STEPS:0][LEAVES-1:0][RANK_W-1:0] rank_step;
   logic [LQ_ENTRIES-1:0][RANK_W-1:0]             rank;
-  logic [    RANK_W-1:0]                         resident_total;
   logic [LQ_ENTRIES-1:0][RANK_W-1:0]             alloc_before;
   logic [LQ_ENTRIES-1:0][RANK_W-1:0]             alloc_rank;
 
@@ -291,21 +290,6 @@ module mfl_lq_hold
     end
   end
 
-  // The total comes from a tree of its own, one level shallower than the rank.
-  localparam int COUNT_NODES = 2 * LQ_ENTRIES - 1;
-
-  logic [COUNT_NODES-1:0][RANK_W-1:0] count_node;
-
-  for (genvar entry = 0; entry < LQ_ENTRIES; entry++) begin : g_count_leaf
-    assign count_node[LQ_ENTRIES-1+entry] = RANK_W'(resident_cand[entry]);
-  end
-
-  for (genvar node = 0; node < LQ_ENTRIES - 1; node++) begin : g_count_node
-    assign count_node[node] = rank_add(count_node[2*node+1], count_node[2*node+2]);
-  end
-
-  assign resident_total = count_node[0];
-
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       alloc_before[i] = '0;
@@ -313,7 +297,7 @@ module mfl_lq_hold
         alloc_before[i] =
             rank_add(alloc_before[i], RANK_W'(alloc_cand[(i+LQ_ENTRIES-back)%LQ_ENTRIES]));
       end
-      alloc_rank[i] = rank_add(resident_total, alloc_before[i]);
+      alloc_rank[i] = rank_add(rank[i], alloc_before[i]);
     end
   end
 
