@@ -383,10 +383,11 @@ saturated at ``AGE_LOADS``. For the loads already in the LQ it is a prefix sum
 over two copies of the entries, those at or above the head in the first copy
 and the others in the second, in log2(2 x ``LQ_ENTRIES``) levels of small
 adders. Loads allocated in the cycle are younger than all of these and take
-consecutive entries from the tail, so each one adds the new candidates in the
-``ALLOC_LANES`` - 1 entries before it to the total of the tree. This keeps the
-allocation inputs, which arrive late in the cycle, out of the tree. A load
-held by the near rule is no candidate. A scheduler that takes its oldest ready
+consecutive entries from the tail. At such an entry the tree counts every
+resident candidate, and the new candidates in the ``ALLOC_LANES`` - 1 entries
+before it are added after the tree. This keeps the allocation inputs, which
+arrive late in the cycle, out of the tree. A load held by the near rule is no
+candidate. A scheduler that takes its oldest ready
 loads, whose loads are all ready, makes the same picks with and without the
 rule.
 
