@@ -386,9 +386,14 @@ held are not listed.
        load misses, finds every MSHR busy, and waits for one to free, about
        two L2 round trips against L2 latency plus 24.
      - medium
-     - Open. The LQ marks every request in C0 to C2 whose pointer a flush
-       removed, and a marked request has no oldest-load privilege.
-     - ``oldest_load_after_flushed_request`` (small build)
+     - Closed. The LQ passes its flush kill vector to the L1. A miss request
+       whose load is removed in C0 to C2 is marked from the flush on, and a
+       marked request, its MSHR answer and its MISS_PRESENT keep have no
+       oldest-load privilege. The LQ names no oldest load in the cycle after
+       a flush removes it, and the MSHR marks end with their load.
+     - ``dv/unit/l1d::test_removed_load_miss_loses_oldest_privileges``,
+       ``dv/unit/l1d::test_last_buffer_after_oldest_flushed``,
+       ``oldest_load_after_flushed_request`` (small build)
    * - 9.3
      - Seven ways of a set are reserved for fills sent a few cycles before,
        and the eighth holds the LR window's line. A miss to the set passes
@@ -399,10 +404,13 @@ held are not listed.
        refused for want of an MSHR or a way that then becomes the oldest
        waits the same way, the case of finding 7.1 without any prefetch.
      - medium
-     - Open. An oldest load refused in C2 asks again at once, as finding 7.1
-       proposes, and its next pass yields the window in C1.
-     - ``load_becomes_oldest_after_refused_miss`` for the refused younger
-       miss. No test reaches the LR window case.
+     - Closed. A miss that C1 passes as a younger load's, with every other
+       way reserved, registers the window's way as a spare victim, which C2
+       takes when the miss is the oldest load's there. A younger load
+       refused in C2 that then becomes the oldest asks again once.
+     - ``dv/unit/l1d::test_atomic_window_yields_to_load_oldest_in_c2``, and
+       ``load_becomes_oldest_after_refused_miss`` for the refused younger
+       miss. No top-level test reaches the LR window case.
    * - 9.4
      - The L2 sends beat 0 of the grant that the oldest load sleeps on, then
        a probe to the same set and four more, and holds beat 1 for 100
@@ -410,10 +418,13 @@ held are not listed.
        probe out of the set, so ``o_l2b_ready`` stays low for about 100
        cycles with C ready, against the interface's 64.
      - low
-     - Open. The interface's probe bound leaves out the cycles between the
-       beats of such a grant, or the L2 must send the two beats within a
-       stated gap.
-     - ``probes_while_second_beat_held``
+     - Closed. A probe respects the reservation only in its first 8 cycles
+       and from the write of the last beat until the fill enters, so it
+       never waits on the gap between beats. A probe picked in the cycle of
+       a last beat that comes 8 or more cycles after the first delays the
+       fill by one cycle.
+     - ``dv/unit/l1d::test_probes_during_slow_grant_of_oldest``,
+       ``probes_while_second_beat_held``
    * - 9.5
      - A load with a near prediction is younger than a FENCE or an LR that
        has completed and waits for its retire. The interface counts only
