@@ -23,6 +23,13 @@ DENSITY_l1d_ctrl           = 0.45
 DENSITY_store_queue        = 0.45
 export PLACE_DENSITY       = $(or $(DENSITY_$(MFL_UNIT)),0.60)
 
+# PORT BUDGETS
+# The port budgets of the synthesis SDC are taken from the clock at one of the
+# unit's own flops, because a neighbouring unit runs on the same clock tree.
+# Taken from the ideal edge at i_clk, they would count the tree's insertion
+# delay as a hold violation on every input-to-flop path.
+export POST_SYNTH_TCL      = $(MFL_ROOT)/syn/pnr_ports.tcl
+
 # TIMING REPAIR
 # Repair aims above zero slack to leave room for the change from estimated to
 # extracted parasitics after routing. The constraints themselves are not touched.

@@ -62,3 +62,11 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $check -scenes $corner -fields {slew cap fanout} -digits 1
   }
 }
+
+# CLOCK LATENCY
+# The port budgets are taken from the clock at one flop of the unit (the
+# reference pin of the port delays), so the tree's spread is reported with them.
+foreach corner $::env(CORNERS) {
+  puts "\nClock latency, corner $corner"
+  report_clock_latency -scenes $corner
+}
