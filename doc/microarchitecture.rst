@@ -516,7 +516,10 @@ drains, replays and misses count. The rules are:
 * Victim reads, A requests and fill completions go in allocation order with
   the oldest load's MSHR first. A victim read that this MSHR waits for (its
   own victim, or its line's dirty copy evicted by another MSHR) is read
-  before other victims and enters C0 ahead of fills. Once buffered, a
+  before other victims and enters C0 ahead of fills. Such victims are read
+  in allocation order, so the line's dirty copy, whose Writeback the read
+  must follow, is read before the MSHR's own victim, which only has to be
+  buffered before the read leaves. Once buffered, a
   Writeback that holds back its read leaves C ahead of other Writebacks and
   of a waiting probe answer, and the read is loaded into the A register in
   the cycle that Writeback's last beat is accepted.

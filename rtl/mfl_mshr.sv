@@ -435,12 +435,15 @@ module mfl_mshr
     end
   end
 
-  // A victim that an MSHR with priority waits for is read first.
+  // A victim that an MSHR with priority waits for is read first. Among those
+  // the oldest allocation goes first, so a dirty copy of the line whose
+  // Writeback the marked MSHR's read must follow is read before that MSHR's
+  // own victim, which only has to be buffered.
   logic [MSHRS-1:0] wbread_first;
 
   always_comb begin
     if (|(wbread_cand & prio_victim)) begin
-      wbread_first = first_of(wbread_cand & prio_victim, ahead_r);
+      wbread_first = first_of(wbread_cand & prio_victim, order_r);
     end else begin
       wbread_first = first_of(wbread_cand, ahead_r);
     end

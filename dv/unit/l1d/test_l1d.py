@@ -2244,6 +2244,70 @@ async def test_oldest_miss_reads_unread_victim(dut):
     await finish(env)
 
 
+@cocotb.test()
+async def test_oldest_mshr_reads_line_copy_first(dut):
+    """A store buffer write evicts line X dirty while no spare writeback
+    buffer is free, so X stays in the data RAM. A second write asks for X,
+    and its MSHR waits for X's Writeback while its own dirty victim stays
+    unread too. The oldest load then sleeps on that MSHR. Its read must
+    follow X's Writeback but needs its own victim only buffered, so X is
+    read first and its Writeback leaves C before that of the own victim."""
+    env = await setup(dut, seed=77, latency=(3, 3), wb_latency=(1, 2))
+    ways = env.cfg["ways"]
+    await fill_set(env, 48, ways, 0x6d00, dirty=True)
+    lines = await fill_set(env, 47, ways, 0x6e00, dirty=True)
+
+    # the first buffer holds a Writeback stalled on C
+    env.l2.c_ready_p = 0.0
+    await env.miss(make_line(0x6dff, 48))
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 100, "Writeback on C")
+    since = env.cycle
+    write = await env.csb(make_line(0x6eff, 47), new_data(env), FULL_MASK)
+    if write.status != CSB_WR_MSHR:
+        raise TbError(f"store buffer write answered {write.status}")
+    evicted = [line for line in evictions(env, since) if line in lines]
+    if len(evicted) != 1:
+        raise TbError(f"the write evicted {evicted}")
+    line = evicted[0]
+    await env.tick(6)
+
+    since = env.cycle
+    second = await env.csb(line, new_data(env), FULL_MASK)
+    if second.status != CSB_WR_MSHR:
+        raise TbError(f"store buffer write to {line:#x} answered {second.status}")
+    own = [entry for entry in evictions(env, since) if entry in lines and entry != line]
+    if len(own) != 1:
+        raise TbError(f"the write to {line:#x} evicted {own}")
+    await env.tick(6)
+    if [entry for entry in env.l2.c_log if entry[0] >= since]:
+        raise TbError("a Writeback left while C was stalled")
+
+    oldest = await env.finish_request(env.issue_miss(line, oldest=True, idx=14))
+    if oldest.status != MISS_MSHR or oldest.mshr != second.mshr:
+        raise TbError(f"oldest miss answered {oldest.status} on MSHR {oldest.mshr}, not asleep on "
+                      f"MSHR {second.mshr}")
+    env.oldest_ptr = 14
+    env.oldest_wait = (line, True, oldest.mshr)
+    earlier = len(a_requests(env, line))
+    await env.tick(4)
+
+    release = env.cycle
+    env.l2.c_ready_p = 1.0
+    read = await wait_for_a(env, line, earlier + 1, 300)
+    await env.wait_until(lambda: any(entry[1] == own[0] for entry in env.l2.c_log
+                                     if entry[0] >= release), 300, "Writeback of the own victim")
+    order = [entry[1] for entry in env.l2.c_log if entry[0] >= release]
+    env.dut._log.info("Writebacks after C was released %s, read of %#x taken at %d",
+                      [hex(entry) for entry in order], line, read[0])
+    if line not in order or order.index(line) > order.index(own[0]):
+        raise TbError(f"Writebacks left in the order {[hex(entry) for entry in order]}, the oldest "
+                      f"load's own victim {own[0]:#x} ahead of {line:#x}")
+    await env.wait_until(lambda: not env.mshr_busy(oldest.mshr), 300, "fill")
+    env.oldest_wait = None
+    env.oldest_ptr = None
+    await finish(env)
+
+
 # ATOMICS
 
 
