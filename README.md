@@ -341,32 +341,16 @@ fails.
   cycle with 99 ordering flushes. The stream draws each aliasing pair at
   random, so a load and the store it reads never recur together and no
   predictor indexed by PC can learn them. It is kept as a stress figure.
-- `throughput_loop_random_pick_1024`, large build
-  (`dv/top/test_top_perf_loops.py`): with the load ports picking any ready
-  load at random, every body of seeds 40 to 47 meets 1.8 loads and 0.9 stores
-  a cycle (1.814 to 1.860 loads), but seed 44 gives 1.17 ordering flushes per
-  1,000 loads from op 1,000 against a target below 1 (6 over 6,005 loads on seeds 41 and 46, 0.999, just below it). Every one of those flushes is on a load PC that had no ordering flush
-  before op 1,000: with random picks a pair can first violate in a later
-  iteration of the 1,024-op body, and the predictor learns a pair only from a
-  flush or a near miss.
-- Large build, 1,024-op loop with the core stub taking the oldest ready load
-  only half the time: a probe outside the suite on seeds 36 to 43 gave 1.789
-  loads and 0.894 stores a cycle on seed 38, below both targets, and 1.8 or
-  more on the other seven. With oldest-first picks every body of seeds 36 to
-  47 meets both targets (1.848 to 1.923 loads), so the loss depends on the
-  scheduler's order, as with random picks above, through the ordering flushes
-  of the first iteration.
-- `oldest_load_bound_two_sets`, small build (`dv/top/test_top_oldest.py`): 2
-  of 4,404 oldest-load episodes are over their bound, 60 cycles against 55 and
-  57 against 56 (the bound follows each read's L2 latency). In the first (seed
-  216) a flush removes a load whose miss request was already registered, the
-  request keeps the oldest load's privileges at its LQ index in C2 and takes
-  the last free MSHR, and the new oldest load is refused until an MSHR frees
-  (review finding 9.2). In the second (seed 215) the oldest load replays once
-  behind an older store at its page offset on another page (4 cycles) and its
-  request then waits two cycles for a store-buffer write that entered its set
-  the cycle before, so 25 cycles pass outside the L2 against 24. The large
-  build passes (54 cycles, 0 of 3,277 over).
+- Large build, 1,024-op loop with the load ports picking any ready load at
+  random: the suite's ten bodies (seeds 40 to 49) meet every target, but a
+  probe outside the suite on the next twenty bodies (seeds 50 to 69) gave
+  1.798 loads and 0.897 stores a cycle on seed 50 and 1.795 and 0.896 on
+  seed 57, below both targets. Every body of that probe met its targets with
+  the ports taking the oldest ready load half the time, and every body had
+  fewer than one ordering flush per 1,000 loads from op 1,000. The loss is
+  the first iteration's ordering flushes (36 and 39, each on a pair met for
+  the first time) and the allocation stalls with the LQ full that follow
+  them.
 - The stress of `oldest_load_bound_two_sets` gives each doubleword of a page
   one access size, so no load is partly covered by an older store. A run
   outside the suite with the size drawn for every access (seeds 211 to 235)
@@ -450,13 +434,11 @@ Weaknesses found and left open:
   violation that arrives while one pair trains and another waits is not
   learned (its load is still held on the youngest older SQ entry). Both cost
   only flushes.
-- A load that reads its store only after the store has left the SQ, and did
-  not sleep on it, is not a near miss, so a pair whose first runs all go
-  that way is still learned at a flush. On the 1,024-op loop the large build
-  gives 5 ordering flushes from op 1,000 on seed 37 (0.83 per 1,000 loads),
-  the most that stays below the target. The hold of a near-miss load on the
-  youngest older SQ entry covers an older store only when that store
-  resolves first.
+- A load that reads its store only after four later stores have left the
+  SQ is not a near miss, and a near miss found by a store's resolve search is
+  dropped when every near-miss port is busy, so such pairs are still learned
+  at a flush. The hold of a near-miss load on the youngest older SQ entry
+  covers an older store only when that store resolves first.
 - A probe marks loads that took their data from the SQ as well, which is
   safe but can cost an ordering flush that was not needed.
 - A held CompAck is sent 32 cycles after its fill at the latest, and the
@@ -478,18 +460,28 @@ Weaknesses found and left open:
   younger independent loads are held too, so their misses start later and the
   load pipes can idle until the old loads are ready. No test measures that
   loss of memory-level parallelism.
-- Findings 9.2 to 9.4 of the design review are open: a flushed load's
-  registered miss request takes the oldest load's privileges at its LQ index
-  (9.2, seen in `oldest_load_bound_two_sets`, small build), a miss that
-  becomes the oldest in its C2 cycle misses the LR window's yield in C1 and
-  sleeps until an MSHR frees (9.3), the set reservation can hold `o_l2b_ready`
-  low past 64 cycles if the L2 leaves a long gap between a grant's beats
-  (9.4).
 - A stream outside the suite (a trial change to the controller, not kept)
   showed the oldest load's MSHR read held back about 17 cycles by the send
   hold that a store refused for a fill beat sets on its way, while that store
   waited at store-buffer priority behind a busy set. The current RTL has the
   same hold, and no test in the suite reaches the case.
+- The MSHR file keeps the oldest load's marks from flops, so a mark ends one
+  cycle after the LQ stops naming its load. In that cycle the removed load's
+  MSHR keeps the front of the service order and can still release the last
+  free writeback buffer.
+- While the oldest load's MSHR waits for a victim read that has no free
+  writeback buffer, the read is not shown to the arbiter, so a store-buffer
+  write can enter that set in the cycle before a buffer frees and the read
+  then waits two more cycles. This was found by reasoning, and no test
+  reproduces it.
+- A probe keeps to the set reservation of the oldest load's fill only in its
+  first 8 cycles and from the grant's last beat until the fill enters. When
+  the last beat comes 8 or more cycles after the first, a probe picked in the
+  last beat's cycle delays that fill by one cycle, which counts against the
+  oldest load's 24 cycles. No run has shown it.
+- The LR window's late yield to a miss that becomes the oldest in its C2
+  cycle (design review 9.3) is tested only in the L1 testbench. The top-level
+  tests have not reached that shape.
 - The CompAck of an MSHR that the oldest load sleeps on is not held for it,
   because the line is kept instead, and a hold on the small build kept MSHRs
   from the next oldest load's miss (64 and 56 cycles against 55 in
