@@ -209,7 +209,7 @@ Every test of `make test` runs on both builds.
 | Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +16.0 ps | +67.6 / +7.5 ps | no negative slack |
 | Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,928 loads and 1,192 stores in 4,611 cycles, the same cycle count and counters as the RTL run | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
-| Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s (model unchanged since that run); controller with this tree's arbiter order and set reservation: 1,075,802 states, no error, 275 s on two threads, and with the prefetch scope 3,164,983 states, no error, 387 s on two threads | | under 5 minutes each |
+| Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s (model unchanged since that run); controller with this tree's arbiter order, set reservation and probe rule: 1,077,714 states, no error, 279 s on two threads, and with the prefetch scope 3,168,471 states, no error, 774 s on two threads of a loaded machine | | under 5 minutes each |
 | Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 98.9% lines, 96.0% branches | 98.6% lines, 95.4% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
@@ -401,9 +401,9 @@ fails.
   probe answer once one answer or writeback has started, and no test keeps
   writebacks waiting while a probe answer is due. It is recorded as open in
   the table and needs a test.
-- `make model`: the controller model with the prefetch scope took 387 s on two
-  threads of a shared machine, past the five-minute limit for a model, and has
-  not been cut down. `make model` runs it on every hardware thread, where it
+- `make model`: the controller model with the prefetch scope took 774 s on two
+  threads of a heavily loaded machine (3,168,471 states, no error), past the
+  five-minute limit for a model, and has not been cut down. `make model` runs it on every hardware thread, where it
   was not timed on this tree.
 
 Weaknesses found and left open:
