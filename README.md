@@ -261,6 +261,18 @@ three are timed only before placement, by `make synth`, whose report gives
 the worst slack of the paths that end in each unit. The top level's own
 logic (output selects and reset gating) is timed only in synthesis.
 
+The port budgets of a unit layout are taken from the clock at one of the
+unit's own flops (the first by name, `syn/pnr_ports.tcl`) and not from the
+ideal edge at `i_clk`, because a neighbouring unit in the block runs on the
+same clock tree. Before clock tree synthesis the timing is that of the
+synthesis SDC. After it, an input arrives 5 % (minimum) to 30 % (maximum) of
+the period after the clock reaches that flop, and an output is captured
+relative to the same pin. The skew between that flop and the unit's others
+(54 ps at the slow corner for the MSHRs) is therefore part of the port
+checks. Taken from the ideal edge, the tree's insertion delay (265 to 319 ps
+at the slow corner for the MSHRs) made every input-to-flop path a hold
+violation, and hold repair stopped at the flow's buffer limit.
+
 Every figure below is from `make pnr PNR_UNIT=<unit> PNR_BUILD=<build>`.
 The allocation unit and the CompAck unit were laid out from the tree of
 commit 747fb0a, and their RTL files have not changed since. The store pipe
