@@ -196,9 +196,10 @@ Every test of `make test` runs on both builds.
 | Oldest load partly covered by the SQ head while the store buffer waits for MSHRs, line absent / present, L2 latency 40 (`make test`, `oldest_load_partial_cover_full_csb`) | 61 / 49 cycles | 63 / 54 cycles | 64 |
 | The same when the stores commit after the load issues (`make test`, `oldest_load_partial_cover_late_commit`) | 71 / 71 cycles | 70 / 71 cycles | 64 |
 | Oldest load whose line could leave the L1 before its replay, worst of each directed case: joining a store-buffer read / line filled then chosen as a victim / line taken by a younger miss / joining a store read behind writebacks, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_repairs.py`) | 50 / 49 / 48 / 55 cycles | 51 / 50 / 42 / 52 cycles | 55 |
-| Oldest load in a random stress of word loads and stores over more lines per set than ways, 6 runs of 500 ops, L2 latency 31 to the last beat (`make test`, `oldest_load_bound_random`) | 55 cycles, 0 of 539 episodes over | 52 cycles, 0 of 520 over | 55 |
-| Oldest load in a random stress of loads (60 %) and stores of 1 to 8 bytes over L1D_WAYS + 3 pages with a line in sets 0 and 63 each, 25 runs of 1,000 ops issued in random order, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py::oldest_load_bound_two_sets`) | 54 cycles, 0 of 3,277 episodes over | 60 cycles, 2 of 4,404 over (known issue) | 55 |
-| Oldest load, worst of each directed case: its miss behind fills and store-buffer writes to its set / becoming the oldest with its request in flight / behind three to five older stores at its page offset on other pages / its line just evicted dirty by another miss, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 50 / 45 / 54 / 53 cycles | 50 / 45 / 54 / 53 cycles | 55 |
+| Oldest load in a random stress of word loads and stores over more lines per set than ways, 6 runs of 500 ops, L2 latency 31 to the last beat (`make test`, `oldest_load_bound_random`) | 55 cycles, 0 of 536 episodes over | 52 cycles, 0 of 503 over | 55 |
+| Oldest load in a random stress of loads (60 %) and stores of 1 to 8 bytes over L1D_WAYS + 3 pages with a line in sets 0 and 63 each, 25 runs of 1,000 ops issued in random order, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py::oldest_load_bound_two_sets`) | 54 cycles against 56, 0 of 3,195 episodes over | 55 cycles, 0 of 4,512 over | 55 (the bound follows each read's L2 latency) |
+| Oldest load, worst of each directed case: its miss behind fills and store-buffer writes to its set / becoming the oldest with its request in flight / behind three to five older stores at its page offset on other pages / its line just evicted dirty by another miss, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 50 / 45 / 50 / 53 cycles | 50 / 45 / 50 / 53 cycles | 55 |
+| Oldest load, worst of each directed case: after an ordering flush removed the oldest load asleep on an MSHR still waiting for its grant / replaying once behind stores at its page offset on other pages while a store-buffer write enters its set (two sweeps) / after a flushed load's miss request (streams 211 to 216 of the two-set stress) / becoming the oldest after its miss was refused as a younger load's, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 52 / 52 and 52 / 50 / 51 cycles (the last against 57) | 52 / 52 and 52 / 52 / 49 cycles | 55 |
 | Oldest load after an ordering flush, selecting an older store at its page offset on another page with resolved stores between (`make test`, `load_after_flush_selects_store_on_other_page`) | 4 cycles | 4 cycles | 55 |
 | Store-buffer drain with the second agent writing the head's line every 6 cycles (`make test`, `csb_head_line_contended`) | 63 cycles worst | 63 cycles worst | the test's bound, 102 |
 | ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
