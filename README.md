@@ -49,12 +49,10 @@ the requirements to pass on one tree, and these are still open on this one:
 
 - `make pnr`: not every unit of `PNR_LAYOUTS` has been laid out to the end
   (see Layout below).
-- `make synth`: both builds were synthesized from this tree's RTL with no
-  negative slack, but the large build's worst setup slack (+20.7 ps) is far
-  under the project's 250 ps margin (see Known issues). The small build's
-  synthesis, `make gate` and `make gate_test` ran on this tree's RTL and
-  pass.
-- Neither gate-level check has run on the large build.
+- Neither gate-level check has run on the large build. Both builds were
+  synthesized from this tree's RTL with the project's 250 ps setup margin
+  met (+312.4 ps large, +290.3 ps small), and `make gate` and
+  `make gate_test` ran on the small build's netlist and pass.
 - Mudflat-TLB has not been laid out, and its synthesis is listed in its own
   section.
 
@@ -181,8 +179,9 @@ Every test of `make test` runs on both builds.
 | Loads and stores a cycle, loop with aliasing pairs fixed by PC (stream below), 64-op body, worst of four seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.975 loads, 0.964 stores, seed 39 (1.853, 0.904 without the split) | 0.998 loads, seed 39 | 1.8 and 0.9 (large), 0.9 (small) |
 | The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.950 loads, 0.969 stores, seed 38 (1.857, 0.923 without the split) | 0.992 loads, seed 38 | 1.8 and 0.9 (large), 0.9 (small) |
 | The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.848 loads, 0.927 stores, seed 36 (seeds 1.848 to 1.893 loads; 1.757 and 0.881 without the split) | 0.992 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 1,024-op body, eight more bodies (seeds 40 to 47) (`make test`, `dv/top/test_top_perf_loops.py::throughput_loop_bodies_1024`) | 1.883 to 1.923 loads, 0.940 to 0.960 stores, at most 0.67 ordering flushes per 1,000 loads from op 1,000 | 0.983 to 0.999 loads | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
-| The same loops, seeds 40 to 47, with the load ports picking any ready load at random, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_random_pick_64`, `_256`, `_1024`) | loads at least 1.964 / 1.932 / 1.814, stores at least 0.960 / 0.961 / 0.906, at most 0.00 / 0.00 / 1.17 ordering flushes per 1,000 loads from op 1,000 (1,024-op body: known issue) | loads at least 0.998 / 0.994 / 0.971, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| The same loop, 1,024-op body, eight more bodies (seeds 40 to 47) (`make test`, `dv/top/test_top_perf_loops.py::throughput_loop_bodies_1024`) | 1.890 to 1.937 loads, 0.944 to 0.964 stores, at most 0.17 ordering flushes per 1,000 loads from op 1,000 | 0.983 to 0.999 loads | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| The same loops with the load ports picking any ready load at random, 64 / 256-op body (seeds 40 to 47) and 1,024-op body (seeds 40 to 49) (`make test`, `throughput_loop_random_pick_64`, `_256`, `_1024`) | loads at least 1.965 / 1.940 / 1.810, stores at least 0.960 / 0.965 / 0.904, at most 0.00 / 0.00 / 0.67 ordering flushes per 1,000 loads from op 1,000 | loads at least 0.998 / 0.994 / 0.971, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| The 1,024-op loop, seeds 40 to 49, with each load port taking the oldest ready load half the time and any ready load that is not held otherwise (`make test`, `throughput_loop_half_oldest_1024`) | 1.840 to 1.891 loads, 0.919 to 0.946 stores, at most 0.50 ordering flushes per 1,000 loads from op 1,000 | 0.978 to 0.999 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
 | Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 0.00 / 0.83, seed 37 | 0.00 / 0.00 / 0.00 | below 1 |
 | Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.616 loads, 0.833 stores, 99 ordering flushes (1.651, 0.851 without the split) | 0.989 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
 | The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.941 loads, 0.968 stores, 0.009 replay passes a load | 0.987 loads | none |
@@ -205,10 +204,10 @@ Every test of `make test` runs on both builds.
 | ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
 | Held CompAck of an atomic removed before its grant, after the grant's last beat (`make test`, `test_compack_held_to_limit`) | 39 cycles | 39 cycles | 32 after the fill |
 | Layout of every unit (`make pnr`) | see Layout below | see Layout below | every net routed, no DRC, no negative setup or hold slack at either corner |
-| Cells and area after synthesis, ASAP7 (`make synth`) | 518,143 cells, 83,720 um2 | 199,969 cells, 35,546 um2 | none |
-| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +20.7 / +651.9 ps; the slow corner's worst is the load queue's age-hold register (`i_alloc_kind` through the allocation match and the age rank to `o_issue_hold`), next the allocation unit (+186.9 ps) and the store queue (+297.3 ps), and input to output +277.5 ps (`i_alloc_kind[7]` to `o_alloc_lq_idx[22]`) | +448.4 / +730.2 ps (input to output, `i_alloc_kind[7]` to `o_alloc_lq_idx[14]`); at least +554.8 ps on the register and macro inputs of each unit at the slow corner (the load queue) | at least 250 ps (10 % of the period) |
-| Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +16.0 ps | +67.6 / +7.5 ps | no negative slack |
-| Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,928 loads and 1,192 stores in 4,611 cycles, the same cycle count and counters as the RTL run | passes |
+| Cells and area after synthesis, ASAP7 (`make synth`) | 543,711 cells, 86,364 um2 | 204,870 cells, 36,126 um2 | none |
+| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +312.4 / +678.3 ps; the slow corner's worst is the store pipe's address adder (`i_sta_issue_imm` to `s1_va_r`), next input to output +329.3 ps (`i_alloc_kind[8]` to `o_alloc_lq_idx[22]`), the allocation unit (+341.7 ps) and the load pipe (+370.7 ps), and the load queue's worst is +373.9 ps | +290.3 / +656.7 ps (input to output, `i_alloc_kind[5]` to `o_alloc_sq_idx[14]`); at least +567.8 ps on the register and macro inputs of each unit at the slow corner (the allocation unit) | at least 250 ps (10 % of the period) |
+| Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.2 ps | +67.6 / +7.5 ps | no negative slack |
+| Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,915 loads and 1,191 stores in 5,013 cycles | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s (model unchanged since that run); controller with this tree's arbiter order, set reservation and probe rule: 1,077,714 states, no error, 279 s on two threads, and with the prefetch scope 3,168,471 states, no error, 774 s on two threads of a loaded machine | | under 5 minutes each |
 | Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 98.9% lines, 96.0% branches | 98.6% lines, 95.4% branches | 90% each |
@@ -227,12 +226,14 @@ The throughput and ordering-flush figures come from the streams and core-stub
 settings below. Every line is warm (L1 hits), and every micro-op issues in
 the first cycle in which it is ready and its port is free, the oldest ready
 one first, except that in `throughput_loop_random_pick_N` the load ports take
-any ready load that is not held.
+any ready load that is not held, and in `throughput_loop_half_oldest_1024`
+each load port takes the oldest ready load half the time and otherwise any
+ready load that is not held.
 
 | Test | Stream | Store read by an aliasing load | Ready to issue after allocation | Rename | Retire |
 |---|---|---|---|---|---|
 | `throughput_loop_static_pairs_N` | the first 10,000 ops of a loop of an N-op body, two loads to a store, PCs fixed by position in the body, seeds 36 to 39 | one of the last four stores before the load in the body, drawn once, for a fifth of the body's loads (rounded up) | loads and STDs 1 cycle, STAs 2 cycles | 4 micro-ops a cycle, a store whose STA falls in lane 3 sends its STD at the start of the next group; run again with every store in one group, reported only | 4 a cycle |
-| `throughput_loop_bodies_1024`, `throughput_loop_random_pick_N` | as above, seeds 40 to 47 | as above | as above | as above, every store split when its STA falls in lane 3 | 4 a cycle |
+| `throughput_loop_bodies_1024`, `throughput_loop_random_pick_N`, `throughput_loop_half_oldest_1024` | as above, seeds 40 to 47, and 40 to 49 for the two 1,024-op loops under random or half-oldest picks | as above | as above | as above, every store split when its STA falls in lane 3 | 4 a cycle |
 | `throughput_aliasing_stream` | 10,000 ops, each a load with probability 2/3, PCs repeating every 1,024 ops, seed 33 | for a fifth of the loads at random, one of the last four stores at most eight ops before the load, at random (the last store if none is that close) | loads, STAs and STDs 1 cycle | as above | 4 a cycle |
 | `ordering_flush_rate` | 4,000 ops of a loop of a 12-op body, each op a load with probability one half and every store right after a load, PCs fixed by position in the body, seed 34 | the last store before the load, for half of the loads that have a store among the four body ops before them | loads and STDs 1 cycle, each STA in the cycle after the wakeup of the load before it, which gives its base | 1 or 2 micro-ops a cycle at random, a store split across two groups in half of the groups that end with an STA | 1 to 4 a cycle at random |
 
@@ -385,15 +386,6 @@ fails.
   `prefetch_races_probe_and_victim`, `store_flushed_during_prefetch`, both
   builds) fail for want of the request and are listed as known issues. The
   burst test of the same file passes.
-- Timing margin, large build (`make synth`): the worst setup slack before
-  placement is +20.7 ps at the slow corner against the project's 250 ps (10 %
-  of the period). The path runs from `i_alloc_kind` (arriving at 30 % of the
-  period, the port budget) through the allocation match of the load queue's
-  hold unit, the hold bits of the entry being allocated and the age rank over
-  128 leaves to the registered age hold (`o_issue_hold`). The rank should take
-  its candidates from registered state, a cycle later, which has not been done
-  or measured. The next units are the allocation unit (+186.9 ps), the store
-  queue (+297.3 ps) and the load pipe (+312.8 ps). Other load queue paths, such as the flush compare that was worst on the previous tree (+225.1 ps), are hidden behind this one in the per-unit report. No path has negative slack. The small build has +448.4 ps.
 - Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, five have reached
   the end with a passing report (alloc, l1d ack, sequencer, the probe unit
   from this tree's RTL, and the store pipe from older RTL), each with every
