@@ -202,6 +202,7 @@ Every test of `make test` runs on both builds.
 | Oldest load after an ordering flush, selecting an older store at its page offset on another page with resolved stores between (`make test`, `load_after_flush_selects_store_on_other_page`) | 4 cycles | 4 cycles | 55 |
 | Store-buffer drain with the second agent writing the head's line every 6 cycles (`make test`, `csb_head_line_contended`) | 63 cycles worst | 63 cycles worst | the test's bound, 102 |
 | ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
+| Longest wait of a probe for `o_l2b_ready` with C ready while the L2 holds the second beat of the oldest load's grant 70, 100 or 150 cycles (`make test`, `dv/top/test_top_probes.py::probes_while_second_beat_held`) | 9 cycles | 9 cycles | 64 |
 | Held CompAck of an atomic removed before its grant, after the grant's last beat (`make test`, `test_compack_held_to_limit`) | 39 cycles | 39 cycles | 32 after the fill |
 | Layout of every unit (`make pnr`) | see Layout below | see Layout below | every net routed, no DRC, no negative setup or hold slack at either corner |
 | Cells and area after synthesis, ASAP7 (`make synth`) | 543,711 cells, 86,364 um2 | 204,870 cells, 36,126 um2 | none |
