@@ -211,7 +211,7 @@ Every test of `make test` runs on both builds.
 | Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,915 loads and 1,191 stores in 5,013 cycles | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s (model unchanged since that run); controller with this tree's arbiter order, set reservation and probe rule: 1,077,714 states, no error, 279 s on two threads, and with the prefetch scope 3,168,471 states, no error, 774 s on two threads of a loaded machine | | under 5 minutes each |
-| Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 98.9% lines, 96.0% branches | 98.6% lines, 95.4% branches | 90% each |
+| Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 99.0% lines, 96.5% branches | 98.8% lines, 95.9% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
 | Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 51 rows, all run on this tree (`scripts/mutants.py run`, every row applied and built): 44 killed, 4 proved equivalent (M07, M41, M49, M57, proofs outside CI), 2 waived (M19, M26) and M39 open. Rows M05, M50 and M51 left the table because the lines they changed are gone with the narrowed search | | every survivor tested, proved or waived (at most two) |
