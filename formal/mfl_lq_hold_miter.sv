@@ -91,6 +91,8 @@ module mfl_lq_hold_miter
   logic [LQ_ENTRIES-1:0] o_hold_mutant;
   logic [LQ_ENTRIES-1:0] o_issue_hold;
   logic [LQ_ENTRIES-1:0] o_issue_hold_mutant;
+  logic [LQ_ENTRIES-1:0] o_kill;
+  logic [LQ_ENTRIES-1:0] o_kill_mutant;
   logic [LOAD_PIPES-1:0] o_issue_ready;
   logic [LOAD_PIPES-1:0] o_issue_ready_mutant;
   logic [LOAD_PIPES-1:0] o_replay_valid;
@@ -181,6 +183,7 @@ module mfl_lq_hold_miter
       .o_free(o_free_mutant),
       .o_hold(o_hold_mutant),
       .o_issue_hold(o_issue_hold_mutant),
+      .o_kill(o_kill_mutant),
       .o_issue_ready(o_issue_ready_mutant),
       .o_replay_valid(o_replay_valid_mutant),
       .o_replay_idx(o_replay_idx_mutant),

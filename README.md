@@ -208,7 +208,7 @@ Every test of `make test` runs on both builds.
 | Cells and area after synthesis, ASAP7 (`make synth`) | 543,711 cells, 86,364 um2 | 204,870 cells, 36,126 um2 | none |
 | Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +312.4 / +678.3 ps; the slow corner's worst is the store pipe's address adder (`i_sta_issue_imm` to `s1_va_r`), next input to output +329.3 ps (`i_alloc_kind[8]` to `o_alloc_lq_idx[22]`), the allocation unit (+341.7 ps) and the load pipe (+370.7 ps), and the load queue's worst is +373.9 ps | +290.3 / +656.7 ps (input to output, `i_alloc_kind[5]` to `o_alloc_sq_idx[14]`); at least +567.8 ps on the register and macro inputs of each unit at the slow corner (the allocation unit) | at least 250 ps (10 % of the period) |
 | Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.2 ps | +67.6 / +7.5 ps | no negative slack |
-| Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,915 loads and 1,191 stores in 5,013 cycles | passes |
+| Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,915 loads and 1,191 stores in 5,013 cycles, the same cycle count and counters as the RTL run | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s (model unchanged since that run); controller with this tree's arbiter order, set reservation and probe rule: 1,077,714 states, no error, 279 s on two threads, and with the prefetch scope 3,168,471 states, no error, 774 s on two threads of a loaded machine | | under 5 minutes each |
 | Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 99.0% lines, 96.5% branches | 98.8% lines, 95.9% branches | 90% each |
