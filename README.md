@@ -214,7 +214,7 @@ Every test of `make test` runs on both builds.
 | Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 99.0% lines, 96.5% branches | 98.8% lines, 95.9% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
-| Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 51 rows, all run on this tree (`scripts/mutants.py run`, every row applied and built): 44 killed, 4 proved equivalent (M07, M41, M49, M57, proofs outside CI), 2 waived (M19, M26) and M39 open. Rows M05, M50 and M51 left the table because the lines they changed are gone with the narrowed search | | every survivor tested, proved or waived (at most two) |
+| Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 51 rows, all run on this tree (`scripts/mutants.py run`, every row applied and built): 44 killed, 4 proved equivalent (M07, M41, M49, M57, proofs outside CI, rerun on this tree and passing), 2 waived (M19, M26) and M39 open | | every survivor tested, proved or waived (at most two) |
 
 The oldest-load rows count from the later of the load's issue and the cycle
 it becomes the oldest unfinished load to its completion. Their targets add 24
