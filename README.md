@@ -297,23 +297,29 @@ corner, after extraction.
 The runs that have not reached the end, with their last stage and the best
 figures they gave:
 
-- `mfl_l1d_ctrl`, large build, this tree's RTL: stopped in clock tree
-  synthesis. With 13,833 cells after synthesis and 2,061 um2 at 22%
-  utilization, the hold repair after the clock tree found 947 endpoints with
-  hold violations, inserted 3,510 buffers and reached the flow's buffer limit
-  (RSZ-0060).
-- `mfl_mshr`, large build, this tree's RTL: stopped in clock tree synthesis
-  the same way. With 27,981 cells and 3,916 um2 at 31% utilization, the hold
-  repair found 3,482 endpoints with hold violations and reached the buffer
-  limit after 6,305 buffers. The run of the previous tree ended alike.
-- `mfl_load_queue`, small build, this tree's RTL: not finished, last
-  stage detailed routing (first iteration at 20% with no violation yet when
-  the run was stopped at landing). It has 38,234 cells after synthesis and
-  4,823 um2 at 42% utilization after the clock tree, and global routing had
-  no overflow. With estimated parasitics after global routing the worst
-  setup slack was -2.9 ps at the slow corner, on an input-to-output path of
-  the unit (`i_sta_search_lq_ptr` to `o_violation_rob_id`) under the unit's
-  port budgets, and no hold violation was left.
+- `mfl_l1d_ctrl`, large build, this tree's RTL: not finished, last stage
+  detailed routing (second iteration, 759 violations, when the run was
+  stopped at landing). The hold repair after the clock tree added one
+  buffer. After global routing it had 19,405 cells and 2,313 um2 at 22.9%
+  utilization, and +51.3 ps setup and +29.6 ps hold slack at the slow corner
+  with estimated parasitics. The previous tree's controller RTL ran to the
+  end with the same flow and passed its report (17,550 cells, +121.2 /
+  +591.3 ps setup, +68.4 / +33.1 ps hold).
+- `mfl_mshr`, large build, this tree's RTL: not finished, last stage
+  detailed routing. Clock tree synthesis found no hold violation. After
+  global routing it had 31,390 cells and 4,176 um2 at 32.9% utilization, no
+  hold violation, and -100.7 ps of setup slack at the slow corner with
+  estimated parasitics, on an input-to-output path of the unit (`i_owed` to
+  `o_wbread_req_line`, the victim read pick) under the unit's port budgets.
+  The block's synthesis gives the MSHRs +808.6 ps, because `i_owed` comes
+  from a flop there.
+- `mfl_load_queue`, small build, this tree's RTL: not finished, last stage
+  detailed routing (3,310 violations in the first iteration when the run was
+  stopped). After global routing it had 41,369 cells and 5,061 um2 at 41.1%
+  utilization, no hold violation, and -62.1 ps of setup slack at the slow
+  corner with estimated parasitics, on an input-to-output path of the unit
+  (`i_sta_search_dword` to `o_violation_rob_id`) under the unit's port
+  budgets. Its worst register-to-register path had +591.1 ps.
 - `mfl_store_queue`, small build, this tree's RTL: not finished, last
   stage detailed routing, with 2,592 violations in the first iteration when
   the run was stopped at landing. It has 23,086 cells after synthesis and
@@ -336,11 +342,9 @@ figures they gave:
   routing stood at 1,821 violations when the run was stopped.
 - Not run on this tree: `mfl_store_set` and `mfl_l1d_arrays` (large build)
   and `mfl_l1d` (small build). Of these, the store-set predictor and the
-  whole L1D changed in this tree.
+  whole L1D changed in this tree, and the store queue's and store buffer's
+  runs above are of their unchanged RTL.
 
-The repeated stop of the controller and the MSHRs at the hold repair after
-the clock tree has not been traced, and no setting of `syn/pnr.mk` has been
-tried against it.
 
 Unit-level slack is not the block's, because the unit port budgets are
 harsher than the neighbouring units in some places and milder in others.
@@ -392,11 +396,14 @@ fails.
   from this tree's RTL, and the store pipe from older RTL), each with every
   net routed, no DRC violation and no negative slack at either corner. The
   load pipe again routed with no DRC violation and no negative slack, but its
-  report fails because two loaded input ports have no extracted parasitics. Of
-  the other units changed in this tree, the L1D controller and the MSHRs
-  stopped at the clock tree's hold repair when it reached the flow's buffer
-  limit, the load queue and the store queue (small build) were in detailed routing at landing (the load queue with -2.9 ps of estimated setup slack after global routing, on an input-to-output path of the unit), and the store-set predictor and the whole L1D were not
-  laid out from their new RTL. The others are listed under Layout with their
+  report fails because two loaded input ports have no extracted parasitics.
+  The units changed in this tree, the L1D controller, the MSHRs and the load
+  queue (small build), were in detailed routing at landing. After global
+  routing the controller had +51.3 ps of estimated setup slack, and the MSHRs
+  and the load queue had -100.7 ps and -62.1 ps, each on an input-to-output
+  path of the unit under the unit port budgets. The store queue (small build)
+  was in detailed routing at the previous landing, and the store-set
+  predictor and the whole L1D were not laid out from their new RTL. The others are listed under Layout with their
   last stage and best figures. The L1D controller's pins are spread to every
   other track on a die at 20% utilization, and it and the store queue are
   placed at a density of 0.45 instead of 0.60 (`syn/pnr.mk`). Detailed routing
