@@ -281,8 +281,8 @@ The allocation unit and the CompAck unit were laid out from the tree of
 commit 747fb0a, and their RTL files have not changed since. The store pipe
 was laid out from the same tree, before its guest-page-fault bit, so its
 figures are from older RTL. The sequencer was laid out from an earlier tree
-whose sequencer RTL is this tree's. The load pipe and the probe unit were
-laid out from this tree's RTL. Slack is given for the slow and the fast
+whose sequencer RTL is this tree's. The load pipe, the probe unit and the L1D
+controller were laid out from this tree's RTL. Slack is given for the slow and the fast
 corner, after extraction.
 
 | Unit | Build | Cells | Area (um2) | Utilization | Every net routed | DRC | Setup, slow / fast (ps) | Hold, slow / fast (ps) | Report |
@@ -293,18 +293,11 @@ corner, after extraction.
 | `mfl_atomic` | large | 2,666 | 340 | 49.5% | yes | 0 | +440.9 / +738.9 | +31.6 / +44.7 | passed |
 | `mfl_l1d_probe` | large | 16,422 | 2,087 | 45.3% | yes | 0 | +562.4 / +795.7 | +49.1 / +51.4 | passed |
 | `mfl_load_pipe` | large | 6,852 | 815 | 48.1% | yes | 0 | +287.6 / +688.3 | +32.8 / +48.6 | failed: two loaded input ports have no extracted parasitics |
+| `mfl_l1d_ctrl` | large | 19,405 | 2,313 | 22.9% | yes | 0 | +65.3 / +566.0 | +66.9 / +30.8 | passed |
 
 The runs that have not reached the end, with their last stage and the best
 figures they gave:
 
-- `mfl_l1d_ctrl`, large build, this tree's RTL: not finished, last stage
-  detailed routing (second iteration, 759 violations, when the run was
-  stopped at landing). The hold repair after the clock tree added one
-  buffer. After global routing it had 19,405 cells and 2,313 um2 at 22.9%
-  utilization, and +51.3 ps setup and +29.6 ps hold slack at the slow corner
-  with estimated parasitics. The previous tree's controller RTL ran to the
-  end with the same flow and passed its report (17,550 cells, +121.2 /
-  +591.3 ps setup, +68.4 / +33.1 ps hold).
 - `mfl_mshr`, large build, this tree's RTL: not finished, last stage
   detailed routing. Clock tree synthesis found no hold violation. After
   global routing it had 31,390 cells and 4,176 um2 at 32.9% utilization, no
@@ -391,17 +384,18 @@ fails.
   `prefetch_races_probe_and_victim`, `store_flushed_during_prefetch`, both
   builds) fail for want of the request and are listed as known issues. The
   burst test of the same file passes.
-- Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, five have reached
+- Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, six have reached
   the end with a passing report (alloc, l1d ack, sequencer, the probe unit
-  from this tree's RTL, and the store pipe from older RTL), each with every
+  and the L1D controller from this tree's RTL, and the store pipe from older
+  RTL), each with every
   net routed, no DRC violation and no negative slack at either corner. The
   load pipe again routed with no DRC violation and no negative slack, but its
   report fails because two loaded input ports have no extracted parasitics.
-  The units changed in this tree, the L1D controller, the MSHRs and the load
-  queue (small build), were in detailed routing at landing. After global
-  routing the controller had +51.3 ps of estimated setup slack, and the MSHRs
-  and the load queue had -100.7 ps and -62.1 ps, each on an input-to-output
-  path of the unit under the unit port budgets. The store queue (small build)
+  Of the units changed in this tree, the L1D controller ran to the end and
+  passed its report. The MSHRs and the load queue (small build) were in
+  detailed routing at landing, with -100.7 ps and -62.1 ps of estimated setup
+  slack after global routing, each on an input-to-output path of the unit
+  under the unit port budgets. The store queue (small build)
   was in detailed routing at the previous landing, and the store-set
   predictor and the whole L1D were not laid out from their new RTL. The others are listed under Layout with their
   last stage and best figures. The L1D controller's pins are spread to every
