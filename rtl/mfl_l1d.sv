@@ -245,6 +245,7 @@ module mfl_l1d
   logic    [  WAY_IDX_W-1:0]                  touch_way;
   logic                                       tag_wr_valid;
   logic    [   L1D_WAYS-1:0]                  send_hold_ways;
+  logic    [   L1D_WAYS-1:0]                  spared_ways;
   logic                                       c3_rd_valid;
   logic    [  WAY_IDX_W-1:0]                  c3_rd_way;
   logic    [  SET_IDX_W-1:0]                  c3_rd_set;
@@ -383,6 +384,7 @@ module mfl_l1d
       .i_wb_free_buffer      (wb_free_buffer),
       .i_wbread_waiting      (wbread_waiting),
       .i_owed                (mshr_owed),
+      .i_spared_ways         (spared_ways),
       .i_fill_wr_valid       (fill_wr_valid),
       .i_fill_wr_way         (fill_wr_way),
       .i_fill_wr_set         (fill_wr_set),
@@ -546,12 +548,15 @@ module mfl_l1d
   // The MSHR that the oldest load sleeps on is the one the load queue names.
   // An MSHR answer to the load that is now the oldest names it one cycle
   // earlier, while the answer is on its way to the load queue. An answer to a
-  // load that a flush removed names none, since its index may be taken again.
+  // load that a flush removed names none, since its index may be taken again,
+  // and neither does a load that a flush removes in this cycle.
+  logic oldest_kill;
   logic answer_oldest;
 
+  assign oldest_kill = i_oldest_valid && i_lq_kill[i_oldest_lq_ptr[LQ_IDX_W-1:0]];
   assign answer_oldest = o_miss_resp_valid && !miss_resp_removed && o_miss_resp_status == MISS_MSHR
       && i_oldest_valid && i_oldest_lq_ptr[LQ_IDX_W-1:0] == o_miss_resp_idx;
-  assign sleep_valid = i_oldest_wait_asleep || answer_oldest;
+  assign sleep_valid = (i_oldest_wait_asleep || answer_oldest) && !oldest_kill;
   assign sleep_mshr = i_oldest_wait_asleep ? i_oldest_wait_mshr : o_miss_resp_mshr;
 
   // MSHRS, WRITEBACK BUFFERS AND L2 CHANNELS
@@ -587,6 +592,7 @@ module mfl_l1d
       .i_alloc_victim_line (evict_line),
       .i_oldest_valid      (i_oldest_valid),
       .i_oldest_lq_ptr     (i_oldest_lq_ptr),
+      .i_lq_kill           (i_lq_kill),
       .i_promote_valid     (promote_valid),
       .i_promote_mshr      (c2_mshr_hit_idx),
       .i_sleep_valid       (sleep_valid),
@@ -632,6 +638,7 @@ module mfl_l1d
       .o_wb_unsent         (wb_unsent),
       .o_wb_sent           (wb_sent),
       .i_send_hold_ways    (send_hold_ways),
+      .o_spared_ways       (spared_ways),
       .o_l2a_valid         (o_l2a_valid),
       .i_l2a_ready         (i_l2a_ready),
       .o_l2a_opcode        (o_l2a_opcode),
@@ -744,6 +751,7 @@ module mfl_l1d
       .i_load_rd_lq_ptr   (i_data_rd_lq_ptr),
       .i_oldest_valid     (i_oldest_valid),
       .i_oldest_lq_ptr    (i_oldest_lq_ptr),
+      .i_oldest_kill      (oldest_kill),
       .o_owed             (mshr_owed),
       .o_l2e_valid        (o_l2e_valid),
       .o_l2e_addr         (o_l2e_addr),

@@ -46,6 +46,7 @@ module mfl_l1d_ack
     input logic [LOAD_PIPES-1:0][LQ_PTR_W-1:0] i_load_rd_lq_ptr,
     input logic                                i_oldest_valid,
     input logic [  LQ_PTR_W-1:0]               i_oldest_lq_ptr,
+    input logic                                i_oldest_kill,
 
     output logic [MSHRS-1:0] o_owed,
 
@@ -92,7 +93,7 @@ module mfl_l1d_ack
 
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      load_gone[mshr] = !i_oldest_valid || (i_oldest_lq_ptr != lq_ptr_r[mshr]);
+      load_gone[mshr] = !i_oldest_valid || (i_oldest_lq_ptr != lq_ptr_r[mshr]) || i_oldest_kill;
       load_used[mshr] = 1'b0;
       for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
         if (load_rd_valid_r[pipe] && load_rd_lq_ptr_r[pipe] == lq_ptr_r[mshr]) begin

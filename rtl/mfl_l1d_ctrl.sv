@@ -119,6 +119,7 @@ module mfl_l1d_ctrl
     input logic [  WB_IDX_W-1:0] i_wb_free_buffer,
     input logic                  i_wbread_waiting,
     input logic [     MSHRS-1:0] i_owed,
+    input logic [  L1D_WAYS-1:0] i_spared_ways,
 
     // FILL BEAT WRITE AND C4 READ DATA
     input logic                 i_fill_wr_valid,
@@ -296,6 +297,7 @@ module mfl_l1d_ctrl
   logic                        wbread_go;
   logic                        miss_go;
   logic                        csb_go;
+  logic      [CSB_ENTRIES-1:0] spare_wait;
   logic                        oldest_go;
   logic                        front_go;
   logic                        pick_fill;
@@ -307,6 +309,10 @@ module mfl_l1d_ctrl
   logic      [  SET_IDX_W-1:0] pick_set;
   logic      [  SET_IDX_W-1:0] atom_set;
   logic                        pick_atom;
+
+  // STORES REFUSED FOR A FILL BEAT
+  logic      [CSB_ENTRIES-1:0]                starved_r;
+  logic      [CSB_ENTRIES-1:0][WAY_IDX_W-1:0] starved_way_r;
 
   // An atomic keeps its set busy past C2 until its write is done.
   function automatic logic set_busy(input logic [SET_IDX_W-1:0] set, input logic c1_valid,
@@ -396,7 +402,21 @@ module mfl_l1d_ctrl
   ) && (i_miss_req_oldest || !set_reserved(
       miss_set, i_front_fill_valid, i_front_fill_set
   ));
-  assign csb_go = i_csb_wr_valid && !set_busy(
+  // A refused store waits here while a read that passed its hold still has
+  // beats to write in its way. The way decode of each entry comes from flops,
+  // so the late entry index drives only the last select.
+  always_comb begin
+    for (int entry = 0; entry < CSB_ENTRIES; entry++) begin
+      spare_wait[entry] = 1'b0;
+      for (int way = 0; way < L1D_WAYS; way++) begin
+        if (starved_r[entry] && starved_way_r[entry] == WAY_IDX_W'(way) && i_spared_ways[way]) begin
+          spare_wait[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign csb_go = i_csb_wr_valid && !spare_wait[i_csb_wr_entry] && !set_busy(
       csb_set,
       c1_valid_r,
       c1_line_r[SET_IDX_W-1:0],
@@ -522,19 +542,32 @@ module mfl_l1d_ctrl
   // compare come from flops.
   // A flush can remove the load of a request in flight, and its LQ index
   // then names a new load or, for a cycle, still the removed one. The request
-  // carries a flag from the flush onwards and has no privilege after it.
+  // loses every privilege in the flush's cycle, through the kill bit of its
+  // index, and carries a flag from then on. The kill bit is selected by the
+  // stage's own index flop, so only its data input is late.
+  logic c1_kill;
+  logic c2_kill;
+  logic c1_removed;
+  logic c2_removed;
+  logic oldest_kill;
   logic c1_oldest;
   logic c2_oldest;
+
+  assign c1_kill     = i_lq_kill[LQ_IDX_W'(c1_req_idx_r)];
+  assign c2_kill     = i_lq_kill[LQ_IDX_W'(c2_req_idx_r)];
+  assign c1_removed  = c1_removed_r || c1_kill;
+  assign c2_removed  = c2_removed_r || c2_kill;
+  assign oldest_kill = i_oldest_valid && i_lq_kill[i_oldest_idx];
 
   function automatic logic oldest_index(input logic [REQ_IDX_W-1:0] index, input logic valid,
                                         input logic [LQ_IDX_W-1:0] oldest);
     return valid && oldest == LQ_IDX_W'(index);
   endfunction
 
-  assign c1_oldest = (c1_op_r == OP_MISS && !c1_removed_r && oldest_index(
+  assign c1_oldest = (c1_op_r == OP_MISS && !c1_removed && oldest_index(
       c1_req_idx_r, i_oldest_valid, i_oldest_idx
   ));
-  assign c2_oldest = (c2_op_r == OP_WBREAD && i_wbread_prio[c2_mshr_r]) || (c2_op_r == OP_MISS && !c2_removed_r && oldest_index(
+  assign c2_oldest = (c2_op_r == OP_WBREAD && i_wbread_prio[c2_mshr_r]) || (c2_op_r == OP_MISS && !c2_removed && oldest_index(
       c2_req_idx_r, i_oldest_valid, i_oldest_idx
   ));
 
@@ -583,7 +616,8 @@ module mfl_l1d_ctrl
   // cycles are kept here too, each for as long as its load is the oldest, to
   // cover the cycles until the load queue names the line. A load that becomes
   // the oldest with its answer on the way is covered like one that was the
-  // oldest in C2.
+  // oldest in C2. Every keep is the oldest load's, so all of them end in the
+  // cycle of a flush that removes it.
   localparam int PRESENT_KEEP_CYCLES = 4;
 
   logic [PRESENT_KEEP_CYCLES-1:0]                present_valid_r;
@@ -594,8 +628,7 @@ module mfl_l1d_ctrl
 
   logic [PRESENT_KEEP_CYCLES-2:0]                present_live;
 
-  assign present_answer = c2_valid_r && c2_op_r == OP_MISS && c2_hit_r && !c2_removed_r
-      && !i_lq_kill[LQ_IDX_W'(c2_req_idx_r)];
+  assign present_answer = c2_valid_r && c2_op_r == OP_MISS && c2_hit_r && !c2_removed;
 
   always_comb begin
     for (int answer = 0; answer < PRESENT_KEEP_CYCLES - 1; answer++) begin
@@ -619,14 +652,14 @@ module mfl_l1d_ctrl
 
   always_comb begin
     for (int way = 0; way < L1D_WAYS; way++) begin
-      c1_keep_ways[way] = i_keep_valid
+      c1_keep_ways[way] = i_keep_valid && !oldest_kill
           && i_keep_line[SET_IDX_W-1:0] == c1_line_r[SET_IDX_W-1:0]
           && i_lookup_state[way] != MESI_I
           && i_tag_rd_tags[way] == i_keep_line[LINE_ADDR_W-1:SET_IDX_W];
     end
     for (int answer = 0; answer < PRESENT_KEEP_CYCLES; answer++) begin
-      if (present_valid_r[answer] && present_set_r[answer] == c1_line_r[SET_IDX_W-1:0]
-          && oldest_index(
+      if (present_valid_r[answer] && !oldest_kill
+          && present_set_r[answer] == c1_line_r[SET_IDX_W-1:0] && oldest_index(
               REQ_IDX_W'(present_idx_r[answer]), i_oldest_valid, i_oldest_idx
           )) begin
         c1_keep_ways[present_way_r[answer]] = 1'b1;
@@ -659,7 +692,7 @@ module mfl_l1d_ctrl
     c2_op_r             <= c1_op_r;
     c2_line_r           <= c1_line_r;
     c2_req_idx_r        <= c1_req_idx_r;
-    c2_removed_r        <= c1_removed_r || i_lq_kill[LQ_IDX_W'(c1_req_idx_r)];
+    c2_removed_r        <= c1_removed;
     c2_head_r           <= c1_head_r;
     c2_invalidate_r     <= c1_invalidate_r;
     c2_line_hits_r      <= i_mshr_lookup_lines;
@@ -885,7 +918,7 @@ module mfl_l1d_ctrl
     c4_wb_buffer_r       <= c3_rd_buffer_r;
     c4_probe_entry_r     <= c3_probe_entry_r;
     o_miss_resp_idx      <= LQ_IDX_W'(c2_req_idx_r);
-    o_miss_resp_removed  <= c2_removed_r || i_lq_kill[LQ_IDX_W'(c2_req_idx_r)];
+    o_miss_resp_removed  <= c2_removed;
     o_miss_resp_status   <= miss_resp_status;
     o_miss_resp_mshr     <= miss_resp_mshr;
     o_csb_wr_resp_entry  <= CSB_IDX_W'(c2_req_idx_r);
@@ -895,12 +928,12 @@ module mfl_l1d_ctrl
 
   // STORES REFUSED FOR A FILL BEAT
   // Such a store holds back read requests whose fill would use its way until it
-  // is answered otherwise. Only grants requested before its refusal can then
+  // is answered otherwise. The reads of the oldest load's MSHRs are not held,
+  // and the store waits in C0 instead until their grants have written that
+  // way (i_spared_ways). Only grants requested before its refusal can then
   // meet it, so it is refused at most twice per request then outstanding. The
   // hold relies on the store buffer sending a refused entry again.
-  logic [CSB_ENTRIES-1:0]                starved_r;
-  logic [CSB_ENTRIES-1:0][WAY_IDX_W-1:0] starved_way_r;
-  logic [  CSB_IDX_W-1:0]                c2_csb_entry;
+  logic [CSB_IDX_W-1:0] c2_csb_entry;
 
   assign c2_csb_entry = CSB_IDX_W'(c2_req_idx_r);
 

@@ -6,7 +6,8 @@ module mfl_mshr
     parameter  int MSHRS       = BUILD_CFG.mshrs,
     parameter  int WB_BUFFERS  = BUILD_CFG.wb_buffers,
     parameter  int LQ_ENTRIES  = BUILD_CFG.lq_entries,
-    localparam int LQ_PTR_W    = $clog2(LQ_ENTRIES) + 1,
+    localparam int LQ_IDX_W    = $clog2(LQ_ENTRIES),
+    localparam int LQ_PTR_W    = LQ_IDX_W + 1,
     localparam int MSHR_IDX_W  = $clog2(MSHRS),
     localparam int MSHR_CNT_W  = $clog2(MSHRS + 1),
     localparam int WAY_IDX_W   = $clog2(L1D_WAYS),
@@ -48,6 +49,7 @@ module mfl_mshr
     // OLDEST LOAD, ITS MERGE IN C2 AND THE MSHR IT SLEEPS ON
     input logic                  i_oldest_valid,
     input logic [  LQ_PTR_W-1:0] i_oldest_lq_ptr,
+    input logic [LQ_ENTRIES-1:0] i_lq_kill,
     input logic                  i_promote_valid,
     input logic [MSHR_IDX_W-1:0] i_promote_mshr,
     input logic                  i_sleep_valid,
@@ -109,7 +111,8 @@ module mfl_mshr
     output logic [MSHRS-1:0] o_wb_sent,
 
     // WAYS WHOSE READ REQUESTS WAIT FOR A REFUSED STORE
-    input logic [L1D_WAYS-1:0] i_send_hold_ways,
+    input  logic [L1D_WAYS-1:0] i_send_hold_ways,
+    output logic [L1D_WAYS-1:0] o_spared_ways,
 
     // L2 CHANNEL A
     output logic                      o_l2a_valid,
@@ -159,6 +162,7 @@ module mfl_mshr
   logic [MSHRS-1:0][LINE_ADDR_W-1:0] victim_line_r;
   logic [MSHRS-1:0] wbread_inflight_r;
   logic [MSHRS-1:0] prio_r;  // named by the oldest load, while it stays the oldest
+  logic [MSHRS-1:0] spared_r;  // read sent through a send hold, grant not yet written
   logic [MSHRS-1:0][MSHRS-1:0] order_r;  // row allocated before column
   logic [MSHRS-1:0][MSHRS-1:0] ahead_r;  // row served before column
 
@@ -178,6 +182,7 @@ module mfl_mshr
   logic [MSHRS-1:0][MSHR_CNT_W-1:0] wb_rank_nxt;
   logic [MSHRS-1:0] wbread_inflight_nxt;
   logic [MSHRS-1:0] prio_nxt;
+  logic [MSHRS-1:0] spared_nxt;
   logic [MSHRS-1:0][MSHRS-1:0] order_nxt;
   logic [MSHRS-1:0][MSHRS-1:0] ahead_nxt;
 
@@ -239,12 +244,18 @@ module mfl_mshr
   // A mark lasts while the load queue names the same oldest load as in the
   // cycle before, and ends in the cycle after it names another one. A flush
   // of the oldest load leaves no unfinished load for a cycle, so a load that
-  // takes the same LQ pointer afterwards is not taken for it. The marks are
-  // used only from flops, because the pointer compare would lengthen the
-  // victim read pick, which already starts from late inputs.
+  // takes the same LQ pointer afterwards is not taken for it.
+  // Every mark is that of the load named in the cycle before, so a flush that
+  // removes it ends them all in its own cycle (marks_end), selected by the
+  // registered pointer. The victim read and fill picks, which feed the C0
+  // arbiter, still use the marks from flops in that cycle, because the kill
+  // vector arrives late. Neither takes a buffer or an MSHR there, and a victim
+  // read's claim on the last buffer is decided again in C2.
   logic                oldest_valid_r;
   logic [LQ_PTR_W-1:0] oldest_ptr_r;
   logic                oldest_kept;
+  logic                marks_end;
+  logic [   MSHRS-1:0] prio;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -259,6 +270,8 @@ module mfl_mshr
   end
 
   assign oldest_kept = i_oldest_valid && oldest_valid_r && i_oldest_lq_ptr == oldest_ptr_r;
+  assign marks_end = oldest_valid_r && i_lq_kill[oldest_ptr_r[LQ_IDX_W-1:0]];
+  assign prio = marks_end ? '0 : prio_r;
 
   // LOOKUP
   logic [MSHRS-1:0] lookup_hits;
@@ -277,7 +290,7 @@ module mfl_mshr
   end
 
   always_comb begin
-    o_lookup_reserved = oldest_read_ways;
+    o_lookup_reserved = marks_end ? '0 : oldest_read_ways;
     o_lookup_mshr     = '0;
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       o_lookup_lines[mshr] = valid_r[mshr] && (line_r[mshr] == i_lookup_line);
@@ -326,11 +339,14 @@ module mfl_mshr
   // MSHR waits for its grant and so needs none. With a single buffer nothing
   // is kept.
   logic prio_granting;
+  logic wb_spare_marked;  // with the marks from flops, for the victim read pick
 
   assign prio_granting = |(prio_r & busy_r & ~send_r & ~fill_ready_r);
   assign o_wb_free = wb_free_count != '0;
-  assign o_wb_spare = (WB_BUFFERS > 1) ?
+  assign wb_spare_marked = (WB_BUFFERS > 1) ?
       (wb_free_count > WB_CNT_W'(1) || (prio_granting && o_wb_free)) : o_wb_free;
+  assign o_wb_spare = (WB_BUFFERS > 1) ?
+      (wb_free_count > WB_CNT_W'(1) || (prio_granting && !marks_end && o_wb_free)) : o_wb_free;
   assign o_wbread_waiting = |(wb_pending_r & ~wb_buffered_r);
 
   // SERVICE ORDER
@@ -348,7 +364,7 @@ module mfl_mshr
           || (i_promote_valid && i_promote_mshr == MSHR_IDX_W'(mshr))
           || (i_sleep_valid && i_sleep_mshr == MSHR_IDX_W'(mshr) && busy_r[mshr]);
       prio_nxt[mshr] = prio_set[mshr]
-          || (prio_r[mshr] && oldest_kept && valid_r[mshr] && !alloc_hit[mshr]);
+          || (prio[mshr] && oldest_kept && valid_r[mshr] && !alloc_hit[mshr]);
     end
   end
 
@@ -425,13 +441,16 @@ module mfl_mshr
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       fill_cand[mshr] = fill_ready_r[mshr] && !fill_inflight_r[mshr];
       wbread_cand[mshr] = wb_pending_r[mshr] && !wb_buffered_r[mshr] && !wbread_inflight_r[mshr]
-          && !oldest_read_ways[way_r[mshr]] && (o_wb_spare || prio_victim[mshr]);
+          && !oldest_read_ways[way_r[mshr]] && (wb_spare_marked || prio_victim[mshr]);
       // A dirty victim still in the data RAM holds the request back, because
-      // the fill would overwrite it.
+      // the fill would overwrite it. A refused store's hold spares the oldest
+      // load's MSHRs.
       send_cand[mshr] = send_r[mshr] && (wait_r[mshr] == '0)
-          && !(wb_pending_r[mshr] && !wb_buffered_r[mshr]) && !i_send_hold_ways[way_r[mshr]];
+          && !(wb_pending_r[mshr] && !wb_buffered_r[mshr])
+          && (prio[mshr] || !i_send_hold_ways[way_r[mshr]]);
       send_cand_after_wb[mshr] = send_r[mshr] && ((wait_r[mshr] & ~wb_last_beat) == '0)
-          && !(wb_pending_r[mshr] && !wb_buffered_r[mshr]) && !i_send_hold_ways[way_r[mshr]];
+          && !(wb_pending_r[mshr] && !wb_buffered_r[mshr])
+          && (prio[mshr] || !i_send_hold_ways[way_r[mshr]]);
     end
   end
 
@@ -449,13 +468,17 @@ module mfl_mshr
     end
   end
 
-  logic [MSHRS-1:0] send_first;
+  // With the marks ended, the service order is the allocation order.
+  logic [MSHRS-1:0]            send_first;
+  logic [MSHRS-1:0][MSHRS-1:0] send_ahead;
+
+  assign send_ahead = marks_end ? order_r : ahead_r;
 
   always_comb begin
     if (i_wbc_ready) begin
-      send_first = first_of(send_cand_after_wb, ahead_r);
+      send_first = first_of(send_cand_after_wb, send_ahead);
     end else begin
-      send_first = first_of(send_cand, ahead_r);
+      send_first = first_of(send_cand, send_ahead);
     end
   end
 
@@ -476,7 +499,7 @@ module mfl_mshr
   assign o_wbread_req_valid   = wbread_any && o_wb_free;
   assign o_wbread_req_mshr    = wbread_pick;
   assign o_wbread_req_prio    = prio_victim[wbread_pick];
-  assign o_wbread_prio        = prio_victim;
+  assign o_wbread_prio        = marks_end ? '0 : prio_victim;
   assign o_wbread_req_line    = victim_line_r[wbread_pick];
   assign o_wbread_req_way     = way_r[wbread_pick];
 
@@ -500,6 +523,7 @@ module mfl_mshr
     wb_buffer_nxt       = wb_buffer_r;
     wb_rank_nxt         = wb_rank_r;
     wbread_inflight_nxt = wbread_inflight_r;
+    spared_nxt          = spared_r;
 
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       // allocation
@@ -515,6 +539,7 @@ module mfl_mshr
         lost_nxt[mshr]            = 1'b0;
         wb_buffered_nxt[mshr]     = 1'b0;
         wbread_inflight_nxt[mshr] = 1'b0;
+        spared_nxt[mshr]          = 1'b0;
       end
       wait_nxt[mshr] = wait_nxt[mshr] & ~o_wb_sent;
       if (i_probe_lost_valid && i_probe_lost_mshr == MSHR_IDX_W'(mshr)) begin
@@ -523,7 +548,8 @@ module mfl_mshr
 
       // request sent
       if (a_load && send_pick == MSHR_IDX_W'(mshr)) begin
-        send_nxt[mshr] = 1'b0;
+        send_nxt[mshr]   = 1'b0;
+        spared_nxt[mshr] = i_send_hold_ways[way_r[mshr]];
       end
 
       // grants
@@ -536,6 +562,9 @@ module mfl_mshr
         fill_ready_nxt[mshr]     = 1'b1;
         fill_state_nxt[mshr]     = MESI_E;
         fill_tag_write_nxt[mshr] = 1'b0;
+      end
+      if (fill_ready_nxt[mshr]) begin
+        spared_nxt[mshr] = 1'b0;
       end
 
       // fill completion
@@ -593,6 +622,7 @@ module mfl_mshr
       wb_buffered_r     <= '0;
       wbread_inflight_r <= '0;
       prio_r            <= '0;
+      spared_r          <= '0;
       for (int mshr = 0; mshr < MSHRS; mshr++) begin
         for (int other = 0; other < MSHRS; other++) begin
           order_r[mshr][other] <= mshr < other;
@@ -612,6 +642,7 @@ module mfl_mshr
       wb_buffered_r     <= wb_buffered_nxt;
       wbread_inflight_r <= wbread_inflight_nxt;
       prio_r            <= prio_nxt;
+      spared_r          <= spared_nxt;
       order_r           <= order_nxt;
       ahead_r           <= ahead_nxt;
     end
@@ -680,6 +711,16 @@ module mfl_mshr
       freed_r <= '0;
     end else begin
       freed_r <= valid_r & ~valid_nxt;
+    end
+  end
+
+  // WAYS WITH A SPARED GRANT TO WRITE
+  always_comb begin
+    o_spared_ways = '0;
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (spared_r[mshr]) begin
+        o_spared_ways[way_r[mshr]] = 1'b1;
+      end
     end
   end
 

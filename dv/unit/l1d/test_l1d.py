@@ -3005,3 +3005,157 @@ async def test_atomic_reset(dut):
         if probe.answer_cycle - probe.accept_cycle > 20:
             raise TbError("probe waited for a window that reset should have closed")
     await finish(env)
+
+
+# OLDEST LOAD IN ITS FLUSH'S CYCLE AND THE SEND HOLD
+
+
+@cocotb.test()
+async def test_flushed_oldest_loses_last_mshr_in_flush_cycle(dut):
+    """The oldest load's miss request reaches C2 in the cycle of the flush
+    that removes the load, while the LQ still names the load as the oldest.
+    The request has no privilege from the flush on, so it leaves the last free
+    MSHR, which the next oldest load's miss then takes."""
+    env = await setup(dut, seed=76)
+    tags = iter(range(0x5c00, 0x5d00))
+    index = 11
+    await fill_mshrs(env, tags)
+    env.oldest_ptr = index
+    line = make_line(next(tags), 33)
+    removed = env.issue_miss(line, oldest=True, idx=index)
+
+    def flush_in_c2():
+        env.kill_at[env.cycle + 2] = [index]
+        at_cycle(env, env.cycle + 2, lambda: setattr(env, "oldest_ptr", None))
+
+    on_accept(env, removed, flush_in_c2)
+    await env.finish_request(removed)
+    if removed.status != MISS_FULL:
+        raise TbError(f"miss of a load removed with its request in C2 answered "
+                      f"{MISS_NAMES[removed.status]} with one MSHR free")
+    await env.tick(2)
+    env.oldest_ptr = index + 1
+    new_load = await env.finish_request(env.issue_miss(make_line(next(tags), 34), oldest=True,
+                                                       idx=index + 1))
+    if new_load.status != MISS_MSHR:
+        raise TbError(f"the next oldest load's miss answered {MISS_NAMES[new_load.status]}")
+    env.oldest_ptr = None
+    env.l2.hold = False
+    env.l2.release()
+    await finish(env)
+
+
+@cocotb.test()
+async def test_flushed_oldest_mark_ends_in_flush_cycle(dut):
+    """The oldest load's MSHR, allocated after two younger loads' MSHRs, is
+    first in the service order while the load is the oldest. Channel A takes
+    a request in the cycle of the flush that removes the load, so the request
+    picked in that cycle leaves next, and it is the earliest allocation."""
+    env = await setup(dut, seed=77)
+    env.l2.a_ready_p = 0.0
+    lines = [make_line(0xEC0 + n, 44 + n) for n in range(3)]
+    requests = []
+    for n, line in enumerate(lines[:2]):
+        requests.append(await env.finish_request(env.issue_miss(line, idx=24 + n)))
+    env.oldest_ptr = 26
+    requests.append(await env.finish_request(env.issue_miss(lines[2], oldest=True, idx=26)))
+    if [request.status for request in requests] != [MISS_MSHR] * 3:
+        raise TbError(f"answers {[MISS_NAMES[request.status] for request in requests]}")
+    env.oldest_wait = (lines[2], True, requests[2].mshr)
+    await env.tick(4)
+
+    flush = env.cycle + 3
+    env.kill_at[flush] = [26]
+    at_cycle(env, flush - 1, lambda: setattr(env.l2, "a_ready_p", 1.0))
+
+    def removed():
+        env.oldest_ptr = None
+        env.oldest_wait = None
+
+    at_cycle(env, flush, removed)
+    for line in lines:
+        await wait_for_a(env, line)
+    order = [a_requests(env, line)[0][0] for line in lines]
+    if order[0] != flush:
+        raise TbError(f"first request taken at {order[0]}, not in the flush cycle {flush}")
+    if not order[0] < order[1] < order[2]:
+        raise TbError(f"A requests taken at {order}: the removed load's MSHR kept the front of "
+                      "the service order in its flush's cycle")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_send_hold_spares_oldest_read(dut):
+    """A store buffer write refused for a fill beat holds back reads whose
+    fill would use its way, until it is sent again. The oldest load's miss,
+    whose victim is that way, sends its read at once all the same. The store
+    is then sent again while that read's grant is held, and waits until the
+    grant's last beat has been written, so that grant cannot refuse it."""
+    env = await setup(dut, seed=78, exclusive_p=1.0, latency=(6, 6), beat_gap=(0, 0))
+    ways = env.cfg["ways"]
+    way = 1
+    sets = [way + ways * step for step in range(64 // ways) if way + ways * step < 64]
+    target = make_line(0x6100, sets[0])
+    placed = await env.load_until_hit(0, target, 0)
+    if placed.way != way:
+        raise TbError(f"{target:#x} placed in way {placed.way}, expected way {way}")
+    oldest_set = sets[-1]
+
+    # a fill into the same way, its beats timed against the write
+    data = new_data(env)
+    refused = None
+    for attempt, delay in enumerate((1, 0, 2, 1, 0)):
+        filler = make_line(0x6140 + attempt, sets[1 + attempt])
+        env.l2.hold = True
+        request = await env.miss(filler)
+        if request.status != MISS_MSHR:
+            raise TbError(f"filler miss answered {MISS_NAMES[request.status]}")
+        await wait_for_a(env, filler)
+        env.l2.hold = False
+        write = env.issue_csb(target, data, FULL_MASK)
+        await env.tick(delay)
+        env.l2.release()
+        await env.finish_request(write)
+        await env.wait_until(lambda: not env.mshr_busy(request.mshr), 100, "filler fill")
+        if write.status == CSB_WR_RETRY:
+            refused = write
+            break
+        if write.status != CSB_WR_DONE:
+            raise TbError(f"write to an Exclusive line answered {write.status}")
+    if refused is None:
+        raise TbError("no write met a fill beat of its way")
+    env.dut._log.info("write refused for a fill beat at cycle %d", refused.resp_cycle)
+
+    # the oldest load misses into an empty set whose first way is the store's
+    env.oldest_ptr = 7
+    line = make_line(0x6180, oldest_set)
+    env.l2.hold = True
+    oldest = await env.finish_request(env.issue_miss(line, oldest=True, idx=7))
+    if oldest.status != MISS_MSHR:
+        raise TbError(f"oldest miss answered {MISS_NAMES[oldest.status]}")
+    await env.tick(20)
+    if not a_requests(env, line):
+        raise TbError("oldest load's read held 20 cycles by the send hold of a store refused "
+                      "for a fill beat")
+    sent = a_requests(env, line)[0][0]
+    if sent - oldest.resp_cycle > 3:
+        raise TbError(f"oldest load's read left {sent - oldest.resp_cycle} cycles after its "
+                      "answer")
+
+    # sent again, the store waits for the spared grant's beats
+    again = env.issue_csb(target, data, FULL_MASK, entry=refused.idx)
+    await env.tick(20)
+    if again.accept_cycle is not None:
+        raise TbError("refused store accepted while the oldest load's spared grant was held")
+    env.l2.hold = False
+    env.l2.release()
+    await env.finish_request(again)
+    last_beat = [entry[0] for entry in env.l2.grant_log if entry[2] == line][-1]
+    if again.accept_cycle <= last_beat:
+        raise TbError(f"store accepted at {again.accept_cycle}, before the spared grant's last "
+                      f"beat at {last_beat}")
+    if again.status != CSB_WR_DONE:
+        raise TbError(f"store sent again answered {again.status}")
+    env.oldest_ptr = None
+    await read_all_banks(env, line)
+    await finish(env)
