@@ -310,10 +310,6 @@ module mfl_l1d_ctrl
   logic      [  SET_IDX_W-1:0] atom_set;
   logic                        pick_atom;
 
-  // STORES REFUSED FOR A FILL BEAT
-  logic      [CSB_ENTRIES-1:0]                starved_r;
-  logic      [CSB_ENTRIES-1:0][WAY_IDX_W-1:0] starved_way_r;
-
   // An atomic keeps its set busy past C2 until its write is done.
   function automatic logic set_busy(input logic [SET_IDX_W-1:0] set, input logic c1_valid,
                                     input logic [SET_IDX_W-1:0] c1_set, input logic c2_valid,
@@ -402,20 +398,8 @@ module mfl_l1d_ctrl
   ) && (i_miss_req_oldest || !set_reserved(
       miss_set, i_front_fill_valid, i_front_fill_set
   ));
-  // A refused store waits here while a read that passed its hold still has
-  // beats to write in its way. The way decode of each entry comes from flops,
-  // so the late entry index drives only the last select.
-  always_comb begin
-    for (int entry = 0; entry < CSB_ENTRIES; entry++) begin
-      spare_wait[entry] = 1'b0;
-      for (int way = 0; way < L1D_WAYS; way++) begin
-        if (starved_r[entry] && starved_way_r[entry] == WAY_IDX_W'(way) && i_spared_ways[way]) begin
-          spare_wait[entry] = 1'b1;
-        end
-      end
-    end
-  end
-
+  // A refused store waits while a read that passed its hold has beats to
+  // write in its way.
   assign csb_go = i_csb_wr_valid && !spare_wait[i_csb_wr_entry] && !set_busy(
       csb_set,
       c1_valid_r,
@@ -933,7 +917,9 @@ module mfl_l1d_ctrl
   // way (i_spared_ways). Only grants requested before its refusal can then
   // meet it, so it is refused at most twice per request then outstanding. The
   // hold relies on the store buffer sending a refused entry again.
-  logic [CSB_IDX_W-1:0] c2_csb_entry;
+  logic [CSB_ENTRIES-1:0]                starved_r;
+  logic [CSB_ENTRIES-1:0][WAY_IDX_W-1:0] starved_way_r;
+  logic [  CSB_IDX_W-1:0]                c2_csb_entry;
 
   assign c2_csb_entry = CSB_IDX_W'(c2_req_idx_r);
 
@@ -948,6 +934,19 @@ module mfl_l1d_ctrl
   always_ff @(posedge i_clk) begin
     if (c2_csb) begin
       starved_way_r[c2_csb_entry] <= c2_hit_way_r;
+    end
+  end
+
+  // The way decode of each entry comes from flops, so the entry index on the
+  // store buffer port drives only the last select of spare_wait.
+  always_comb begin
+    for (int entry = 0; entry < CSB_ENTRIES; entry++) begin
+      spare_wait[entry] = 1'b0;
+      for (int way = 0; way < L1D_WAYS; way++) begin
+        if (starved_r[entry] && starved_way_r[entry] == WAY_IDX_W'(way) && i_spared_ways[way]) begin
+          spare_wait[entry] = 1'b1;
+        end
+      end
     end
   end
 
@@ -1141,6 +1140,15 @@ module mfl_l1d_ctrl
   late_yield_alone_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_yield_valid_r |-> !c2_victim_valid_r && !c2_clean_valid_r);
+  c1_oldest_not_removed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c1_oldest |-> !c1_kill);
+  c2_oldest_not_removed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c2_miss && c2_oldest |-> !c2_kill);
+  keeps_end_with_oldest_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) oldest_kill |-> c1_keep_ways == '0);
+  spared_way_store_waits_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_csb |-> !spare_wait[i_csb_wr_entry]);
   probe_not_granted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_probe |-> (c2_line_hits_r & i_owed) == '0);

@@ -248,9 +248,10 @@ module mfl_mshr
   // Every mark is that of the load named in the cycle before, so a flush that
   // removes it ends them all in its own cycle (marks_end), selected by the
   // registered pointer. The victim read and fill picks, which feed the C0
-  // arbiter, still use the marks from flops in that cycle, because the kill
-  // vector arrives late. Neither takes a buffer or an MSHR there, and a victim
-  // read's claim on the last buffer is decided again in C2.
+  // arbiter, and the Writeback order on C still use the marks from flops in
+  // that cycle, because the kill vector arrives late. None of them takes a
+  // buffer or an MSHR there, and a victim read's claim on the last buffer is
+  // decided again in C2.
   logic                oldest_valid_r;
   logic [LQ_PTR_W-1:0] oldest_ptr_r;
   logic                oldest_kept;
@@ -986,6 +987,16 @@ module mfl_mshr
   promote_busy_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_promote_valid |-> busy_r[i_promote_mshr]);
+  no_mark_for_removed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_oldest_valid && i_lq_kill[i_oldest_lq_ptr[LQ_IDX_W-1:0]] |-> prio_nxt == '0);
+  marks_end_in_flush_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      marks_end |-> o_wbread_prio == '0
+      && (WB_BUFFERS == 1 || o_wb_spare == (wb_free_count > WB_CNT_W'(1))));
+  hold_spares_marked_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_load && i_send_hold_ways[way_r[send_pick]] |-> prio[send_pick]);
   wb_last_kept_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wb_alloc_valid && !(i_alloc_valid ? i_alloc_oldest : prio_victim[i_wb_alloc_mshr])

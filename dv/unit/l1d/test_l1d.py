@@ -815,7 +815,7 @@ async def test_refused_store_bounded(dut):
                 if request.status != MISS_MSHR:
                     pending.append(request.line)
             if pending and not env.miss_queue:
-                asked.append(env.issue_miss(pending.pop(0), oldest=True))
+                asked.append(env.issue_miss(pending.pop(0)))
             await env.tick(3)
 
     task = cocotb.start_soon(feeder())
@@ -840,6 +840,8 @@ async def test_refused_store_bounded(dut):
         refusals += 1
         if first_refusal is None:
             first_refusal = write.resp_cycle
+        # sent again late, so that younger misses meet the hold
+        await env.tick(12)
         if env.cycle - first_refusal > 1000:
             raise TbError(f"write refused {refusals} times")
     finished = write.resp_cycle
@@ -867,8 +869,8 @@ async def test_refused_store_bounded(dut):
         if op.way == way:
             raise TbError(f"request for {line:#x}, bound for way {way}, sent while the write waited")
     await read_all_banks(env, target)
-    env.dut._log.info("write refused %d times over %d cycles, %d beats then due",
-                      refusals, finished - first_refusal, beats)
+    env.dut._log.info("write refused %d times over %d cycles, %d beats then due, %d requests "
+                      "sent meanwhile", refusals, finished - first_refusal, beats, len(late))
     await finish(env)
 
 
@@ -3056,16 +3058,16 @@ async def test_flushed_oldest_mark_ends_in_flush_cycle(dut):
     lines = [make_line(0xEC0 + n, 44 + n) for n in range(3)]
     requests = []
     for n, line in enumerate(lines[:2]):
-        requests.append(await env.finish_request(env.issue_miss(line, idx=24 + n)))
-    env.oldest_ptr = 26
-    requests.append(await env.finish_request(env.issue_miss(lines[2], oldest=True, idx=26)))
+        requests.append(await env.finish_request(env.issue_miss(line, idx=4 + n)))
+    env.oldest_ptr = 6
+    requests.append(await env.finish_request(env.issue_miss(lines[2], oldest=True, idx=6)))
     if [request.status for request in requests] != [MISS_MSHR] * 3:
         raise TbError(f"answers {[MISS_NAMES[request.status] for request in requests]}")
     env.oldest_wait = (lines[2], True, requests[2].mshr)
     await env.tick(4)
 
     flush = env.cycle + 3
-    env.kill_at[flush] = [26]
+    env.kill_at[flush] = [6]
     at_cycle(env, flush - 1, lambda: setattr(env.l2, "a_ready_p", 1.0))
 
     def removed():
