@@ -678,6 +678,10 @@ or other fills to its set                      fills wait until its last beat. A
 Read of the oldest load and the Writeback of   The Writeback leaves C ahead of other Writebacks
 its line, evicted by another miss              and probe answers waiting with it, and the read
                                                follows after its last beat, before the WbAck.
+Oldest load's miss and a store-buffer write    The miss's read is not held back by the write. The
+refused for a fill beat of the way the miss    write, sent again, waits until that read's grant has
+fills                                          been written, so it is refused again only by grants
+                                               requested before its refusal.
 Oldest load's miss and the reserved line, all  The miss evicts the reserved line at once, the
 other ways of its set reserved                 reservation and window end, and the next SC fails.
 Flush and an AMO or succeeding SC              Removed in or before the announcement cycle: no

@@ -448,6 +448,14 @@ Fill beats write the reserved way directly as they arrive, outside the
 arbiter, and a CSB write that needs the same data RAM's write port in a beat
 cycle is answered ``CSB_WR_RETRY``.
 
+Until the refused write is answered otherwise, the MSHRs hold back every read
+whose fill would use its way (``o_send_hold_ways``), so only grants requested
+before the refusal can refuse it again, at most twice per request. The
+oldest load's marked MSHRs are not held, since the write may wait for the
+store buffer for any time. Such a read marks its way until its grant has
+been written (``o_spared_ways``), and the refused write waits in C0 for that,
+so the bound on its refusals stands.
+
 =====  ======================================================================
 Stage  Work
 =====  ======================================================================
@@ -572,17 +580,25 @@ keeps a mark only while the pointer names the same load as in the cycle
 before, so every mark ends in the cycle after the LQ names another oldest
 load or none. A flush of the oldest load leaves no unfinished load for a
 cycle, because an allocation in a flush cycle is dropped, so a new load
-that takes the same pointer does not inherit the marks. The marks are used
-from flops only, because the pointer compare would lengthen the victim read
-pick. A deferred victim read takes its priority in C2 from the marks of that
-cycle (``o_wbread_prio``), not from its pick, so its claim on the last
-writeback buffer ends with the marks.
+that takes the same pointer does not inherit the marks. A deferred victim
+read takes its priority in C2 from the marks of that cycle
+(``o_wbread_prio``), not from its pick, so its claim on the last writeback
+buffer ends with the marks.
 
 A flush can remove a load whose request is in C0 to C2, and the pointer then
 names the removed load for one more cycle and a new load at the same index
-later. The LQ passes its kill vector to the controller, which marks the
-request from the flush on. A marked request, its answer and its
-MISS_PRESENT keep have no oldest-load privilege.
+later. The LQ passes its kill vector to the L1, and every privilege of the
+removed load ends in the flush's cycle. A request in C1 or C2 takes the kill
+bit of its own index and is marked from then on, so it has no privilege and
+allocates no marked MSHR. The kept line, the MISS_PRESENT keeps and a held
+CompAck end with the kill bit of the oldest pointer. The MSHR file selects
+the kill bit of its registered pointer, which names the load that owns
+every mark, and then drops the marks from the send order, the kept
+writeback buffer, ``o_wbread_prio`` and the kept way of the load's fill, and
+sets or keeps no mark. The victim read and fill picks and the Writeback
+order on C use the marks from flops in that cycle, because they feed the C0
+arbiter and the kill vector arrives late. None of them takes an MSHR or a
+buffer there.
 
 A load that becomes the oldest after its MSHR's CompAck has left and before
 its replay is kept only from the next cycle, so a victim chosen in C1 in
