@@ -291,8 +291,14 @@ module mfl_mshr
   end
 
   always_comb begin
-    o_lookup_reserved = marks_end ? '0 : oldest_read_ways;
-    o_lookup_mshr     = '0;
+    o_lookup_reserved = '0;
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (prio[mshr] && valid_r[mshr] && !busy_r[mshr] && i_owed[mshr]) begin
+        o_lookup_reserved[way_r[mshr]] = 1'b1;
+      end
+    end
+
+    o_lookup_mshr = '0;
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       o_lookup_lines[mshr] = valid_r[mshr] && (line_r[mshr] == i_lookup_line);
       lookup_hits[mshr] = busy_r[mshr] && o_lookup_lines[mshr];
@@ -346,8 +352,7 @@ module mfl_mshr
   assign o_wb_free = wb_free_count != '0;
   assign wb_spare_marked = (WB_BUFFERS > 1) ?
       (wb_free_count > WB_CNT_W'(1) || (prio_granting && o_wb_free)) : o_wb_free;
-  assign o_wb_spare = (WB_BUFFERS > 1) ?
-      (wb_free_count > WB_CNT_W'(1) || (prio_granting && !marks_end && o_wb_free)) : o_wb_free;
+  assign o_wb_spare = wb_spare_marked && !(WB_BUFFERS > 1 && marks_end && wb_free_count == WB_CNT_W'(1));
   assign o_wbread_waiting = |(wb_pending_r & ~wb_buffered_r);
 
   // SERVICE ORDER
