@@ -15,6 +15,7 @@ from env import MemOp  # noqa: E402
 from env.config import C_WRITEBACK, EXT_SIGN, EXT_ZERO, LOAD, PAGE_BYTES, STA  # noqa: E402
 from env.core import WrongPath  # noqa: E402
 from env.l2 import A_NAMES  # noqa: E402
+from env.streams import random_atomic  # noqa: E402
 from scripted import EAGER, scripted_env  # noqa: E402
 from test_perf import FullWidth  # noqa: E402
 from test_top_repairs import (  # noqa: E402
@@ -38,7 +39,12 @@ STRESS = EAGER.but(oldest_first_rate=0.0, store_split_rate=1.0, **BOUND_L2)
 # KNOWN ISSUES
 # Bounds this tree misses, listed in the README. These tests still run and
 # must still miss; a pass is reported as an error, so the list is kept current.
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    ("oldest_load_after_flush_in_request_cycle", "small"): "a removed load's request takes the last MSHR",
+    ("oldest_load_after_removed_oldest_miss", "small"): "a removed oldest load's miss holds the last MSHR",
+    ("oldest_load_bound_three_sets", "small"): "the oldest load's read is held while MSHRs are free",
+    ("oldest_load_after_barrier_completes", "small"): "the oldest load passes again 7 cycles after a barrier completes",
+}
 
 
 def known_issue(name):
@@ -838,12 +844,203 @@ async def oldest_load_after_flushed_request(dut):
     await stress_seeds(dut, "oldest_load_after_flushed_request", range(211, 217), (216,))
 
 
+# STRESS STREAMS THAT START FROM THEIR OWN SEED
+
+STREAM_PC_BASE = 0x80_0000
+THREE_SETS = (0, 13, 63)
+
+# Mispredicted paths of 4 to 10 operations, resolved 20 to 60 cycles after they start
+WRONG_PATHS = STRESS.but(wrong_path_rate=0.03, wrong_path_ops=(4, 10), wrong_path_resolve=(20, 60))
+
+
+def page_stream(rng, count, pages, sets, load_rate, store_rate):
+    """Loads and stores as in `two_set_stream` over a line of each of `sets` on each page, and other micro-ops.
+
+    The rest of the operations are FENCE, LR, SC and AMO operations of word
+    or doubleword size on the same lines.
+    """
+    lines = [line_at(index, 1 + page) for index in sets for page in range(pages)]
+    ops = []
+    for _ in range(count):
+        line = line_at(rng.choice(sets), 1 + rng.randrange(pages))
+        dword = rng.randrange(8)
+        size = (line // PAGE_BYTES + dword) % 4
+        address = line + 8 * dword + rng.randrange(0, 8, 1 << size)
+        draw = rng.random()
+        if draw < load_rate:
+            ops.append(MemOp("load", address, size, ext=rng.choice((EXT_ZERO, EXT_SIGN))))
+        elif draw < load_rate + store_rate:
+            ops.append(MemOp("store", address, size, data=rng.getrandbits(64)))
+        else:
+            ops.append(random_atomic(rng, lines))
+    return ops
+
+
+def after_barriers(results, found):
+    """Start each episode no earlier than the completion of the last older FENCE, LR, SC or AMO.
+
+    The bound leaves out the wait for such an operation, which the LSU
+    also serves through its hold bits.
+    """
+    barrier = {}
+    latest = None
+    for index, result in enumerate(results):
+        barrier[index] = latest
+        if result.op.kind in ("fence", "lr", "sc", "amo") and result.complete is not None:
+            latest = result.complete if latest is None else max(latest, result.complete)
+    kept = []
+    for episode in found:
+        done = barrier[episode.index]
+        if done is not None and done > episode.start:
+            episode.start = done
+        if episode.end > episode.start:
+            kept.append(episode)
+    return kept
+
+
+async def own_seed_streams(dut, name, seeds, make_stream, knobs=STRESS):
+    """Run one stream for each of `seeds`, each after a reset and from its own seed, and return its episodes.
+
+    The seed draws the stream and restarts the random source of the core
+    stub, the DTLB and the L2, and the PCs start from one base in every
+    stream, so a stream runs the same alone as among others. Values and
+    memory are checked in every stream.
+    """
+    env, core, recorder = stress_env(dut, 201, knobs)
+    await env.start()
+    runs = []
+    for seed in seeds:
+        await env.reset()
+        env.rng.seed(seed)
+        core.next_pc = STREAM_PC_BASE
+        del env.l2.log[:]
+        recorder.forget(env.cycle)
+        start = env.cycle
+        flushes = env.counters.order_flushes
+        core.clear_script()
+        results = await env.run(make_stream(random.Random(seed), env.cfg))
+        found = after_barriers(results, episodes(env, results, start))
+        over = [episode for episode in found if episode.over]
+        worst = max(found, key=lambda episode: episode.latency - episode.bound, default=None)
+        dut._log.info("stream seed %d: %d cycles, %d ordering flushes, %d episodes, worst %s, %d over the bound",
+                      seed, env.cycle - start, env.counters.order_flushes - flushes, len(found),
+                      "none" if worst is None else f"{worst.latency} against {worst.bound}", len(over))
+        runs.append((f"stream seed {seed}", found))
+        for episode in over:
+            explain(dut._log, env, results, episode, f"stream seed {seed}")
+        await quiet(env)
+        await env.check_memory()
+    return runs
+
+
+def two_set_ops(rng, cfg):
+    return two_set_stream(rng, STRESS_OPS, cfg.l1d_ways + 3)
+
+
+def three_set_ops(rng, cfg):
+    return page_stream(rng, STRESS_OPS, cfg.l1d_ways + 3, THREE_SETS, 0.55, 0.35)
+
+
+def three_set_memory_ops(rng, cfg):
+    return page_stream(rng, STRESS_OPS, cfg.l1d_ways + 3, THREE_SETS, 0.55 / 0.9, 1.0)
+
+
+# Streams of the two-set stress with mispredicted paths in which a flush removes the oldest load
+# in the cycle its miss request takes the last MSHR
+FLUSH_IN_REQUEST_SEEDS = (5079,)
+
+# Streams of the same stress in which the oldest load takes the last MSHR and a flush removes it
+# a few cycles later, before its grant
+REMOVED_MISS_SEEDS = (5047, 5055, 5058)
+
+# Streams of the three-set stress with mispredicted paths in which the oldest load's read leaves
+# late while MSHRs are free
+THREE_SET_SEEDS = (6192, 6207)
+
+# Streams of the three-set stress with FENCE, LR, SC and AMO operations in which the oldest load
+# passes again 7 cycles after an older barrier completes
+BARRIER_SEEDS = (1008, 1019, 1023, 1024, 1031, 1034)
+
+
+async def checked_streams(dut, name, seeds, make_stream, knobs=STRESS):
+    runs = await own_seed_streams(dut, name, seeds, make_stream, knobs=knobs)
+    check_episodes(dut, name, runs, [label for label, found in runs if found], "an oldest-load episode")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 60, timeout_unit="ms",
+             expect_error=known_issue("oldest_load_after_flush_in_request_cycle"))
+async def oldest_load_after_flush_in_request_cycle(dut):
+    """Streams of the two-set stress with mispredicted paths, in which a flush meets the oldest load's request.
+
+    The operations are those of ``oldest_load_bound_two_sets`` (loads 60 %,
+    stores 40 %, 1 to 8 bytes over WAYS + 3 pages with a line in sets 0 and
+    63 each, issue in random order, reads granted 30 cycles after
+    acceptance), and mispredicted paths of 4 to 10 operations on the same
+    lines are resolved 20 to 60 cycles after they start. In these streams a
+    load of such a path, refused an MSHR while younger, becomes the oldest,
+    and the flush that removes it comes in the cycle its retried request is
+    decided. Every oldest-load episode must end within L2 latency plus 24
+    cycles, and values and memory are checked.
+    """
+    await checked_streams(dut, "oldest_load_after_flush_in_request_cycle", FLUSH_IN_REQUEST_SEEDS, two_set_ops,
+                          WRONG_PATHS)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 60, timeout_unit="ms",
+             expect_error=known_issue("oldest_load_after_removed_oldest_miss"))
+async def oldest_load_after_removed_oldest_miss(dut):
+    """Streams of the same stress in which the oldest load's miss takes the last MSHR shortly before a flush.
+
+    The load is on a mispredicted path and its miss is the oldest load's
+    when it takes the last free MSHR, with the others held by store-buffer
+    and younger misses. The path is resolved a few cycles later, before the
+    grant, and the next oldest load misses while every MSHR is busy. Every
+    oldest-load episode must end within L2 latency plus 24 cycles, and
+    values and memory are checked.
+    """
+    await checked_streams(dut, "oldest_load_after_removed_oldest_miss", REMOVED_MISS_SEEDS, two_set_ops, WRONG_PATHS)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 60, timeout_unit="ms",
+             expect_error=known_issue("oldest_load_bound_three_sets"))
+async def oldest_load_bound_three_sets(dut):
+    """Random loads and stores on three sets of WAYS + 3 pages with mispredicted paths, against the oldest-load bound.
+
+    Every page has a line in sets 0, 13 and 63. Of the operations 55 % are
+    loads and 35 % stores of 1 to 8 bytes with one size for each doubleword
+    of a page, in proportion, and mispredicted paths of 4 to 10 loads and
+    stores on the same lines are resolved 20 to 60 cycles after they start.
+    Micro-ops issue a cycle after allocation in random order, rename and
+    retire move four a cycle, reads are granted 30 cycles after acceptance
+    and WbAck comes at once. Every load value and the memory are checked,
+    and every oldest-load episode must end within L2 latency plus 24 cycles.
+    """
+    await checked_streams(dut, "oldest_load_bound_three_sets", THREE_SET_SEEDS, three_set_memory_ops, WRONG_PATHS)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 60, timeout_unit="ms",
+             expect_error=known_issue("oldest_load_after_barrier_completes"))
+async def oldest_load_after_barrier_completes(dut):
+    """Streams of the three-set stress with barriers, in which the oldest load waits behind an older barrier.
+
+    Of the operations 55 % are loads, 35 % stores and the rest FENCE, LR,
+    SC and AMO operations, over lines of sets 0, 13 and 63 on WAYS + 3
+    pages. A load younger than a barrier issues before the barrier completes
+    and becomes the oldest load when it does. The count starts at the
+    barrier's completion, and every oldest-load episode must end within L2
+    latency plus 24 cycles. Values and memory are checked.
+    """
+    await checked_streams(dut, "oldest_load_after_barrier_completes", BARRIER_SEEDS, three_set_ops)
+
+
 # Keep pytest from collecting the cocotb tests, which the runner starts
 for _test in (oldest_load_bound_two_sets, oldest_load_request_behind_set_work,
               load_becomes_oldest_with_request_in_flight, oldest_load_behind_same_offset_stores,
               oldest_load_line_evicted_dirty, oldest_load_after_removed_sleeper,
               oldest_load_offset_replay_behind_set_write,
-              oldest_load_after_flushed_request, load_becomes_oldest_after_refused_miss):
+              oldest_load_after_flushed_request, load_becomes_oldest_after_refused_miss,
+              oldest_load_after_flush_in_request_cycle, oldest_load_after_removed_oldest_miss,
+              oldest_load_bound_three_sets, oldest_load_after_barrier_completes):
     _test.__test__ = False
 del _test
 
