@@ -290,6 +290,8 @@ module mfl_mshr
     end
   end
 
+  // The lookup takes the marks of this cycle, the victim read pick those from
+  // flops.
   always_comb begin
     o_lookup_reserved = '0;
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
