@@ -430,6 +430,10 @@ class StreamProfile:
     LQ has unused entries is taken as predictor training, the same rule as
     the environment's own counter.
 
+    Each load-port slot is counted as an issue, or as idle because the port
+    was not ready, in or within three cycles after an ordering flush, with
+    only held loads ready, or with no load ready.
+
     Each ordering flush is timed from the issue of the store that it names
     (the older overlapping store whose STA completed last before the
     request) to the request, to the flush and to the cycle in which rename
@@ -437,6 +441,8 @@ class StreamProfile:
     """
 
     REASONS = ("training", "LQ full", "SQ full", "store split", "ROB window")
+    SLOTS = ("issued", "port not ready", "within 3 cycles of an ordering flush", "only held loads",
+             "no load ready")
 
     def __init__(self, env):
         self.env = env
@@ -450,11 +456,21 @@ class StreamProfile:
         self._run = 0
         self._request = None      # (load, cycle) of the pending ordering-flush request
         self._refill = None       # [slot to reach, STA issue, request, flush, removed]
+        self.issued = []          # every load issued by the scheduler
+        self.issued_stas = []     # every STA issued by the scheduler
+        self.slots = dict.fromkeys(self.SLOTS, 0)
+        self.held_idle = []       # loads held in a load-port slot left idle, once a slot
 
     def __enter__(self):
         core = self.core
         build_group, flush, commit = core._build_group, core._flush, core.commit
         order_request = self.sb._order_request
+        pick_issue = core._pick_issue
+
+        def counted_pick(c, obs, flush_seq):
+            picks = pick_issue(c, obs, flush_seq)
+            self._slots(c, obs, picks)
+            return picks
 
         def counted_group(c, obs, flushing):
             group = build_group(c, obs, flushing)
@@ -481,6 +497,7 @@ class StreamProfile:
                 self._request = (core_.order, c)
 
         core._build_group = counted_group
+        core._pick_issue = counted_pick
         core._flush = counted_flush
         core.commit = timed_commit
         self.sb._order_request = timed_request
@@ -488,9 +505,52 @@ class StreamProfile:
 
     def __exit__(self, *exc):
         del self.core._build_group
+        del self.core._pick_issue
         del self.core._flush
         del self.core.commit
         del self.sb._order_request
+
+    def _slots(self, c, obs, picks):
+        core = self.core
+        load_picks, sta, _ = picks
+        if sta is not None:
+            self.issued_stas.append(sta)
+        waiting = [uop for uop in core.waiting
+                   if uop.kind == LOAD and uop not in load_picks and core._eligible(uop, c)]
+        held = [uop for uop in waiting if (obs.lq_hold >> uop.lq) & 1]
+        after_flush = bool(self.flush_cycles) and c - self.flush_cycles[-1] <= 3
+        for pipe, uop in enumerate(load_picks):
+            if uop is not None:
+                self.issued.append(uop)
+                reason = "issued"
+            elif not obs.ld_ready[pipe]:
+                reason = "port not ready"
+            elif after_flush or obs.order_valid:
+                reason = "within 3 cycles of an ordering flush"
+            elif held:
+                reason = "only held loads"
+                self.held_idle.extend(held)
+            else:
+                reason = "no load ready"
+            self.slots[reason] += 1
+
+    def slot_text(self, ops, window):
+        """Load-port slots by use, and whether the held loads of idle slots read one of the last `window` stores."""
+        removed = sum(uop.removed is not None for uop in self.issued)
+        parts = ", ".join(f"{self.slots[reason]} {reason}" for reason in self.SLOTS[1:])
+        recent = {}
+        stores = []
+        for index, op in enumerate(ops):
+            if op.is_store:
+                stores.append(op.addr & ~7)
+            else:
+                recent[index] = (op.addr & ~7) in stores[-window:]
+        aliasing = sum(recent.get(uop.index, False) for uop in self.held_idle)
+        stas_removed = sum(uop.removed is not None for uop in self.issued_stas)
+        return (f"load-port slots: {self.slots['issued']} issued ({removed} of loads that a flush removed), "
+                f"idle {parts}; held loads in the idle slots, once a slot, {aliasing} aliasing and "
+                f"{len(self.held_idle) - aliasing} not; {len(self.issued_stas)} STAs issued ({stas_removed} that a "
+                f"flush removed)")
 
     def _flush_started(self, c, seq, load):
         core = self.core
@@ -668,6 +728,7 @@ async def loop_run(dut, env, recorder, name, seed, ops, body, label):
                       f"{held:.3f} held cycles per load")
     figure(dut, name, f"{where}: {profile.stall_text()}")
     figure(dut, name, f"{where}: {profile.flush_text()}")
+    figure(dut, name, f"{where}: {profile.slot_text(ops, 4)}")
     figure(dut, name, f"{where}: replay passes per load, {replay_split(ops, results, env.cfg.sq_entries)}")
     figure(dut, name, f"{where}: {stall_shares(env, recorder, start)}")
     figure(dut, name, f"{where}: {rate:.2f} ordering flushes per 1,000 loads from op {FLUSHES_COUNTED_FROM:,} "

@@ -19,6 +19,7 @@ BODY_SEEDS = tuple(range(40, 48))
 
 # Bodies of the 1,024-op loop under either order of the load ports
 SCHEDULER_SEEDS = tuple(range(40, 50))
+MORE_SCHEDULER_SEEDS = tuple(range(50, 60))
 
 # Share of the load ports' picks that take the oldest ready load
 OLDEST_FIRST = {"oldest": 1.0, "half": 0.5, "random": 0.0}
@@ -27,7 +28,7 @@ OLDEST_FIRST = {"oldest": 1.0, "half": 0.5, "random": 0.0}
 PC_BASE = 0x100_0000
 PC_STRIDE = 0x2_5000
 PC_GROUPS = {("oldest", 1024): 12, ("random", 64): 20, ("random", 256): 28, ("random", 1024): 36,
-             ("half", 1024): 46}
+             ("half", 1024): 46, ("half", 1024, "more"): 56, ("random", 1024, "more"): 66}
 
 # KNOWN ISSUES
 # Targets this release misses, listed in the README. A listed test must still
@@ -42,7 +43,8 @@ def known_issue(name):
 # PYTEST ENTRY
 
 TESTS = ("throughput_loop_bodies_1024", "throughput_loop_random_pick_64", "throughput_loop_random_pick_256",
-         "throughput_loop_random_pick_1024", "throughput_loop_half_oldest_1024")
+         "throughput_loop_random_pick_1024", "throughput_loop_half_oldest_1024",
+         "throughput_loop_random_pick_1024_more", "throughput_loop_half_oldest_1024_more")
 
 
 @pytest.mark.parametrize("build", ("large", "small"))
@@ -54,7 +56,7 @@ def test_perf_loops(build, test):
 
 # LOOPS OF SEVERAL BODIES
 
-async def loop_bodies(dut, name, body, pick, seeds=BODY_SEEDS):
+async def loop_bodies(dut, name, body, pick, seeds=BODY_SEEDS, group=None):
     """Both throughput targets and the ordering-flush target on the loop of each body seed.
 
     Each seed draws the first 10,000 ops of a loop of `body` ops, two loads
@@ -78,7 +80,8 @@ async def loop_bodies(dut, name, body, pick, seeds=BODY_SEEDS):
     for run, seed in enumerate(seeds):
         # Every run has PCs of its own, with another SSIT index order, so
         # that training left from an earlier run cannot match its pairs.
-        pc_base = PC_BASE + PC_STRIDE * (PC_GROUPS[(pick, body)] + run)
+        key = (pick, body) if group is None else (pick, body, group)
+        pc_base = PC_BASE + PC_STRIDE * (PC_GROUPS[key] + run)
         ops = loop_stream(seed, body, pc_base)
         clock = time.monotonic()
         load_rate, store_rate, rate = await loop_run(dut, env, recorder, name, seed, ops, body,
@@ -129,3 +132,17 @@ async def throughput_loop_random_pick_1024(dut):
 async def throughput_loop_half_oldest_1024(dut):
     """The 1,024-op loop with each load port taking the oldest ready load half the time, ten bodies."""
     await loop_bodies(dut, "throughput_loop_half_oldest_1024", 1024, "half", SCHEDULER_SEEDS)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms",
+             expect_error=known_issue("throughput_loop_random_pick_1024_more"))
+async def throughput_loop_random_pick_1024_more(dut):
+    """The 1,024-op loop with random picks, ten more bodies."""
+    await loop_bodies(dut, "throughput_loop_random_pick_1024_more", 1024, "random", MORE_SCHEDULER_SEEDS, "more")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 4, timeout_unit="ms",
+             expect_error=known_issue("throughput_loop_half_oldest_1024_more"))
+async def throughput_loop_half_oldest_1024_more(dut):
+    """The 1,024-op loop with the load ports taking the oldest ready load half the time, ten more bodies."""
+    await loop_bodies(dut, "throughput_loop_half_oldest_1024_more", 1024, "half", MORE_SCHEDULER_SEEDS, "more")
