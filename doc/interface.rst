@@ -125,7 +125,7 @@ The age rule keeps a scheduler that picks any ready load from filling the LQ
 with finished loads behind an old load that blocks retirement. A load waits
 for its first issue from its allocation until the cycle in which the
 scheduler issues it (``i_ld_issue_valid`` with ``o_ld_issue_ready``). If
-``o_lq_free`` in cycle t is at most ``LQ_ENTRIES``/4 (4 small, 16 large,
+``o_lq_free`` in cycle t is at most ``LQ_ENTRIES``/2 (8 small, 32 large,
 taking the count that a predictor training zeroes as it is), then in cycle
 t+1 every load that was allocated by cycle t, was not issued by cycle t and
 has no other hold in cycle t+1 is held, except the ``LOAD_PIPES`` oldest such

@@ -385,9 +385,13 @@ pick. The age hold is described next.
 
 The age hold steers a scheduler that picks any ready load. Without it the
 oldest unissued load can wait many cycles while younger loads finish, and
-the LQ then fills with finished loads that cannot retire. Each entry keeps
+the LQ then fills with finished loads that cannot retire. Random picks also
+run the loads of pairs that the predictor has not learned yet far ahead of
+their stores, and each such load that passes its store costs an ordering
+flush. Holding from half the LQ rather than from a quarter keeps the issue
+order close to program order in both cases. Each entry keeps
 an unissued flop, set at allocation and cleared by the scheduler's issue of
-that entry. While at most a quarter of the LQ is free, every unissued load
+that entry. While at most half the LQ is free, every unissued load
 without another hold is held except the ``AGE_LOADS`` oldest such loads
 (``LOAD_PIPES``). The rank of each entry is a count of the older candidates,
 saturated at ``AGE_LOADS``. For the loads already in the LQ it is a prefix sum

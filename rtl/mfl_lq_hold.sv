@@ -6,7 +6,7 @@ module mfl_lq_hold
     parameter  int LQ_ENTRIES = BUILD_CFG.lq_entries,
     parameter  int SQ_ENTRIES = BUILD_CFG.sq_entries,
     parameter  int AGE_LOADS  = LOAD_PIPES,
-    parameter  int AGE_FREE   = LQ_ENTRIES / 4,
+    parameter  int AGE_FREE   = LQ_ENTRIES / 2,
     localparam int LQ_IDX_W   = $clog2(LQ_ENTRIES),
     localparam int LQ_CNT_W   = $clog2(LQ_ENTRIES + 1),
     localparam int LQ_PTR_W   = LQ_IDX_W + 1,
@@ -209,10 +209,11 @@ module mfl_lq_hold
   end
 
   // AGE HOLD
-  // While the LQ is nearly full, only the AGE_LOADS oldest loads that wait
-  // for their first issue and have no other hold are left to the scheduler.
-  // A scheduler that picks young loads would otherwise fill the LQ with
-  // finished loads behind one that blocks retirement.
+  // While at most half the LQ is free, only the AGE_LOADS oldest loads that
+  // wait for their first issue and have no other hold are left to the
+  // scheduler. A scheduler that picks young loads would otherwise fill the LQ
+  // with finished loads behind one that blocks retirement, and would run
+  // loads of unlearned pairs further ahead of their stores.
   localparam int LEAVES = 2 * LQ_ENTRIES;
   localparam int RANK_W = $clog2(AGE_LOADS + 1);
   localparam int STEPS = $clog2(LEAVES);
