@@ -388,12 +388,11 @@ oldest unissued load can wait many cycles while younger loads finish, and
 the LQ then fills with finished loads that cannot retire. Random picks also
 run the loads of pairs that the predictor has not learned yet far ahead of
 their stores, and each such load that passes its store costs an ordering
-flush. Holding from half the LQ rather than from a quarter keeps the issue
-order close to program order in both cases. Each entry keeps
-an unissued flop, set at allocation and cleared by the scheduler's issue of
-that entry. While at most half the LQ is free, every unissued load
-without another hold is held except the ``AGE_LOADS`` oldest such loads
-(``LOAD_PIPES``). The rank of each entry is a count of the older candidates,
+flush. Holding from half the LQ free keeps the issue order close to program
+order in both cases. Each entry keeps an unissued flop, set at allocation
+and cleared by the scheduler's issue of that entry. While at most half the
+LQ is free, every unissued load without another hold is held except the
+``AGE_LOADS`` oldest such loads (``LOAD_PIPES``). The rank of each entry is a count of the older candidates,
 saturated at ``AGE_LOADS``. For the loads already in the LQ it is a prefix sum
 over two copies of the entries, those at or above the head in the first copy
 and the others in the second, in log2(2 x ``LQ_ENTRIES``) levels of small

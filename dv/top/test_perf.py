@@ -459,7 +459,7 @@ class StreamProfile:
         self.issued = []          # every load issued by the scheduler
         self.issued_stas = []     # every STA issued by the scheduler
         self.slots = dict.fromkeys(self.SLOTS, 0)
-        self.held_idle = []       # loads held in a load-port slot left idle, once a slot
+        self.held_idle = []       # held loads of each idle slot that had only held loads
 
     def __enter__(self):
         core = self.core
@@ -548,8 +548,8 @@ class StreamProfile:
         aliasing = sum(recent.get(uop.index, False) for uop in self.held_idle)
         stas_removed = sum(uop.removed is not None for uop in self.issued_stas)
         return (f"load-port slots: {self.slots['issued']} issued ({removed} of loads that a flush removed), "
-                f"idle {parts}; held loads in the idle slots, once a slot, {aliasing} aliasing and "
-                f"{len(self.held_idle) - aliasing} not; {len(self.issued_stas)} STAs issued ({stas_removed} that a "
+                f"idle {parts}; held loads summed over the idle slots with only held loads, {aliasing} aliasing "
+                f"and {len(self.held_idle) - aliasing} not; {len(self.issued_stas)} STAs issued ({stas_removed} that a "
                 f"flush removed)")
 
     def _flush_started(self, c, seq, load):
