@@ -1339,13 +1339,17 @@ async def test_random_holds_and_probes(dut):
 
 
 # AGE HOLD
+# The age rule applies while at most half the LQ is free
+AGE_FREE = CFG.lq // 2
+
+
 def age_hold_expected(bench, free, waiting):
     """Issue-hold bits that the age rule of the interface gives in the next cycle.
 
     free is o_free of this cycle, and waiting lists, oldest first, the loads
     that are allocated and not yet issued after this cycle.
     """
-    if free > CFG.lq // 4:
+    if free > AGE_FREE:
         return 0
     candidates = [idx for idx in waiting if not (bench.model.hold >> idx) & 1]
     return sum(1 << idx for idx in candidates[CFG.pipes:])
@@ -1381,7 +1385,7 @@ async def test_random_age_hold(dut):
         previous = got
         allocated_mask = sum(1 << idx for idx, _ in bench.last_alloc)
         issued_before = any(bench.inp.issue_valid)
-        seen["rule_on"] += int(bench.obs["free"] <= CFG.lq // 4)
+        seen["rule_on"] += int(bench.obs["free"] <= AGE_FREE)
     await drain(bench)
     dut._log.info("%s age hold %s", BUILD, seen)
     for name, count in seen.items():
