@@ -43,6 +43,7 @@ KNOWN_ISSUES = {
     ("oldest_load_after_flush_in_request_cycle", "small"): "a removed load's request takes the last MSHR",
     ("oldest_load_after_removed_oldest_miss", "small"): "a removed oldest load's miss holds the last MSHR",
     ("oldest_load_bound_three_sets", "small"): "the oldest load's read is held while MSHRs are free",
+    ("oldest_load_read_held_two_sets", "small"): "the oldest load's read is held while MSHRs are free",
     ("oldest_load_after_barrier_completes", "small"): "the oldest load passes again 7 cycles after a barrier completes",
 }
 
@@ -955,7 +956,10 @@ REMOVED_MISS_SEEDS = (5047, 5055, 5058)
 
 # Streams of the three-set stress with mispredicted paths in which the oldest load's read leaves
 # late while MSHRs are free
-THREE_SET_SEEDS = (6192, 6207)
+THREE_SET_SEEDS = (6192, 6207, 6404, 6527)
+
+# Streams of the two-set stress in which the oldest load's read leaves late while MSHRs are free
+HELD_READ_SEEDS = (7268,)
 
 # Streams of the three-set stress with FENCE, LR, SC and AMO operations in which the oldest load
 # passes again 7 cycles after an older barrier completes
@@ -1019,6 +1023,19 @@ async def oldest_load_bound_three_sets(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 60, timeout_unit="ms",
+             expect_error=known_issue("oldest_load_read_held_two_sets"))
+async def oldest_load_read_held_two_sets(dut):
+    """A stream of ``oldest_load_bound_two_sets``, from its own seed, in which the oldest load's read leaves late.
+
+    The load missed while it was younger, and its read is accepted 14
+    cycles after it becomes the oldest load although at most one other read
+    is open. Every oldest-load episode must end within L2 latency plus 24
+    cycles, and values and memory are checked.
+    """
+    await checked_streams(dut, "oldest_load_read_held_two_sets", HELD_READ_SEEDS, two_set_ops)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 60, timeout_unit="ms",
              expect_error=known_issue("oldest_load_after_barrier_completes"))
 async def oldest_load_after_barrier_completes(dut):
     """Streams of the three-set stress with barriers, in which the oldest load waits behind an older barrier.
@@ -1040,7 +1057,7 @@ for _test in (oldest_load_bound_two_sets, oldest_load_request_behind_set_work,
               oldest_load_offset_replay_behind_set_write,
               oldest_load_after_flushed_request, load_becomes_oldest_after_refused_miss,
               oldest_load_after_flush_in_request_cycle, oldest_load_after_removed_oldest_miss,
-              oldest_load_bound_three_sets, oldest_load_after_barrier_completes):
+              oldest_load_bound_three_sets, oldest_load_read_held_two_sets, oldest_load_after_barrier_completes):
     _test.__test__ = False
 del _test
 
