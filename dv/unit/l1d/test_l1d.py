@@ -790,88 +790,130 @@ async def test_fill_beat_store_collision(dut):
 
 @cocotb.test()
 async def test_refused_store_bounded(dut):
+    """A store buffer write meets the fill beats of younger misses into its
+    way (two, or one in the small build), whose grants are held and then
+    released around it, and is sent again at once after each refusal. One
+    more younger miss into the way is asked after the first refusal. Only
+    grants requested before the refusal may refuse the write again, twice
+    each at most, and the later miss's read waits until the write is done.
+    The beat gap and the write's time against the release are swept until
+    the write is refused twice or more with the later read held, which the
+    test requires of its stimulus."""
     env = await setup(dut, seed=26, exclusive_p=1.0, latency=(2, 4), beat_gap=(0, 0))
+    ways = env.cfg["ways"]
     target_set = 60
     target = make_line(0x1300, target_set)
     placed = await env.load_until_hit(0, target, 0)
     way = placed.way
-    ways = env.cfg["ways"]
-    done = []
+    tags = iter(range(0x1340, 0x2000))
 
-    # An empty set fills from way (set mod ways) upwards, so each set gets the
-    # lines that take it up to the target's way. Sets that need the fewest go
-    # first, so that the early fills keep the target's data RAMs busy.
-    others = sorted((index for index in range(64) if index != target_set),
-                    key=lambda index: (way - index) % ways)
-    feed = [make_line(0x1340 + 0x40 * step + index, index)
-            for index in others for step in range((way - index) % ways + 1)]
+    # An empty set fills from way (set mod ways) upwards, so each set gives
+    # one line bound for the target's way once the lines below it are in.
+    # Sets that need the fewest such lines go first.
+    sets = sorted((index for index in range(64) if index != target_set),
+                  key=lambda index: (way - index) % ways)
 
-    async def feeder():
-        pending = list(feed)
-        asked = []
-        while (pending or asked) and not done:
-            for request in [request for request in asked if request.done]:
-                asked.remove(request)
-                if request.status != MISS_MSHR:
-                    pending.append(request.line)
-            if pending and not env.miss_queue:
-                asked.append(env.issue_miss(pending.pop(0)))
-            await env.tick(3)
+    async def line_for_way():
+        if not sets:
+            raise TbError("no set left for a line bound for the target's way")
+        set_index = sets.pop(0)
+        for _ in range((way - set_index) % ways):
+            await env.load_until_hit(0, make_line(next(tags), set_index), 0, oldest=False)
+        return make_line(next(tags), set_index)
 
-    task = cocotb.start_soon(feeder())
-    await env.wait_until(lambda: any(entry[1] == D_GRANT_DATA for entry in env.l2.d_log), 100,
-                         "first fill")
-    first_refusal = None
-    refusals = 0
-    entry = None
-    start = env.cycle
-    while True:
-        write = await env.csb(target, new_data(env), FULL_MASK, entry)
-        if write.status == CSB_WR_DONE:
-            if first_refusal is not None:
+    # A younger miss leaves two MSHRs free, so the small build has room for
+    # one earlier miss besides the later one.
+    count = min(2, env.cfg["mshrs"] - 3)
+
+    async def attempt(gap, delay):
+        earlier = [await line_for_way() for _ in range(count)]
+        later = await line_for_way()
+        env.l2.beat_gap = (gap, gap)
+        env.l2.hold = True
+        for line in earlier:
+            request = await env.miss(line)
+            if request.status != MISS_MSHR:
+                raise TbError(f"miss of {line:#x} answered {MISS_NAMES[request.status]}")
+        for line in earlier:
+            await wait_for_a(env, line)
+        env.l2.hold = False
+        data = new_data(env)
+        if delay < 0:
+            write = env.issue_csb(target, data, FULL_MASK)
+            await env.tick(-delay)
+            env.l2.release()
+        else:
+            env.l2.release()
+            await env.tick(delay)
+            write = env.issue_csb(target, data, FULL_MASK)
+
+        # sent again at once after each refusal, as the store buffer does
+        refusals = []
+        held = None
+        while True:
+            await env.finish_request(write)
+            if write.status == CSB_WR_DONE:
                 break
-            entry = None
-            if env.cycle - start > 2000:
-                raise TbError("no write met a fill beat")
-            continue
-        if write.status != CSB_WR_RETRY:
-            raise TbError(f"write to an Exclusive line answered {write.status}")
-        entry = write.idx
-        refusals += 1
-        if first_refusal is None:
-            first_refusal = write.resp_cycle
-        # sent again late, so that younger misses meet the hold
-        await env.tick(12)
-        if env.cycle - first_refusal > 1000:
-            raise TbError(f"write refused {refusals} times")
-    finished = write.resp_cycle
-    done.append(True)
-    await task
+            if write.status != CSB_WR_RETRY:
+                raise TbError(f"write to an Exclusive line answered {write.status}")
+            refusals.append(write.resp_cycle)
+            if held is None:
+                held = env.issue_miss(later)
+            if len(refusals) > 8:
+                raise TbError(f"write refused {len(refusals)} times")
+            write = env.issue_csb(target, data, FULL_MASK, entry=write.idx)
+        finished = write.resp_cycle
+        if held is None:
+            held = await env.miss(later)
+        else:
+            await env.finish_request(held)
+        if held.status != MISS_MSHR:
+            raise TbError(f"miss of {later:#x} answered {MISS_NAMES[held.status]}")
+        sent = (await wait_for_a(env, later))[0]
+        await env.quiesce()
 
-    # Beats still to come at the first refusal, from requests already sent
-    beats = 0
-    for cycle, _op, _line, source in env.l2.a_log:
-        if cycle > first_refusal:
-            continue
-        grants = [entry for entry in env.l2.d_log
-                  if entry[2] == source and entry[0] > cycle and entry[1] == D_GRANT_DATA]
-        beats += sum(1 for entry in grants[:2] if entry[0] >= first_refusal - 1)
-    if refusals - 1 > beats:
-        raise TbError(f"write refused {refusals - 1} times after the first, with {beats} beats "
-                      f"of earlier requests to come")
-    await env.quiesce()
-    late = [line for cycle, _op, line, _source in env.l2.a_log
-            if first_refusal < cycle <= finished and line in feed]
-    for line in late:
-        op = await env.load(0, line, 0)
-        if op.result != "hit":
-            raise TbError(f"fed line {line:#x} gave {op.result}")
-        if op.way == way:
-            raise TbError(f"request for {line:#x}, bound for way {way}, sent while the write waited")
-    await read_all_banks(env, target)
-    env.dut._log.info("write refused %d times over %d cycles, %d beats then due, %d requests "
-                      "sent meanwhile", refusals, finished - first_refusal, beats, len(late))
-    await finish(env)
+        for line in earlier + [later]:
+            op = await env.load(0, line, 0)
+            if op.result != "hit" or op.way != way:
+                raise TbError(f"{line:#x} gave {op.result} in way {op.way}, expected way {way}")
+        await read_all_banks(env, target)
+        if not refusals:
+            return 0, False
+
+        # Beats still to come at the first refusal, from requests already sent
+        first = refusals[0]
+        beats = 0
+        for cycle, _op, _line, source in env.l2.a_log:
+            if cycle > first:
+                continue
+            grants = [entry for entry in env.l2.d_log
+                      if entry[2] == source and entry[0] > cycle and entry[1] == D_GRANT_DATA]
+            beats += sum(1 for entry in grants[:2] if entry[0] >= first - 1)
+        if len(refusals) - 1 > beats:
+            raise TbError(f"write refused {len(refusals) - 1} times after the first, with {beats} "
+                          "beats of earlier requests to come")
+        if sent <= finished:
+            raise TbError(f"read of {later:#x}, bound for way {way} and answered at "
+                          f"{held.resp_cycle}, sent at {sent} while the write waited until "
+                          f"{finished}")
+        # A read answered a cycle or more before the write was done would have
+        # left by then without the hold.
+        held_read = held.resp_cycle + 1 < finished
+        env.dut._log.info("beat gap %d, write sent %+d cycles from the release: refused %d "
+                          "times over %d cycles, %d beats then due, later read answered %d and "
+                          "sent %d cycles after the first refusal", gap, delay, len(refusals),
+                          finished - first, beats, held.resp_cycle - first, sent - first)
+        return len(refusals), held_read
+
+    # The bound holds in every attempt. The sweep stops at the first one that
+    # refuses the write twice and holds a read, and fails if none does.
+    for gap in (3, 4, 2, 5):
+        for delay in range(-2, 4):
+            refusals, held_read = await attempt(gap, delay)
+            if refusals >= 2 and held_read:
+                await finish(env)
+                return
+    raise TbError("no attempt refused the write twice with a read held behind it")
 
 
 # DATA READ ARBITRATION
