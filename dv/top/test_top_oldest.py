@@ -40,10 +40,8 @@ STRESS = EAGER.but(oldest_first_rate=0.0, store_split_rate=1.0, **BOUND_L2)
 # Bounds this tree misses, listed in the README. These tests still run and
 # must still miss; a pass is reported as an error, so the list is kept current.
 KNOWN_ISSUES = {
-    ("oldest_load_after_flush_in_request_cycle", "small"): "a removed load's request takes the last MSHR",
     ("oldest_load_after_removed_oldest_miss", "small"): "a removed oldest load's miss holds the last MSHR",
-    ("oldest_load_bound_three_sets", "small"): "the oldest load's read is held while MSHRs are free",
-    ("oldest_load_read_held_two_sets", "small"): "the oldest load's read is held while MSHRs are free",
+    ("oldest_load_bound_three_sets", "small"): "a removed oldest load's miss holds the last MSHR",
     ("oldest_load_after_barrier_completes", "small"): "the oldest load passes again 7 cycles after a barrier completes",
 }
 
@@ -955,10 +953,11 @@ FLUSH_IN_REQUEST_SEEDS = (5079,)
 REMOVED_MISS_SEEDS = (5047, 5055, 5058)
 
 # Streams of the three-set stress with mispredicted paths in which the oldest load's read leaves
-# late while MSHRs are free
+# late
 THREE_SET_SEEDS = (6192, 6207, 6404, 6527)
 
-# Streams of the two-set stress in which the oldest load's read leaves late while MSHRs are free
+# Streams of the two-set stress in which the oldest load missed while younger and at most one other
+# read is open when it becomes the oldest
 HELD_READ_SEEDS = (7268,)
 
 # Streams of the three-set stress with FENCE, LR, SC and AMO operations in which the oldest load
@@ -1025,12 +1024,12 @@ async def oldest_load_bound_three_sets(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS * 60, timeout_unit="ms",
              expect_error=known_issue("oldest_load_read_held_two_sets"))
 async def oldest_load_read_held_two_sets(dut):
-    """A stream of ``oldest_load_bound_two_sets``, from its own seed, in which the oldest load's read leaves late.
+    """A stream of ``oldest_load_bound_two_sets``, from its own seed, whose oldest load missed while younger.
 
-    The load missed while it was younger, and its read is accepted 14
-    cycles after it becomes the oldest load although at most one other read
-    is open. Every oldest-load episode must end within L2 latency plus 24
-    cycles, and values and memory are checked.
+    At most one other read is open when the load becomes the oldest, and
+    its victim is the line of a committed store. Every oldest-load episode
+    must end within L2 latency plus 24 cycles, and values and memory are
+    checked.
     """
     await checked_streams(dut, "oldest_load_read_held_two_sets", HELD_READ_SEEDS, two_set_ops)
 
