@@ -20,6 +20,7 @@ from l1d_env import (
     BANKS,
     C_PROBE_ACK,
     C_PROBE_ACK_DATA,
+    C_WRITEBACK,
     CSB_WR_DONE,
     CSB_WR_MSHR,
     CSB_WR_RETRY,
@@ -2305,6 +2306,80 @@ async def test_oldest_mshr_reads_line_copy_first(dut):
     await env.wait_until(lambda: not env.mshr_busy(oldest.mshr), 300, "fill")
     env.oldest_wait = None
     env.oldest_ptr = None
+    await finish(env)
+
+
+@cocotb.test()
+async def test_probe_answers_alternate_with_writebacks(dut):
+    """A Writeback holds a stalled channel C while the other buffer takes a
+    second dirty victim and a ProbeInvalidate of a Modified line makes a
+    ProbeAckData due. Once C is ready, the answer and the waiting Writeback
+    alternate with the message ahead of them."""
+    env = await setup(dut, seed=78, latency=(3, 3), wb_latency=(1, 2))
+    ways = env.cfg["ways"]
+    first_set = await fill_set(env, 40, ways, 0x7a00, dirty=True)
+    second_set = await fill_set(env, 41, ways, 0x7b00, dirty=True)
+    probed = (await fill_set(env, 42, 1, 0x7c00, dirty=True))[0]
+
+    # the first buffer's Writeback holds C
+    env.l2.c_ready_p = 0.0
+    first = await env.miss(make_line(0x7aff, 40))
+    if first.status != MISS_MSHR:
+        raise TbError(f"miss with both buffers free answered {first.status}")
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 100, "Writeback on C")
+    head = (unsigned(env.dut.o_l2c_opcode), unsigned(env.dut.o_l2c_addr))
+    if head[0] != C_WRITEBACK or head[1] not in first_set:
+        raise TbError(f"C shows opcode {head[0]} for {head[1]:#x}, not a Writeback of set 40")
+
+    # a second Writeback and a probe answer wait behind it
+    # Only the oldest load's miss may take the last buffer. Its read has left
+    # on A, so the second Writeback holds back no read and has no priority.
+    since = env.cycle
+    second_line = make_line(0x7bff, 41)
+    second = await env.miss(second_line, oldest=True)
+    if second.status != MISS_MSHR:
+        raise TbError(f"oldest miss answered {second.status}")
+    victims = [line for line in evictions(env, since) if line in second_set]
+    if len(victims) != 1:
+        raise TbError(f"the oldest miss evicted {victims}")
+    await wait_for_a(env, second_line, limit=50)
+    probe = env.l2.probe(probed, True)
+    await env.wait_until(lambda: probed in evictions(env, since), 100, "probe of the Modified line")
+
+    # The victim and the probed line are read in C3 and registered in C4.
+    # Twenty more cycles make both messages due long before C is ready, so
+    # the order below is the channel's choice and not a race.
+    await env.tick(20)
+    shown = (unsigned(env.dut.o_l2c_valid), unsigned(env.dut.o_l2c_opcode),
+             unsigned(env.dut.o_l2c_addr), unsigned(env.dut.o_l2c_beat))
+    left = [entry for entry in env.l2.c_log if entry[0] >= since]
+    if shown != (1, C_WRITEBACK, head[1], 0) or probe.done or left:
+        raise TbError(f"C changed while it was stalled: {shown}")
+
+    release = env.cycle
+    env.l2.c_ready_p = 1.0
+    await env.wait_until(
+        lambda: probe.done and any(entry[1] == victims[0] for entry in env.l2.c_log),
+        100, "answer and both Writebacks")
+    sent = sorted([(cycle, "Writeback", line) for cycle, line, _ in env.l2.c_log
+                   if cycle >= release]
+                  + [(probe.answer_cycle, "answer", probe.line)])
+    order = [(kind, line) for _, kind, line in sent]
+
+    # expected order: the stalled message, then the two kinds in turn
+    expected = [("Writeback", head[1])]
+    waiting = {"Writeback": [victims[0]], "answer": [probed]}
+    while any(waiting.values()):
+        turn = "answer" if expected[-1][0] == "Writeback" else "Writeback"
+        if not waiting[turn]:
+            turn = "Writeback" if turn == "answer" else "answer"
+        expected.append((turn, waiting[turn].pop(0)))
+    env.dut._log.info("C after release: %s", [(kind, hex(line)) for kind, line in order])
+    if order != expected:
+        raise TbError(f"C carried {[(kind, hex(line)) for kind, line in order]}, expected "
+                      f"{[(kind, hex(line)) for kind, line in expected]}")
+    if probe.answer != C_PROBE_ACK_DATA:
+        raise TbError(f"probe of the Modified line answered {probe.answer}")
     await finish(env)
 
 
