@@ -10,11 +10,13 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from tlb_l2_model import (ACCESS_READ, ACCESS_WRITE, ENTRY, FAULT, FAULT_NONE, FENCE,
                           FENCE_SFENCE_VMA, FILL_FAULT, FILL_INSTALL, FILL_RETRY, MISS, PRIV_S,
-                          REGIME_SATP, PageTables, pack, unpack, width)
+                          REGIME_SATP, REGIME_VS, Contents, PageTables, pack, unpack, width)
 
 PARAMETERS = json.loads(os.environ["TLB_L2_PARAMETERS"])
 PORTS = PARAMETERS["PORTS"]
 SETS = PARAMETERS["SETS"]
+WAYS = PARAMETERS["WAYS"]
+SUPER_ENTRIES = PARAMETERS["SUPER_ENTRIES"]
 WALKS = PARAMETERS["WALKS"]
 SET_W = SETS.bit_length() - 1
 MISS_W = width(MISS)
@@ -62,6 +64,7 @@ class Bench:
         self.walk_log = []
         self.done_taken = None
         self.last_fill = None
+        self.last_entry = None
         self.hold_until = None  # ready cycle of new walks, when a test holds them
         self.stopped_offers = 0  # cycles with a miss offered while the stop is high
 
@@ -215,9 +218,12 @@ class Bench:
             cut = ~0x1FF if entry["level"] else ~0
             assert entry["vpn"] == miss["vpn"] & cut, "entry of another page"
             assert entry["asid"] == miss["asid"] or entry["global_map"], "entry of another ASID"
-            version = self.tables.version_of(miss["vpn"], miss["asid"], entry["ppn"])
+            assert entry["vmid"] == miss["vmid"] and entry["regime"] == miss["regime"], (
+                "entry of another VMID or regime")
+            version = self.tables.version_of(miss, entry["ppn"])
             assert version is not None, f"physical page {entry['ppn']:#x} is no version of {key}"
-            tkey = self.tables.key(miss["vpn"], miss["asid"])
+            tkey = self.tables.key_of(miss)
+            self.last_entry = entry
             assert version >= self.required.get(tkey, 0), (
                 f"{key}: version {version} installed after a fence that required "
                 f"{self.required[tkey]}")
@@ -304,10 +310,10 @@ async def random_traffic_with_fences(dut):
     assert bench.stats["retry"] > 0 and bench.stats["fault"] > 0
 
 
-async def fill_for(bench, port, vpn, asid, limit=200):
+async def fill_for(bench, port, vpn, asid, limit=200, vmid=0, regime=REGIME_SATP):
     """Send one miss on `port` and step until its fill; returns the cycles from the offer."""
-    miss = {"vpn": vpn, "access": ACCESS_READ, "regime": REGIME_SATP, "priv": PRIV_S,
-            "asid": asid, "vmid": 0}
+    miss = {"vpn": vpn, "access": ACCESS_READ, "regime": regime, "priv": PRIV_S,
+            "asid": asid, "vmid": vmid}
     bench.sending[port] = miss
     offered = bench.cycle
     for _ in range(limit):
@@ -384,10 +390,10 @@ def page_fence(vpn, asid):
             "vmid_valid": 0, "vmid": 0}
 
 
-def remap(bench, vpn, asid):
+def remap(bench, vpn, asid, vmid=0, regime=REGIME_SATP):
     """A new valid, dirty version of the page."""
-    bench.tables.write(vpn, asid, bench.rng)
-    key = bench.tables.key(vpn, asid)
+    bench.tables.write(vpn, asid, bench.rng, vmid, regime)
+    key = bench.tables.key(vpn, asid, vmid, regime)
     bench.tables.invalid[key] = False
     bench.tables.dirty[key] = True
 
@@ -581,3 +587,45 @@ async def refused_miss_takes_next_free_walk(dut):
     for walk in bench.walks.values():
         walk[1] = bench.cycle
     await drain(bench, 1000)
+
+
+# ADDRESS SPACES
+
+@cocotb.test()
+async def one_page_in_several_contexts(dut):
+    """A 4 KiB page and a 2 MiB superpage are walked and installed in two ASIDs and in two VMIDs.
+    Every later lookup of them on every port hits the L2 within the hit latency and gets the
+    physical page of its own address space."""
+    bench = await directed(dut, 27)
+    contents = Contents(SETS, WAYS, SUPER_ENTRIES)
+    contexts = [(REGIME_SATP, 1, 0), (REGIME_SATP, 2, 0), (REGIME_VS, 1, 1), (REGIME_VS, 1, 2)]
+    region = SUPER_REGIONS[0] << 9
+    pages = [(bench.pool[0], bench.pool[0]), (region | 7, region | 200)]  # installed, looked up
+
+    # install
+    for vpn, _ in pages:
+        for regime, asid, vmid in contexts:
+            remap(bench, vpn, asid, vmid, regime)
+            started = len(bench.walk_log)
+            await fill_for(bench, 0, vpn, asid, vmid=vmid, regime=regime)
+            assert len(bench.walk_log) == started + 1, (
+                f"page {vpn:#x} of {regime, asid, vmid} did not walk")
+            miss = {"vpn": vpn, "regime": regime, "asid": asid, "vmid": vmid}
+            contents.install(bench.tables.key_of(miss), bench.last_entry)
+
+    # look up
+    for port in range(PORTS):
+        for _, vpn in pages:
+            for regime, asid, vmid in contexts:
+                miss = {"vpn": vpn, "regime": regime, "asid": asid, "vmid": vmid}
+                key = bench.tables.key_of(miss)
+                assert contents.lookup(key, vpn) is not None, "the model expects no hit"
+                ppn = bench.tables.ppn(vpn, key, bench.tables.version[key])
+                started = len(bench.walk_log)
+                cycles = await fill_for(bench, port, vpn, asid, vmid=vmid, regime=regime)
+                where = f"port {port}, page {vpn:#x} of {regime, asid, vmid}"
+                assert len(bench.walk_log) == started, f"{where}: missed the L2 and walked"
+                assert cycles <= L2_HIT_FILL_LIMIT, (
+                    f"{where}: filled {cycles} cycles after the miss")
+                assert bench.last_entry["ppn"] == ppn, (
+                    f"{where}: physical page {bench.last_entry['ppn']:#x}, expected {ppn:#x}")
