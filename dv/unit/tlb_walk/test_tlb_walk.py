@@ -10,11 +10,13 @@ from cocotb.triggers import FallingEdge
 from tlb_walk_model import (EXEC, FAULT_ACCESS, FAULT_GUEST, FAULT_NONE, FAULT_PAGE, MODE_BARE,
                             MODE_SV39, MODE_SV48, PRIV_M, PRIV_S, PRIV_U, PTE_A, PTE_D, PTE_G,
                             PTE_R, PTE_U, PTE_V, PTE_W, PTE_X, READ, REGIME_BARE, REGIME_G,
-                            REGIME_M, REGIME_SATP, REGIME_VS, WRITE, Context, Fault, Miss, Pmp,
-                            Walker)
+                            REGIME_M, REGIME_SATP, REGIME_VS, WRITE, Context, Contexts, Fault,
+                            Miss, Pmp, WalkCaches, Walker)
 
 BUILD = os.environ.get("MFL_BUILD", "large")
 WALKS = 4 if BUILD == "large" else 2
+WALK_CACHE_ENTRIES = 16 if BUILD == "large" else 8
+GTLB_ENTRIES = 16 if BUILD == "large" else 8
 CLOCK_NS = 10
 WATCHDOG = 20000
 
@@ -173,6 +175,7 @@ class Harness:
         self.pending = []  # walks to send: (id, miss)
         self.outstanding = {}  # id -> (miss, expected or None when the result may be marked)
         self.responses = []  # (ready cycle, tag, data, error)
+        self.held = set()  # tags whose responses wait
         self.requests_in_flight = 0
         self.latency = (1, 12)
         self.req_ready_rate = 0.8
@@ -264,7 +267,7 @@ class Harness:
         dut.i_pte_req_ready.value = int(req_ready)
 
         # One response a cycle, in any order among those due
-        due = [r for r in self.responses if r[0] <= self.cycle]
+        due = [r for r in self.responses if r[0] <= self.cycle and r[1] not in self.held]
         if due:
             chosen = self.rng.choice(due) if self.out_of_order else min(due)
             self.responses.remove(chosen)
@@ -993,3 +996,232 @@ async def test_fence_scope(dut):
                 f"{name}: the walk of regime {miss.regime} in flight at the mark returned " \
                 f"{'marked' if marked else 'unmarked'}"
     dut._log.info(f"fence scope: {h.checks} results checked")
+
+
+# CONTEXTS AND WALK CACHES
+
+@cocotb.test()
+async def test_lowest_free_context(dut):
+    """Walks are held in their contexts and released in random groups. Each new walk must take the
+    lowest free context, which tags its first PTE read. Walk ids go out in descending order, so
+    the context is not the L2's walk id."""
+    rng = random.Random(24)
+    h = Harness(dut, rng)
+    await h.start()
+    open_pmp(h.pmp, rng, boundaries=False)
+    root = h.tables.alloc()
+    vpns = [0x10000 * (index + 1) + index for index in range(8)]
+    for index, vpn in enumerate(vpns):
+        h.tables.map(root, 3, vpn, 0,
+                     ((0x100100 + index) << 10) | PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
+    h.ctx = Context(satp_mode=MODE_SV39, satp_asid=1, satp_ppn=root)
+    h.apply_context()
+    h.free_ids = list(reversed(range(WALKS)))
+    h.held = set(range(WALKS))
+    h.done_ready_rate = 1.0
+    contexts = Contexts(WALKS)
+    context_of = {}  # walk id -> context
+    accepted = 0
+
+    async def start_walk():
+        nonlocal accepted
+        walk_id = h.free_ids[0]
+        expected = contexts.accept()
+        first = len(h.trace)
+        h.send(Miss(vpn=vpns[accepted % len(vpns)], access=READ, regime=REGIME_SATP,
+                    priv=PRIV_S, asid=1))
+        accepted += 1
+        reads = []
+        for _ in range(30):
+            await h.step()
+            reads = [t for t in h.trace[first:] if t[1] == "req"]
+            if reads:
+                break
+        assert reads, f"walk {walk_id} made no PTE read"
+        tag = reads[0][2]
+        assert tag == expected, (
+            f"walk {walk_id} took context {tag} with contexts {sorted(contexts.busy - {expected})} "
+            f"in use, expected the lowest free context {expected}")
+        context_of[walk_id] = tag
+
+    async def release(tags):
+        ids = [walk_id for walk_id, tag in context_of.items() if tag in tags]
+        h.held -= tags
+        while any(walk_id in h.outstanding for walk_id in ids):
+            await h.step()
+        for walk_id in ids:
+            contexts.release(context_of.pop(walk_id))
+        h.held |= tags
+        for _ in range(3):
+            await h.step()
+
+    for _ in range(WALKS):
+        await start_walk()
+    for _ in range(8):
+        tags = set(rng.sample(range(WALKS), rng.randrange(1, WALKS + 1)))
+        await release(tags)
+        for _ in range(len(tags)):
+            await start_walk()
+    h.held.clear()
+    await h.drain()
+    dut._log.info(f"lowest free context: {accepted} walks accepted, {h.checks} results checked")
+    assert h.checks == accepted
+
+
+async def walk_alone(h, caches, miss, name):
+    """One walk with no other in flight. Its PTE reads must be the model's under the model's
+    caches. Returns their count."""
+    model = Walker(h.tables.memory, h.tables.errors, h.pmp, h.ctx, caches)
+    try:
+        model.translate(miss)
+    except Fault:
+        pass
+    first = len(h.trace)
+    h.send(miss)
+    await h.drain()
+    reads = [t[3] for t in h.trace[first:] if t[1] == "req"]
+    assert reads == model.addresses, (
+        f"{name}: PTE reads {[hex(a) for a in reads]}, the model's caches give "
+        f"{[hex(a) for a in model.addresses]}")
+    return len(reads)
+
+
+async def switch_context(h, ctx):
+    h.ctx = ctx
+    h.apply_context()
+    h.ctx_pulse = True
+    await h.step()
+
+
+@cocotb.test()
+async def test_walk_cache_reads(dut):
+    """Sv48 walks one at a time, in two ASIDs, over pages that share tables at every level and
+    past the cache's capacity. Every PTE address read is compared with the model's walk, which
+    starts at the deepest table that the model's walk cache holds."""
+    rng = random.Random(25)
+    h = Harness(dut, rng)
+    await h.start()
+    open_pmp(h.pmp, rng, boundaries=False)
+    base = 0x2468ACE13  # canonical under Sv48
+    pages = {
+        "page": (base, 0),
+        "same 2 MiB": (base ^ 1, 0),
+        "same 1 GiB": (base ^ (1 << 9), 0),
+        "same 512 GiB": (base ^ (1 << 18), 0),
+        "2 MiB leaf": ((base ^ (2 << 9)) & ~0x1FF, 1),
+        "1 GiB leaf": ((base ^ (2 << 18)) & ~0x3FFFF, 2),
+    }
+    for index in range(1, 7):
+        pages[f"far {index}"] = (base ^ (index << 27), 0)
+    roots = {}
+    for asid in (1, 2):
+        roots[asid] = h.tables.alloc()
+        for index, (vpn, level) in enumerate(pages.values()):
+            ppn = (0x40000 * asid + index) << 18
+            assert h.tables.map(roots[asid], 4, vpn, level,
+                                (ppn << 10) | PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
+    caches = WalkCaches(WALK_CACHE_ENTRIES, GTLB_ENTRIES)
+    counts = []
+
+    async def walk(name, asid):
+        vpn, level = pages[name]
+        miss = Miss(vpn=vpn | 5 if level else vpn, access=READ, regime=REGIME_SATP, priv=PRIV_S,
+                    asid=asid)
+        counts.append((await walk_alone(h, caches, miss, f"ASID {asid}, {name}"), 4 - level))
+
+    def context(asid):
+        return Context(satp_mode=MODE_SV48, satp_asid=asid, satp_ppn=roots[asid])
+
+    await switch_context(h, context(1))
+    for name in ("page", "page", "same 2 MiB", "same 1 GiB", "2 MiB leaf", "same 512 GiB",
+                 "1 GiB leaf"):
+        await walk(name, 1)
+    await switch_context(h, context(2))
+    for name in ("same 2 MiB", "page", "1 GiB leaf"):
+        await walk(name, 2)
+    await switch_context(h, context(1))
+    await walk("page", 1)
+    for index in range(1, 7):
+        await walk(f"far {index}", 1)
+        for name in ("page", "same 1 GiB", "same 512 GiB"):
+            await walk(name, 1)
+    await switch_context(h, context(2))
+    for name in ("page", "far 1"):
+        await walk(name, 2)
+    shortened = sum(1 for reads, full in counts if reads < full)
+    dut._log.info(f"walk cache: {h.checks} results checked, {shortened} walks shortened by the "
+                  f"cache of {WALK_CACHE_ENTRIES} entries, PTE reads by walk "
+                  f"{[reads for reads, _ in counts]}")
+    assert shortened >= 10
+
+
+@cocotb.test()
+async def test_g_stage_cache_reads(dut):
+    """Sv39 over Sv39x4 walks one at a time, then G-only walks, and walks of a second VMID over the
+    same G-stage tables. Every PTE address read is compared with the model's walk under the
+    model's VS and G walk caches and G-stage TLB, past the capacity of each."""
+    rng = random.Random(26)
+    h = Harness(dut, rng)
+    await h.start()
+    open_pmp(h.pmp, rng, boundaries=False)
+    h.tables.next_page += -h.tables.next_page % 4
+    g_root = h.tables.alloc(4)
+    guest = GuestSpace(h.tables, g_root, 3)
+    vs_root = guest.new_table()
+    base = 0x2468ACE  # canonical under Sv39
+    pages = {"page": base, "same 2 MiB": base ^ 1, "same 1 GiB": base ^ (1 << 9),
+             "2 MiB G leaf": base ^ (2 << 9), "2 MiB G leaf, next": base ^ (2 << 9) ^ 3}
+    for index in range(1, 7):
+        pages[f"far {index}"] = base ^ (index << 18)
+    final = {}
+    for index, (name, vpn) in enumerate(pages.items()):
+        if name.startswith("2 MiB G leaf"):
+            gppn = 0x3000200 | (vpn & 0x1FF)
+        else:
+            gppn = 0x3100000 + 0x10 * index
+        final[name] = gppn
+        assert h.tables.map(vs_root, 3, vpn, 0, (gppn << 10) | PTE_V | PTE_R | PTE_A | PTE_D,
+                            translate=guest)
+    user = PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D
+    assert h.tables.map(g_root, 3, 0x3000200, 1, (0x1A00000 << 10) | user, root_index_bits=11)
+    for name, gppn in final.items():
+        if not name.startswith("2 MiB G leaf"):
+            assert h.tables.map(g_root, 3, gppn, 0, ((0x100400 + (gppn & 0xFFF)) << 10) | user,
+                                root_index_bits=11)
+    caches = WalkCaches(WALK_CACHE_ENTRIES, GTLB_ENTRIES)
+    counts = []
+
+    def context(vs_mode, vmid):
+        return Context(vsatp_mode=vs_mode, vsatp_asid=4, vsatp_ppn=vs_root, hgatp_mode=MODE_SV39,
+                       hgatp_vmid=vmid, hgatp_ppn=g_root)
+
+    async def nested(name, vmid=6):
+        miss = Miss(vpn=pages[name], access=READ, regime=REGIME_VS, priv=PRIV_S, asid=4,
+                    vmid=vmid)
+        counts.append(await walk_alone(h, caches, miss, f"VMID {vmid}, {name}"))
+
+    async def g_only(name, vmid=6):
+        miss = Miss(vpn=final[name], access=READ, regime=REGIME_G, priv=PRIV_S, vmid=vmid)
+        counts.append(await walk_alone(h, caches, miss, f"VMID {vmid}, G only, {name}"))
+
+    await switch_context(h, context(MODE_SV39, 6))
+    for name in ("page", "page", "same 2 MiB", "same 1 GiB", "2 MiB G leaf",
+                 "2 MiB G leaf, next"):
+        await nested(name)
+    await switch_context(h, context(MODE_BARE, 6))
+    for name in ("page", "same 1 GiB", "2 MiB G leaf, next", "far 1"):
+        await g_only(name)
+    await switch_context(h, context(MODE_SV39, 6))
+    for index in range(1, 7):
+        await nested(f"far {index}")
+        await nested("page")
+    await switch_context(h, context(MODE_SV39, 7))
+    for name in ("page", "same 2 MiB"):
+        await nested(name, vmid=7)
+    await switch_context(h, context(MODE_SV39, 6))
+    for name in ("same 1 GiB", "far 6"):
+        await nested(name)
+    gtlb_hits = sum(1 for reads in counts if reads == 0)
+    dut._log.info(f"G-stage caches: {h.checks} results checked, {WALK_CACHE_ENTRIES} cache and "
+                  f"{GTLB_ENTRIES} G-stage TLB entries, PTE reads by walk {counts}")
+    assert gtlb_hits >= 2 and max(counts) >= 10 and min(counts[1:6]) < 4

@@ -121,6 +121,96 @@ class Entry:
 ALL_PERM = (1, 1, 1, 1, 1)
 
 
+class Contexts:
+    """Walk contexts in use. A new walk takes the lowest free context, whose number
+    tags its PTE reads, and the context is free again once the L2 has taken the
+    walk's result."""
+
+    def __init__(self, count):
+        self.count = count
+        self.busy = set()
+
+    def accept(self):
+        free = [index for index in range(self.count) if index not in self.busy]
+        assert free, "a walk accepted with every context in use"
+        self.busy.add(free[0])
+        return free[0]
+
+    def release(self, index):
+        self.busy.remove(index)
+
+
+class WalkCache:
+    """Pointers to page tables of one stage, in `entries` entries replaced round-robin.
+
+    An entry maps the page-number bits above a table's level to that table's
+    page. Its tag is the regime, mode, ASID and VMID in the S and VS cache, and
+    the mode and VMID in the G cache. An S or VS entry also keeps the G bits of
+    the pointers above the table. A lookup gives the deepest table held."""
+
+    def __init__(self, entries):
+        self.entries = [None] * entries
+        self.victim = 0
+
+    def install(self, tag, level, vpn, table, global_map):
+        self.entries[self.victim] = (tag, level, vpn >> (9 * (level + 1)), table, global_map)
+        self.victim = (self.victim + 1) % len(self.entries)
+
+    def lookup(self, tag, vpn):
+        """(level, table, G bits above it) of the deepest table held, or None."""
+        found = None
+        for entry in self.entries:
+            if entry is None:
+                continue
+            entry_tag, level, prefix, table, global_map = entry
+            if entry_tag == tag and prefix == vpn >> (9 * (level + 1)):
+                if found is None or level < found[0]:
+                    found = (level, table, global_map)
+        return found
+
+
+class GStageTlb:
+    """G-stage leaves with their VMID, guest physical page, level, physical page and R, W, X, U
+    and D bits, in `entries` entries replaced round-robin."""
+
+    def __init__(self, entries):
+        self.entries = [None] * entries
+        self.victim = 0
+
+    def install(self, vmid, gppn, level, ppn, perm):
+        self.entries[self.victim] = (vmid, level, gppn >> (9 * level), ppn, perm)
+        self.victim = (self.victim + 1) % len(self.entries)
+
+    def lookup(self, vmid, gppn):
+        """(physical page, level, permissions) of the leaf held for the guest page, or None."""
+        for entry in self.entries:
+            if entry is not None:
+                entry_vmid, level, prefix, ppn, perm = entry
+                if entry_vmid == vmid and prefix == gppn >> (9 * level):
+                    low = (1 << (9 * level)) - 1
+                    return (ppn & ~low) | (gppn & low), level, perm
+        return None
+
+
+class WalkCaches:
+    """The S and VS walk cache, the G walk cache and the G-stage TLB of the walker.
+
+    A walk looks up the S or VS cache at its start, and every guest physical
+    address it reads or ends at in the G-stage TLB and then the G cache. A
+    G-stage TLB hit serves only an access that its leaf allows."""
+
+    def __init__(self, cache_entries, gtlb_entries):
+        self.s = WalkCache(cache_entries)
+        self.g = WalkCache(cache_entries)
+        self.gtlb = GStageTlb(gtlb_entries)
+
+
+def g_allowed(perm, kind, mxr):
+    """A G-stage leaf's R, W, X, U and D allow the access (A and alignment aside)."""
+    r, w, x, u, d = perm
+    return u and {READ: r or (x and mxr), WRITE: w and d, EXEC: x}[kind]
+
+
 def pte_perm(pte):
     return (int(bool(pte & PTE_R)), int(bool(pte & PTE_W)), int(bool(pte & PTE_X)),
             int(bool(pte & PTE_U)), int(bool(pte & PTE_D)))
@@ -136,14 +226,20 @@ def pte_reserved(pte):
 
 
 class Walker:
-    """Translation function over a physical memory of 8-byte words."""
+    """Translation function over a physical memory of 8-byte words.
 
-    def __init__(self, memory, errors, pmp, ctx):
+    With `caches` (WalkCaches) the walk reads only what the walker's caches
+    leave it to read, and installs what it reads, so `addresses` are the PTE
+    reads of a walk that starts after the previous one has ended."""
+
+    def __init__(self, memory, errors, pmp, ctx, caches=None):
         self.memory = memory
         self.errors = errors
         self.pmp = pmp
         self.ctx = ctx
+        self.caches = caches
         self.reads = 0
+        self.addresses = []
 
     def read_pte(self, pa):
         if not self.pmp.check(pa >> 12, m_mode=False)[0]:
@@ -151,6 +247,7 @@ class Walker:
         if pa in self.errors:
             raise Fault(FAULT_ACCESS)
         self.reads += 1
+        self.addresses.append(pa)
         return self.memory.get(pa, 0)
 
     def g_translate(self, gpa, access, implicit):
@@ -165,8 +262,19 @@ class Walker:
         width = 50 if levels == 4 else 41
         if gpa >> width:
             raise Fault(FAULT_GUEST, fault_gpa, implicit)
+        kind = READ if implicit else access
+        caches = self.caches
+        if caches is not None:
+            hit = caches.gtlb.lookup(ctx.hgatp_vmid, gpa >> 12)
+            if hit is not None and g_allowed(hit[2], kind, ctx.mxr):
+                return hit
         table = ctx.hgatp_ppn & ~3
         level = levels - 1
+        tag = (ctx.hgatp_mode, ctx.hgatp_vmid)
+        if caches is not None:
+            cached = caches.g.lookup(tag, gpa >> 12)
+            if cached is not None:
+                level, table, _ = cached
         while True:
             index_bits = 11 if level == levels - 1 else 9
             index = (gpa >> (12 + 9 * level)) & ((1 << index_bits) - 1)
@@ -179,14 +287,13 @@ class Walker:
                 raise Fault(FAULT_GUEST, fault_gpa, implicit)
             level -= 1
             table = (pte >> 10) & ((1 << PPN_W) - 1)
+            if caches is not None:
+                caches.g.install(tag, level, gpa >> 12, table, 0)
         ppn = (pte >> 10) & ((1 << PPN_W) - 1)
-        kind = READ if implicit else access
-        allowed = {
-            READ: pte & PTE_R or (pte & PTE_X and ctx.mxr),
-            WRITE: pte & PTE_W and pte & PTE_D,
-            EXEC: pte & PTE_X,
-        }[kind]
         low = (1 << (9 * level)) - 1
+        if caches is not None and pte & PTE_U and pte & PTE_A and not ppn & low:
+            caches.gtlb.install(ctx.hgatp_vmid, gpa >> 12, level, ppn, pte_perm(pte))
+        allowed = g_allowed(pte_perm(pte), kind, ctx.mxr)
         if not (pte & PTE_U) or not allowed or not (pte & PTE_A) or ppn & low:
             raise Fault(FAULT_GUEST, fault_gpa, implicit)
         return (ppn & ~low) | ((gpa >> 12) & low), level, pte_perm(pte)
@@ -221,6 +328,11 @@ class Walker:
                 raise Fault(FAULT_PAGE)
             table = root
             level = levels - 1
+            tag = (miss.regime, mode, miss.asid, miss.vmid)
+            if self.caches is not None:
+                cached = self.caches.s.lookup(tag, vpn)
+                if cached is not None:
+                    level, table, global_map = cached
             while True:
                 address = table * 4096 + ((vpn >> (9 * level)) & 0x1FF) * 8
                 if virt:
@@ -236,6 +348,8 @@ class Walker:
                 global_map |= int(bool(pte & PTE_G))
                 level -= 1
                 table = (pte >> 10) & ((1 << PPN_W) - 1)
+                if self.caches is not None:
+                    self.caches.s.install(tag, level, vpn, table, global_map)
             global_map |= int(bool(pte & PTE_G))
             ppn = (pte >> 10) & ((1 << PPN_W) - 1)
             low = (1 << (9 * level)) - 1
