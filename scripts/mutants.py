@@ -5,7 +5,9 @@ draw:  picks lines with shuf (seeded) across the unit files, half in control
 logic (the odd one of an odd count), and appends rows to mutants/table.csv.
 Rows are never rewritten.
 run:   applies each row to a copy of rtl/ and runs its test; a failing test is
-a kill. These faults are deliberate test bugs and never enter the product.
+a kill. A row recorded as equivalent that survives its test then runs its
+proof, formal/prove_mutant.sh, and counts as proved only if the proof passes.
+These faults are deliberate test bugs and never enter the product.
 check: applies every row to a copy of rtl/ and lints both builds of the copy.
 
 A row names its line by text and by number. The text is matched on the
@@ -240,11 +242,35 @@ def run_one(row):
     suites = ElementTree.parse(results).getroot().iter("testsuite")
     counts = [(int(s.get("tests", 0)), int(s.get("failures", 0)), int(s.get("errors", 0))) for s in suites]
     tests, failures, errors = (sum(c[i] for c in counts) for i in range(3))
-    if result.returncode == 0 and tests > 0:
-        return "survived"
     if result.returncode == 1 and failures > 0:
         return "killed"
-    return "run error"
+    if result.returncode != 0 or tests == 0:
+        return "run error"
+    if not row["survivor"].startswith("equivalent:"):
+        return "survived"
+    return prove(row, work)
+
+
+def prove(row, work):
+    """Run the row's equivalence proof; only a proof that passes counts."""
+    try:
+        result = subprocess.run(["bash", "formal/prove_mutant.sh", row["id"]], cwd=ROOT,
+                                capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return "proof timed out"
+    (work / "prove.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and f"{row['id']}: PASS in " in result.stdout:
+        return "proved"
+    return "proof failed"
+
+
+def expected(row):
+    """The verdict the row's recorded kind calls for, or None for an unknown kind."""
+    recorded = row.get("survivor") or ""
+    if not recorded:
+        return "killed"
+    kind = recorded.split(":")[0]
+    return {"equivalent": "proved", "waived": "survived", "open": "survived"}.get(kind)
 
 
 def check_one(row):
@@ -302,7 +328,7 @@ def longest(rows):
 
 
 def run(args):
-    """Run the rows; a survivor fails unless its row records it (waived or open)."""
+    """Run the rows; every verdict other than the one the row's kind calls for fails."""
     rows = [r for r in load() if (not args.units or r["unit"] in args.units)
             and (not args.ids or r["id"] in args.ids)]
     order = longest(rows)
@@ -310,24 +336,36 @@ def run(args):
         results = dict(zip((row["id"] for row in order), pool.map(run_one, order)))
     verdicts = [results[row["id"]] for row in rows]
     unexpected = 0
+    counts = dict.fromkeys(["killed", "proved", "waived", "open"], 0)
     for row, verdict in zip(rows, verdicts):
         recorded = row.get("survivor") or ""
+        kind = recorded.split(":")[0]
+        want = expected(row)
         flag = ""
-        if verdict == "survived" and not recorded:
-            flag = "  <- new survivor"
-            unexpected += 1
-        elif verdict != "survived" and recorded:
-            flag = "  <- recorded as a survivor"
-            unexpected += 1
-        elif verdict in ("timed out", "build error", "line gone", "run error"):
-            flag = f"  <- {verdict}"
+        if verdict == "killed":
+            counts["killed"] += 1
+        elif verdict == "proved":
+            counts["proved"] += 1
+        elif verdict == "survived" and kind in ("waived", "open"):
+            counts[kind] += 1
+        if want is None:
+            flag = f"  <- unknown survivor kind '{kind}'"
+        elif verdict != want:
+            flag = f"  <- expected {want}"
+        if flag:
             unexpected += 1
         print(f"{row['id']} {row['unit']:12} {row['class']:7} {verdict}{flag}"
               + (f" ({recorded})" if recorded else ""))
-    print(f"{len(rows)} mutants, {verdicts.count('killed')} killed, "
-          f"{verdicts.count('survived')} survived, {verdicts.count('build error')} build errors, "
-          f"{verdicts.count('line gone')} lines gone, {verdicts.count('timed out')} timed out, "
-          f"{verdicts.count('run error')} run errors")
+    summary = (f"{len(rows)} mutants: {counts['killed']} killed, "
+               f"{counts['proved']} proved equivalent, {counts['waived']} waived, "
+               f"{counts['open']} open, {unexpected} unexpected results")
+    for verdict, label in (("build error", "build errors"), ("line gone", "lines gone"),
+                           ("timed out", "time-outs"), ("run error", "run errors"),
+                           ("proof failed", "failed proofs"),
+                           ("proof timed out", "proof time-outs")):
+        if verdict in verdicts:
+            summary += f", {verdicts.count(verdict)} {label}"
+    print(summary)
     if unexpected or not rows:
         sys.exit(f"{unexpected} unexpected mutant results")
 
