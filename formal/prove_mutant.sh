@@ -4,7 +4,6 @@ set -eu
 root=$(cd "$(dirname "$0")/.." && pwd)
 id=${1:-M07}
 work=$root/build/formal/mutant_$id
-sources=$(grep -v '^+' "$root/rtl/mfl_lsu_large.f")
 
 rm -rf "$work"
 mkdir -p "$work/gate"
@@ -39,39 +38,54 @@ print(row["file"])
 PYTHON
 )
 module=$(basename "$file" .sv)
+case $file in
+  rtl/mfl_tlb_*) block=tlb package=mfl_tlb_pkg.sv ;;
+  *) block=lsu package=mfl_pkg.sv ;;
+esac
+sources=$(grep -v '^+' "$root/rtl/mfl_${block}_large.f")
 start=$(date +%s)
+status=PASS
+
+# Every step runs even after a failure, so that the log shows each result.
+record() {
+  local name=$1 result=$2
+  echo "$id: $name: $result"
+  [ "$result" = PASS ] || status=FAIL
+}
 
 # MITER
 # A miter names its sources without a folder, so it runs from a copy beside
 # the stripped RTL.
 miter() {
-  local name=$1
-  shift
-  bash "$root/formal/strip_assertions.sh" "$work" "$root/rtl/mfl_pkg.sv" "${@/#/$root/rtl/}"
+  local name=$1 task=$2 result
+  shift 2
+  bash "$root/formal/strip_assertions.sh" "$work" "$root/rtl/$package" "${@/#/$root/rtl/}"
   bash "$root/formal/strip_assertions.sh" "$work/stripped" "$work"/*_mutant.sv
   mv "$work"/stripped/*_mutant.sv "$work"
   cp "$root/formal/$name.sby" "$root"/formal/mfl_*.sv "$work"
-  (cd "$work" && sby -f -d proof "$name.sby" prove >"$work/sby.log" 2>&1) || true
-  status=$(awk '{print $1}' "$work/proof/status" 2>/dev/null || true)
+  (cd "$work" && sby -f -d "${name}_$task" "$name.sby" "$task" >"$work/${name}_$task.log" 2>&1) || true
+  result=$(awk '{print $1}' "$work/${name}_$task/status" 2>/dev/null || true)
+  record "${name}_$task" "${result:-ERROR}"
 }
 
 # EQUIVALENCE
 # Ports and registers (the _r names) are matched by name and nothing else, so
-# every partition reaches back to registers and inputs. A unit with a view in
-# formal/ is compared through it.
+# every partition reaches back to registers and inputs. Gold reads the RTL and
+# gate the copy, each followed by the same extra commands.
 equivalence() {
-  local top=$module gate_sources view=$root/formal/${module}_view.sv
+  local name=$1 top=$2 view=$3 prepare=$4 gate_sources
   gate_sources=$(sed "s|^$file\$|$work/gate/$module.sv|" <<<"$sources")
   grep -q "$work/gate" <<<"$gate_sources" || { echo "$file is not in the file list" >&2; exit 1; }
-  [ -f "$view" ] && top=${module}_view || view=
-  cat >"$work/mutant.eqy" <<EQY
+  cat >"$work/$name.eqy" <<EQY
 [gold]
 read_slang --ignore-assertions $(cd "$root" && realpath $sources | tr '\n' ' ') $view --top $top
 prep -top $top
+$prepare
 
 [gate]
 read_slang --ignore-assertions $(cd "$root" && realpath $gate_sources | tr '\n' ' ') $view --top $top
 prep -top $top
+$prepare
 
 [match *]
 nodefault
@@ -84,23 +98,56 @@ use sby
 depth 2
 engine smtbmc bitwuzla
 EQY
-  (cd "$work" && eqy -j 3 -f mutant.eqy >"$work/eqy.log" 2>&1) || true
-  status=$(grep -q 'DONE (PASS' "$work/eqy.log" && echo PASS || echo FAIL)
+  (cd "$work" && eqy -j 2 -f "$name.eqy" >"$work/$name.log" 2>&1) || true
+  record "$name" "$(grep -q 'DONE (PASS' "$work/$name.log" && echo PASS || echo FAIL)"
+}
+
+# A unit with a view in formal/ is compared through it.
+unit_equivalence() {
+  local prepare=${1:-} view=$root/formal/${module}_view.sv top=$module
+  [ -f "$view" ] && top=${module}_view || view=
+  equivalence eqy "$top" "$view" "$prepare"
 }
 
 case $file in
-  rtl/mfl_store_queue.sv) miter sq_reset_miter mfl_store_forward.sv mfl_store_queue.sv ;;
+  rtl/mfl_store_queue.sv) miter sq_reset_miter prove mfl_store_forward.sv mfl_store_queue.sv ;;
   rtl/mfl_lq_hold.sv)
     # The copy of the LQ differs only in the hold unit it instantiates.
     sed -e 's/^module mfl_load_queue$/module mfl_load_queue_mutant/' \
       -e 's/^  mfl_lq_hold #($/  mfl_lq_hold_mutant #(/' "$root/rtl/mfl_load_queue.sv" \
       >"$work/mfl_load_queue_mutant.sv"
     grep -q '^  mfl_lq_hold_mutant #($' "$work/mfl_load_queue_mutant.sv"
-    miter lq_hold_miter mfl_lq_age_pick.sv mfl_lq_hold.sv mfl_lq_miss.sv mfl_lq_order.sv \
+    miter lq_hold_miter prove mfl_lq_age_pick.sv mfl_lq_hold.sv mfl_lq_miss.sv mfl_lq_order.sv \
       mfl_load_queue.sv
     ;;
-  *) equivalence ;;
+  rtl/mfl_tlb_walk_cache.sv)
+    # Reads past the top of the hit vector are taken as zero in both designs,
+    # as in simulation and synthesis, because a prover may take them as any
+    # value.
+    unit_equivalence "setundef -zero"
+    ;;
+  rtl/mfl_tlb_shoot.sv)
+    miter tlb_shoot_miter prove mfl_tlb_shoot.sv
+
+    # Remote INVALs carry the fence through an unchanged ring stop.
+    sed 's/^module mfl_tlb_ring$/module mfl_tlb_ring_mutant/' "$root/rtl/mfl_tlb_ring.sv" \
+      >"$work/mfl_tlb_ring_mutant.sv"
+    grep -q '^module mfl_tlb_ring_mutant$' "$work/mfl_tlb_ring_mutant.sv"
+    for nodes in 1 4 8; do
+      miter tlb_ring_miter "vmid$nodes" mfl_tlb_ring.sv
+    done
+
+    # No proof yet that the L1s, the L2 and the walker ignore the VMID of a
+    # fence whose VMID is not valid, so this proof cannot pass.
+    record "L1, L2 and walker fence steps" "NOT RUN"
+    ;;
+  rtl/mfl_tlb_ring.sv)
+    for nodes in 1 4 8; do
+      miter tlb_ring_miter "sync$nodes" mfl_tlb_ring.sv
+    done
+    ;;
+  *) unit_equivalence ;;
 esac
 
-echo "$id: ${status:-ERROR} in $(($(date +%s) - start)) s (log in build/formal/mutant_$id)"
+echo "$id: $status in $(($(date +%s) - start)) s (logs in build/formal/mutant_$id)"
 [ "$status" = PASS ]
