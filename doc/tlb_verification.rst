@@ -402,54 +402,77 @@ PMP, L2 and walker files run against their unit testbenches (large build),
 and rows of the shootdown sequencer and the ring against the four-node
 top-level test (``dv/tlb/test_top_tlb.py::test_tlb_four_nodes``).
 
-We ran the rows with ``scripts/mutants.py run --ids M60 ... M79`` on
-three jobs.
+We first ran the rows with ``scripts/mutants.py run --ids M60 ... M79`` on
+three jobs. The table gives each row's result on this tree and the pytest
+time of that first run, build included, with three rows at a time on six
+cores.
 
-=====  ======================  =======  ========  ========
-Row    File                    Class    Result    Time (s)
-=====  ======================  =======  ========  ========
-M60    ``mfl_tlb_l1``          control  killed    138
-M61    ``mfl_tlb_l1``          data     killed    135
-M62    ``mfl_tlb_pmp``         data     killed    134
-M63    ``mfl_tlb_pmp``         data     killed    168
-M64    ``mfl_tlb_l2``          control  killed    169
-M65    ``mfl_tlb_l2``          data     survived  209
-M66    ``mfl_tlb_l2_table``    control  killed    171
-M67    ``mfl_tlb_l2_table``    data     killed    192
-M68    ``mfl_tlb_walk``        control  survived  368
-M69    ``mfl_tlb_walk``        data     killed    230
-M70    ``mfl_tlb_walk_cache``  control  survived  356
-M71    ``mfl_tlb_walk_cache``  data     survived  209
-M72    ``mfl_tlb_walk_gtlb``   control  killed    210
-M73    ``mfl_tlb_walk_gtlb``   data     killed    204
-M74    ``mfl_tlb_walk_split``  data     killed    138
-M75    ``mfl_tlb_walk_split``  data     killed    125
-=====  ======================  =======  ========  ========
+=====  ======================  =======  ==========  ========
+Row    File                    Class    Result      Time (s)
+=====  ======================  =======  ==========  ========
+M60    ``mfl_tlb_l1``          control  killed      138
+M61    ``mfl_tlb_l1``          data     killed      135
+M62    ``mfl_tlb_pmp``         data     killed      134
+M63    ``mfl_tlb_pmp``         data     killed      168
+M64    ``mfl_tlb_l2``          control  killed      169
+M65    ``mfl_tlb_l2``          data     killed      209
+M66    ``mfl_tlb_l2_table``    control  killed      171
+M67    ``mfl_tlb_l2_table``    data     killed      192
+M68    ``mfl_tlb_walk``        control  killed      368
+M69    ``mfl_tlb_walk``        data     killed      230
+M70    ``mfl_tlb_walk_cache``  control  killed      356
+M71    ``mfl_tlb_walk_cache``  data     proved      209
+M72    ``mfl_tlb_walk_gtlb``   control  killed      210
+M73    ``mfl_tlb_walk_gtlb``   data     killed      204
+M74    ``mfl_tlb_walk_split``  data     killed      138
+M75    ``mfl_tlb_walk_split``  data     killed      125
+=====  ======================  =======  ==========  ========
 
-The times are each row's pytest time, build included, with three rows at a
-time on six cores. The shootdown and ring rows ran later against
-``test_tlb_four_nodes``, four at a time on five cores: M76 and M78 were
-killed, and M77 and M79 survived. The rows' total time on two cores was not
-measured.
+The shootdown and ring rows ran later against ``test_tlb_four_nodes``, four
+at a time on five cores: M76 and M78 were killed, and M77 and M79 survived.
 
-The six survivors are open in the table, each with its reason. M77 sets the
-VMID of a fence without one to all ones and M79 the unused operands of a
-SYNC, which no user reads, so both may be equivalent, but no equivalence
-proof was run. The other four:
+Six rows survived the first run. Three are now killed by unit tests written
+for them, and M71 and M79 are proved equivalent:
 
-* M65 (``==`` for ``!=`` on the ASID in the L2's same-page compare). An
-  install of one page in a second ASID replaces the first ASID's entry, and
-  no L2 unit test installs one page in two ASIDs.
-* M68 (start of the free-slot search of a new walk). The copy only changes
-  which walk slot takes a walk. No test or proof shows an effect yet.
-* M70 (walk-cache install valid bit). The copy never fills the walk cache,
-  so every walk reads all of its levels. No walker test counts the PTE reads
-  of a walk that the cache should shorten.
+* M65 (``==`` for ``!=`` on the ASID in the L2's same-page compare) lets an
+  install of one page in a second ASID replace the first ASID's entry.
+  ``one_page_in_several_contexts`` in the L2 unit testbench installs a page
+  and a superpage under two ASIDs and two VMIDs and requires every lookup to
+  hit the L2 with its own context's page. The L2 model now keeps its page
+  tables per regime, ASID and VMID.
+* M68 (start of the free-context search of a new walk) is killed by
+  ``test_lowest_free_context``, which holds PTE responses per tag, releases
+  them in random groups and checks that each new walk's first read is tagged
+  with the lowest free context (*Mudflat-TLB microarchitecture*, Walk start).
+* M70 (walk-cache install valid bit) is killed by ``test_walk_cache_reads``
+  and ``test_g_stage_cache_reads``. A model of the walk caches and the
+  G-stage TLB, written from *Mudflat-TLB microarchitecture*, Walk caches and
+  G-stage TLB, gives the PTE addresses each walk must read, and the walks run
+  one at a time.
 * M71 (``LEVELS + 1`` for ``LEVELS - 1`` as the walk cache's first hit
-  level). The two extra iterations read the hit vector past its top bit,
-  which Verilator reads as zero, so the copy acts as the RTL in simulation.
-  No eqy proof has been run, because a prover may take such a read as any
-  value.
+  level) is equivalent. ``bash formal/prove_mutant.sh M71`` runs eqy on the
+  walker's two walk caches at the large build's parameters, with ports and
+  registers matched by name. Both designs read the hit vector past its top
+  bit as zero (``setundef -zero``), as Verilator and synthesis do, so the two
+  extra iterations find no hit. The proof takes about 50 s and fails on M70
+  and on two faults of the same loop made in a scratch copy.
+* M79 (the unused operands of a released SYNC set to ones) is equivalent.
+  ``bash formal/prove_mutant.sh M79`` proves by k-induction (depth 6) a
+  miter of a ring stop and its copy for rings of one, four and eight nodes.
+  Each copy takes its own ring and broadcast inputs, alike in every field a
+  stop reads, and a SYNC is compared by kind and origin only, as
+  *Mudflat-TLB interface*, Ring, specifies. The proof takes 5 to 10 s and
+  fails on faults in an INVAL's operands or a SYNC's kind.
+
+M77 (the VMID of a fence without one set to ones) stays open.
+``bash formal/prove_mutant.sh M77`` proves two of its three parts. By
+k-induction (depth 4), the shootdown sequencer and its copy keep their state
+and outputs alike when a fence's VMID is compared only with its valid bit,
+and the ring-stop miter shows that a stop of one, four or eight nodes carries
+such fences alike. No proof yet shows that the L1s, the L2 and the walker
+ignore the VMID of a fence whose VMID is not valid. An eqy run of the L1
+alone had 853 partitions and did not finish in 30 minutes, so the script
+fails on that part and the row is not run as a proof.
 
 Known issues
 ------------

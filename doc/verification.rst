@@ -907,35 +907,45 @@ the testbench's cycle watchdog is a kill, and the run stops at the first
 failing cocotb test (``dv/common/mfl_fail_fast.py``). A build error, a line
 that no longer applies and a wall-clock time-out are no kill and fail the
 run. ``scripts/mutants.py draw`` draws lines with ``shuf`` and takes each
-fault from a fixed list of operators. A row leaves only when it does not
-build or its line is gone.
+fault from a fixed list of operators.
 
-The table was drawn in three parts:
+The last column of a row records a survivor and its kind. A row recorded as
+equivalent must survive its test, and the run then calls
+``bash formal/prove_mutant.sh`` for it, so its proof runs in CI and the row
+counts as proved only when the proof passes. A waived or open row must
+survive. Any other outcome fails the run, which ends with the counts of
+killed, proved, waived and open rows.
+
+The table was drawn in parts:
 
 * M01 to M30 across the unit files (seed 20261220), 15 in control logic and
-  15 elsewhere. M02, M09, M13, M17 and M25 left when their lines were
-  rewritten, and M31 to M35 were drawn in their place (seeds 20261221 to
-  20261224).
+  15 elsewhere, and M31 to M35 (seeds 20261221 to 20261224).
 * M36 to M55 with ``--files`` (seed 17), one control and one data line from
   each of the sequencer, probe queue, CompAck logic, atomic stages, AMO ALU
   (two data lines, because it has no control line), load pipe, the LQ's
   hold, resolved and miss logic, and the store-set predictor.
-* M38 and M39 left because their text stood on two lines of the probe queue,
-  so a row could not name one line. The draw now takes only lines whose text
-  is unique, and M56 and M57 were drawn in their place. M58 and M59 come
-  from the controller pipeline.
+* M56 and M57 from the probe queue, and M58 and M59 from the controller
+  pipeline.
 * M60 to M79 come from the TLB's units. The TLB verification notes give
   their draw and results.
 
-The table holds 52 rows, 26 in control logic. Rows of units with their own
-testbench run against it, the allocation and store-pipe rows against the
-top-level tests.
+Eight rows have left the table, and no row was redrawn. M13 left when the
+probe path removed its line. M02, M09, M17 and M25 left when their lines were
+rewritten, and M05, M50 and M51 when the LQ's search bound and resolved logic
+were removed. None of them was recorded as a survivor, and none has been run
+since. M38 and M39 left once because their text stood on two lines of the
+probe queue, and both came back when rows began to carry their line number.
+M55's fault was moved once to the line that now holds the same flag.
 
-======================  =====  ======  ==========  ======
+The table holds 51 rows of the LSU's units, 25 in control logic. Rows of
+units with their own testbench run against it, the allocation and store-pipe
+rows against the top-level tests.
+
+======================  =====  ======  ==========  ========
 Unit                    Rows   Killed  Equivalent  Waived
-======================  =====  ======  ==========  ======
-L1                      24     20      M41, M57    M19, M26
-load queue              9      8       M49
+======================  =====  ======  ==========  ========
+L1                      26     22      M41, M57    M19, M26
+load queue              6      5       M49
 store queue             5      4       M07
 store pipe              4      4
 store buffer            3      3
@@ -943,13 +953,12 @@ load pipe               2      2
 sequencer               2      2
 store-set predictor     2      2
 allocation              1      1
-======================  =====  ======  ==========  ======
+======================  =====  ======  ==========  ========
 
-The table's last column records the survivors, and a run that differs from
-it fails:
+The survivors and the latest kill:
 
-* M19 (PLRU reset value) is waived, because no rule fixes which valid way is
-  evicted.
+* M19 (PLRU reset value) is waived, because no rule of the specification
+  fixes which valid way is evicted.
 * M26 (``>`` for ``>=`` in the data-read grant's age compare) is waived,
   because two live loads never share an LQ index.
 * M07 (reset value of a free SQ entry's address-valid bit) is equivalent.
@@ -987,5 +996,15 @@ it fails:
   and carries no meaning on a ProbeAck. Every other output and every
   register are proved equal. The run takes 49 s. The same script fails on
   M56.
+* M39 (the probe queue's record of the last message on C held at one) is
+  killed by ``test_probe_answers_alternate_with_writebacks`` in the L1 unit
+  testbench. With C stalled, a Writeback sits on C while a second Writeback
+  is buffered and a ProbeAckData falls due. *Mudflat-LSU microarchitecture*,
+  Probes, has waiting answers and Writebacks alternate, so the answer must
+  follow the first Writeback, and the copy sends both Writebacks first. The
+  test reads "alternate" as the kind that did not go last goes next. It
+  checks its own premise at the ports (the first Writeback held on C for the
+  whole stall, both evictions seen, no message sent early), but not that the
+  second Writeback's data is buffered by the release, which rests on the C3
+  and C4 stages and a 20-cycle margin.
 
-The four proofs run outside CI.

@@ -214,7 +214,7 @@ Every test of `make test` runs on both builds.
 | Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 99.0% lines, 96.5% branches | 98.8% lines, 95.9% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
-| Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 51 rows, all run on this tree (`scripts/mutants.py run`, every row applied and built): 44 killed, 4 proved equivalent (M07, M41, M49, M57, proofs outside CI, rerun on this tree and passing), 2 waived (M19, M26) and M39 open | | every survivor tested, proved or waived (at most two) |
+| Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 51 rows, all run on this tree (`scripts/mutants.py run`, every row applied and built): 45 killed, 4 proved equivalent (M07, M41, M49, M57, each proof run by `make mutants` and passing), 2 waived (M19, M26) | | every survivor tested, proved or waived (at most two) |
 
 The oldest-load rows count from the later of the load's issue and the cycle
 it becomes the oldest unfinished load to its completion. Their targets add 24
@@ -403,11 +403,6 @@ fails.
   placed at a density of 0.45 instead of 0.60 (`syn/pnr.mk`). Detailed routing
   on this shared machine got about one core a run, and the settings of
   `syn/pnr.mk` have not been shown to shorten it.
-- Mutant M39 (`last_answer_r` held at one in `mfl_l1d_probe.sv`) survives
-  the L1 testbench. The copy lets a waiting writeback go ahead of every
-  probe answer once one answer or writeback has started, and no test keeps
-  writebacks waiting while a probe answer is due. It is recorded as open in
-  the table and needs a test.
 - `make model`: the controller model with the prefetch scope took 774 s on two
   threads of a heavily loaded machine (3,168,471 states, no error), past the
   five-minute limit for a model, and has not been cut down. `make model` runs it on every hardware thread, where it
@@ -605,6 +600,7 @@ Measured results, each from its test in `make test` (`dv/tlb`) unless named:
 | Line and branch coverage of the TLB's RTL, TLB and combined tests merged (`make coverage`) | 98.2% / 98.6% | 98.1% / 98.4% | 90% each |
 | Protocol models (`make model`) | fill pipeline: 704,486 states, no error; ring: 360,592 states, no error, 49 s | | under 5 minutes each |
 | Formal (`make formal`) | a walk or lookup that a fence names installs nothing: no failure in 40 cycles from reset (bounded, page numbers with one free bit per level and one-bit ASIDs and VMIDs, about 5 minutes), covers reached; a SYNC returns within its bound: no violation to a depth of 20 cycles from reset on two stops (bounded, bound 14 cycles); the proof for every depth did not decide | | proofs at small sizes |
+| Mutants of the TLB's units (`make mutants`, in `make ci`) | 20 rows, M60 to M79, all run on this tree: 17 killed, 2 proved equivalent (M71, M79, each proof run by `make mutants` and passing), M77 open | | every survivor tested, proved or waived (at most two) |
 | Synthesis (`make synth SYNTH_TOP=tlb`) | not run on this tree's RTL. On an earlier tree it did not finish: the technology mapping of the flat large build ran for over 90 minutes on the shared machine and had not ended. `mfl_tlb_l1` alone, synthesized by the flow with the same config and SDC outside the make target, has 38,175 cells and 5,686 um2, +919 / +1,346 ps setup and +99 / +49 ps hold slack before placement | stopped, to keep memory for the CI measurement | 400 MHz |
 
 Known issues of the translation block:
@@ -639,17 +635,12 @@ Known issues of the translation block:
   15 minutes, and the bounded check covers only SYNCs that start in the first
   few cycles after reset. The same property runs as an assertion in
   Verilator (three seeds of 200,000 cycles, no failure).
-- Mutants of the TLB's units (M60 to M79, drawn by `scripts/mutants.py`):
-  20 rows, M60 to M79, each run against its test on this tree
-  (`scripts/mutants.py run`): 14 killed and 6 survivors recorded as open. M65 (the L2's ASID compare when
-  an install replaces an entry of the same page) survives because no test
-  installs one page under two ASIDs. M70 (walk-cache entries never valid)
-  survives because no walker test counts PTE reads. M68 (the order in which
-  a free walk slot is picked), M71 (the walk-cache level loop started two
-  levels high, whose extra reads fall outside the hit vector), M77 (the VMID
-  of a fence without one set to ones) and M79 (the unused operands of a SYNC
-  set to ones) may be equivalent, but no equivalence proof was run. A unit
-  row took 2 to 6 minutes alone, mostly in its build.
+- Mutant M77 (the VMID of a fence without one set to ones in
+  `mfl_tlb_shoot.sv`) survives its test and is recorded as open. Two parts
+  of its proof pass (the sequencer and the ring stop carry such fences
+  alike), but no proof yet shows that the L1s, the L2 and the walker ignore
+  the VMID of a fence whose VMID is not valid, so
+  `bash formal/prove_mutant.sh M77` fails and the row is not run as a proof.
 - The TLB's suite takes about 18 minutes on two cores from a clean build,
   14 of them in the four Verilator builds of the one-node and four-node
   wrappers, against an aim of 5.
