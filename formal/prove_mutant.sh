@@ -109,6 +109,51 @@ unit_equivalence() {
   equivalence eqy "$top" "$view" "$prepare"
 }
 
+# FENCE VMID
+# Gold reads a unit through its view with the VMID of a fence whose VMID is
+# not valid cleared (CLEAR=1), gate through the same view with the VMID as it
+# comes. Ports, registers and named wires are matched by name, except the
+# named copies of the raw fence listed after the parameters, and equiv_simple
+# proves each match from equal registers and inputs, one cycle deep. The RAM
+# cells are merged into one, so their write and read ports are proved alike
+# instead of their contents. With equal reset values both units then agree in
+# every cycle. opt_merge leaves one $equiv of each write-enable bit pair,
+# which otherwise costs one SAT problem for each data bit.
+fence_equivalence() {
+  local name=$1 unit=$2 parameters=$3 expect=$4 side clear result
+  shift 4
+  printf '%s\n' "$@" >"$work/$name.blacklist"
+  {
+    for side in gold gate; do
+      clear=0
+      [ $side = gold ] && clear=1
+      echo "read_slang --ignore-assertions $(cd "$root" && realpath $sources | tr '\n' ' ')" \
+        "$root/formal/mfl_tlb_${unit}_view.sv -G CLEAR=$clear $parameters --top mfl_tlb_${unit}_view"
+      echo "hierarchy -top mfl_tlb_${unit}_view"
+      echo "proc; flatten; memory_collect; opt_clean"
+      echo "rename mfl_tlb_${unit}_view $side"
+      echo "design -stash $side"
+    done
+    echo "design -copy-from gold -as gold gold"
+    echo "design -copy-from gate -as gate gate"
+    echo "equiv_make -blacklist $work/$name.blacklist gold gate equiv"
+    echo "hierarchy -top equiv"
+    echo "opt_merge"
+    echo "equiv_simple -short"
+    echo "equiv_status -assert"
+  } >"$work/$name.ys"
+  (cd "$work" && yosys -q -l "$name.log" "$name.ys" >/dev/null 2>&1) || true
+  if grep -q 'Equivalence successfully proven' "$work/$name.log"; then
+    result=PROVED
+  elif grep -q "^ERROR: Found [1-9][0-9]* unproven \$equiv cells in 'equiv_status -assert'" \
+      "$work/$name.log"; then
+    result=UNPROVED
+  else
+    result=ERROR
+  fi
+  record "$name" "$([ "$result" = "$expect" ] && echo PASS || echo "FAIL ($result)")"
+}
+
 case $file in
   rtl/mfl_store_queue.sv) miter sq_reset_miter prove mfl_store_forward.sv mfl_store_queue.sv ;;
   rtl/mfl_lq_hold.sv)
@@ -137,9 +182,16 @@ case $file in
       miter tlb_ring_miter "vmid$nodes" mfl_tlb_ring.sv
     done
 
-    # No proof yet that the L1s, the L2 and the walker ignore the VMID of a
-    # fence whose VMID is not valid, so this proof cannot pass.
-    record "L1, L2 and walker fence steps" "NOT RUN"
+    # The L1s (data and fetch), the L2 and the walker ignore the VMID of a
+    # fence whose VMID is not valid. The control clears a valid VMID too, and
+    # must fail.
+    fence_equivalence fence_l1_data l1 "-G FETCH=0" PROVED fence u_l1.i_fence
+    fence_equivalence fence_l1_fetch l1 "-G FETCH=1" PROVED fence u_l1.i_fence
+    fence_equivalence fence_l1_control l1 "-G FETCH=0 -G CLEAR_VALID=1" UNPROVED fence u_l1.i_fence
+    fence_equivalence fence_l2 l2 "" PROVED fence u_l2.i_fence u_l2.u_table.i_fence
+    fence_equivalence fence_walk walk "" PROVED fence u_walk.i_fence u_walk.s_inval_value \
+      u_walk.g_inval_value u_walk.u_s_cache.i_inval_value u_walk.u_g_cache.i_inval_value \
+      u_walk.u_gtlb.i_inval_vmid
     ;;
   rtl/mfl_tlb_ring.sv)
     for nodes in 1 4 8; do
