@@ -138,8 +138,9 @@ It runs `make lint elab formal coverage` and then every mutant of
 also checks coverage and the cover points. On this tree, `.ci/run` on a clean
 clone with an empty HOME, pinned to two cores with `taskset -c 0,1` on a
 machine that was also running synthesis, layouts and mutants on its other
-cores, took 57 minutes (3,399 s): 32 for the test suite with coverage and
-about 24 for the installs, lint, elab, formal and the 71 mutant rows. The aim is under 90
+cores, took 58 minutes (3,506 s): 32 for the test suite with coverage and
+about 26 for the installs, lint, elab, formal and the 71 mutant rows with the
+proofs of the rows recorded as equivalent. The aim is under 90
 minutes on two cores. `.ci/run` installs ccache and points Verilator's
 `OBJCACHE` at it, so that the simulators of the mutants share their compiled
 objects. `dv/durations.csv` is written by `pytest --record-durations` (see
