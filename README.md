@@ -49,10 +49,13 @@ the requirements to pass on one tree, and these are still open on this one:
 
 - `make pnr`: not every unit of `PNR_LAYOUTS` has been laid out to the end
   (see Layout below).
-- Neither gate-level check has run on the large build. Both builds were
-  synthesized from this tree's RTL with the project's 250 ps setup margin
-  met (+312.4 ps large, +290.3 ps small), and `make gate` and
-  `make gate_test` ran on the small build's netlist and pass.
+- The large build misses the project's 250 ps setup margin before
+  placement (+30.4 ps), on the paths from the flush input through the LQ's
+  kill vector into the L1. The small build meets it (+374.1 ps). Neither
+  gate-level check has run on the large build, and `make gate` and
+  `make gate_test` ran on the small build's netlist of this tree and pass.
+- The small build misses the oldest-load bound by a cycle behind a completed
+  barrier (`oldest_load_after_barrier_completes`, Known issues).
 - Mudflat-TLB has not been laid out, and its synthesis is listed in its own
   section.
 
@@ -86,7 +89,7 @@ there is no register header.
   held on the youngest older SQ entry, and its first issue also waits until
   every older store has its address and data. Loads that are known to wait are
   held through registered per-entry hold bits, so the scheduler does not spend
-  pipe slots on them. While at most a quarter of the LQ is free, the hold bits
+  pipe slots on them. While at most half of the LQ is free, the hold bits
   also hold every load that waits for its first issue except the oldest one
   per load pipe, so a scheduler that picks any ready load cannot fill the LQ
   behind an old load.
@@ -178,17 +181,18 @@ Every test of `make test` runs on both builds.
 | Load-to-use on an L1 hit (`make test`, `dv/top/test_perf.py::load_to_use_hit`) | 4 cycles | 4 cycles | 4 |
 | Load-to-use on a covering store forward (`make test`, `load_to_use_forward`) | 4 cycles | 4 cycles | 4 |
 | Loads and stores a cycle, loop with aliasing pairs fixed by PC (stream below), 64-op body, worst of four seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.975 loads, 0.964 stores, seed 39 (1.853, 0.904 without the split) | 0.998 loads, seed 39 | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.950 loads, 0.969 stores, seed 38 (1.857, 0.923 without the split) | 0.992 loads, seed 38 | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.848 loads, 0.927 stores, seed 36 (seeds 1.848 to 1.893 loads; 1.757 and 0.881 without the split) | 0.992 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.946 loads, 0.967 stores, seed 38 (1.861, 0.925 without the split) | 0.992 loads, seed 38 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.860 loads, 0.933 stores, seed 36 (seeds 1.860 to 1.902 loads; 1.765 and 0.885 without the split) | 0.992 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
 | The same loop, 1,024-op body, eight more bodies (seeds 40 to 47) (`make test`, `dv/top/test_top_perf_loops.py::throughput_loop_bodies_1024`) | 1.890 to 1.937 loads, 0.944 to 0.964 stores, at most 0.17 ordering flushes per 1,000 loads from op 1,000 | 0.983 to 0.999 loads | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
-| The same loops with the load ports picking any ready load at random, 64 / 256-op body (seeds 40 to 47) and 1,024-op body (seeds 40 to 49) (`make test`, `throughput_loop_random_pick_64`, `_256`, `_1024`) | loads at least 1.965 / 1.940 / 1.810, stores at least 0.960 / 0.965 / 0.904, at most 0.00 / 0.00 / 0.67 ordering flushes per 1,000 loads from op 1,000 | loads at least 0.998 / 0.994 / 0.971, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
-| The 1,024-op loop, seeds 40 to 49, with each load port taking the oldest ready load half the time and any ready load that is not held otherwise (`make test`, `throughput_loop_half_oldest_1024`) | 1.840 to 1.891 loads, 0.919 to 0.946 stores, at most 0.50 ordering flushes per 1,000 loads from op 1,000 | 0.978 to 0.999 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
-| Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 0.00 / 0.83, seed 37 | 0.00 / 0.00 / 0.00 | below 1 |
-| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.616 loads, 0.833 stores, 99 ordering flushes (1.651, 0.851 without the split) | 0.989 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
-| The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.941 loads, 0.968 stores, 0.009 replay passes a load | 0.987 loads | none |
+| The same loops with the load ports picking any ready load at random, 64 / 256-op body (seeds 40 to 47) and 1,024-op body (seeds 40 to 49) (`make test`, `throughput_loop_random_pick_64`, `_256`, `_1024`) | loads at least 1.967 / 1.941 / 1.833, stores at least 0.961 / 0.965 / 0.915, at most 0.00 / 0.00 / 0.67 ordering flushes per 1,000 loads from op 1,000 | loads at least 0.997 / 0.998 / 0.982, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| The 1,024-op loop, seeds 40 to 49, with each load port taking the oldest ready load half the time and any ready load that is not held otherwise (`make test`, `throughput_loop_half_oldest_1024`) | 1.855 to 1.909 loads, 0.926 to 0.953 stores, at most 0.50 ordering flushes per 1,000 loads from op 1,000 | 0.983 to 0.999 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| The 1,024-op loop, ten more bodies (seeds 50 to 59), with random picks / half-oldest picks (`make test`, `throughput_loop_random_pick_1024_more`, `throughput_loop_half_oldest_1024_more`) | 1.842 to 1.913 / 1.843 to 1.916 loads, 0.922 to 0.952 / 0.920 to 0.957 stores, at most 0.67 / 0.67 ordering flushes per 1,000 loads from op 1,000 | 0.991 to 0.999 / 0.992 to 0.999 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 0.00 / 0.00 (0.33 without the split, seed 39) | 0.00 / 0.00 / 0.00 | below 1 |
+| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.619 loads, 0.834 stores, 95 ordering flushes (1.662, 0.856 without the split) | 0.990 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
+| The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.940 loads, 0.968 stores, 0.008 replay passes a load | 0.987 loads | none |
 | Stores a cycle to lines not in the L1, one doubleword a line / an eight-doubleword memset, L2 latency 30 (`make test`, `store_miss_stream`) | 0.170 / 0.742 | 0.078 / 0.574 | none |
 | Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 0 | 0 | none |
-| Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`). The full-width loops above give at worst 0.83 (large build, 1,024-op body, seed 37, `throughput_loop_static_pairs_1024`) | 0.0 | 0.0 | below 1 |
+| Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`). The full-width loops above give at worst 0.67 (large build, 1,024-op body, random and half-oldest picks) | 0.0 | 0.0 | below 1 |
 | Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 50 cycles | 50 cycles | 54 |
 | The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 50 cycles | 50 cycles | 54 |
 | Oldest load whose line a younger miss has just written back, L2 latency 16 (`make test`, `oldest_load_after_writeback`) | 36 cycles | 36 cycles | 40 |
@@ -196,20 +200,22 @@ Every test of `make test` runs on both builds.
 | Oldest load partly covered by the SQ head while the store buffer waits for MSHRs, line absent / present, L2 latency 40 (`make test`, `oldest_load_partial_cover_full_csb`) | 61 / 49 cycles | 63 / 54 cycles | 64 |
 | The same when the stores commit after the load issues (`make test`, `oldest_load_partial_cover_late_commit`) | 71 / 71 cycles | 70 / 71 cycles | 64 |
 | Oldest load whose line could leave the L1 before its replay, worst of each directed case: joining a store-buffer read / line filled then chosen as a victim / line taken by a younger miss / joining a store read behind writebacks, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_repairs.py`) | 50 / 49 / 48 / 55 cycles | 51 / 50 / 42 / 52 cycles | 55 |
-| Oldest load in a random stress of word loads and stores over more lines per set than ways, 6 runs of 500 ops, L2 latency 31 to the last beat (`make test`, `oldest_load_bound_random`) | 55 cycles, 0 of 536 episodes over | 52 cycles, 0 of 503 over | 55 |
-| Oldest load in a random stress of loads (60 %) and stores of 1 to 8 bytes over L1D_WAYS + 3 pages with a line in sets 0 and 63 each, 25 runs of 1,000 ops issued in random order, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py::oldest_load_bound_two_sets`) | 54 cycles against 56, 0 of 3,195 episodes over | 55 cycles, 0 of 4,512 over | 55 (the bound follows each read's L2 latency) |
+| Oldest load in a random stress of word loads and stores over more lines per set than ways, 6 runs of 500 ops, L2 latency 31 to the last beat (`make test`, `oldest_load_bound_random`) | 53 cycles, 0 of 616 episodes over | 52 cycles, 0 of 505 over | 55 |
+| Oldest load in a random stress of loads (60 %) and stores of 1 to 8 bytes over L1D_WAYS + 3 pages with a line in sets 0 and 63 each, 25 runs of 1,000 ops issued in random order, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py::oldest_load_bound_two_sets`) | 53 cycles against 55, 0 of 3,253 episodes over | 54 cycles, 0 of 4,535 over | 55 (the bound follows each read's L2 latency) |
 | Oldest load, worst of each directed case: its miss behind fills and store-buffer writes to its set / becoming the oldest with its request in flight / behind three to five older stores at its page offset on other pages / its line just evicted dirty by another miss, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 50 / 45 / 50 / 53 cycles | 50 / 45 / 50 / 53 cycles | 55 |
-| Oldest load, worst of each directed case: after an ordering flush removed the oldest load asleep on an MSHR still waiting for its grant / replaying once behind stores at its page offset on other pages while a store-buffer write enters its set (two sweeps) / after a flushed load's miss request (streams 211 to 216 of the two-set stress) / becoming the oldest after its miss was refused as a younger load's, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 52 / 52 and 52 / 50 / 51 cycles (the last against 57) | 52 / 52 and 52 / 52 / 49 cycles | 55 |
+| Oldest load, worst of each directed case: after an ordering flush removed the oldest load asleep on an MSHR still waiting for its grant / replaying once behind stores at its page offset on other pages while a store-buffer write enters its set (two sweeps) / after a flushed load's miss request (streams 211 to 216 of the two-set stress) / becoming the oldest after its miss was refused as a younger load's, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 52 / 52 and 52 / 50 / 51 cycles (the last against 57) | 52 / 52 and 52 / 54 / 49 cycles | 55 |
+| Oldest load in streams of the two-set stress with mispredicted paths, worst of each: a flush in the cycle of a removed load's miss request (stream 5079) / an oldest load's miss that takes the last MSHR before its flush (5047, 5055, 5058) / the unchanged two-set stress with the oldest load's read behind a refused store (7268), and the three-set stress with mispredicted paths (6192, 6207, 6404, 6527), L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 50 / 52 / 50 / 50 cycles | 51 / 55 / 52 / 52 cycles | 55 |
+| Oldest load behind an older FENCE, LR, SC or AMO, counted from the barrier's completion, three-set stress with 10 % barriers, streams 1008 to 1034 (`make test`, `oldest_load_after_barrier_completes`) | 54 cycles, 0 of 1,278 over | 56 cycles, 3 of 1,705 over | 55 |
 | Oldest load after an ordering flush, selecting an older store at its page offset on another page with resolved stores between (`make test`, `load_after_flush_selects_store_on_other_page`) | 4 cycles | 4 cycles | 55 |
 | Store-buffer drain with the second agent writing the head's line every 6 cycles (`make test`, `csb_head_line_contended`) | 63 cycles worst | 63 cycles worst | the test's bound, 102 |
 | ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
 | Longest wait of a probe for `o_l2b_ready` with C ready while the L2 holds the second beat of the oldest load's grant 70, 100 or 150 cycles (`make test`, `dv/top/test_top_probes.py::probes_while_second_beat_held`) | 9 cycles | 9 cycles | 64 |
 | Held CompAck of an atomic removed before its grant, after the grant's last beat (`make test`, `test_compack_held_to_limit`) | 39 cycles | 39 cycles | 32 after the fill |
 | Layout of every unit (`make pnr`) | see Layout below | see Layout below | every net routed, no DRC, no negative setup or hold slack at either corner |
-| Cells and area after synthesis, ASAP7 (`make synth`) | 543,711 cells, 86,364 um2 | 204,870 cells, 36,126 um2 | none |
-| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +312.4 / +678.3 ps; the slow corner's worst is the store pipe's address adder (`i_sta_issue_imm` to `s1_va_r`), next input to output +329.3 ps (`i_alloc_kind[8]` to `o_alloc_lq_idx[22]`), the allocation unit (+341.7 ps) and the load pipe (+370.7 ps), and the load queue's worst is +373.9 ps | +290.3 / +656.7 ps (input to output, `i_alloc_kind[5]` to `o_alloc_sq_idx[14]`); at least +567.8 ps on the register and macro inputs of each unit at the slow corner (the allocation unit) | at least 250 ps (10 % of the period) |
-| Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.2 ps | +67.6 / +7.5 ps | no negative slack |
-| Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,915 loads and 1,191 stores in 5,013 cycles, the same cycle count and counters as the RTL run | passes |
+| Cells and area after synthesis, ASAP7 (`make synth`) | 542,592 cells, 86,264 um2 | 205,703 cells, 36,229 um2 | none |
+| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +30.4 / +671.0 ps, below the target. At the slow corner 1,548 endpoints are under 250 ps, and every one of them is reached from `i_flush_rob_id` through the LQ's flush kill vector: the MSHRs' A request (`o_l2a_addr`, +30.4 ps), the L1 state (+65.4 ps), the controller's C2 victim registers (+75.1 ps), and through the same input's fan-out the allocation unit (+129.2 ps) and the store-set predictor (+181.0 ps). The store pipe's address adder has +221.9 ps and the best input-to-output path +327.7 ps (`i_alloc_kind[2]` to `o_alloc_sq_idx[22]`) | +374.1 / +696.8 ps (input to output, `i_alloc_kind[5]` to `o_alloc_sq_idx[14]`); at least +577.7 ps on the register and macro inputs of each unit at the slow corner (the L1D controller) | at least 250 ps (10 % of the period) |
+| Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.3 ps | +67.6 / +7.5 ps | no negative slack |
+| Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,927 loads and 1,204 stores in 4,978 cycles, the same cycle count and counters as the RTL run | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s (model unchanged since that run); controller with this tree's arbiter order, set reservation and probe rule: 1,077,714 states, no error, 279 s on two threads, and with the prefetch scope 3,168,471 states, no error, 774 s on two threads of a loaded machine | | under 5 minutes each |
 | Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 99.0% lines, 96.5% branches | 98.8% lines, 95.9% branches | 90% each |
@@ -350,20 +356,21 @@ Missed targets and failing tests. The measurement tests below run in
 error, so this list stays current); any failed value check in them still
 fails.
 
-- `throughput_aliasing_stream`, large build: 1.616 loads and 0.833 stores a
-  cycle with 99 ordering flushes. The stream draws each aliasing pair at
+- `throughput_aliasing_stream`, large build: 1.619 loads and 0.834 stores a
+  cycle with 95 ordering flushes. The stream draws each aliasing pair at
   random, so a load and the store it reads never recur together and no
   predictor indexed by PC can learn them. It is kept as a stress figure.
-- Large build, 1,024-op loop with the load ports picking any ready load at
-  random: the suite's ten bodies (seeds 40 to 49) meet every target, but a
-  probe outside the suite on the next twenty bodies (seeds 50 to 69) gave
-  1.798 loads and 0.897 stores a cycle on seed 50 and 1.795 and 0.896 on
-  seed 57, below both targets. Every body of that probe met its targets with
-  the ports taking the oldest ready load half the time, and every body had
-  fewer than one ordering flush per 1,000 loads from op 1,000. The loss is
-  the first iteration's ordering flushes (36 and 39, each on a pair met for
-  the first time) and the allocation stalls with the LQ full that follow
-  them.
+- `oldest_load_after_barrier_completes`, small build: the oldest load
+  waiting behind an older FENCE, LR, SC or AMO passes again 7 cycles after
+  the barrier completes, so its read leaves 14 cycles after the completion
+  and the load takes 56 cycles against 55 in 3 of 1,705 episodes (streams
+  1008 to 1034). The wait is the registered barrier release of the store
+  queue and the LQ's hold and replay that follow it. The large build meets
+  the bound on the same streams (54 cycles).
+- The 1,024-op loops with random and half-oldest picks now meet every
+  target on the twenty bodies of the suite under each order (seeds 40 to 59).
+  Seeds 60 to 69 of an earlier probe outside the suite were not run on this
+  tree.
 - The stress of `oldest_load_bound_two_sets` gives each doubleword of a page
   one access size, so no load is partly covered by an older store. A run
   outside the suite with the size drawn for every access (seeds 211 to 235)
@@ -458,20 +465,29 @@ Weaknesses found and left open:
   its replay is kept only from the next cycle, so a victim chosen in C1 in
   that cycle can still take its line.
 - The age hold leaves only the oldest load per pipe that waits for its first
-  issue free while at most a quarter of the LQ is free. If those loads wait
+  issue free while at most half of the LQ is free. If those loads wait
   for operands in the scheduler (a load behind a long miss, for example), the
   younger independent loads are held too, so their misses start later and the
   load pipes can idle until the old loads are ready. No test measures that
   loss of memory-level parallelism.
-- A stream outside the suite (a trial change to the controller, not kept)
-  showed the oldest load's MSHR read held back about 17 cycles by the send
-  hold that a store refused for a fill beat sets on its way, while that store
-  waited at store-buffer priority behind a busy set. The current RTL has the
-  same hold, and no test in the suite reaches the case.
-- The MSHR file keeps the oldest load's marks from flops, so a mark ends one
-  cycle after the LQ stops naming its load. In that cycle the removed load's
-  MSHR keeps the front of the service order and can still release the last
-  free writeback buffer.
+- An oldest load's miss that takes the last free MSHR keeps it when a flush
+  removes the load after its read has left on A, because a read on the L2
+  cannot be recalled. A load that becomes the oldest before that grant then
+  finds every MSHR busy. Traced in streams of the two- and three-set
+  stresses with mispredicted paths (streams 5047, 5055, 5058 and 6192, small
+  build, 61 to 69 cycles against 55 on the RTL before the age hold started
+  from half the LQ free). With this tree's issue order those streams meet
+  the bound, and no stream of the suite reaches the case now.
+- A store-buffer write refused for a fill beat no longer holds back the
+  oldest load's read. Instead the write waits in C0 until that read's grant
+  has been written into its way, so the store buffer's port can wait up to
+  one L2 round trip for it.
+- In the cycle of a flush that removes the oldest load, the victim read and
+  fill picks, the front fill's set reservation and the Writeback order on C
+  still use the MSHR marks from flops, because they feed the C0 arbiter and
+  the kill vector arrives late. None of them takes an MSHR or a buffer in
+  that cycle. A mark still ends one cycle after the LQ names a new oldest
+  load when the old one completes.
 - While the oldest load's MSHR waits for a victim read that has no free
   writeback buffer, the read is not shown to the arbiter, so a store-buffer
   write can enter that set in the cycle before a buffer frees and the read
