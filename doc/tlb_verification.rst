@@ -464,15 +464,21 @@ for them, and M71 and M79 are proved equivalent:
   *Mudflat-TLB interface*, Ring, specifies. The proof takes 5 to 10 s and
   fails on faults in an INVAL's operands or a SYNC's kind.
 
-M77 (the VMID of a fence without one set to ones) stays open.
-``bash formal/prove_mutant.sh M77`` proves two of its three parts. By
-k-induction (depth 4), the shootdown sequencer and its copy keep their state
-and outputs alike when a fence's VMID is compared only with its valid bit,
-and the ring-stop miter shows that a stop of one, four or eight nodes carries
-such fences alike. No proof yet shows that the L1s, the L2 and the walker
-ignore the VMID of a fence whose VMID is not valid. An eqy run of the L1
-alone had 853 partitions and did not finish in 30 minutes, so the script
-fails on that part and the row is not run as a proof.
+M77 (the VMID of a fence without one set to ones) is equivalent, and
+``bash formal/prove_mutant.sh M77`` proves it in three parts. By k-induction
+(depth 4), the shootdown sequencer and its copy keep their state and outputs
+alike when a fence's VMID is compared only with its valid bit, and the
+ring-stop miter shows that a stop of one, four or eight nodes carries such
+fences alike. One-cycle Yosys equivalence checks (``equiv_make`` and
+``equiv_simple`` with registers matched by name) then show that the data and
+fetch L1s, the L2 and the walker have the same next state and outputs
+whatever the VMID of a fence whose VMID is not valid. They compare each unit
+through a view (``formal/mfl_tlb_l1_view.sv`` and the like) that clears such
+a VMID against the unit as it is. A control run that also clears valid VMIDs
+must fail and does. That the block's top sends the sequencer's fence only to
+these units rests on reading ``mfl_tlb.sv``. The proof covers the large
+build only and took about 9 minutes on a loaded machine, most of it in the
+L2 and walker checks.
 
 Known issues
 ------------

@@ -617,7 +617,7 @@ Measured results, each from its test in `make test` (`dv/tlb`) unless named:
 | Line and branch coverage of the TLB's RTL, TLB and combined tests merged (`make coverage`) | 98.2% / 98.6% | 98.1% / 98.4% | 90% each |
 | Protocol models (`make model`) | fill pipeline: 704,486 states, no error; ring: 360,592 states, no error, 49 s | | under 5 minutes each |
 | Formal (`make formal`) | a walk or lookup that a fence names installs nothing: no failure in 40 cycles from reset (bounded, page numbers with one free bit per level and one-bit ASIDs and VMIDs, about 5 minutes), covers reached; a SYNC returns within its bound: no violation to a depth of 20 cycles from reset on two stops (bounded, bound 14 cycles); the proof for every depth did not decide | | proofs at small sizes |
-| Mutants of the TLB's units (`make mutants`, in `make ci`) | 20 rows, M60 to M79, all run on this tree: 17 killed, 2 proved equivalent (M71, M79, each proof run by `make mutants` and passing), M77 open | | every survivor tested, proved or waived (at most two) |
+| Mutants of the TLB's units (`make mutants`, in `make ci`) | 20 rows, M60 to M79, all run on this tree: 17 killed, 3 proved equivalent (M71, M77, M79, each proof run by `make mutants` and passing) | | every survivor tested, proved or waived (at most two) |
 | Synthesis (`make synth SYNTH_TOP=tlb`) | not run on this tree's RTL. On an earlier tree it did not finish: the technology mapping of the flat large build ran for over 90 minutes on the shared machine and had not ended. `mfl_tlb_l1` alone, synthesized by the flow with the same config and SDC outside the make target, has 38,175 cells and 5,686 um2, +919 / +1,346 ps setup and +99 / +49 ps hold slack before placement | stopped, to keep memory for the CI measurement | 400 MHz |
 
 Known issues of the translation block:
@@ -652,12 +652,6 @@ Known issues of the translation block:
   15 minutes, and the bounded check covers only SYNCs that start in the first
   few cycles after reset. The same property runs as an assertion in
   Verilator (three seeds of 200,000 cycles, no failure).
-- Mutant M77 (the VMID of a fence without one set to ones in
-  `mfl_tlb_shoot.sv`) survives its test and is recorded as open. Two parts
-  of its proof pass (the sequencer and the ring stop carry such fences
-  alike), but no proof yet shows that the L1s, the L2 and the walker ignore
-  the VMID of a fence whose VMID is not valid, so
-  `bash formal/prove_mutant.sh M77` fails and the row is not run as a proof.
 - The TLB's suite takes about 18 minutes on two cores from a clean build,
   14 of them in the four Verilator builds of the one-node and four-node
   wrappers, against an aim of 5.
