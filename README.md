@@ -284,23 +284,23 @@ at the slow corner for the MSHRs) made every input-to-flop path a hold
 violation, and hold repair stopped at the flow's buffer limit.
 
 Every figure below is from `make pnr PNR_UNIT=<unit> PNR_BUILD=<build>`.
-The allocation unit and the CompAck unit were laid out from the tree of
-commit 747fb0a, and their RTL files have not changed since. The store pipe
+The allocation unit was laid out from the tree of commit 747fb0a, and its
+RTL file has not changed since. The store pipe
 was laid out from the same tree, before its guest-page-fault bit, so its
 figures are from older RTL. The sequencer was laid out from an earlier tree
-whose sequencer RTL is this tree's. The load pipe, the probe unit and the L1D
-controller were laid out from this tree's RTL. Slack is given for the slow and the fast
+whose sequencer RTL is this tree's. The load pipe, the probe unit, the
+CompAck unit and the L1D controller were laid out from this tree's RTL. Slack is given for the slow and the fast
 corner, after extraction.
 
 | Unit | Build | Cells | Area (um2) | Utilization | Every net routed | DRC | Setup, slow / fast (ps) | Hold, slow / fast (ps) | Report |
 |---|---|---|---|---|---|---|---|---|---|
 | `mfl_alloc` | large | 821 | 73 | 49.2% | yes | 0 | +514.5 / +780.5 | +83.1 / +56.2 | passed |
-| `mfl_l1d_ack` | large | 4,949 | 573 | 46.9% | yes | 0 | +1387.3 / +1587.1 | +35.1 / +46.7 | passed |
+| `mfl_l1d_ack` | large | 4,742 | 572 | 46.1% | yes | 0 | +1219.8 / +1512.4 | +96.0 / +47.5 | passed |
 | `mfl_store_pipe` | large | 3,385 | 416 | 45.4% | yes | 0 | +515.0 / +779.4 | +29.7 / +50.6 | passed, older RTL |
 | `mfl_atomic` | large | 2,666 | 340 | 49.5% | yes | 0 | +440.9 / +738.9 | +31.6 / +44.7 | passed |
 | `mfl_l1d_probe` | large | 16,422 | 2,087 | 45.3% | yes | 0 | +562.4 / +795.7 | +49.1 / +51.4 | passed |
 | `mfl_load_pipe` | large | 6,852 | 815 | 48.1% | yes | 0 | +287.6 / +688.3 | +32.8 / +48.6 | failed: two loaded input ports have no extracted parasitics |
-| `mfl_l1d_ctrl` | large | 19,405 | 2,313 | 22.9% | yes | 0 | +65.3 / +566.0 | +66.9 / +30.8 | passed |
+| `mfl_l1d_ctrl` | large | 19,617 | 2,335 | 22.9% | yes | 0 | +105.7 / +574.4 | +68.8 / +33.1 | passed |
 
 The runs that have not reached the end, with their last stage and the best
 figures they gave:
@@ -314,12 +314,14 @@ figures they gave:
   The block's synthesis gives the MSHRs +808.6 ps, because `i_owed` comes
   from a flop there.
 - `mfl_load_queue`, small build, this tree's RTL: not finished, last stage
-  detailed routing (3,310 violations in the first iteration when the run was
-  stopped). After global routing it had 41,369 cells and 5,061 um2 at 41.1%
-  utilization, no hold violation, and -62.1 ps of setup slack at the slow
-  corner with estimated parasitics, on an input-to-output path of the unit
+  detailed routing. The first run was killed in the first iteration with
+  6,558 violations at 60 %, when the shared machine ran out of memory, and a
+  second run from global routing was in detailed routing at landing. After
+  global routing it had 42,090 cells and 5,112 um2 at 41% utilization, no
+  hold violation, and +2.9 ps of setup slack at the slow corner with
+  estimated parasitics, on an input-to-output path of the unit
   (`i_sta_search_dword` to `o_violation_rob_id`) under the unit's port
-  budgets. Its worst register-to-register path had +591.1 ps.
+  budgets. Its worst register-to-register path had +651.5 ps.
 - `mfl_store_queue`, small build, this tree's RTL: not finished, last
   stage detailed routing, with 2,592 violations in the first iteration when
   the run was stopped at landing. It has 23,086 cells after synthesis and
