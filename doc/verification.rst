@@ -545,6 +545,23 @@ episode count:
    * - ``oldest_load_after_flushed_request``
      - Streams 211 to 216 of ``oldest_load_bound_two_sets``, with the
        episodes of stream 216 checked.
+   * - ``oldest_load_after_flush_in_request_cycle``
+     - Stream 5079 of the two-set stress with mispredicted paths (a path in
+       3 % of rename groups, 4 to 10 ops on the program's lines, resolved 20
+       to 60 cycles after it starts). Each stream starts from its own seed
+       after a reset.
+   * - ``oldest_load_after_removed_oldest_miss``
+     - Streams 5047, 5055 and 5058 of the same stress.
+   * - ``oldest_load_read_held_two_sets``
+     - Stream 7268 of ``oldest_load_bound_two_sets`` as it is.
+   * - ``oldest_load_bound_three_sets``
+     - Streams 6192, 6207, 6404 and 6527 with a line in sets 0, 13 and 63 of
+       each of WAYS + 3 pages, 55 % loads and 35 % stores, and mispredicted
+       paths as above.
+   * - ``oldest_load_after_barrier_completes``
+     - Streams 1008 to 1034 of the three-set stress with 10 % FENCE, LR, SC
+       and AMO on the same lines and no mispredicted paths. An episode starts
+       no earlier than the completion of an older barrier.
 
 The loop measurements run again in ``dv/top/test_top_perf_loops.py`` on more
 bodies and with other scheduler orders. The stream and the core stub are those
@@ -573,6 +590,12 @@ ordering-flush target, and each body's figures are printed:
      - 1,024 ops, seeds 40 to 49
      - the oldest ready load half the time, otherwise any ready load that is
        not held, drawn for each port in each cycle
+   * - ``throughput_loop_random_pick_1024_more``
+     - 1,024 ops, seeds 50 to 59
+     - any ready load that is not held
+   * - ``throughput_loop_half_oldest_1024_more``
+     - 1,024 ops, seeds 50 to 59
+     - as ``throughput_loop_half_oldest_1024``
 
 Unit testbenches
 ----------------
