@@ -218,7 +218,7 @@ Every test of `make test` runs on both builds.
 | Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,927 loads and 1,204 stores in 4,978 cycles, the same cycle count and counters as the RTL run | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s (model unchanged since that run); controller with this tree's arbiter order, set reservation and probe rule: 1,077,714 states, no error, 279 s on two threads, and with the prefetch scope 3,168,471 states, no error, 774 s on two threads of a loaded machine | | under 5 minutes each |
-| Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 99.0% lines, 96.5% branches | 98.8% lines, 95.9% branches | 90% each |
+| Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 99.0% lines, 96.6% branches | 98.8% lines, 96.0% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
 | Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 51 rows, all run on this tree (`scripts/mutants.py run`, every row applied and built): 45 killed, 4 proved equivalent (M07, M41, M49, M57, each proof run by `make mutants` and passing), 2 waived (M19, M26) | | every survivor tested, proved or waived (at most two) |
@@ -314,9 +314,9 @@ figures they gave:
   The block's synthesis gives the MSHRs +808.6 ps, because `i_owed` comes
   from a flop there.
 - `mfl_load_queue`, small build, this tree's RTL: not finished, last stage
-  detailed routing. The first run was killed in the first iteration with
-  6,558 violations at 60 %, when the shared machine ran out of memory, and a
-  second run from global routing was in detailed routing at landing. After
+  detailed routing. Both runs were killed in the first iteration, at 60 %
+  with 6,558 violations and at 80 % with 9,407, when the shared machine ran
+  out of memory (the router held 10 to 12 GB beside another layout). After
   global routing it had 42,090 cells and 5,112 um2 at 41% utilization, no
   hold violation, and +2.9 ps of setup slack at the slow corner with
   estimated parasitics, on an input-to-output path of the unit
