@@ -141,8 +141,8 @@ It runs `make lint elab formal coverage` and then every mutant of
 also checks coverage and the cover points. On this tree, `.ci/run` on a clean
 clone with an empty HOME, pinned to two cores with `taskset -c 0,1` on a
 machine that was also running synthesis, layouts and mutants on its other
-cores, took 58 minutes (3,506 s): 32 for the test suite with coverage and
-about 26 for the installs, lint, elab, formal and the 71 mutant rows with the
+cores, took 61 minutes (3,663 s): 31 for the test suite with coverage and
+about 30 for the installs, lint, elab, formal and the 71 mutant rows with the
 proofs of the rows recorded as equivalent. The aim is under 90
 minutes on two cores. `.ci/run` installs ccache and points Verilator's
 `OBJCACHE` at it, so that the simulators of the mutants share their compiled
@@ -305,14 +305,15 @@ corner, after extraction.
 The runs that have not reached the end, with their last stage and the best
 figures they gave:
 
-- `mfl_mshr`, large build, this tree's RTL: not finished, last stage
-  detailed routing. Clock tree synthesis found no hold violation. After
-  global routing it had 31,390 cells and 4,176 um2 at 32.9% utilization, no
-  hold violation, and -100.7 ps of setup slack at the slow corner with
+- `mfl_mshr`, large build, this tree's RTL: not finished, in detailed
+  routing at landing. Clock tree synthesis found no hold violation. After
+  global routing it had 32,342 cells and 4,264 um2 at 33% utilization, no
+  hold violation, and -178.7 ps of setup slack at the slow corner with
   estimated parasitics, on an input-to-output path of the unit (`i_owed` to
   `o_wbread_req_line`, the victim read pick) under the unit's port budgets.
-  The block's synthesis gives the MSHRs +808.6 ps, because `i_owed` comes
-  from a flop there.
+  The block's synthesis gives that path no endpoint under 250 ps, because
+  `i_owed` comes from a flop there. The MSHRs' worst path in the block is
+  the flush kill path of the release notes (+30.4 ps).
 - `mfl_load_queue`, small build, this tree's RTL: not finished, last stage
   detailed routing. Both runs were killed in the first iteration, at 60 %
   with 6,558 violations and at 80 % with 9,407, when the shared machine ran
@@ -401,10 +402,11 @@ fails.
   net routed, no DRC violation and no negative slack at either corner. The
   load pipe again routed with no DRC violation and no negative slack, but its
   report fails because two loaded input ports have no extracted parasitics.
-  Of the units changed in this tree, the L1D controller ran to the end and
-  passed its report. The MSHRs and the load queue (small build) were in
-  detailed routing at landing, with -100.7 ps and -62.1 ps of estimated setup
-  slack after global routing, each on an input-to-output path of the unit
+  Of the units changed in this tree, the CompAck unit and the L1D controller
+  ran to the end and passed their reports. The MSHRs were in detailed routing
+  at landing with -178.7 ps of estimated setup slack after global routing,
+  and the load queue (small build) was stopped twice in detailed routing for
+  want of memory, with +2.9 ps, each on an input-to-output path of the unit
   under the unit port budgets. The store queue (small build)
   was in detailed routing at the previous landing, and the store-set
   predictor and the whole L1D were not laid out from their new RTL. The others are listed under Layout with their
