@@ -311,9 +311,8 @@ figures they gave:
   hold violation, and -178.7 ps of setup slack at the slow corner with
   estimated parasitics, on an input-to-output path of the unit (`i_owed` to
   `o_wbread_req_line`, the victim read pick) under the unit's port budgets.
-  The block's synthesis gives that path no endpoint under 250 ps, because
-  `i_owed` comes from a flop there. The MSHRs' worst path in the block is
-  the flush kill path of the release notes (+30.4 ps).
+  In the block's synthesis `i_owed` comes from a flop, and the MSHRs' worst
+  path is the flush kill path named at the top (+30.4 ps).
 - `mfl_load_queue`, small build, this tree's RTL: not finished, last stage
   detailed routing. Both runs were killed in the first iteration, at 60 %
   with 6,558 violations and at 80 % with 9,407, when the shared machine ran
