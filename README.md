@@ -301,18 +301,11 @@ corner, after extraction.
 | `mfl_l1d_probe` | large | 16,422 | 2,087 | 45.3% | yes | 0 | +562.4 / +795.7 | +49.1 / +51.4 | passed |
 | `mfl_load_pipe` | large | 6,852 | 815 | 48.1% | yes | 0 | +287.6 / +688.3 | +32.8 / +48.6 | failed: two loaded input ports have no extracted parasitics |
 | `mfl_l1d_ctrl` | large | 19,617 | 2,335 | 22.9% | yes | 0 | +105.7 / +574.4 | +68.8 / +33.1 | passed |
+| `mfl_mshr` | large | 32,342 | 4,264 | 32.8% | yes | 0 | -183.7 / +426.3 | +100.2 / +48.9 | failed: negative setup slack at the slow corner, on input-to-output paths of the unit (`i_owed` to `o_wbread_req_line`, the victim read pick) under the unit's port budgets. In the block's synthesis `i_owed` comes from a flop, and the MSHRs' worst path is the flush kill path named at the top (+30.4 ps) |
 
 The runs that have not reached the end, with their last stage and the best
 figures they gave:
 
-- `mfl_mshr`, large build, this tree's RTL: not finished, in detailed
-  routing at landing. Clock tree synthesis found no hold violation. After
-  global routing it had 32,342 cells and 4,264 um2 at 33% utilization, no
-  hold violation, and -178.7 ps of setup slack at the slow corner with
-  estimated parasitics, on an input-to-output path of the unit (`i_owed` to
-  `o_wbread_req_line`, the victim read pick) under the unit's port budgets.
-  In the block's synthesis `i_owed` comes from a flop, and the MSHRs' worst
-  path is the flush kill path named at the top (+30.4 ps).
 - `mfl_load_queue`, small build, this tree's RTL: not finished, last stage
   detailed routing. Both runs were killed in the first iteration, at 60 %
   with 6,558 violations and at 80 % with 9,407, when the shared machine ran
@@ -402,11 +395,12 @@ fails.
   load pipe again routed with no DRC violation and no negative slack, but its
   report fails because two loaded input ports have no extracted parasitics.
   Of the units changed in this tree, the CompAck unit and the L1D controller
-  ran to the end and passed their reports. The MSHRs were in detailed routing
-  at landing with -178.7 ps of estimated setup slack after global routing,
-  and the load queue (small build) was stopped twice in detailed routing for
-  want of memory, with +2.9 ps, each on an input-to-output path of the unit
-  under the unit port budgets. The store queue (small build)
+  ran to the end and passed their reports. The MSHRs ran to the end for the
+  first time, every net routed with no DRC violation, but with -183.7 ps of
+  setup slack at the slow corner on an input-to-output path of the unit under
+  the unit port budgets (`i_owed` to `o_wbread_req_line`). The load queue
+  (small build) was stopped twice in detailed routing for want of memory,
+  with +2.9 ps of estimated setup slack after global routing. The store queue (small build)
   was in detailed routing at the previous landing, and the store-set
   predictor and the whole L1D were not laid out from their new RTL. The others are listed under Layout with their
   last stage and best figures. The L1D controller's pins are spread to every
