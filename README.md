@@ -289,7 +289,8 @@ RTL file has not changed since. The store pipe
 was laid out from the same tree, before its guest-page-fault bit, so its
 figures are from older RTL. The sequencer was laid out from an earlier tree
 whose sequencer RTL is this tree's. The load pipe, the probe unit, the
-CompAck unit and the L1D controller were laid out from this tree's RTL. Slack is given for the slow and the fast
+CompAck unit, the L1D controller and the MSHRs were laid out from this
+tree's RTL. Slack is given for the slow and the fast
 corner, after extraction.
 
 | Unit | Build | Cells | Area (um2) | Utilization | Every net routed | DRC | Setup, slow / fast (ps) | Hold, slow / fast (ps) | Report |
