@@ -591,17 +591,23 @@ buffer ends with the marks.
 A flush can remove a load whose request is in C0 to C2, and the pointer then
 names the removed load for one more cycle and a new load at the same index
 later. The LQ passes its kill vector to the L1, and every privilege of the
-removed load ends in the flush's cycle. A request in C1 or C2 takes the kill
-bit of its own index and is marked from then on, so it has no privilege and
-allocates no marked MSHR. The kept line, the MISS_PRESENT keeps and a held
-CompAck end with the kill bit of the oldest pointer. The MSHR file selects
-the kill bit of its registered pointer, which names the load that owns
-every mark, and then drops the marks from the send order, the kept
+removed load ends in the flush's cycle. A request in C1 or C2 has the
+privileges only as the oldest load's, so the kill bit of the oldest pointer
+ends them, and the request takes the kill bit of its own index into a flag
+that it carries from then on. It allocates no marked MSHR. The kept line,
+the MISS_PRESENT keeps and a held CompAck end with the same bit. The MSHR
+file selects the kill bit of its registered pointer, which names the load
+that owns every mark, and then drops the marks from the send order, the kept
 writeback buffer, ``o_wbread_prio`` and the kept way of the load's fill, and
 sets or keeps no mark. The victim read and fill picks and the Writeback
 order on C use the marks from flops in that cycle, because they feed the C0
 arbiter and the kill vector arrives late. None of them takes an MSHR or a
 buffer there.
+
+The kill vector reaches the L1 late in the cycle, so each kill bit is taken
+by an AND-OR of the vector with a decoded pointer and drives the last select
+of its uses. The A request pick is made both with the marks and with the
+marks ended, and the bit selects one of the two picks.
 
 A load that becomes the oldest after its MSHR's CompAck has left and before
 its replay is kept only from the next cycle, so a victim chosen in C1 in

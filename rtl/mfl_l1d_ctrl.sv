@@ -526,34 +526,44 @@ module mfl_l1d_ctrl
   // compare come from flops.
   // A flush can remove the load of a request in flight, and its LQ index
   // then names a new load or, for a cycle, still the removed one. The request
-  // loses every privilege in the flush's cycle, through the kill bit of its
-  // index, and carries a flag from then on. The kill bit is selected by the
-  // stage's own index flop, so only its data input is late.
-  logic c1_kill;
-  logic c2_kill;
-  logic c1_removed;
-  logic c2_removed;
-  logic oldest_kill;
-  logic c1_oldest;
-  logic c2_oldest;
+  // loses every privilege in the flush's cycle and carries a flag from then
+  // on. A request with the privileges is the oldest load's, so its kill bit
+  // is that of the oldest index (oldest_kill). That one bit is taken by an
+  // AND-OR with the decoded index, which comes early, and ends the privileges
+  // of both stages at the last gate of c1_oldest and c2_oldest.
+  logic                  c1_kill;
+  logic                  c2_kill;
+  logic                  c1_removed;
+  logic                  c2_removed;
+  logic [LQ_ENTRIES-1:0] oldest_hot;
+  logic                  oldest_kill;
+  logic                  c1_oldest;
+  logic                  c2_oldest;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      oldest_hot[entry] = i_oldest_valid && i_oldest_idx == LQ_IDX_W'(entry);
+    end
+  end
 
   assign c1_kill     = i_lq_kill[LQ_IDX_W'(c1_req_idx_r)];
   assign c2_kill     = i_lq_kill[LQ_IDX_W'(c2_req_idx_r)];
   assign c1_removed  = c1_removed_r || c1_kill;
   assign c2_removed  = c2_removed_r || c2_kill;
-  assign oldest_kill = i_oldest_valid && i_lq_kill[i_oldest_idx];
+  assign oldest_kill = |(i_lq_kill & oldest_hot);
 
   function automatic logic oldest_index(input logic [REQ_IDX_W-1:0] index, input logic valid,
                                         input logic [LQ_IDX_W-1:0] oldest);
     return valid && oldest == LQ_IDX_W'(index);
   endfunction
 
-  assign c1_oldest = (c1_op_r == OP_MISS && !c1_removed && oldest_index(
+  assign c1_oldest = c1_op_r == OP_MISS && !c1_removed_r && oldest_index(
       c1_req_idx_r, i_oldest_valid, i_oldest_idx
-  ));
-  assign c2_oldest = (c2_op_r == OP_WBREAD && i_wbread_prio[c2_mshr_r]) || (c2_op_r == OP_MISS && !c2_removed && oldest_index(
+  ) && !oldest_kill;
+  assign c2_oldest = (c2_op_r == OP_WBREAD && i_wbread_prio[c2_mshr_r]) || (c2_op_r == OP_MISS
+      && !c2_removed_r && oldest_index(
       c2_req_idx_r, i_oldest_valid, i_oldest_idx
-  ));
+  ) && !oldest_kill);
 
   // C1 LOOKUP
   logic [ L1D_WAYS-1:0] c1_hit_ways;
@@ -1140,6 +1150,10 @@ module mfl_l1d_ctrl
   late_yield_alone_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_yield_valid_r |-> !c2_victim_valid_r && !c2_clean_valid_r);
+  oldest_kill_is_own_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) oldest_index(
+      c2_req_idx_r, i_oldest_valid, i_oldest_idx
+  ) |-> oldest_kill == c2_kill);
   c1_oldest_not_removed_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c1_oldest |-> !c1_kill);
   c2_oldest_not_removed_a :

@@ -252,17 +252,25 @@ module mfl_mshr
   // that cycle, because the kill vector arrives late. None of them takes a
   // buffer or an MSHR there, and a victim read's claim on the last buffer is
   // decided again in C2.
-  logic                oldest_valid_r;
-  logic [LQ_PTR_W-1:0] oldest_ptr_r;
-  logic                oldest_kept;
-  logic                marks_end;
-  logic [   MSHRS-1:0] prio;
+  // The kill bit is taken by an AND-OR with a registered one-hot copy of the
+  // pointer, and it drives only the last select of each use (marks_end),
+  // because the kill vector arrives late in the cycle.
+  logic                  oldest_valid_r;
+  logic [  LQ_PTR_W-1:0] oldest_ptr_r;
+  logic [LQ_ENTRIES-1:0] oldest_hot_r;  // registered pointer decoded, zero when not valid
+  logic                  oldest_kept;
+  logic                  marks_end;
+  logic [     MSHRS-1:0] prio;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       oldest_valid_r <= 1'b0;
+      oldest_hot_r   <= '0;
     end else begin
       oldest_valid_r <= i_oldest_valid;
+      for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+        oldest_hot_r[entry] <= i_oldest_valid && i_oldest_lq_ptr[LQ_IDX_W-1:0] == LQ_IDX_W'(entry);
+      end
     end
   end
 
@@ -271,7 +279,7 @@ module mfl_mshr
   end
 
   assign oldest_kept = i_oldest_valid && oldest_valid_r && i_oldest_lq_ptr == oldest_ptr_r;
-  assign marks_end = oldest_valid_r && i_lq_kill[oldest_ptr_r[LQ_IDX_W-1:0]];
+  assign marks_end = |(i_lq_kill & oldest_hot_r);
   assign prio = marks_end ? '0 : prio_r;
 
   // LOOKUP
@@ -292,15 +300,13 @@ module mfl_mshr
 
   // The lookup takes the marks of this cycle, the victim read pick those from
   // flops.
-  always_comb begin
-    o_lookup_reserved = '0;
-    for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      if (prio[mshr] && valid_r[mshr] && !busy_r[mshr] && i_owed[mshr]) begin
-        o_lookup_reserved[way_r[mshr]] = 1'b1;
-      end
-    end
+  logic [L1D_WAYS-1:0] lookup_reserved;
 
-    o_lookup_mshr = '0;
+  assign o_lookup_reserved = lookup_reserved | (marks_end ? '0 : oldest_read_ways);
+
+  always_comb begin
+    lookup_reserved = '0;
+    o_lookup_mshr   = '0;
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       o_lookup_lines[mshr] = valid_r[mshr] && (line_r[mshr] == i_lookup_line);
       lookup_hits[mshr] = busy_r[mshr] && o_lookup_lines[mshr];
@@ -309,7 +315,7 @@ module mfl_mshr
       // victim before its requester has tried it.
       if ((busy_r[mshr] || i_owed[mshr])
           && line_r[mshr][SET_IDX_W-1:0] == i_lookup_line[SET_IDX_W-1:0]) begin
-        o_lookup_reserved[way_r[mshr]] = 1'b1;
+        lookup_reserved[way_r[mshr]] = 1'b1;
       end
       if (lookup_hits[mshr]) begin
         o_lookup_mshr = MSHR_IDX_W'(mshr);
@@ -349,12 +355,14 @@ module mfl_mshr
   // is kept.
   logic prio_granting;
   logic wb_spare_marked;  // with the marks from flops, for the victim read pick
+  logic wb_spare_unmarked;
 
   assign prio_granting = |(prio_r & busy_r & ~send_r & ~fill_ready_r);
   assign o_wb_free = wb_free_count != '0;
   assign wb_spare_marked = (WB_BUFFERS > 1) ?
       (wb_free_count > WB_CNT_W'(1) || (prio_granting && o_wb_free)) : o_wb_free;
-  assign o_wb_spare = wb_spare_marked && !(WB_BUFFERS > 1 && marks_end && wb_free_count == WB_CNT_W'(1));
+  assign wb_spare_unmarked = (WB_BUFFERS > 1) ? wb_free_count > WB_CNT_W'(1) : o_wb_free;
+  assign o_wb_spare = marks_end ? wb_spare_unmarked : wb_spare_marked;
   assign o_wbread_waiting = |(wb_pending_r & ~wb_buffered_r);
 
   // SERVICE ORDER
@@ -364,6 +372,7 @@ module mfl_mshr
   // oldest.
   logic [MSHRS-1:0] alloc_hit;
   logic [MSHRS-1:0] prio_set;
+  logic [MSHRS-1:0] prio_kept;
 
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
@@ -371,10 +380,11 @@ module mfl_mshr
       prio_set[mshr] = (alloc_hit[mshr] && i_alloc_oldest)
           || (i_promote_valid && i_promote_mshr == MSHR_IDX_W'(mshr))
           || (i_sleep_valid && i_sleep_mshr == MSHR_IDX_W'(mshr) && busy_r[mshr]);
-      prio_nxt[mshr] = prio_set[mshr]
-          || (prio[mshr] && oldest_kept && valid_r[mshr] && !alloc_hit[mshr]);
+      prio_kept[mshr] = prio_r[mshr] && oldest_kept && valid_r[mshr] && !alloc_hit[mshr];
     end
   end
+
+  assign prio_nxt = prio_set | (marks_end ? '0 : prio_kept);
 
   function automatic logic [MSHRS-1:0] first_of(input logic [MSHRS-1:0] candidates,
                                                 input logic [MSHRS-1:0][MSHRS-1:0] ahead);
@@ -420,8 +430,9 @@ module mfl_mshr
   // REQUEST PICKS
   logic [     MSHRS-1:0] fill_cand;
   logic [     MSHRS-1:0] wbread_cand;
-  logic [     MSHRS-1:0] send_cand;
-  logic [     MSHRS-1:0] send_cand_after_wb;
+  logic [     MSHRS-1:0] send_base;
+  logic [     MSHRS-1:0] send_base_after_wb;
+  logic [     MSHRS-1:0] send_held;
   logic [     MSHRS-1:0] wb_last_beat;
   logic                  fill_any;
   logic [MSHR_IDX_W-1:0] fill_pick;
@@ -453,12 +464,11 @@ module mfl_mshr
       // A dirty victim still in the data RAM holds the request back, because
       // the fill would overwrite it. A refused store's hold spares the oldest
       // load's MSHRs.
-      send_cand[mshr] = send_r[mshr] && (wait_r[mshr] == '0)
-          && !(wb_pending_r[mshr] && !wb_buffered_r[mshr])
-          && (prio[mshr] || !i_send_hold_ways[way_r[mshr]]);
-      send_cand_after_wb[mshr] = send_r[mshr] && ((wait_r[mshr] & ~wb_last_beat) == '0)
-          && !(wb_pending_r[mshr] && !wb_buffered_r[mshr])
-          && (prio[mshr] || !i_send_hold_ways[way_r[mshr]]);
+      send_base[mshr] = send_r[mshr] && (wait_r[mshr] == '0)
+          && !(wb_pending_r[mshr] && !wb_buffered_r[mshr]);
+      send_base_after_wb[mshr] = send_r[mshr] && ((wait_r[mshr] & ~wb_last_beat) == '0)
+          && !(wb_pending_r[mshr] && !wb_buffered_r[mshr]);
+      send_held[mshr] = i_send_hold_ways[way_r[mshr]];
     end
   end
 
@@ -476,26 +486,29 @@ module mfl_mshr
     end
   end
 
-  // With the marks ended, the service order is the allocation order.
-  logic [MSHRS-1:0]            send_first;
-  logic [MSHRS-1:0][MSHRS-1:0] send_ahead;
+  // The request pick is made twice, with the marks from flops and with the
+  // marks ended, where the service order is the allocation order and the send
+  // hold spares no MSHR. The kill bit selects between the two at the end.
+  logic [     MSHRS-1:0] send_ready;
+  logic [     MSHRS-1:0] send_first_kept;
+  logic [     MSHRS-1:0] send_first_ended;
+  logic [     MSHRS-1:0] send_first;
+  logic [MSHR_IDX_W-1:0] send_pick_kept;
+  logic [MSHR_IDX_W-1:0] send_pick_ended;
 
-  assign send_ahead = marks_end ? order_r : ahead_r;
-
-  always_comb begin
-    if (i_wbc_ready) begin
-      send_first = first_of(send_cand_after_wb, send_ahead);
-    end else begin
-      send_first = first_of(send_cand, send_ahead);
-    end
-  end
+  assign send_ready           = i_wbc_ready ? send_base_after_wb : send_base;
+  assign send_first_kept      = first_of(send_ready & (prio_r | ~send_held), ahead_r);
+  assign send_first_ended     = first_of(send_ready & ~send_held, order_r);
+  assign send_first           = marks_end ? send_first_ended : send_first_kept;
+  assign send_pick_kept       = index_of(send_first_kept);
+  assign send_pick_ended      = index_of(send_first_ended);
 
   assign fill_any             = |fill_cand;
   assign fill_pick            = index_of(first_of(fill_cand, ahead_r));
   assign wbread_any           = |wbread_cand;
   assign wbread_pick          = index_of(wbread_first);
-  assign send_any             = |send_first;
-  assign send_pick            = index_of(send_first);
+  assign send_any             = marks_end ? |send_first_ended : |send_first_kept;
+  assign send_pick            = marks_end ? send_pick_ended : send_pick_kept;
 
   assign o_fill_req_valid     = fill_any;
   assign o_fill_req_mshr      = fill_pick;
@@ -555,7 +568,7 @@ module mfl_mshr
       end
 
       // request sent
-      if (a_load && send_pick == MSHR_IDX_W'(mshr)) begin
+      if (a_load && send_first[mshr]) begin
         send_nxt[mshr]   = 1'b0;
         spared_nxt[mshr] = i_send_hold_ways[way_r[mshr]];
       end
@@ -869,12 +882,20 @@ module mfl_mshr
     end
   end
 
+  // An Upgrade whose Shared copy a probe has taken asks for the whole line.
+  function automatic l2a_op_e send_opcode(input l2a_op_e opcode, input logic lost);
+    return (opcode == A_UPGRADE && lost) ? A_READ_UNIQUE : opcode;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (a_load) begin
-      // An Upgrade whose Shared copy a probe has taken asks for the whole line.
-      a_opcode_r <= (opcode_r[send_pick] == A_UPGRADE && lost_r[send_pick]) ?
-          A_READ_UNIQUE : opcode_r[send_pick];
-      a_addr_r <= line_r[send_pick];
+      if (marks_end) begin
+        a_opcode_r <= send_opcode(opcode_r[send_pick_ended], lost_r[send_pick_ended]);
+        a_addr_r   <= line_r[send_pick_ended];
+      end else begin
+        a_opcode_r <= send_opcode(opcode_r[send_pick_kept], lost_r[send_pick_kept]);
+        a_addr_r   <= line_r[send_pick_kept];
+      end
       a_mshr_r <= send_pick;
     end
   end
@@ -1001,6 +1022,10 @@ module mfl_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       marks_end |-> o_wbread_prio == '0
       && (WB_BUFFERS == 1 || o_wb_spare == (wb_free_count > WB_CNT_W'(1))));
+  send_late_select_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_first == first_of(
+      send_ready & (prio | ~send_held), marks_end ? order_r : ahead_r
+  ));
   hold_spares_marked_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       a_load && i_send_hold_ways[way_r[send_pick]] |-> prio[send_pick]);
