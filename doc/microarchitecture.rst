@@ -590,24 +590,30 @@ buffer ends with the marks.
 
 A flush can remove a load whose request is in C0 to C2, and the pointer then
 names the removed load for one more cycle and a new load at the same index
-later. The LQ passes its kill vector to the L1, and every privilege of the
-removed load ends in the flush's cycle. A request in C1 or C2 has the
-privileges only as the oldest load's, so the kill bit of the oldest pointer
-ends them, and the request takes the kill bit of its own index into a flag
-that it carries from then on. It allocates no marked MSHR. The kept line,
-the MISS_PRESENT keeps and a held CompAck end with the same bit. The MSHR
-file selects the kill bit of its registered pointer, which names the load
-that owns every mark, and then drops the marks from the send order, the kept
-writeback buffer, ``o_wbread_prio`` and the kept way of the load's fill, and
-sets or keeps no mark. The victim read and fill picks and the Writeback
-order on C use the marks from flops in that cycle, because they feed the C0
-arbiter and the kill vector arrives late. None of them takes an MSHR or a
-buffer there.
+later. Every privilege of the removed load ends in the flush's cycle. A
+request in C1 or C2 has the privileges only as the oldest load's, so the
+oldest load's kill bit ends them, and the request takes the kill bit of its
+own index from the LQ's kill vector into a flag that it carries from then
+on. It allocates no marked MSHR. The kept line, the MISS_PRESENT keeps, the
+sleep mark and a held CompAck end with the same bit. The MSHR file ends the
+marks with the kill bit of the load named in the cycle before, which owns
+every mark, and then drops them from the send order, the kept writeback
+buffer, ``o_wbread_prio`` and the kept way of the load's fill, and sets or
+keeps no mark. The victim read and fill picks and the Writeback order on C
+use the marks from flops in that cycle, because they feed the C0 arbiter.
+None of them takes an MSHR or a buffer there.
 
-The kill vector reaches the L1 late in the cycle, so each kill bit is taken
-by an AND-OR of the vector with a decoded pointer and drives the last select
-of its uses. The A request pick is made both with the marks and with the
-marks ended, and the bit selects one of the two picks.
+The kill vector reaches the L1 too late for these uses, so the L1 makes
+both kill bits from the flush input itself. The LQ registers the ROB id of
+the oldest load with its pointer (``lq_oldest_rob_id``), and the L1 compares
+it with ``i_flush_rob_id`` by the LQ's own rule. The MSHR file registers
+that id again, with a flag that the load was not removed in that cycle. A
+load named and not removed in the cycle before is still in the queue with
+the same id, because only an unfinished load is named and a flush never
+reaches back to a retired one, so either bit equals the kill vector's bit
+for that load. Assertions check both equalities. Each bit drives the last
+select of its uses, and the A request pick is made both with the marks and
+with the marks ended.
 
 A load that becomes the oldest after its MSHR's CompAck has left and before
 its replay is kept only from the next cycle, so a victim chosen in C1 in

@@ -137,6 +137,8 @@ module mfl_lq_hold_miter
   logic o_oldest_valid_mutant;
   logic [LQ_PTR_W-1:0] o_oldest_ptr;
   logic [LQ_PTR_W-1:0] o_oldest_ptr_mutant;
+  logic [ROB_ID_W-1:0] o_oldest_rob_id;
+  logic [ROB_ID_W-1:0] o_oldest_rob_id_mutant;
   logic o_miss_req_valid;
   logic o_miss_req_valid_mutant;
   logic [LQ_IDX_W-1:0] o_miss_req_idx;
@@ -206,6 +208,7 @@ module mfl_lq_hold_miter
       .o_violation_store_ssit_idx(o_violation_store_ssit_idx_mutant),
       .o_oldest_valid(o_oldest_valid_mutant),
       .o_oldest_ptr(o_oldest_ptr_mutant),
+      .o_oldest_rob_id(o_oldest_rob_id_mutant),
       .o_miss_req_valid(o_miss_req_valid_mutant),
       .o_miss_req_idx(o_miss_req_idx_mutant),
       .o_miss_req_line(o_miss_req_line_mutant),
@@ -348,6 +351,7 @@ module mfl_lq_hold_miter
       o_violation_store_ssit_idx == o_violation_store_ssit_idx_mutant &&
       o_oldest_valid == o_oldest_valid_mutant &&
       o_oldest_ptr == o_oldest_ptr_mutant &&
+      o_oldest_rob_id == o_oldest_rob_id_mutant &&
       o_miss_req_valid == o_miss_req_valid_mutant &&
       o_miss_req_idx == o_miss_req_idx_mutant &&
       o_miss_req_line == o_miss_req_line_mutant &&

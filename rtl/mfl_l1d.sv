@@ -8,6 +8,7 @@ module mfl_l1d
     parameter  int MSHRS       = BUILD_CFG.mshrs,
     parameter  int WB_BUFFERS  = BUILD_CFG.wb_buffers,
     parameter  int CSB_ENTRIES = BUILD_CFG.csb_entries,
+    parameter  int ROB_ID_W    = ROB_ID_W_DEFAULT,
     localparam int LQ_IDX_W    = $clog2(LQ_ENTRIES),
     localparam int LQ_PTR_W    = LQ_IDX_W + 1,
     localparam int MSHR_IDX_W  = $clog2(MSHRS),
@@ -45,8 +46,11 @@ module mfl_l1d
     output logic         [ MSHR_IDX_W-1:0] o_miss_resp_mshr,
     output logic         [      MSHRS-1:0] o_mshr_busy,
     input  logic         [ LQ_ENTRIES-1:0] i_lq_kill,
+    input  logic                           i_flush_valid,
+    input  logic         [   ROB_ID_W-1:0] i_flush_rob_id,
     input  logic                           i_oldest_valid,
     input  logic         [   LQ_PTR_W-1:0] i_oldest_lq_ptr,
+    input  logic         [   ROB_ID_W-1:0] i_oldest_rob_id,
     input  logic                           i_oldest_wait_valid,
     input  logic         [LINE_ADDR_W-1:0] i_oldest_wait_line,
     input  logic                           i_oldest_wait_asleep,
@@ -291,6 +295,24 @@ module mfl_l1d
     end
   end
 
+  // OLDEST LOAD'S KILL
+  // Every privilege of the oldest load ends in the cycle of a flush that
+  // removes it. Its kill bit is compared here from the ROB id that the load
+  // queue registers with the oldest pointer, rather than taken from the kill
+  // vector, which arrives late. The load was open and not removed in the
+  // cycle before, so it is still in the queue with that ROB id.
+  logic oldest_kill;
+
+  function automatic logic rob_same_or_younger(input logic [ROB_ID_W-1:0] id,
+                                               input logic [ROB_ID_W-1:0] flush_id);
+    if (id[ROB_ID_W-1] == flush_id[ROB_ID_W-1]) return id[ROB_ID_W-2:0] >= flush_id[ROB_ID_W-2:0];
+    return id[ROB_ID_W-2:0] < flush_id[ROB_ID_W-2:0];
+  endfunction
+
+  assign oldest_kill = i_oldest_valid && i_flush_valid && rob_same_or_younger(
+      i_oldest_rob_id, i_flush_rob_id
+  );
+
   // CONTROLLER PIPELINE
   mfl_l1d_ctrl #(
       .LQ_ENTRIES   (LQ_ENTRIES),
@@ -327,6 +349,7 @@ module mfl_l1d
       .i_lq_kill             (i_lq_kill),
       .i_oldest_valid        (i_oldest_valid),
       .i_oldest_idx          (i_oldest_lq_ptr[LQ_IDX_W-1:0]),
+      .i_oldest_kill         (oldest_kill),
       .i_keep_valid          (i_oldest_wait_valid),
       .i_keep_line           (i_oldest_wait_line),
       .i_csb_wr_valid        (i_csb_wr_valid),
@@ -550,10 +573,8 @@ module mfl_l1d
   // earlier, while the answer is on its way to the load queue. An answer to a
   // load that a flush removed names none, since its index may be taken again,
   // and neither does a load that a flush removes in this cycle.
-  logic oldest_kill;
   logic answer_oldest;
 
-  assign oldest_kill = i_oldest_valid && i_lq_kill[i_oldest_lq_ptr[LQ_IDX_W-1:0]];
   assign answer_oldest = o_miss_resp_valid && !miss_resp_removed && o_miss_resp_status == MISS_MSHR
       && i_oldest_valid && i_oldest_lq_ptr[LQ_IDX_W-1:0] == o_miss_resp_idx;
   assign sleep_valid = (i_oldest_wait_asleep || answer_oldest) && !oldest_kill;
@@ -564,7 +585,8 @@ module mfl_l1d
       .L1D_WAYS  (L1D_WAYS),
       .MSHRS     (MSHRS),
       .WB_BUFFERS(WB_BUFFERS),
-      .LQ_ENTRIES(LQ_ENTRIES)
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .ROB_ID_W  (ROB_ID_W)
   ) u_mshr (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -592,6 +614,10 @@ module mfl_l1d
       .i_alloc_victim_line (evict_line),
       .i_oldest_valid      (i_oldest_valid),
       .i_oldest_lq_ptr     (i_oldest_lq_ptr),
+      .i_oldest_rob_id     (i_oldest_rob_id),
+      .i_oldest_kill       (oldest_kill),
+      .i_flush_valid       (i_flush_valid),
+      .i_flush_rob_id      (i_flush_rob_id),
       .i_lq_kill           (i_lq_kill),
       .i_promote_valid     (promote_valid),
       .i_promote_mshr      (c2_mshr_hit_idx),
@@ -759,6 +785,9 @@ module mfl_l1d
   );
 
   // ASSERTIONS
+  oldest_kill_is_vector_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_oldest_valid |-> oldest_kill == i_lq_kill[i_oldest_lq_ptr[LQ_IDX_W-1:0]]);
   probe_wait_bound_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       probe_wait_r <= PROBE_WAIT_W'(PROBE_WAIT_LIMIT));

@@ -50,6 +50,7 @@ module mfl_l1d_ctrl
     input logic [ LQ_ENTRIES-1:0] i_lq_kill,
     input logic                   i_oldest_valid,
     input logic [   LQ_IDX_W-1:0] i_oldest_idx,
+    input logic                   i_oldest_kill,
     input logic                   i_keep_valid,
     input logic [LINE_ADDR_W-1:0] i_keep_line,
 
@@ -527,30 +528,23 @@ module mfl_l1d_ctrl
   // A flush can remove the load of a request in flight, and its LQ index
   // then names a new load or, for a cycle, still the removed one. The request
   // loses every privilege in the flush's cycle and carries a flag from then
-  // on. A request with the privileges is the oldest load's, so its kill bit
-  // is that of the oldest index (oldest_kill). That one bit is taken by an
-  // AND-OR with the decoded index, which comes early, and ends the privileges
-  // of both stages at the last gate of c1_oldest and c2_oldest.
-  logic                  c1_kill;
-  logic                  c2_kill;
-  logic                  c1_removed;
-  logic                  c2_removed;
-  logic [LQ_ENTRIES-1:0] oldest_hot;
-  logic                  oldest_kill;
-  logic                  c1_oldest;
-  logic                  c2_oldest;
-
-  always_comb begin
-    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-      oldest_hot[entry] = i_oldest_valid && i_oldest_idx == LQ_IDX_W'(entry);
-    end
-  end
+  // on. A request with the privileges is the oldest load's, so the oldest
+  // load's kill bit (i_oldest_kill, made from its ROB id early in the cycle)
+  // ends them at the last gate of c1_oldest and c2_oldest. The request's own
+  // kill bit goes to its flag only.
+  logic c1_kill;
+  logic c2_kill;
+  logic c1_removed;
+  logic c2_removed;
+  logic oldest_kill;
+  logic c1_oldest;
+  logic c2_oldest;
 
   assign c1_kill     = i_lq_kill[LQ_IDX_W'(c1_req_idx_r)];
   assign c2_kill     = i_lq_kill[LQ_IDX_W'(c2_req_idx_r)];
   assign c1_removed  = c1_removed_r || c1_kill;
   assign c2_removed  = c2_removed_r || c2_kill;
-  assign oldest_kill = |(i_lq_kill & oldest_hot);
+  assign oldest_kill = i_oldest_kill;
 
   function automatic logic oldest_index(input logic [REQ_IDX_W-1:0] index, input logic valid,
                                         input logic [LQ_IDX_W-1:0] oldest);

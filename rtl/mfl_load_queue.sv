@@ -120,6 +120,7 @@ module mfl_load_queue
     output logic [ LQ_ENTRIES-1:0] o_kill,
     output logic                   o_oldest_valid,
     output logic [   LQ_PTR_W-1:0] o_oldest_ptr,
+    output logic [   ROB_ID_W-1:0] o_oldest_rob_id,
     output logic                   o_oldest_wait_valid,
     output logic [LINE_ADDR_W-1:0] o_oldest_wait_line,
     output logic                   o_oldest_wait_asleep,
@@ -631,7 +632,8 @@ module mfl_load_queue
 
   mfl_lq_miss #(
       .LQ_ENTRIES(LQ_ENTRIES),
-      .MSHRS     (MSHRS)
+      .MSHRS     (MSHRS),
+      .ROB_ID_W  (ROB_ID_W)
   ) u_miss (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -639,6 +641,7 @@ module mfl_load_queue
       .i_open              (open_entry),
       .i_kill              (kill),
       .i_entry_ptr         (entry_ptr),
+      .i_entry_rob_id      (rob_id_r),
       .i_entry_line        (entry_line),
       .i_line_wait         (line_wait),
       .i_mshr_wait         (mshr_wait),
@@ -651,6 +654,7 @@ module mfl_load_queue
       .o_miss_req_oldest   (o_miss_req_oldest),
       .o_oldest_valid      (o_oldest_valid),
       .o_oldest_ptr        (o_oldest_ptr),
+      .o_oldest_rob_id     (o_oldest_rob_id),
       .o_oldest_wait_valid (o_oldest_wait_valid),
       .o_oldest_wait_line  (o_oldest_wait_line),
       .o_oldest_wait_asleep(o_oldest_wait_asleep),

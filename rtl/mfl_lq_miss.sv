@@ -4,6 +4,7 @@ module mfl_lq_miss
 #(
     parameter  int LQ_ENTRIES = BUILD_CFG.lq_entries,
     parameter  int MSHRS      = BUILD_CFG.mshrs,
+    parameter  int ROB_ID_W   = ROB_ID_W_DEFAULT,
     localparam int LQ_IDX_W   = $clog2(LQ_ENTRIES),
     localparam int LQ_PTR_W   = LQ_IDX_W + 1,
     localparam int MSHR_IDX_W = $clog2(MSHRS)
@@ -16,6 +17,7 @@ module mfl_lq_miss
     input logic [LQ_ENTRIES-1:0]                  i_open,
     input logic [LQ_ENTRIES-1:0]                  i_kill,
     input logic [LQ_ENTRIES-1:0][   LQ_PTR_W-1:0] i_entry_ptr,
+    input logic [LQ_ENTRIES-1:0][   ROB_ID_W-1:0] i_entry_rob_id,
     input logic [LQ_ENTRIES-1:0][LINE_ADDR_W-1:0] i_entry_line,
     input logic [LQ_ENTRIES-1:0]                  i_line_wait,
     input logic [LQ_ENTRIES-1:0]                  i_mshr_wait,
@@ -32,6 +34,7 @@ module mfl_lq_miss
     // OLDEST UNFINISHED LOAD
     output logic                o_oldest_valid,
     output logic [LQ_PTR_W-1:0] o_oldest_ptr,
+    output logic [ROB_ID_W-1:0] o_oldest_rob_id,
 
     // OLDEST LOAD'S LINE
     output logic                   o_oldest_wait_valid,
@@ -137,6 +140,7 @@ module mfl_lq_miss
 
   logic                oldest_valid_r;
   logic [LQ_PTR_W-1:0] oldest_ptr_r;
+  logic [ROB_ID_W-1:0] oldest_rob_id_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -147,11 +151,13 @@ module mfl_lq_miss
   end
 
   always_ff @(posedge i_clk) begin
-    oldest_ptr_r <= i_entry_ptr[oldest_open_idx];
+    oldest_ptr_r    <= i_entry_ptr[oldest_open_idx];
+    oldest_rob_id_r <= i_entry_rob_id[oldest_open_idx];
   end
 
-  assign o_oldest_valid = oldest_valid_r;
-  assign o_oldest_ptr   = oldest_ptr_r;
+  assign o_oldest_valid  = oldest_valid_r;
+  assign o_oldest_ptr    = oldest_ptr_r;
+  assign o_oldest_rob_id = oldest_rob_id_r;
 
   // OLDEST LOAD'S LINE
   // Registered with the oldest pointer, so the controller learns in the same

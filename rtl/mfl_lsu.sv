@@ -210,6 +210,7 @@ module mfl_lsu
   logic           [  LQ_ENTRIES-1:0]                                 lq_kill;
   logic                                                              lq_oldest_valid;
   logic           [    LQ_PTR_W-1:0]                                 lq_oldest_ptr;
+  logic           [    ROB_ID_W-1:0]                                 lq_oldest_rob_id;
   logic                                                              lq_oldest_wait_valid;
   logic           [ LINE_ADDR_W-1:0]                                 lq_oldest_wait_line;
   logic                                                              lq_oldest_wait_asleep;
@@ -581,6 +582,7 @@ module mfl_lsu
       .o_kill                    (lq_kill),
       .o_oldest_valid            (lq_oldest_valid),
       .o_oldest_ptr              (lq_oldest_ptr),
+      .o_oldest_rob_id           (lq_oldest_rob_id),
       .o_oldest_wait_valid       (lq_oldest_wait_valid),
       .o_oldest_wait_line        (lq_oldest_wait_line),
       .o_oldest_wait_asleep      (lq_oldest_wait_asleep),
@@ -936,7 +938,8 @@ module mfl_lsu
       .L1D_WAYS   (L1D_WAYS),
       .MSHRS      (MSHRS),
       .WB_BUFFERS (WB_BUFFERS),
-      .CSB_ENTRIES(CSB_ENTRIES)
+      .CSB_ENTRIES(CSB_ENTRIES),
+      .ROB_ID_W   (ROB_ID_W)
   ) u_l1d (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -962,8 +965,11 @@ module mfl_lsu
       .o_miss_resp_mshr    (miss_resp_mshr),
       .o_mshr_busy         (mshr_busy),
       .i_lq_kill           (lq_kill),
+      .i_flush_valid       (i_flush_valid),
+      .i_flush_rob_id      (i_flush_rob_id),
       .i_oldest_valid      (lq_oldest_valid),
       .i_oldest_lq_ptr     (lq_oldest_ptr),
+      .i_oldest_rob_id     (lq_oldest_rob_id),
       .i_oldest_wait_valid (lq_oldest_wait_valid),
       .i_oldest_wait_line  (lq_oldest_wait_line),
       .i_oldest_wait_asleep(lq_oldest_wait_asleep),

@@ -6,6 +6,7 @@ module mfl_mshr
     parameter  int MSHRS       = BUILD_CFG.mshrs,
     parameter  int WB_BUFFERS  = BUILD_CFG.wb_buffers,
     parameter  int LQ_ENTRIES  = BUILD_CFG.lq_entries,
+    parameter  int ROB_ID_W    = ROB_ID_W_DEFAULT,
     localparam int LQ_IDX_W    = $clog2(LQ_ENTRIES),
     localparam int LQ_PTR_W    = LQ_IDX_W + 1,
     localparam int MSHR_IDX_W  = $clog2(MSHRS),
@@ -49,6 +50,10 @@ module mfl_mshr
     // OLDEST LOAD, ITS MERGE IN C2 AND THE MSHR IT SLEEPS ON
     input logic                  i_oldest_valid,
     input logic [  LQ_PTR_W-1:0] i_oldest_lq_ptr,
+    input logic [  ROB_ID_W-1:0] i_oldest_rob_id,
+    input logic                  i_oldest_kill,
+    input logic                  i_flush_valid,
+    input logic [  ROB_ID_W-1:0] i_flush_rob_id,
     input logic [LQ_ENTRIES-1:0] i_lq_kill,
     input logic                  i_promote_valid,
     input logic [MSHR_IDX_W-1:0] i_promote_mshr,
@@ -246,40 +251,48 @@ module mfl_mshr
   // of the oldest load leaves no unfinished load for a cycle, so a load that
   // takes the same LQ pointer afterwards is not taken for it.
   // Every mark is that of the load named in the cycle before, so a flush that
-  // removes it ends them all in its own cycle (marks_end), selected by the
-  // registered pointer. The victim read and fill picks, which feed the C0
-  // arbiter, and the Writeback order on C still use the marks from flops in
-  // that cycle, because the kill vector arrives late. None of them takes a
-  // buffer or an MSHR there, and a victim read's claim on the last buffer is
-  // decided again in C2.
-  // The kill bit is taken by an AND-OR with a registered one-hot copy of the
-  // pointer, and it drives only the last select of each use (marks_end),
-  // because the kill vector arrives late in the cycle.
-  logic                  oldest_valid_r;
-  logic [  LQ_PTR_W-1:0] oldest_ptr_r;
-  logic [LQ_ENTRIES-1:0] oldest_hot_r;  // registered pointer decoded, zero when not valid
-  logic                  oldest_kept;
-  logic                  marks_end;
-  logic [     MSHRS-1:0] prio;
+  // removes it ends them all in its own cycle (marks_end). The victim read and
+  // fill picks, which feed the C0 arbiter, and the Writeback order on C still
+  // use the marks from flops in that cycle. None of them takes a buffer or an
+  // MSHR there, and a victim read's claim on the last buffer is decided again
+  // in C2.
+  // The kill bit is compared from the load's registered ROB id, so only the
+  // flush input is late, and it drives the last select of each use. A load
+  // still named and not removed in the cycle before is in the queue in this
+  // one, unless it retired, and a flush never reaches back to a retired load.
+  logic                oldest_valid_r;
+  logic                oldest_live_r;  // named and not removed in the cycle before
+  logic [LQ_PTR_W-1:0] oldest_ptr_r;
+  logic [ROB_ID_W-1:0] oldest_rob_id_r;
+  logic                oldest_kept;
+  logic                marks_end;
+  logic [   MSHRS-1:0] prio;
+
+  function automatic logic rob_same_or_younger(input logic [ROB_ID_W-1:0] id,
+                                               input logic [ROB_ID_W-1:0] flush_id);
+    if (id[ROB_ID_W-1] == flush_id[ROB_ID_W-1]) return id[ROB_ID_W-2:0] >= flush_id[ROB_ID_W-2:0];
+    return id[ROB_ID_W-2:0] < flush_id[ROB_ID_W-2:0];
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       oldest_valid_r <= 1'b0;
-      oldest_hot_r   <= '0;
+      oldest_live_r  <= 1'b0;
     end else begin
       oldest_valid_r <= i_oldest_valid;
-      for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
-        oldest_hot_r[entry] <= i_oldest_valid && i_oldest_lq_ptr[LQ_IDX_W-1:0] == LQ_IDX_W'(entry);
-      end
+      oldest_live_r  <= i_oldest_valid && !i_oldest_kill;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    oldest_ptr_r <= i_oldest_lq_ptr;
+    oldest_ptr_r    <= i_oldest_lq_ptr;
+    oldest_rob_id_r <= i_oldest_rob_id;
   end
 
   assign oldest_kept = i_oldest_valid && oldest_valid_r && i_oldest_lq_ptr == oldest_ptr_r;
-  assign marks_end = |(i_lq_kill & oldest_hot_r);
+  assign marks_end = oldest_live_r && i_flush_valid && rob_same_or_younger(
+      oldest_rob_id_r, i_flush_rob_id
+  );
   assign prio = marks_end ? '0 : prio_r;
 
   // LOOKUP
@@ -1015,6 +1028,9 @@ module mfl_mshr
   promote_busy_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_promote_valid |-> busy_r[i_promote_mshr]);
+  marks_end_is_kill_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      marks_end == (oldest_valid_r && i_lq_kill[oldest_ptr_r[LQ_IDX_W-1:0]]));
   no_mark_for_removed_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_oldest_valid && i_lq_kill[i_oldest_lq_ptr[LQ_IDX_W-1:0]] |-> prio_nxt == '0);

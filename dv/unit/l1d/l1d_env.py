@@ -40,6 +40,7 @@ SETS = 64
 SET_BITS = 6
 BANKS = 8
 TAG_W = 44
+ROB_ID_W = 9
 BEAT_BITS = 256
 BEAT_BYTES = 32
 
@@ -537,6 +538,7 @@ class L1dEnv:
         self.oldest_ptr = None  # LQ pointer driven as the oldest unfinished load
         self.kill_at = {}  # cycle -> LQ entries that a flush removes in that cycle
         self.implied_oldest = None  # (LQ index, last cycle) of a request flagged oldest
+        self.previous_oldest = None  # LQ pointer named last cycle and not removed
         self.oldest_wait = None  # (line, asleep, mshr) driven as the oldest load's wait
         self.b_wait = 0  # cycles the probe on B has waited for ready with C ready
         self.b_wait_max = 0
@@ -594,6 +596,7 @@ class L1dEnv:
         self.oldest_ptr = None
         self.kill_at = {}
         self.implied_oldest = None
+        self.previous_oldest = None
         self.oldest_wait = None
         for op in self.atom_queue + ([self.atom_current] if self.atom_current else []):
             op.status = "reset"
@@ -822,8 +825,11 @@ class L1dEnv:
         dut.i_csb_wr_mask.value = 0
         dut.i_csb_wr_head.value = 0
         dut.i_lq_kill.value = 0
+        dut.i_flush_valid.value = 0
+        dut.i_flush_rob_id.value = 0
         dut.i_oldest_valid.value = 0
         dut.i_oldest_lq_ptr.value = 0
+        dut.i_oldest_rob_id.value = 0
         dut.i_oldest_wait_valid.value = 0
         dut.i_oldest_wait_line.value = 0
         dut.i_oldest_wait_asleep.value = 0
@@ -1142,6 +1148,8 @@ class L1dEnv:
         oldest_ptr = self._oldest_driven()
         dut.i_oldest_valid.value = int(oldest_ptr is not None)
         dut.i_oldest_lq_ptr.value = oldest_ptr or 0
+        dut.i_oldest_rob_id.value = self._rob_id(oldest_ptr or 0)
+        self._drive_flush(dut, kill, oldest_ptr)
         wait_line, asleep, wait_mshr = self.oldest_wait or (0, False, 0)
         dut.i_oldest_wait_valid.value = int(self.oldest_wait is not None)
         dut.i_oldest_wait_line.value = wait_line
@@ -1226,6 +1234,42 @@ class L1dEnv:
         if self.miss_queue and self.miss_queue[0].oldest:
             flagged.append(self.miss_queue[0])
         return flagged
+
+    def _rob_id(self, ptr):
+        """ROB id of the load at an LQ pointer, in the same age order."""
+        ptr_w = self.cfg["lq"].bit_length()
+        return (ptr % (1 << ptr_w)) << (ROB_ID_W - ptr_w)
+
+    @staticmethod
+    def _rob_older(a, b):
+        top = 1 << (ROB_ID_W - 1)
+        if (a & top) == (b & top):
+            return (a % top) < (b % top)
+        return (a % top) > (b % top)
+
+    def _drive_flush(self, dut, kill, oldest_ptr):
+        """Flush that removes the loads of the kill vector which the L1 names.
+
+        The L1 compares the ROB ids of the oldest load and of the one named in
+        the cycle before against the flush. The flush names the older of those
+        two that the kill vector removes, so the kill vector must remove every
+        younger one too, as a flush of the load queue does.
+        """
+        lq = self.cfg["lq"]
+        named = []
+        if oldest_ptr is not None:
+            named.append(oldest_ptr)
+        if self.previous_oldest is not None:
+            named.append(self.previous_oldest)
+        removed = [ptr for ptr in named if kill >> (ptr % lq) & 1]
+        flush_id = removed[0] if removed else 0
+        for ptr in removed[1:]:
+            if self._rob_older(self._rob_id(ptr), self._rob_id(flush_id)):
+                flush_id = ptr
+        dut.i_flush_valid.value = int(bool(removed))
+        dut.i_flush_rob_id.value = self._rob_id(flush_id)
+        removed_now = oldest_ptr is not None and kill >> (oldest_ptr % lq) & 1
+        self.previous_oldest = None if removed_now else oldest_ptr
 
     def _oldest_driven(self):
         """LQ pointer of the oldest load, as the load queue would drive it.
