@@ -312,6 +312,7 @@ module mfl_lq_hold_miter
       u_lq.u_miss.miss_req_oldest_r == u_lq_mutant.u_miss.miss_req_oldest_r &&
       u_lq.u_miss.miss_req_valid_r == u_lq_mutant.u_miss.miss_req_valid_r &&
       u_lq.u_miss.oldest_ptr_r == u_lq_mutant.u_miss.oldest_ptr_r &&
+      u_lq.u_miss.oldest_rob_id_r == u_lq_mutant.u_miss.oldest_rob_id_r &&
       u_lq.u_miss.oldest_valid_r == u_lq_mutant.u_miss.oldest_valid_r &&
       u_lq.u_order.check_line_r == u_lq_mutant.u_order.check_line_r &&
       u_lq.u_order.check_ptr_r == u_lq_mutant.u_order.check_ptr_r &&
