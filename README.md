@@ -49,11 +49,10 @@ the requirements to pass on one tree, and these are still open on this one:
 
 - `make pnr`: not every unit of `PNR_LAYOUTS` has been laid out to the end
   (see Layout below).
-- The large build misses the project's 250 ps setup margin before
-  placement (+30.4 ps), on the paths from the flush input through the LQ's
-  kill vector into the L1. The small build meets it (+374.1 ps). Neither
-  gate-level check has run on the large build, and `make gate` and
-  `make gate_test` ran on the small build's netlist of this tree and pass.
+- Neither gate-level check has run on the large build. Both builds were
+  synthesized from this tree's RTL with the project's 250 ps setup margin
+  met (+253.3 ps large, +419.0 ps small), and `make gate` and
+  `make gate_test` ran on the small build's netlist and pass.
 - The small build misses the oldest-load bound by a cycle behind a completed
   barrier (`oldest_load_after_barrier_completes`, Known issues).
 - Mudflat-TLB has not been laid out, and its synthesis is listed in its own
@@ -212,8 +211,8 @@ Every test of `make test` runs on both builds.
 | Longest wait of a probe for `o_l2b_ready` with C ready while the L2 holds the second beat of the oldest load's grant 70, 100 or 150 cycles (`make test`, `dv/top/test_top_probes.py::probes_while_second_beat_held`) | 9 cycles | 9 cycles | 64 |
 | Held CompAck of an atomic removed before its grant, after the grant's last beat (`make test`, `test_compack_held_to_limit`) | 39 cycles | 39 cycles | 32 after the fill |
 | Layout of every unit (`make pnr`) | see Layout below | see Layout below | every net routed, no DRC, no negative setup or hold slack at either corner |
-| Cells and area after synthesis, ASAP7 (`make synth`) | 542,592 cells, 86,264 um2 | 205,703 cells, 36,229 um2 | none |
-| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +30.4 / +671.0 ps, below the target. At the slow corner 1,548 endpoints are under 250 ps, and every one of them is reached from `i_flush_rob_id` through the LQ's flush kill vector: the MSHRs' A request (`o_l2a_addr`, +30.4 ps), the L1 state (+65.4 ps), the controller's C2 victim registers (+75.1 ps), and through the same input's fan-out the allocation unit (+129.2 ps) and the store-set predictor (+181.0 ps). The store pipe's address adder has +221.9 ps and the best input-to-output path +327.7 ps (`i_alloc_kind[2]` to `o_alloc_sq_idx[22]`) | +374.1 / +696.8 ps (input to output, `i_alloc_kind[5]` to `o_alloc_sq_idx[14]`); at least +577.7 ps on the register and macro inputs of each unit at the slow corner (the L1D controller) | at least 250 ps (10 % of the period) |
+| Cells and area after synthesis, ASAP7 (`make synth`) | 546,955 cells, 86,706 um2 | 205,127 cells, 36,151 um2 | none |
+| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +253.3 / +641.4 ps (input to output, `i_alloc_kind[5]` to `o_alloc_lq_idx[22]`); at least +267.7 ps on the register and macro inputs of each unit at the slow corner (the allocation unit), next the store-set predictor (+302.9 ps) and the store queue (+327.3 ps) | +419.0 / +713.5 ps (input to output, `i_alloc_kind[2]` to `o_alloc_sq_idx[14]`); at least +628.8 ps on the register and macro inputs of each unit at the slow corner (the L1D controller) | at least 250 ps (10 % of the period) |
 | Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.3 ps | +67.6 / +7.5 ps | no negative slack |
 | Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,927 loads and 1,204 stores in 4,978 cycles, the same cycle count and counters as the RTL run | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
@@ -302,7 +301,7 @@ corner, after extraction.
 | `mfl_l1d_probe` | large | 16,422 | 2,087 | 45.3% | yes | 0 | +562.4 / +795.7 | +49.1 / +51.4 | passed |
 | `mfl_load_pipe` | large | 6,852 | 815 | 48.1% | yes | 0 | +287.6 / +688.3 | +32.8 / +48.6 | failed: two loaded input ports have no extracted parasitics |
 | `mfl_l1d_ctrl` | large | 19,617 | 2,335 | 22.9% | yes | 0 | +105.7 / +574.4 | +68.8 / +33.1 | passed |
-| `mfl_mshr` | large | 32,342 | 4,264 | 32.8% | yes | 0 | -183.7 / +426.3 | +100.2 / +48.9 | failed: negative setup slack at the slow corner, on input-to-output paths of the unit (`i_owed` to `o_wbread_req_line`, the victim read pick) under the unit's port budgets. In the block's synthesis `i_owed` comes from a flop, and the MSHRs' worst path is the flush kill path named at the top (+30.4 ps) |
+| `mfl_mshr` | large | 32,342 | 4,264 | 32.8% | yes | 0 | -183.7 / +426.3 | +100.2 / +48.9 | failed: negative setup slack at the slow corner, on input-to-output paths of the unit (`i_owed` to `o_wbread_req_line`, the victim read pick) under the unit's port budgets. In the block's synthesis `i_owed` comes from a flop, and the MSHRs' worst register input has +391.4 ps |
 
 The runs that have not reached the end, with their last stage and the best
 figures they gave:
@@ -476,6 +475,13 @@ Weaknesses found and left open:
   build, 61 to 69 cycles against 55 on the RTL before the age hold started
   from half the LQ free). With this tree's issue order those streams meet
   the bound, and no stream of the suite reaches the case now.
+- The L1 ends the oldest load's privileges with its own compare of the flush
+  ROB id against the oldest load's ROB id, which the LQ registers, so that
+  the kill does not wait for the LQ's kill vector. For the MSHR marks, which
+  follow the LQ's pointer from the cycle before, this is exact only while the
+  ROB never flushes back to a load that has retired. An assertion checks
+  the kill bit against the LQ's kill vector in simulation, and nothing
+  proves it.
 - A store-buffer write refused for a fill beat no longer holds back the
   oldest load's read. Instead the write waits in C0 until that read's grant
   has been written into its way, so the store buffer's port can wait up to
