@@ -217,7 +217,7 @@ Every test of `make test` runs on both builds.
 | Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,927 loads and 1,204 stores in 4,978 cycles, the same cycle count and counters as the RTL run | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s (model unchanged since that run); controller with this tree's arbiter order, set reservation and probe rule: 1,077,714 states, no error, 279 s on two threads, and with the prefetch scope 3,168,471 states, no error, 774 s on two threads of a loaded machine | | under 5 minutes each |
-| Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 99.0% lines, 96.6% branches | 98.8% lines, 96.0% branches | 90% each |
+| Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 99.0% lines, 96.3% branches | 98.8% lines, 95.7% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
 | Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 51 rows, all run on this tree (`scripts/mutants.py run`, every row applied and built): 45 killed, 4 proved equivalent (M07, M41, M49, M57, each proof run by `make mutants` and passing), 2 waived (M19, M26) | | every survivor tested, proved or waived (at most two) |
@@ -300,7 +300,7 @@ corner, after extraction.
 | `mfl_atomic` | large | 2,666 | 340 | 49.5% | yes | 0 | +440.9 / +738.9 | +31.6 / +44.7 | passed |
 | `mfl_l1d_probe` | large | 16,422 | 2,087 | 45.3% | yes | 0 | +562.4 / +795.7 | +49.1 / +51.4 | passed |
 | `mfl_load_pipe` | large | 6,852 | 815 | 48.1% | yes | 0 | +287.6 / +688.3 | +32.8 / +48.6 | failed: two loaded input ports have no extracted parasitics |
-| `mfl_l1d_ctrl` | large | 19,617 | 2,335 | 22.9% | yes | 0 | +105.7 / +574.4 | +68.8 / +33.1 | passed |
+| `mfl_l1d_ctrl` | large | 19,628 | 2,325 | 22.9% | yes | 0 | +64.0 / +550.2 | +68.5 / +30.0 | passed |
 | `mfl_mshr` | large | 32,342 | 4,264 | 32.8% | yes | 0 | -183.7 / +426.3 | +100.2 / +48.9 | failed: negative setup slack at the slow corner, on input-to-output paths of the unit (`i_owed` to `o_wbread_req_line`, the victim read pick) under the unit's port budgets. In the block's synthesis `i_owed` comes from a flop, and the MSHRs' worst register input has +391.4 ps |
 
 The runs that have not reached the end, with their last stage and the best
