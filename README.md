@@ -140,7 +140,7 @@ It runs `make lint elab formal coverage` and then every mutant of
 also checks coverage and the cover points. On this tree, `.ci/run` on a clean
 clone with an empty HOME, pinned to two cores with `taskset -c 0,1` on a
 machine that was also running synthesis, layouts and mutants on its other
-cores, took 61 minutes (3,663 s): 31 for the test suite with coverage and
+cores, took 66 minutes (3,956 s): 36 for the test suite with coverage and
 about 30 for the installs, lint, elab, formal and the 71 mutant rows with the
 proofs of the rows recorded as equivalent. The aim is under 90
 minutes on two cores. `.ci/run` installs ccache and points Verilator's
