@@ -288,10 +288,11 @@ RTL file has not changed since. The store pipe
 was laid out from the same tree, before its guest-page-fault bit, so its
 figures are from older RTL. The sequencer was laid out from an earlier tree
 whose sequencer RTL is this tree's. The load pipe, the probe unit, the
-CompAck unit and the L1D controller were laid out from this tree's RTL. The
-MSHRs and the load queue were laid out from the RTL before the LQ registered
-the oldest load's ROB id for the L1's kill compare, which changed both, and
-the MSHRs' run from this tree's RTL was in detailed routing at landing. Slack is given for the slow and the fast
+CompAck unit and the L1D controller were laid out from this tree's RTL, and
+the load queue's run below is of this tree's RTL. The MSHRs were laid out
+from the RTL before the LQ registered the oldest load's ROB id for the L1's
+kill compare, which changed them, and the MSHRs' run from this tree's RTL
+was in detailed routing at landing. Slack is given for the slow and the fast
 corner, after extraction.
 
 | Unit | Build | Cells | Area (um2) | Utilization | Every net routed | DRC | Setup, slow / fast (ps) | Hold, slow / fast (ps) | Report |
@@ -308,16 +309,16 @@ corner, after extraction.
 The runs that have not reached the end, with their last stage and the best
 figures they gave:
 
-- `mfl_load_queue`, small build, older RTL (before the registered ROB id of
-  the oldest load): not finished, last stage
-  detailed routing. Both runs were killed in the first iteration, at 60 %
-  with 6,558 violations and at 80 % with 9,407, when the shared machine ran
-  out of memory (the router held 10 to 12 GB beside another layout). After
-  global routing it had 42,090 cells and 5,112 um2 at 41% utilization, no
-  hold violation, and +2.9 ps of setup slack at the slow corner with
-  estimated parasitics, on an input-to-output path of the unit
-  (`i_sta_search_dword` to `o_violation_rob_id`) under the unit's port
-  budgets. Its worst register-to-register path had +651.5 ps.
+- `mfl_load_queue`, small build, this tree's RTL: not finished, last stage
+  detailed routing. The run was stopped at 40 % of the first iteration
+  (3,269 violations) to leave memory for the MSHRs' run, and two runs of the
+  RTL before its last change were killed in the first iteration when the
+  machine ran out of memory (the router holds 10 to 12 GB). After global
+  routing it had 42,585 cells and 5,207 um2 at 41% utilization, no hold
+  violation, and +45.5 ps of setup slack at the slow corner with estimated
+  parasitics, on an input-to-output path of the unit
+  (`i_sta_search_lq_ptr` to `o_violation_rob_id`) under the unit's port
+  budgets.
 - `mfl_store_queue`, small build, this tree's RTL: not finished, last
   stage detailed routing, with 2,592 violations in the first iteration when
   the run was stopped at landing. It has 23,086 cells after synthesis and
@@ -403,8 +404,8 @@ fails.
   with no DRC violation, but with -183.7 ps of
   setup slack at the slow corner on an input-to-output path of the unit under
   the unit port budgets (`i_owed` to `o_wbread_req_line`). The load queue
-  (small build) was stopped twice in detailed routing for want of memory,
-  with +2.9 ps of estimated setup slack after global routing. The store queue (small build)
+  (small build) was stopped in detailed routing for want of memory, with
+  +45.5 ps of estimated setup slack after global routing. The store queue (small build)
   was in detailed routing at the previous landing, and the store-set
   predictor and the whole L1D were not laid out from their new RTL. The others are listed under Layout with their
   last stage and best figures. The L1D controller's pins are spread to every
