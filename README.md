@@ -288,11 +288,8 @@ RTL file has not changed since. The store pipe
 was laid out from the same tree, before its guest-page-fault bit, so its
 figures are from older RTL. The sequencer was laid out from an earlier tree
 whose sequencer RTL is this tree's. The load pipe, the probe unit, the
-CompAck unit and the L1D controller were laid out from this tree's RTL, and
-the load queue's run below is of this tree's RTL. The MSHRs were laid out
-from the RTL before the LQ registered the oldest load's ROB id for the L1's
-kill compare, which changed them, and the MSHRs' run from this tree's RTL
-was in detailed routing at landing. Slack is given for the slow and the fast
+CompAck unit, the L1D controller and the MSHRs were laid out from this
+tree's RTL, and so was the load queue's run below. Slack is given for the slow and the fast
 corner, after extraction.
 
 | Unit | Build | Cells | Area (um2) | Utilization | Every net routed | DRC | Setup, slow / fast (ps) | Hold, slow / fast (ps) | Report |
@@ -304,7 +301,7 @@ corner, after extraction.
 | `mfl_l1d_probe` | large | 16,422 | 2,087 | 45.3% | yes | 0 | +562.4 / +795.7 | +49.1 / +51.4 | passed |
 | `mfl_load_pipe` | large | 6,852 | 815 | 48.1% | yes | 0 | +287.6 / +688.3 | +32.8 / +48.6 | failed: two loaded input ports have no extracted parasitics |
 | `mfl_l1d_ctrl` | large | 19,628 | 2,325 | 22.9% | yes | 0 | +64.0 / +550.2 | +68.5 / +30.0 | passed |
-| `mfl_mshr` | large | 32,342 | 4,264 | 32.8% | yes | 0 | -183.7 / +426.3 | +100.2 / +48.9 | failed, older RTL: negative setup slack at the slow corner, on input-to-output paths of the unit (`i_owed` to `o_wbread_req_line`, the victim read pick) under the unit's port budgets. In the block's synthesis of this tree `i_owed` comes from a flop, and the MSHRs' worst register input has +391.4 ps |
+| `mfl_mshr` | large | 33,773 | 4,411 | 32.5% | yes | 0 | -184.8 / +416.4 | +101.4 / +50.1 | failed: negative setup slack at the slow corner, on input-to-output paths of the unit (`i_owed` to `o_wbread_req_line`, the victim read pick) under the unit's port budgets, and 64 loaded input ports have no extracted parasitics. In the block's synthesis `i_owed` comes from a flop, and the MSHRs' worst register input has +391.4 ps |
 
 The runs that have not reached the end, with their last stage and the best
 figures they gave:
@@ -399,9 +396,8 @@ fails.
   load pipe again routed with no DRC violation and no negative slack, but its
   report fails because two loaded input ports have no extracted parasitics.
   Of the units changed in this tree, the CompAck unit and the L1D controller
-  ran to the end and passed their reports. The MSHRs, from the RTL before
-  their last change, ran to the end for the first time, every net routed
-  with no DRC violation, but with -183.7 ps of
+  ran to the end and passed their reports. The MSHRs ran to the end for the
+  first time, every net routed with no DRC violation, but with -184.8 ps of
   setup slack at the slow corner on an input-to-output path of the unit under
   the unit port budgets (`i_owed` to `o_wbread_req_line`). The load queue
   (small build) was stopped in detailed routing for want of memory, with
