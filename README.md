@@ -399,7 +399,8 @@ fails.
   ran to the end and passed their reports. The MSHRs ran to the end for the
   first time, every net routed with no DRC violation, but with -184.8 ps of
   setup slack at the slow corner on an input-to-output path of the unit under
-  the unit port budgets (`i_owed` to `o_wbread_req_line`). The load queue
+  the unit port budgets (`i_owed` to `o_wbread_req_line`), and 64 of its
+  loaded input ports have no extracted parasitics. The load queue
   (small build) was stopped in detailed routing for want of memory, with
   +45.5 ps of estimated setup slack after global routing. The store queue (small build)
   was in detailed routing at the previous landing, and the store-set
