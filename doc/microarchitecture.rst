@@ -681,6 +681,14 @@ two cycles. A load allocated with the barrier reaches E2 three cycles after
 allocation at the earliest, so the E2 check catches a load issued before its
 hold bit rose.
 
+A completion takes effect in its own cycle. Only the oldest pending entry
+completes, so the SQ keeps a second register with the pending entry behind
+the oldest one, or failing that the first barrier of the last allocation
+group. In a cycle with ``seq_done`` whose head is the entry that the
+pointer names, the SQ drives the second register instead. The hold bits,
+the barrier wakes and the E2 check therefore see the completed barrier gone
+at once, and the hold bits fall in the cycle after the completion.
+
 The sequencer works on the SQ head. It starts when the head is pending, its
 ROB id is at the ROB head, and the CSB is empty, and until then it holds
 ``seq_csb_close``. A FENCE completes at once. An LR, SC or AMO with a faulted

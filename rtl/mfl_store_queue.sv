@@ -494,35 +494,82 @@ module mfl_store_queue
 
   // BARRIER POINTER
   // The oldest pending entry is picked from flops and registered, so the
-  // pointer lags allocation, completion and flushes by two cycles.
-  logic [SQ_ENTRIES-1:0] barrier_request;
-  logic [SQ_ENTRIES-1:0] barrier_upper;
-  logic [SQ_ENTRIES-1:0] barrier_lower;
-  logic [SQ_ENTRIES-1:0] barrier_pick;
-  logic                  barrier_valid_r;
-  logic [  SQ_PTR_W-1:0] barrier_ptr_r;
-  logic [  SQ_PTR_W-1:0] barrier_ptr_nxt;
+  // pointer lags allocation and flushes by two cycles. A completion takes
+  // effect in its own cycle. Only the oldest pending entry completes, so when
+  // the registered pointer names the completing head, a second register with
+  // the pending entry behind it is shown instead. That register also takes
+  // the last allocation group, to avoid releasing a load for one cycle when a
+  // new barrier follows closely.
+  logic [ SQ_ENTRIES-1:0] barrier_request;
+  logic [ SQ_ENTRIES-1:0] barrier_upper;
+  logic [ SQ_ENTRIES-1:0] barrier_lower;
+  logic [ SQ_ENTRIES-1:0] barrier_first;
+  logic [ SQ_ENTRIES-1:0] behind_upper;
+  logic [ SQ_ENTRIES-1:0] behind_lower;
+  logic [ SQ_ENTRIES-1:0] behind_request;
+  logic [ SQ_ENTRIES-1:0] behind_pick;
+  logic [   SQ_PTR_W-1:0] first_ptr;
+  logic [   SQ_PTR_W-1:0] behind_ptr;
+  logic                   barrier_valid_nxt;
+  logic [   SQ_PTR_W-1:0] barrier_ptr_nxt;
+  logic                   barrier_valid_r;
+  logic [   SQ_PTR_W-1:0] barrier_ptr_r;
+  logic [ALLOC_LANES-1:0] alloc_barrier;
+  logic [   SQ_PTR_W-1:0] alloc_barrier_ptr;
+  logic                   next_valid_nxt;
+  logic [   SQ_PTR_W-1:0] next_ptr_nxt;
+  logic                   next_valid_r;
+  logic [   SQ_PTR_W-1:0] next_ptr_r;
+  logic                   barrier_done;
 
-  assign barrier_request = valid_r & pending_r;
-  assign barrier_upper   = barrier_request & head_lap;
-  assign barrier_lower   = barrier_request & ~head_lap;
-  assign barrier_pick    = |barrier_upper ? oldest(barrier_upper) : oldest(barrier_lower);
-  assign barrier_ptr_nxt = {|(barrier_pick & wrap_r), encode(barrier_pick)};
+  // Oldest and second oldest pending entries
+  assign barrier_request   = valid_r & pending_r;
+  assign barrier_upper     = barrier_request & head_lap;
+  assign barrier_lower     = barrier_request & ~head_lap;
+  assign barrier_first     = |barrier_upper ? oldest(barrier_upper) : oldest(barrier_lower);
+  assign behind_request    = barrier_request & ~barrier_first;
+  assign behind_upper      = behind_request & head_lap;
+  assign behind_lower      = behind_request & ~head_lap;
+  assign behind_pick       = |behind_upper ? oldest(behind_upper) : oldest(behind_lower);
+  assign first_ptr         = {|(barrier_first & wrap_r), encode(barrier_first)};
+  assign behind_ptr        = {|(behind_pick & wrap_r), encode(behind_pick)};
+
+  // Completed entry left out
+  assign barrier_valid_nxt = i_seq_done ? |behind_request : |barrier_request;
+  assign barrier_ptr_nxt   = i_seq_done ? behind_ptr : first_ptr;
+
+  // Oldest barrier of the allocation group
+  always_comb begin
+    alloc_barrier_ptr = '0;
+    for (int lane = ALLOC_LANES - 1; lane >= 0; lane--) begin
+      alloc_barrier[lane] = i_alloc_valid[lane] && is_seq_kind(i_alloc_kind[lane]);
+      if (alloc_barrier[lane]) begin
+        alloc_barrier_ptr = i_alloc_ptr[lane];
+      end
+    end
+  end
+
+  assign next_valid_nxt = |behind_request || |alloc_barrier;
+  assign next_ptr_nxt   = |behind_request ? behind_ptr : alloc_barrier_ptr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       barrier_valid_r <= 1'b0;
+      next_valid_r    <= 1'b0;
     end else begin
-      barrier_valid_r <= |barrier_request;
+      barrier_valid_r <= barrier_valid_nxt;
+      next_valid_r    <= next_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     barrier_ptr_r <= barrier_ptr_nxt;
+    next_ptr_r    <= next_ptr_nxt;
   end
 
-  assign o_sq_barrier_valid = barrier_valid_r;
-  assign o_sq_barrier_ptr   = barrier_ptr_r;
+  assign barrier_done = i_seq_done && barrier_valid_r && barrier_ptr_r == head_r;
+  assign o_sq_barrier_valid = barrier_done ? next_valid_r : barrier_valid_r;
+  assign o_sq_barrier_ptr = barrier_done ? next_ptr_r : barrier_ptr_r;
 
   // ENTRY UPDATE
   for (genvar entry = 0; entry < SQ_ENTRIES; entry++) begin : g_entry

@@ -39,9 +39,7 @@ STRESS = EAGER.but(oldest_first_rate=0.0, store_split_rate=1.0, **BOUND_L2)
 # KNOWN ISSUES
 # Bounds this tree misses, listed in the README. These tests still run and
 # must still miss; a pass is reported as an error, so the list is kept current.
-KNOWN_ISSUES = {
-    ("oldest_load_after_barrier_completes", "small"): "the oldest load passes again 7 cycles after a barrier completes",
-}
+KNOWN_ISSUES = {}
 
 
 def known_issue(name):

@@ -165,6 +165,7 @@ class StoreQueueModel:
         self.on_page = [None] * self.pipes
         self.replay = None
         self.barrier = Barrier(False, None)
+        self.barrier_behind = Barrier(False, None)
 
     # POINTERS
     def ptr(self, pos):
@@ -214,11 +215,12 @@ class StoreQueueModel:
             return None
         return self.slot_at(self.head)
 
-    def oldest_pending(self):
-        """Oldest FENCE, AMO, LR or SC entry not yet completed."""
-        for pos in self.in_queue():
-            if self.slot_at(pos).pending:
-                return Barrier(True, self.ptr(pos))
+    def oldest_pending(self, skip=0):
+        """Oldest FENCE, AMO, LR or SC entry not yet completed, after leaving
+        out the skip oldest ones."""
+        pending = [pos for pos in self.in_queue() if self.slot_at(pos).pending]
+        if len(pending) > skip:
+            return Barrier(True, self.ptr(pending[skip]))
         return Barrier(False, None)
 
     def head_drains(self):
@@ -275,8 +277,11 @@ class StoreQueueModel:
         out["sta_issue_kind"] = (self.slot_at(issue_pos).kind if issue_pos is not None
                                  else None)
 
-        out["sq_barrier_valid"] = int(self.barrier.valid)
-        out["sq_barrier_ptr"] = self.barrier.ptr
+        done = (inputs["seq_done"] and self.barrier.valid and
+                self.barrier.ptr == self.ptr(self.head))
+        barrier = self.barrier_behind if done else self.barrier
+        out["sq_barrier_valid"] = int(barrier.valid)
+        out["sq_barrier_ptr"] = barrier.ptr
         out.update(self.head_view())
 
         if inputs["sta_valid"]:
@@ -402,7 +407,13 @@ class StoreQueueModel:
         forward = [self.search(inputs, p) if inputs["search_valid"][p] else None
                    for p in range(self.pipes)]
         on_page = [self.page_filter(inputs, p) for p in range(self.pipes)]
-        barrier = self.oldest_pending()
+        # The barrier output follows the pending bits of this cycle one cycle
+        # later, without an entry completed now. In the cycle in which the
+        # entry that it names completes, the output shows instead the pending
+        # entry behind it, taken from the pending bits and allocation of the
+        # cycle before.
+        barrier = self.oldest_pending(skip=1 if inputs["seq_done"] else 0)
+        behind = self.oldest_pending(skip=1)
 
         # Flush uses the state before this cycle's retire.
         removed = []
@@ -553,6 +564,7 @@ class StoreQueueModel:
         # Allocation.
         if self.left is not None:
             self.head += 1
+        tail_before = self.tail
         count = 0
         for lane in range(ALLOC_LANES):
             if not inputs["alloc_valid"][lane]:
@@ -587,8 +599,15 @@ class StoreQueueModel:
                     raise ModelError(f"STD alloc lane {lane} names no store, SC or AMO")
                 self.slot_at(pos).std_rob_id = inputs["alloc_rob_id"][lane]
 
+        if not behind.valid:
+            first = next((pos for pos in range(tail_before, self.tail)
+                          if self.slot_at(pos).kind in SEQ_KINDS), None)
+            if first is not None:
+                behind = Barrier(True, self.ptr(first))
+
         self.free = n - (self.tail - self.head)
         self.forward = forward
         self.on_page = on_page
         self.replay = replay
         self.barrier = barrier
+        self.barrier_behind = behind

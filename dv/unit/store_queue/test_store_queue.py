@@ -1161,7 +1161,7 @@ async def sequencer_head_view(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def sequencer_barrier_pointer(dut):
     """The barrier pointer names the oldest pending entry two cycles after
-    allocation, moves on two cycles after a completion, follows the wrap and
+    allocation, moves on in the cycle of a completion, follows the wrap and
     drops entries removed by a flush."""
     h = Harness(dut)
     await h.start()
@@ -1198,11 +1198,19 @@ async def sequencer_barrier_pointer(dut):
         if h.model.ptr(fence["pos"]) >> SQ_IDX_W != h.model.ptr(records[-1][0]["pos"]) >> SQ_IDX_W:
             h.cover["pending entries across the wrap"] += 1
 
-        # Complete the FENCE at the head: the pointer moves to the LR.
+        # Complete the FENCE at the head: the pointer names the LR in the
+        # completion cycle and stays there.
         await s.commit(records[:1])
-        await s.complete(fence)
+        await h.run_until(lambda: h.model.head == fence["pos"], 60, "FENCE at the head",
+                          lambda: {**h.idle(), "drain_ready": 1})
+        inputs = h.idle()
+        inputs["seq_done"] = 1
+        got = await h.cycle(inputs)
+        lr = records[2][0]
+        expect(got["sq_barrier_valid"] == 1 and got["sq_barrier_ptr"] == h.model.ptr(lr["pos"]),
+               "barrier still names the FENCE in its completion cycle")
         got = await h.cycle()
-        expect(got["sq_barrier_ptr"] == h.model.ptr(fence["pos"]), "barrier moved too early")
+        expect(got["sq_barrier_ptr"] == h.model.ptr(lr["pos"]), "barrier went back to the FENCE")
         inputs = h.idle()
         s.retire(inputs, [(FENCE, fence["rob"])])
         got = await h.cycle(inputs)
@@ -1226,6 +1234,52 @@ async def sequencer_barrier_pointer(dut):
             await h.cycle(inputs)
     expect(h.cover["pending entries across the wrap"] > 0, "no pending entries across the wrap")
     h.finish(300)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def sequencer_barrier_release(dut):
+    """In the cycle of a completion the barrier pointer names the next pending
+    entry, including one allocated in the cycle before. One allocated in the
+    completion cycle itself shows two cycles later, as after any allocation."""
+    h = Harness(dut)
+    await h.start()
+    s = Script(h)
+    for kind in (FENCE, LR, AMO, SC):
+        for gap in (1, 0):
+            inputs = h.idle()
+            first = s.alloc(inputs, [kind] if kind in (FENCE, LR) else [kind, STD])[0]
+            await h.cycle(inputs)
+            await h.run_until(lambda: h.model.head == first["pos"], 60, "barrier at the head",
+                              lambda: {**h.idle(), "drain_ready": 1})
+            await h.cycle()
+            got = await h.cycle()
+            expect(got["sq_barrier_valid"] == 1 and
+                   got["sq_barrier_ptr"] == h.model.ptr(first["pos"]), "barrier not at the head")
+            inputs = h.idle()
+            second = s.alloc(inputs, [STA, STD, LR])[2]
+            if gap:
+                await h.cycle(inputs)
+                inputs = h.idle()
+            inputs["seq_done"] = 1
+            got = await h.cycle(inputs)
+            if gap:
+                expect(got["sq_barrier_valid"] == 1 and
+                       got["sq_barrier_ptr"] == h.model.ptr(second["pos"]),
+                       f"completion of kind {kind} did not move the barrier in its own cycle")
+            else:
+                expect(got["sq_barrier_valid"] == 0,
+                       f"completion of kind {kind} left the barrier on the completed entry")
+            got = await h.cycle()
+            expect(got["sq_barrier_valid"] == gap, "barrier one cycle after the completion")
+            got = await h.cycle()
+            expect(got["sq_barrier_valid"] == 1 and
+                   got["sq_barrier_ptr"] == h.model.ptr(second["pos"]),
+                   "barrier does not name the LR two cycles after the completion")
+            inputs = h.idle()
+            s.flush(inputs, first["seq"])
+            await h.cycle(inputs)
+            await h.cycle()
+    h.finish(100)
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
