@@ -430,6 +430,18 @@ line, compared in the next cycle, lets it ask again, and a new pass clears
 the mark. When the line was already present, the request can delay a CSB
 write by an arbiter slot.
 
+The controller refuses any request to a set in C1 or C2, whatever its age,
+so a younger load's request accepted a cycle or two before the oldest
+load's would shut the oldest out of its set for up to two cycles. While the
+oldest load has a known line and is woken, in a pass or asking (including
+its early request), the LQ sends no other candidate to that line's set. The
+test uses the registered oldest line (``lq_oldest_wait_line``) and a flag
+registered with it, so it adds one set compare before the pick. The wait of
+the younger loads ends when the oldest load's request is accepted or the
+load sleeps or completes, so it is bounded by the oldest load's own
+progress. A load whose first pass has not yet translated its line gets no
+such protection.
+
 L1 data cache
 -------------
 

@@ -579,6 +579,7 @@ module mfl_load_queue
   logic [LQ_ENTRIES-1:0]                  mshr_answer;
   logic [LQ_ENTRIES-1:0]                  mshr_wait;
   logic [LQ_ENTRIES-1:0][ MSHR_IDX_W-1:0] entry_mshr;
+  logic [LQ_ENTRIES-1:0]                  ask_soon;
 
   // A load that has been translated and has not completed waits for its line
   // in every state, including a miss request or answer in flight, so the
@@ -604,6 +605,7 @@ module mfl_load_queue
           wait_r[i] == WAIT_SQ_DRAIN && !early_sent_r[i] && (state_r[i] == ENTRY_SLEEP ||
           (state_r[i] inside {ENTRY_READY, ENTRY_PIPE} && line_wait[i]));
       miss_cand[i] = state_r[i] == ENTRY_MISS || early_cand[i];
+      ask_soon[i] = state_r[i] inside {ENTRY_READY, ENTRY_PIPE, ENTRY_MISS} || early_cand[i];
       open_entry[i] = entry_valid[i] && state_r[i] != ENTRY_DONE;
       entry_line[i] = {ppn_r[i], va_r[i][PAGE_OFFSET_W-1:LINE_OFFSET_W]};
     end
@@ -645,6 +647,7 @@ module mfl_load_queue
       .i_entry_line        (entry_line),
       .i_line_wait         (line_wait),
       .i_mshr_wait         (mshr_wait),
+      .i_ask_soon          (ask_soon),
       .i_entry_mshr        (entry_mshr),
       .i_head_idx          (head_idx),
       .o_miss_req_valid    (o_miss_req_valid),

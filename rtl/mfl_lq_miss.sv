@@ -21,6 +21,7 @@ module mfl_lq_miss
     input logic [LQ_ENTRIES-1:0][LINE_ADDR_W-1:0] i_entry_line,
     input logic [LQ_ENTRIES-1:0]                  i_line_wait,
     input logic [LQ_ENTRIES-1:0]                  i_mshr_wait,
+    input logic [LQ_ENTRIES-1:0]                  i_ask_soon,
     input logic [LQ_ENTRIES-1:0][ MSHR_IDX_W-1:0] i_entry_mshr,
     input logic [  LQ_IDX_W-1:0]                  i_head_idx,
 
@@ -68,11 +69,37 @@ module mfl_lq_miss
   logic [   LQ_IDX_W-1:0]             oldest_open_idx;
   logic                               oldest_open_killed;
   logic                               oldest_live;
+  logic                               oldest_valid_r;
+  logic [   LQ_PTR_W-1:0]             oldest_ptr_r;
+  logic [   ROB_ID_W-1:0]             oldest_rob_id_r;
+  logic                               wait_valid_r;
+  logic [LINE_ADDR_W-1:0]             wait_line_r;
+  logic                               wait_asleep_r;
+  logic [ MSHR_IDX_W-1:0]             wait_mshr_r;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       kill_and_idx[i] = {i_kill[i], LQ_IDX_W'(i)};
     end
+  end
+
+  // OLDEST LOAD'S SET KEPT
+  // The controller refuses a request to a set in C1 or C2 whatever its age,
+  // so a younger load's request sent just before the oldest load's shuts the
+  // oldest out for up to two cycles. While the oldest load with a known line
+  // is woken, in a pass or asking, the other candidates of its set wait. The
+  // wait ends when the oldest load's request is accepted or it leaves those
+  // states, so it is bounded by the oldest load's own progress.
+  logic                  ask_soon_r;
+  logic [LQ_ENTRIES-1:0] set_kept;
+  logic [LQ_ENTRIES-1:0] miss_cand_free;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      set_kept[i] = ask_soon_r && oldest_ptr_r[LQ_IDX_W-1:0] != LQ_IDX_W'(i) &&
+          i_entry_line[i][SET_IDX_W-1:0] == wait_line_r[SET_IDX_W-1:0];
+    end
+    miss_cand_free = i_miss_cand & ~set_kept;
   end
 
   mfl_lq_age_pick #(
@@ -81,7 +108,7 @@ module mfl_lq_miss
       .DATA_W (LQ_IDX_W + 1)
   ) u_miss_pick (
       .i_data (kill_and_idx),
-      .i_valid(i_miss_cand),
+      .i_valid(miss_cand_free),
       .i_start(i_head_idx),
       .o_valid(miss_found),
       .o_data (miss_choice)
@@ -138,10 +165,6 @@ module mfl_lq_miss
   // named in the next cycle and no privilege outlives the removed load.
   assign oldest_live = open_found && !oldest_open_killed;
 
-  logic                oldest_valid_r;
-  logic [LQ_PTR_W-1:0] oldest_ptr_r;
-  logic [ROB_ID_W-1:0] oldest_rob_id_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       oldest_valid_r <= 1'b0;
@@ -162,18 +185,15 @@ module mfl_lq_miss
   // OLDEST LOAD'S LINE
   // Registered with the oldest pointer, so the controller learns in the same
   // cycle which load is the oldest and which line and MSHR it waits for.
-  logic                   wait_valid_r;
-  logic [LINE_ADDR_W-1:0] wait_line_r;
-  logic                   wait_asleep_r;
-  logic [ MSHR_IDX_W-1:0] wait_mshr_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_valid_r  <= 1'b0;
       wait_asleep_r <= 1'b0;
+      ask_soon_r    <= 1'b0;
     end else begin
       wait_valid_r  <= oldest_live && i_line_wait[oldest_open_idx];
       wait_asleep_r <= oldest_live && i_mshr_wait[oldest_open_idx];
+      ask_soon_r    <= oldest_live && i_line_wait[oldest_open_idx] && i_ask_soon[oldest_open_idx];
     end
   end
 
@@ -191,6 +211,10 @@ module mfl_lq_miss
   a_request_is_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       miss_req_valid_nxt |-> i_miss_cand[miss_req_idx_nxt]);
+
+  a_set_kept_for_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      miss_req_valid_nxt |-> !set_kept[miss_req_idx_nxt]);
 
   a_oldest_is_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_found |-> i_open[oldest_open_idx]);

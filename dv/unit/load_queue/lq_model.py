@@ -14,6 +14,7 @@ ALLOC_LANES = 4
 RETIRE_LANES = 4
 VA_W = 64
 PPN_W = 44
+L1D_SETS = 64
 
 
 class ModelError(AssertionError):
@@ -225,6 +226,7 @@ class LoadQueueModel:
         self.matches = set()
         self.oldest = None
         self.oldest_wait = None  # (line, asleep, mshr) of the oldest load waiting for its line
+        self.oldest_ask_soon = False  # that load is woken, in a pass or asking
         self.oldest_seen = None  # last cycle's oldest pointer
         self.oldest_asked = False  # the oldest load has asked with its flag
         self.oldest_now = None  # this cycle's oldest pointer, for the wake levels
@@ -380,6 +382,15 @@ class LoadQueueModel:
         open_entries = [idx for idx in order if self.entries[idx].state != "completed"]
         waiting = [idx for idx in order
                    if self.entries[idx].state == "needs_request" or self._early_candidate(idx)]
+        # While the oldest load with a known line is woken, in a pass or
+        # asking, younger candidates of its set are not sent.
+        if self.oldest_ask_soon:
+            kept_set = self.oldest_wait[0] % L1D_SETS
+            kept = [idx for idx in waiting if idx != self.oldest % self.cfg.lq
+                    and self.entries[idx].line % L1D_SETS == kept_set]
+            if kept:
+                self.events["miss_kept_for_oldest_set"] += 1
+            waiting = [idx for idx in waiting if idx not in kept]
         if waiting and waiting[0] == accepted:
             waiting = waiting[1:]
             if waiting:
@@ -458,10 +469,12 @@ class LoadQueueModel:
         elif self._oldest_changed():
             self.oldest_asked = False
         self.oldest_seen = self.oldest
+        first_early = bool(open_entries) and self._early_candidate(open_entries[0])
         # A flush that kills the oldest open entry leaves no oldest load named
         live = bool(open_entries) and open_entries[0] not in killed
         self.oldest = self.entries[open_entries[0]].ptr if live else None
         self.oldest_wait = None
+        self.oldest_ask_soon = False
         if live:
             first_idx = open_entries[0]
             first = self.entries[first_idx]
@@ -475,6 +488,8 @@ class LoadQueueModel:
                     self.oldest_wait = (first.line,
                                         first.state == "sleeping" and first.wait == WAIT_MSHR,
                                         first.mshr)
+                self.oldest_ask_soon = (first.state in ("eligible", "in_pipe", "needs_request")
+                                        or first_early)
 
         # Retire
         rank = 0

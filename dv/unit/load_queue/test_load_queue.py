@@ -669,6 +669,65 @@ async def test_drain_wait_full_sq(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_oldest_set_kept(dut):
+    """A younger load that misses on another line of the oldest load's set
+    while the oldest load replays is not sent in the two cycles before the
+    oldest load's request, because the controller would refuse the oldest
+    load while the younger request holds the set. The younger request follows
+    soon after the oldest load's request is accepted."""
+    bench = await start(dut, 409, quiet_knobs(miss_ready=1))
+    set_index = 0x2A
+    for offset in range(7):
+        oldest, younger = await alloc(bench, ["load"] * 2)
+        ppn_old, va_old = address(0xB00 + offset, (set_index << 3) | 1)
+        ppn_young, va_young = address(0xC00 + offset, (set_index << 3) | 2)
+        bench.mshr_busy = 1 << 1
+        bench.answer_plan[oldest] = (MISS_MSHR, 1)
+        await issue(bench, oldest, [
+            dict(outcome=LD_SLEEP, wait=WAIT_MISS, ppn=ppn_old, va=va_old, size=3, mask=0xFF),
+            dict(outcome=LD_SLEEP, wait=WAIT_MISS, ppn=ppn_old, va=va_old, size=3, mask=0xFF),
+            dict(outcome=LD_DONE)])
+        await bench.run_until(lambda: bench.model.entries[oldest].wait == WAIT_MSHR and
+                              bench.state(oldest) == "sleeping", 20, "the oldest load on MSHR 1")
+        bench.answer_plan[oldest] = (MISS_MSHR, 2)
+        bench.answer_plan[younger] = (MISS_MSHR, 2)
+        bench.script[younger] = [
+            dict(outcome=LD_SLEEP, wait=WAIT_MISS, ppn=ppn_young, va=va_young, size=3,
+                 mask=0xFF),
+            dict(outcome=LD_DONE)]
+        await bench.run(2)
+
+        # Free MSHR 1, then issue the younger load offset cycles later,
+        # retrying while a replay has the pipe.
+        bench.mshr_busy = 1 << 2
+        presented = []
+        cycle = 0
+        while cycle < 40:
+            if cycle >= offset and younger not in bench.issued:
+                bench.pending["issue"] = {0: younger}
+            await bench.step()
+            obs = bench.obs
+            presented.append(obs["miss_idx"] if obs["miss_valid"] else None)
+            cycle += 1
+            if younger in presented and oldest in presented:
+                break
+        if oldest not in presented or younger not in presented:
+            bench.fail(f"offset {offset}: requests seen {presented}")
+        first_oldest = presented.index(oldest)
+        if younger in presented[max(0, first_oldest - 2):first_oldest]:
+            bench.fail(f"offset {offset}: the younger load's request went out just before "
+                       f"the oldest load's ({presented})")
+        first_younger = presented.index(younger)
+        if first_younger > first_oldest + 4:
+            bench.fail(f"offset {offset}: the younger load's request waited past the oldest "
+                       f"load's acceptance ({presented})")
+        bench.mshr_busy = 0
+        await drain(bench)
+        bench.k = quiet_knobs(miss_ready=1)
+    require_events(bench, ["miss_kept_for_oldest_set"])
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_early_request_on_drain(dut):
     """The oldest load asleep on a store's drain asks once for its line and
     ignores the answer, and asks again after an invalidation of the line. A

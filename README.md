@@ -53,8 +53,6 @@ the requirements to pass on one tree, and these are still open on this one:
   synthesized from this tree's RTL with the project's 250 ps setup margin
   met (+253.3 ps large, +419.0 ps small), and `make gate` and
   `make gate_test` ran on the small build's netlist and pass.
-- The small build misses the oldest-load bound by a cycle behind a completed
-  barrier (`oldest_load_after_barrier_completes`, Known issues).
 - Mudflat-TLB has not been laid out, and its synthesis is listed in its own
   section.
 
@@ -356,13 +354,6 @@ fails.
   cycle with 95 ordering flushes. The stream draws each aliasing pair at
   random, so a load and the store it reads never recur together and no
   predictor indexed by PC can learn them. It is kept as a stress figure.
-- `oldest_load_after_barrier_completes`, small build: the oldest load
-  waiting behind an older FENCE, LR, SC or AMO passes again 7 cycles after
-  the barrier completes, so its read leaves 14 cycles after the completion
-  and the load takes 56 cycles against 55 in 3 of 1,705 episodes (streams
-  1008 to 1034). The wait is the registered barrier release of the store
-  queue and the LQ's hold and replay that follow it. The large build meets
-  the bound on the same streams (54 cycles).
 - The 1,024-op loops with random and half-oldest picks now meet every
   target on the twenty bodies of the suite under each order (seeds 40 to 59).
   Seeds 60 to 69 of an earlier probe outside the suite were not run on this
