@@ -202,7 +202,7 @@ Every test of `make test` runs on both builds.
 | Oldest load, worst of each directed case: its miss behind fills and store-buffer writes to its set / becoming the oldest with its request in flight / behind three to five older stores at its page offset on other pages / its line just evicted dirty by another miss, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 50 / 45 / 50 / 53 cycles | 50 / 45 / 50 / 53 cycles | 55 |
 | Oldest load, worst of each directed case: after an ordering flush removed the oldest load asleep on an MSHR still waiting for its grant / replaying once behind stores at its page offset on other pages while a store-buffer write enters its set (two sweeps) / after a flushed load's miss request (streams 211 to 216 of the two-set stress) / becoming the oldest after its miss was refused as a younger load's, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 52 / 52 and 52 / 50 / 51 cycles (the last against 57) | 52 / 52 and 52 / 54 / 49 cycles | 55 |
 | Oldest load in streams of the two-set stress with mispredicted paths, worst of each: a flush in the cycle of a removed load's miss request (stream 5079) / an oldest load's miss that takes the last MSHR before its flush (5047, 5055, 5058) / the unchanged two-set stress with the oldest load's read behind a refused store (7268), and the three-set stress with mispredicted paths (6192, 6207, 6404, 6527), L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 50 / 52 / 50 / 50 cycles | 51 / 55 / 52 / 52 cycles | 55 |
-| Oldest load behind an older FENCE, LR, SC or AMO, counted from the barrier's completion, three-set stress with 10 % barriers, streams 1008 to 1034 (`make test`, `oldest_load_after_barrier_completes`) | 54 cycles, 0 of 1,278 over | 56 cycles, 3 of 1,705 over | 55 |
+| Oldest load behind an older FENCE, LR, SC or AMO, counted from the barrier's completion, three-set stress with 10 % barriers, streams 1008 to 1034 (`make test`, `oldest_load_after_barrier_completes`) | 52 cycles, 0 of 1,260 over | 53 cycles against 56, 0 of 1,699 over | 55 (the bound follows each read's L2 latency) |
 | Oldest load after an ordering flush, selecting an older store at its page offset on another page with resolved stores between (`make test`, `load_after_flush_selects_store_on_other_page`) | 4 cycles | 4 cycles | 55 |
 | Store-buffer drain with the second agent writing the head's line every 6 cycles (`make test`, `csb_head_line_contended`) | 63 cycles worst | 63 cycles worst | the test's bound, 102 |
 | ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
