@@ -668,7 +668,8 @@ Oldest load's miss request and fills, store-   The request is taken once the wor
 buffer writes or younger misses to its set     controller for its set has left (at most two
                                                cycles, or an atomic's write), ahead of fills of
                                                other MSHRs and of every later write or miss to
-                                               the set.
+                                               the set. A victim read that the load's MSHR waits
+                                               for goes first and adds three cycles.
 Fill that the oldest load sleeps on and        From the grant's first beat until the fill, no
 store-buffer writes, younger misses, probes    such write or miss enters the set, and other
 or other fills to its set                      fills wait until its last beat. A probe waits

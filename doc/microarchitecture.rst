@@ -470,13 +470,20 @@ C3     Data RAM read of a victim, a dirty probed line or an atomic's dword.
 C4     Read data registered.
 =====  ======================================================================
 
-The arbiter order is the oldest load's miss, a deferred victim read that an
-MSHR with priority waits for, fill completion, atomic, probe, other deferred
+The arbiter order is a deferred victim read that an MSHR with priority waits
+for, the oldest load's miss, fill completion, atomic, probe, other deferred
 victim reads, CSB write and other misses. An operation whose set is in C1 or
-C2 waits. Because every requester sees the same busy sets, no operation
-enters the set of a waiting oldest-load miss ahead of it, and the miss waits
-at most the two cycles that its set spends in C1 and C2 (longer only behind
-an atomic's write).
+C2 waits. Because every requester sees the same busy sets, only such a
+victim read enters the set of a waiting oldest-load miss ahead of it. The
+miss waits the two cycles that its set spends in C1 and C2 (longer behind an
+atomic's write), and three more for each victim read that its load's MSHR
+waits for.
+
+We put those victim reads first because the oldest load's read cannot leave
+before them. The oldest load often asks again for a line whose MSHR it has
+already allocated or joined (after its early request, or when a pass finds
+the MSHR). That request only joins the MSHR, and if it went first it would
+hold the set for two cycles and delay the read by up to three.
 
 The set of the busy MSHR that the oldest load sleeps on is reserved from the
 first beat of its grant until its fill enters C0. Only the oldest load's
@@ -532,7 +539,8 @@ drains, replays and misses count. The rules are:
 * Victim reads, A requests and fill completions go in allocation order with
   the oldest load's MSHR first. A victim read that this MSHR waits for (its
   own victim, or its line's dirty copy evicted by another MSHR) is read
-  before other victims and enters C0 ahead of fills. Such victims are read
+  before other victims and enters C0 ahead of fills and of the oldest load's
+  miss. Such victims are read
   in allocation order, so the line's dirty copy, whose Writeback the read
   must follow, is read before the MSHR's own victim, which only has to be
   buffered before the read leaves. Once buffered, a

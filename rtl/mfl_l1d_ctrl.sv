@@ -299,6 +299,7 @@ module mfl_l1d_ctrl
   logic                        miss_go;
   logic                        csb_go;
   logic      [CSB_ENTRIES-1:0] spare_wait;
+  logic                        wbread_front;
   logic                        oldest_go;
   logic                        front_go;
   logic                        pick_fill;
@@ -425,12 +426,15 @@ module mfl_l1d_ctrl
   );
 
   // PRIORITY
-  // The oldest load's miss goes first, then the victim read that an MSHR with
-  // priority waits for, fill completions, an atomic, a probe, other victim
+  // The victim read that an MSHR with priority waits for goes first, then the
+  // oldest load's miss, fill completions, an atomic, a probe, other victim
   // reads, the store buffer write and other misses. An operation whose set is
   // in C1 or C2 waits.
-  assign oldest_go = miss_go && i_miss_req_oldest;
-  assign front_go = oldest_go || (wbread_go && i_wbread_req_prio);
+  // The oldest load's read cannot leave before such a victim read, and a
+  // miss that the load sends again only joins its MSHR, so the miss yields.
+  assign wbread_front = wbread_go && i_wbread_req_prio;
+  assign oldest_go = miss_go && i_miss_req_oldest && !wbread_front;
+  assign front_go = oldest_go || wbread_front;
 
   // The atomic port is ready whenever the atomic would win, so ready does not
   // depend on its valid.
@@ -450,8 +454,8 @@ module mfl_l1d_ctrl
   assign pick_oldest = oldest_go;
   assign pick_fill = fill_go && !front_go;
   assign pick_probe = probe_go && !front_go && !fill_go && !pick_atom;
-  assign pick_wbread = wbread_go && !oldest_go
-      && (i_wbread_req_prio || (!fill_go && !pick_atom && !probe_go));
+  assign pick_wbread = wbread_front
+      || (wbread_go && !oldest_go && !fill_go && !pick_atom && !probe_go);
   assign pick_csb = csb_go && !front_go && !fill_go && !pick_atom && !probe_go && !wbread_go;
   assign pick_miss = pick_oldest
       || (miss_go && !front_go && !fill_go && !pick_atom && !probe_go && !wbread_go && !csb_go);
@@ -1131,7 +1135,10 @@ module mfl_l1d_ctrl
   oldest_first_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_miss_req_valid && i_miss_req_oldest && !o_miss_req_ready
-      |-> !(pick_any && pick_set == miss_set));
+      |-> !(pick_any && pick_set == miss_set) || (pick_wbread && i_wbread_req_prio));
+  prio_wbread_first_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wbread_go && i_wbread_req_prio |-> pick_wbread && !o_miss_req_ready);
   fill_behind_front_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go && !pick_fill |-> front_go);
   front_beats_reserved_a :

@@ -359,6 +359,62 @@ async def test_last_buffer_kept_for_oldest(dut):
     await finish(env)
 
 
+@cocotb.test()
+async def test_victim_read_ahead_of_repeated_oldest_miss(dut):
+    """The oldest load's MSHR waits for a victim read deferred for lack of a
+    writeback buffer. While the load asks for its line again in every cycle
+    that the port allows, the victim read still goes first once a buffer
+    frees, so the read leaves on A."""
+    env = await setup(dut, seed=26)
+    ways = env.cfg["ways"]
+
+    # both buffers held by Writebacks stalled on channel C
+    await fill_set(env, 40, ways, 0x1400, dirty=True)
+    env.l2.c_ready_p = 0.0
+    for index in range(env.cfg["wb"]):
+        await env.load_until_hit(0, make_line(0x14F0 + index, 40), 0, strict=False)
+    await env.wait_until(lambda: unsigned(env.dut.o_l2c_valid), 50, "stalled Writeback")
+
+    # the oldest load's miss finds a dirty victim and no free buffer
+    await fill_set(env, 41, ways, 0x1500, dirty=True)
+    line = make_line(0x15F0, 41)
+    first = await env.miss(line, oldest=True)
+    if first.status != MISS_MSHR:
+        raise TbError(f"oldest miss answered {first.status}")
+    await env.tick(20)
+    if a_requests(env, line):
+        raise TbError("read sent before its dirty victim had a buffer")
+
+    # the same load asks again whenever its last request was taken
+    repeats = []
+
+    def ask_again():
+        if not env.miss_queue:
+            repeats.append(env.issue_miss(line, oldest=True, idx=first.idx))
+
+    env.hooks.append(ask_again)
+    await env.tick(10)
+    released = env.cycle
+    env.l2.c_ready_p = 1.0
+    sent = (await wait_for_a(env, line, limit=40))[0]
+    env.hooks.remove(ask_again)
+    accepted = [request for request in repeats if request.accept_cycle is not None]
+    competing = [request for request in accepted if released <= request.accept_cycle <= sent]
+    if len(accepted) < 3 or not competing:
+        raise TbError("no repeated request was taken while the victim read waited, "
+                      "so the test shows nothing")
+    env.dut._log.info("read for %#x left %d cycles after C was released, %d repeated requests, "
+                      "%d of them since", line, sent - released, len(accepted), len(competing))
+    for request in repeats:
+        await env.finish_request(request)
+        if request.status != MISS_MSHR or request.mshr != first.mshr:
+            raise TbError(f"repeated request answered {MISS_NAMES.get(request.status)} "
+                          f"MSHR {request.mshr}, not MSHR {first.mshr}")
+    await env.wait_until(lambda: not env.mshr_busy(first.mshr), 200, "fill of the oldest load")
+    await read_all_banks(env, line)
+    await finish(env)
+
+
 async def last_buffer_after_oldest_leaves(env, flushed, tag_base):
     """Load X, the oldest, sleeps on an MSHR whose read waits for its grant,
     and then leaves: it completes, and the next load is the oldest, or a flush

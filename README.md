@@ -103,10 +103,11 @@ there is no register header.
   back through two buffers, and non-blocking MSHRs with secondary-miss merge,
   ReadShared, ReadUnique and Upgrade. An empty set fills from way (set mod
   ways), so loads of neighbouring sets do not meet on one data RAM. The oldest
-  load's miss goes first in the controller, the fill it sleeps on goes ahead
-  of other work on its set, the Writeback that its read waits for leaves
-  channel C first, and its line is kept from victims until it completes. It
-  asks for its line while it waits for a partly covering store to drain.
+  load's miss goes first in the controller after the victim reads that its
+  own read waits for, the fill it sleeps on goes ahead of other work on its
+  set, the Writeback that its read waits for leaves channel C first, and its
+  line is kept from victims until it completes. It asks for its line while it
+  waits for a partly covering store to drain.
 - Probes on channel B (ProbeInvalidate and ProbeShared) against lines in the
   array, in MSHRs, in writeback buffers and under an Upgrade, answered in
   order on channel C. CompAck is held for the store-buffer head and the
