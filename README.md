@@ -289,8 +289,10 @@ RTL file has not changed since. The store pipe
 was laid out from the same tree, before its guest-page-fault bit, so its
 figures are from older RTL. The sequencer was laid out from an earlier tree
 whose sequencer RTL is this tree's. The load pipe, the probe unit, the
-CompAck unit, the L1D controller and the MSHRs were laid out from this
-tree's RTL, and so was the load queue's run below. Slack is given for the slow and the fast
+CompAck unit and the MSHRs were laid out from this tree's RTL, and so was the
+load queue's run below. The L1D controller was laid out from the tree of
+commit e84d4f1, before its C0 order put the priority victim read ahead of the
+oldest load's miss, so its figures are from older RTL. Slack is given for the slow and the fast
 corner, after extraction.
 
 | Unit | Build | Cells | Area (um2) | Utilization | Every net routed | DRC | Setup, slow / fast (ps) | Hold, slow / fast (ps) | Report |
@@ -301,7 +303,7 @@ corner, after extraction.
 | `mfl_atomic` | large | 2,666 | 340 | 49.5% | yes | 0 | +440.9 / +738.9 | +31.6 / +44.7 | passed |
 | `mfl_l1d_probe` | large | 16,422 | 2,087 | 45.3% | yes | 0 | +562.4 / +795.7 | +49.1 / +51.4 | passed |
 | `mfl_load_pipe` | large | 6,852 | 815 | 48.1% | yes | 0 | +287.6 / +688.3 | +32.8 / +48.6 | failed: two loaded input ports have no extracted parasitics |
-| `mfl_l1d_ctrl` | large | 19,628 | 2,325 | 22.9% | yes | 0 | +64.0 / +550.2 | +68.5 / +30.0 | passed |
+| `mfl_l1d_ctrl` | large | 19,628 | 2,325 | 22.9% | yes | 0 | +64.0 / +550.2 | +68.5 / +30.0 | passed, older RTL |
 | `mfl_mshr` | large | 33,773 | 4,411 | 32.5% | yes | 0 | -184.8 / +416.4 | +101.4 / +50.1 | failed: negative setup slack at the slow corner, on input-to-output paths of the unit (`i_owed` to `o_wbread_req_line`, the victim read pick) under the unit's port budgets, and 64 loaded input ports have no extracted parasitics. In the block's synthesis `i_owed` comes from a flop, and the MSHRs' worst register input has +391.4 ps |
 
 The runs that have not reached the end, with their last stage and the best
@@ -390,14 +392,16 @@ fails.
   builds) fail for want of the request and are listed as known issues. The
   burst test of the same file passes.
 - Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, six have reached
-  the end with a passing report (alloc, l1d ack, sequencer, the probe unit
-  and the L1D controller from this tree's RTL, and the store pipe from older
+  the end with a passing report (alloc, l1d ack, sequencer and the probe unit
+  from this tree's RTL, and the store pipe and the L1D controller from older
   RTL), each with every
   net routed, no DRC violation and no negative slack at either corner. The
   load pipe again routed with no DRC violation and no negative slack, but its
   report fails because two loaded input ports have no extracted parasitics.
-  Of the units changed in this tree, the CompAck unit and the L1D controller
-  ran to the end and passed their reports. The MSHRs ran to the end for the
+  Of the units changed in this tree, the CompAck unit ran to the end and
+  passed its report. The L1D controller's arbiter has changed since its
+  layout, which passed with +64.0 ps of setup slack at the slow corner, and it
+  has not been laid out again. The MSHRs ran to the end for the
   first time, every net routed with no DRC violation, but with -184.8 ps of
   setup slack at the slow corner on an input-to-output path of the unit under
   the unit port budgets (`i_owed` to `o_wbread_req_line`), and 64 of its
