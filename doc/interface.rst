@@ -112,13 +112,14 @@ is held while:
   never has data), or an older store of that entry's set still in the SQ
   lacks its address
 * a FENCE, AMO, LR or SC allocated before it has not completed
+* the previous-store rule below holds it
 * the age rule below holds it
 
 A flush releases every load still waiting for its prediction, and such a
 load runs without one. A load is released in the cycle after the last
 condition ends. The bit of a free entry carries no meaning. The LSU's own
-replays obey the same bits, except the age rule and, for a near miss, the
-condition on stores older than the youngest older one. A hold changes only
+replays obey the same bits, except the age and previous-store rules and, for
+a near miss, the condition on stores older than the youngest older one. A hold changes only
 when a load runs, never its value.
 
 The age rule keeps a scheduler that picks any ready load from filling the LQ
@@ -134,6 +135,17 @@ this rule, and each load is left to the scheduler once fewer than
 ``LOAD_PIPES`` older loads wait. A load issued while only this rule holds it
 runs normally, so a scheduler that ignores the rule loses throughput, never
 correctness.
+
+The previous-store rule keeps a load of a pair that the predictor has not
+learned yet from passing the address of a store just before it, which would
+cost an ordering flush. If ``o_lq_free`` in cycle t is at most three
+quarters of ``LQ_ENTRIES`` (12 small, 48 large), then in cycle t+1 a load
+that was not issued by cycle t is held if it was allocated in cycle t, or if the
+youngest SQ entry older than it is still in the SQ and lacks its data or its
+address (an LR or FENCE entry never has data), or an older store of that
+entry's set still in the SQ lacks its address. A load held by this rule is
+not one of the loads that the age rule counts. A load issued while only
+this rule holds it runs normally.
 
 The predictor learns from the ordering flushes that a store's address
 causes, and from near misses: a load that took its data from an older store

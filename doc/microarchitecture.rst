@@ -376,12 +376,32 @@ pending, or while its predicted store is in the SQ with ``sq_st_ready`` low,
 or while it is younger than a pending barrier. The hold bits are registered
 from the next state.
 
-Two more holds apply only to the scheduler's first issue and go out on
+Three more holds apply only to the scheduler's first issue and go out on
 ``o_lq_hold`` alone, because LSU replays come after that issue. A near
 prediction holds the load while the oldest SQ entry with ``sq_st_ready`` low
 is at or before its predicted store. That entry comes from an age pick over
 the occupied SQ slots from the head, the same select tree as the replay
-pick. The age hold is described next.
+pick. The previous-store hold and the age hold are described next.
+
+The previous-store hold covers the pairs that the predictor has not met yet.
+In a loop whose body is long, nearly every ordering flush comes from the first
+iteration, on a load that a scheduler picked before the STA of a store close
+before it. While at most three quarters of the LQ are free (``PREV_FREE``),
+every unissued load is therefore held while the SQ entry before its snapshot
+is in the SQ with ``sq_st_ready`` low. The lookup is the same one as for a
+predicted store, one bit of ``sq_st_ready`` selected by the snapshot minus
+one, and its result is registered. A load is also held in the cycle after
+its allocation, because the hold unit sees its snapshot only from its
+entry's flops, and a store of its own group is never ready then. When STAs
+issue oldest first, the older stores have their addresses by then as well,
+unless one of them missed the DTLB.
+
+The hold costs little while the LQ holds enough other ready loads, which is
+the case whenever the load pipes limit the rate. With fewer loads in the LQ
+a load issues as soon as the scheduler allows. The hold starts at a lower
+occupancy than the age hold because an ordering flush empties much of the
+LQ, and the loads sent again after it would otherwise run past the stores
+around them unchecked. A load held by it is no candidate of the age hold.
 
 The age hold steers a scheduler that picks any ready load. Without it the
 oldest unissued load can wait many cycles while younger loads finish, and
@@ -396,14 +416,11 @@ LQ is free, every unissued load without another hold is held except the
 saturated at ``AGE_LOADS``. For the loads already in the LQ it is a prefix sum
 over two copies of the entries, those at or above the head in the first copy
 and the others in the second, in log2(2 x ``LQ_ENTRIES``) levels of small
-adders. Loads allocated in the cycle are younger than all of these and take
-consecutive entries from the tail. At such an entry the tree counts every
-resident candidate, and the new candidates in the ``ALLOC_LANES`` - 1 entries
-before it are added after the tree. This keeps the allocation inputs, which
-arrive late in the cycle, out of the tree. A load held by the near rule is no
-candidate. A scheduler that takes its oldest ready
-loads, whose loads are all ready, makes the same picks with and without the
-rule.
+adders. A load held by the near rule or the previous-store hold is no
+candidate. Loads allocated in the cycle are held by the previous-store hold,
+which keeps the allocation inputs, which arrive late in the cycle, out of the
+tree. A scheduler that takes its oldest ready loads, whose loads are all
+ready, makes the same picks with and without the rule.
 
 The LQ drives ``lq_oldest_valid`` and ``lq_oldest_ptr`` from flops: the
 oldest unfinished load. A miss request is flagged oldest exactly when

@@ -7,6 +7,7 @@ module mfl_lq_hold
     parameter  int SQ_ENTRIES = BUILD_CFG.sq_entries,
     parameter  int AGE_LOADS  = LOAD_PIPES,
     parameter  int AGE_FREE   = LQ_ENTRIES / 2,
+    parameter  int PREV_FREE  = LQ_ENTRIES * 3 / 4,
     localparam int LQ_IDX_W   = $clog2(LQ_ENTRIES),
     localparam int LQ_CNT_W   = $clog2(LQ_ENTRIES + 1),
     localparam int LQ_PTR_W   = LQ_IDX_W + 1,
@@ -146,6 +147,25 @@ module mfl_lq_hold
     i_sq_head_ptr[SQ_IDX_W] ^ (unready_idx < i_sq_head_ptr[SQ_IDX_W-1:0]), unready_idx
   };
 
+  // PREVIOUS STORE
+  // A load of a pair that the predictor has not met yet would pass the STA of
+  // a store just before it whenever the scheduler picks the load first. Its
+  // first issue waits while the SQ entry before its snapshot is not ready.
+  logic [LQ_ENTRIES-1:0] prev_unready;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic [SQ_PTR_W-1:0] prev_ptr;
+      if (i_entry_sq_ptr[i][SQ_IDX_W-1:0] == '0) begin
+        prev_ptr = {~i_entry_sq_ptr[i][SQ_IDX_W], SQ_IDX_W'(SQ_ENTRIES - 1)};
+      end else begin
+        prev_ptr = {i_entry_sq_ptr[i][SQ_IDX_W], i_entry_sq_ptr[i][SQ_IDX_W-1:0] - SQ_IDX_W'(1)};
+      end
+      prev_unready[i] = (prev_ptr == i_sq_head_ptr || sq_older(i_sq_head_ptr, prev_ptr)) &&
+          !st_ready_slots[prev_ptr[SQ_IDX_W-1:0]];
+    end
+  end
+
   // Allocated entries apart from the age rank
   logic [LQ_ENTRIES-1:0] resident_hold_nxt;
   logic [LQ_ENTRIES-1:0] resident_near_hold_nxt;
@@ -218,17 +238,26 @@ module mfl_lq_hold
   localparam int RANK_W = $clog2(AGE_LOADS + 1);
   localparam int STEPS = $clog2(LEAVES);
 
+  if (PREV_FREE < AGE_FREE) begin : g_bad_free
+    $error("mfl_lq_hold: PREV_FREE must be at least AGE_FREE");
+  end
+
   logic [LQ_ENTRIES-1:0] unissued_r;
   logic [LQ_ENTRIES-1:0] unissued_nxt;
   logic [LQ_ENTRIES-1:0] issue_hit;
-  logic [LQ_ENTRIES-1:0] resident_cand;
-  logic [LQ_ENTRIES-1:0] alloc_cand;
+  logic [LQ_ENTRIES-1:0] prev_hold_nxt;
   logic [LQ_ENTRIES-1:0] age_cand;
   logic [LQ_ENTRIES-1:0] below_head;
   logic [LQ_ENTRIES-1:0] age_hold_nxt;
   logic [LQ_ENTRIES-1:0] issue_hold_r;
   logic                  age_on;
+  logic                  prev_on;
 
+  // The previous-store rule applies from a quarter of the LQ in use, where a
+  // held load seldom costs an issue slot. A load allocated in this cycle is
+  // held by it, because its snapshot reaches this unit only from the entry's
+  // flops. PREV_FREE is at least AGE_FREE, so such a load is never an age
+  // candidate, which keeps the late allocation inputs out of the rank.
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       issue_hit[i] = 1'b0;
@@ -238,22 +267,15 @@ module mfl_lq_hold
         end
       end
       unissued_nxt[i] = i_alloc_hit[i] || (unissued_r[i] && !issue_hit[i]);
-      resident_cand[i] = i_entry_valid[i] && unissued_r[i] && !issue_hit[i] &&
+      prev_hold_nxt[i] = prev_on && (i_alloc_hit[i] ||
+          (i_entry_valid[i] && unissued_r[i] && !issue_hit[i] && prev_unready[i]));
+      age_cand[i] = i_entry_valid[i] && unissued_r[i] && !issue_hit[i] && !prev_hold_nxt[i] &&
           !resident_hold_nxt[i] && !resident_near_hold_nxt[i];
-      alloc_cand[i] = i_alloc_hit[i] && !alloc_hold_nxt[i];
-      age_cand[i] = i_alloc_hit[i] ? alloc_cand[i] : resident_cand[i];
     end
   end
 
-  // Loads allocated in this cycle are younger than every resident load, so
-  // the tree ranks the resident candidates alone, without the late
-  // allocation inputs. At an allocated entry the tree gives the count of all
-  // resident candidates, and the allocated candidates just before it (a group
-  // takes consecutive entries from the tail) are added after the tree.
   logic [       STEPS:0][LEAVES-1:0][RANK_W-1:0] rank_step;
   logic [LQ_ENTRIES-1:0][RANK_W-1:0]             rank;
-  logic [LQ_ENTRIES-1:0][RANK_W-1:0]             alloc_before;
-  logic [LQ_ENTRIES-1:0][RANK_W-1:0]             alloc_rank;
 
   function automatic logic [RANK_W-1:0] rank_add(input logic [RANK_W-1:0] a,
                                                  input logic [RANK_W-1:0] b);
@@ -270,7 +292,7 @@ module mfl_lq_hold
     localparam int ENTRY = (leaf - 1) % LQ_ENTRIES;
     localparam bit YOUNGER_HALF = leaf - 1 >= LQ_ENTRIES;
 
-    assign rank_step[0][leaf] = RANK_W'(resident_cand[ENTRY] && below_head[ENTRY] == YOUNGER_HALF);
+    assign rank_step[0][leaf] = RANK_W'(age_cand[ENTRY] && below_head[ENTRY] == YOUNGER_HALF);
   end
 
   for (genvar step = 0; step < STEPS; step++) begin : g_rank_step
@@ -291,26 +313,12 @@ module mfl_lq_hold
     end
   end
 
-  always_comb begin
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      alloc_before[i] = '0;
-      for (int back = 1; back < ALLOC_LANES; back++) begin
-        alloc_before[i] =
-            rank_add(alloc_before[i], RANK_W'(alloc_cand[(i+LQ_ENTRIES-back)%LQ_ENTRIES]));
-      end
-      alloc_rank[i] = rank_add(rank[i], alloc_before[i]);
-    end
-  end
-
-  assign age_on = i_free <= LQ_CNT_W'(AGE_FREE);
+  assign age_on  = i_free <= LQ_CNT_W'(AGE_FREE);
+  assign prev_on = i_free <= LQ_CNT_W'(PREV_FREE);
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      if (i_alloc_hit[i]) begin
-        age_hold_nxt[i] = age_on && alloc_cand[i] && alloc_rank[i] == RANK_W'(AGE_LOADS);
-      end else begin
-        age_hold_nxt[i] = age_on && resident_cand[i] && rank[i] == RANK_W'(AGE_LOADS);
-      end
+      age_hold_nxt[i] = age_on && age_cand[i] && rank[i] == RANK_W'(AGE_LOADS);
     end
   end
 
@@ -320,7 +328,7 @@ module mfl_lq_hold
       issue_hold_r <= '0;
     end else begin
       unissued_r   <= unissued_nxt;
-      issue_hold_r <= age_hold_nxt | near_hold_nxt;
+      issue_hold_r <= age_hold_nxt | near_hold_nxt | prev_hold_nxt;
     end
   end
 
@@ -375,5 +383,9 @@ module mfl_lq_hold
   a_age_hold_only_unissued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (age_hold_nxt & ~unissued_nxt) == '0 && (age_hold_nxt & near_hold_nxt) == '0);
+
+  a_prev_hold_only_unissued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (prev_hold_nxt & ~unissued_nxt) == '0 && (prev_hold_nxt & age_hold_nxt) == '0);
 
 endmodule

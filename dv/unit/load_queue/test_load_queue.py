@@ -9,8 +9,8 @@ import cocotb  # noqa: E402
 from cocotb.clock import Clock  # noqa: E402
 
 from lq_bench import BUILD, CFG, Bench, Knobs, quiet_knobs  # noqa: E402
-from lq_model import (LD_DONE, LD_FAULT, LD_REPLAY, LD_SLEEP, MISS_FULL, MISS_MSHR,  # noqa: E402
-                      MISS_PRESENT, UOP_LOAD, UOP_LR, WAIT_BARRIER, WAIT_MISS, WAIT_MSHR,
+from lq_model import (ALLOC_LANES, LD_DONE, LD_FAULT, LD_REPLAY, LD_SLEEP, MISS_FULL,  # noqa: E402
+                      MISS_MSHR, MISS_PRESENT, UOP_LOAD, UOP_LR, WAIT_BARRIER, WAIT_MISS, WAIT_MSHR,
                       WAIT_MSHR_ANY, WAIT_NONE, WAIT_SQ_DRAIN, WAIT_STD, WAIT_TLB, Prediction,
                       Search, ssit_index)
 
@@ -805,6 +805,85 @@ async def test_hold(dut):
     require_events(bench, ["prediction", "hold_on_store"])
 
 
+def issue_held(bench, idx):
+    return bool((bench.obs["issue_hold"] >> idx) & 1)
+
+
+async def expect_issue_hold(bench, idx, pattern):
+    """The issue-hold bit of idx over the next cycles, one character per cycle."""
+    for n, want in enumerate(pattern):
+        await bench.step()
+        if issue_held(bench, idx) != (want == "1"):
+            bench.fail(f"entry {idx} issue hold {int(issue_held(bench, idx))} in cycle {n + 1}, "
+                       f"expected {pattern}")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_previous_store_hold(dut):
+    """While at most three quarters of the LQ are free, a load waits for its
+    first issue in the cycle after its allocation, and then while the youngest
+    SQ entry older than it is in the SQ and not ready. The older loads have
+    completed, so the age rule holds nothing."""
+    bench = await start(dut, 1313, quiet_knobs())
+
+    # More than three quarters free
+    store = bench.sq_tail
+    load, = await alloc(bench, ["store", "load"])
+    await expect_issue_hold(bench, load, "000")
+    await issue(bench, load, [dict(outcome=LD_DONE)])
+    bench.sq_ready[store % CFG.sq] = 1
+
+    # Completed loads that stay in the LQ
+    fillers = []
+    while len(fillers) < CFG.lq // 4:
+        fillers += await alloc(bench, ["load"] * min(ALLOC_LANES, CFG.lq // 4 - len(fillers)))
+    for idx in fillers:
+        bench.script[idx] = [dict(outcome=LD_DONE)]
+    bench.k = quiet_knobs(issue=1)
+    await bench.run_until(lambda: all(bench.state(idx) == "completed" for idx in fillers),
+                          200, "every filler complete")
+    bench.k = quiet_knobs()
+    await bench.run(2)
+
+    # No store in the SQ
+    load, = await alloc(bench, ["load"])
+    await expect_issue_hold(bench, load, "100")
+    await issue(bench, load, [dict(outcome=LD_DONE)])
+
+    # A store of its own group, until the store is ready
+    store = bench.sq_tail
+    load, = await alloc(bench, ["store", "load"])
+    await expect_issue_hold(bench, load, "1111")
+    bench.sq_ready[store % CFG.sq] = 1
+    await expect_issue_hold(bench, load, "100")
+    await issue(bench, load, [dict(outcome=LD_DONE)])
+
+    # Only the youngest older entry counts, not an older one that is not ready
+    older = bench.sq_tail
+    load, = await alloc(bench, ["store", "store", "load"])
+    bench.sq_ready[(older + 1) % CFG.sq] = 1
+    await expect_issue_hold(bench, load, "1000")
+    await issue(bench, load, [dict(outcome=LD_DONE)])
+
+    # The entry leaves the SQ without being ready
+    store = bench.sq_tail
+    load, = await alloc(bench, ["store", "load"])
+    await expect_issue_hold(bench, load, "111")
+    bench.sq_head = store + 1
+    await expect_issue_hold(bench, load, "100")
+    await issue(bench, load, [dict(outcome=LD_DONE)])
+
+    # An issue ends the hold although the store is still not ready
+    store = bench.sq_tail
+    load, = await alloc(bench, ["store", "load"])
+    await expect_issue_hold(bench, load, "11")
+    bench.script[load] = [dict(outcome=LD_DONE)]
+    bench.pending["issue"] = {0: load}
+    await expect_issue_hold(bench, load, "100")
+    bench.sq_ready[store % CFG.sq] = 1
+    await drain(bench)
+
+
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_hold_flush(dut):
     bench = await start(dut, 1212, quiet_knobs(pred_keep_in_flush=0))
@@ -1339,20 +1418,38 @@ async def test_random_holds_and_probes(dut):
 
 
 # AGE HOLD
-# The age rule applies while at most half the LQ is free
+# The age rule applies while at most half the LQ is free, the previous-store
+# rule while at most three quarters are
 AGE_FREE = CFG.lq // 2
+PREV_FREE = CFG.lq * 3 // 4
 
 
-def age_hold_expected(bench, free, waiting):
-    """Issue-hold bits that the age rule of the interface gives in the next cycle.
+def previous_store_held(bench, idx, allocated, sq_head, sq_ready):
+    """Whether the previous-store rule holds idx in the next cycle, when it applies.
+
+    allocated, sq_head and sq_ready are the allocated entries and the SQ
+    inputs of this cycle.
+    """
+    if idx in allocated:
+        return True
+    previous = bench.info[idx]["snap"] - 1
+    return previous >= sq_head and not sq_ready[previous % CFG.sq]
+
+
+def issue_hold_expected(bench, free, waiting, allocated, sq_head, sq_ready):
+    """Issue-hold bits that the interface gives in the next cycle, by the
+    previous-store rule and by the age rule.
 
     free is o_free of this cycle, and waiting lists, oldest first, the loads
     that are allocated and not yet issued after this cycle.
     """
+    if free > PREV_FREE:
+        return 0, 0
+    first = [idx for idx in waiting if previous_store_held(bench, idx, allocated, sq_head, sq_ready)]
     if free > AGE_FREE:
-        return 0
-    candidates = [idx for idx in waiting if not (bench.model.hold >> idx) & 1]
-    return sum(1 << idx for idx in candidates[CFG.pipes:])
+        return sum(1 << idx for idx in first), 0
+    candidates = [idx for idx in waiting if not (bench.model.hold >> idx) & 1 and idx not in first]
+    return sum(1 << idx for idx in first), sum(1 << idx for idx in candidates[CFG.pipes:])
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
@@ -1360,30 +1457,35 @@ async def test_random_age_hold(dut):
     # A nearly full queue with slow retirement, and a scheduler that picks
     # among the four oldest waiting loads or the youngest one, ignoring the
     # age hold, which the interface allows. No prediction is near, so
-    # o_issue_hold carries the age rule alone.
+    # o_issue_hold carries the age and previous-store rules.
     knobs = Knobs(alloc=0.9, retire=0.3, issue=0.5, issue_young=0.3, hold=0.3, flush=0.005)
     bench = await start(dut, 71, knobs)
-    seen = {"rule_on": 0, "held": 0, "held_at_alloc": 0, "released_by_issue": 0}
+    seen = {"rule_on": 0, "age_held": 0, "released_by_issue": 0, "store_held": 0, "released_before_issue": 0}
     expected = None
     for _ in range(4000):
+        sq_head, sq_ready = bench.sq_head, list(bench.sq_ready)
         await bench.step()
         live = sum(1 << idx for idx in bench.model.age_order())
         got = bench.obs["issue_hold"]
         if expected is not None:
-            if got & expected_live != expected:
-                bench.fail(f"issue hold {got & expected_live:#x}, age rule {expected:#x}")
-            if expected:
-                seen["held"] += 1
-            if expected & allocated_mask:
-                seen["held_at_alloc"] += 1
-            if issued_before and (previous & expected_live & ~expected):
+            first, age = expected
+            if got & expected_live != first | age:
+                bench.fail(f"issue hold {got & expected_live:#x}, expected {first | age:#x} "
+                           f"(age rule {age:#x})")
+            seen["age_held"] += int(age != 0)
+            seen["store_held"] += int((first & ~allocated_mask) != 0)
+            if issued_before and (previous & expected_live & ~(first | age)):
                 seen["released_by_issue"] += 1
+            if previous & ~previous_issued & expected_live & ~(first | age):
+                seen["released_before_issue"] += 1
         # Loads allocated by this cycle and not yet issued, oldest first
         waiting = [idx for idx in bench.model.age_order() if idx not in bench.issued]
-        expected = age_hold_expected(bench, bench.obs["free"], waiting)
+        allocated = [idx for idx, _ in bench.last_alloc]
+        expected = issue_hold_expected(bench, bench.obs["free"], waiting, allocated, sq_head, sq_ready)
         expected_live = live
         previous = got
-        allocated_mask = sum(1 << idx for idx, _ in bench.last_alloc)
+        previous_issued = sum(1 << idx for idx in bench.issued)
+        allocated_mask = sum(1 << idx for idx in allocated)
         issued_before = any(bench.inp.issue_valid)
         seen["rule_on"] += int(bench.obs["free"] <= AGE_FREE)
     await drain(bench)

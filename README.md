@@ -91,7 +91,10 @@ there is no register header.
   pipe slots on them. While at most half of the LQ is free, the hold bits
   also hold every load that waits for its first issue except the oldest one
   per load pipe, so a scheduler that picks any ready load cannot fill the LQ
-  behind an old load.
+  behind an old load. While at most three quarters of the LQ is free, a load's
+  first issue also waits until the youngest SQ entry older than it has its
+  address and data, so that the loads of pairs that the predictor has not met
+  yet do not pass their stores.
 - Partial flush to any ROB id in one cycle, precise misaligned, page-fault,
   access-fault and guest-page-fault exceptions with tval (causes 21 and 23,
   with the guest physical address shifted right by two beside tval as
@@ -469,6 +472,13 @@ Weaknesses found and left open:
   younger independent loads are held too, so their misses start later and the
   load pipes can idle until the old loads are ready. No test measures that
   loss of memory-level parallelism.
+- The previous-store hold waits for the older store's data as well as its
+  address, because the LQ sees only `sq_st_ready`. While at most three
+  quarters of the LQ is free, a load behind a store whose data comes late
+  (from a miss, for example) waits for that data even when the addresses
+  differ. The hold also looks only at the youngest older store, so a
+  scheduler that resolves STAs out of order can still run a load past an
+  older unresolved store. No test measures either case.
 - An oldest load's miss that takes the last free MSHR keeps it when a flush
   removes the load after its read has left on A, because a read on the L2
   cannot be recalled. A load that becomes the oldest before that grant then
