@@ -185,10 +185,10 @@ Every test of `make test` runs on both builds.
 | Loads and stores a cycle, loop with aliasing pairs fixed by PC (stream below), 64-op body, worst of four seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.975 loads, 0.964 stores, seed 39 (1.853, 0.904 without the split) | 0.998 loads, seed 39 | 1.8 and 0.9 (large), 0.9 (small) |
 | The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.946 loads, 0.967 stores, seed 38 (1.861, 0.925 without the split) | 0.992 loads, seed 38 | 1.8 and 0.9 (large), 0.9 (small) |
 | The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.860 loads, 0.933 stores, seed 36 (seeds 1.860 to 1.902 loads; 1.765 and 0.885 without the split) | 0.992 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 1,024-op body, eight more bodies (seeds 40 to 47) (`make test`, `dv/top/test_top_perf_loops.py::throughput_loop_bodies_1024`) | 1.890 to 1.937 loads, 0.944 to 0.964 stores, at most 0.17 ordering flushes per 1,000 loads from op 1,000 | 0.983 to 0.999 loads | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
-| The same loops with the load ports picking any ready load at random, 64 / 256-op body (seeds 40 to 47) and 1,024-op body (seeds 40 to 49) (`make test`, `throughput_loop_random_pick_64`, `_256`, `_1024`) | loads at least 1.967 / 1.941 / 1.833, stores at least 0.961 / 0.965 / 0.915, at most 0.00 / 0.00 / 0.67 ordering flushes per 1,000 loads from op 1,000 | loads at least 0.997 / 0.998 / 0.982, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
-| The 1,024-op loop, seeds 40 to 49, with each load port taking the oldest ready load half the time and any ready load that is not held otherwise (`make test`, `throughput_loop_half_oldest_1024`) | 1.855 to 1.909 loads, 0.926 to 0.953 stores, at most 0.50 ordering flushes per 1,000 loads from op 1,000 | 0.983 to 0.999 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
-| The 1,024-op loop, ten more bodies (seeds 50 to 59), with random picks / half-oldest picks (`make test`, `throughput_loop_random_pick_1024_more`, `throughput_loop_half_oldest_1024_more`) | 1.842 to 1.913 / 1.843 to 1.916 loads, 0.922 to 0.952 / 0.920 to 0.957 stores, at most 0.67 / 0.67 ordering flushes per 1,000 loads from op 1,000 | 0.991 to 0.999 / 0.992 to 0.999 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| The same loop, 1,024-op body, eight more bodies (seeds 40 to 47) (`make test`, `dv/top/test_top_perf_loops.py::throughput_loop_bodies_1024`) | 1.899 to 1.968 loads, 0.951 to 0.982 stores, no ordering flush from op 1,000 | 0.956 to 0.991 loads | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| The same loops with the load ports picking any ready load at random, 64 / 256-op body (seeds 40 to 47) and 1,024-op body (seeds 40 to 49) (`make test`, `throughput_loop_random_pick_64`, `_256`, `_1024`) | loads at least 1.963 / 1.946 / 1.889, stores at least 0.959 / 0.968 / 0.944, no ordering flush from op 1,000 | loads at least 0.997 / 0.965 / 0.956, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| The 1,024-op loop, seeds 40 to 49, with each load port taking the oldest ready load half the time and any ready load that is not held otherwise (`make test`, `throughput_loop_half_oldest_1024`) | 1.886 to 1.968 loads, 0.942 to 0.982 stores, no ordering flush from op 1,000 | 0.956 to 0.991 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| The 1,024-op loop, ten more bodies (seeds 50 to 59), with random picks / half-oldest picks (`make test`, `throughput_loop_random_pick_1024_more`, `throughput_loop_half_oldest_1024_more`) | 1.867 to 1.955 / 1.869 to 1.951 loads, 0.931 to 0.978 / 0.932 to 0.976 stores, no ordering flush from op 1,000 | 0.969 to 0.991 / 0.969 to 0.991 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
 | Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 0.00 / 0.00 (0.33 without the split, seed 39) | 0.00 / 0.00 / 0.00 | below 1 |
 | Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.619 loads, 0.834 stores, 95 ordering flushes (1.662, 0.856 without the split) | 0.990 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
 | The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.940 loads, 0.968 stores, 0.008 replay passes a load | 0.987 loads | none |
@@ -365,7 +365,19 @@ fails.
   and the load takes 56 cycles against 55 in 3 of 1,705 episodes (streams
   1008 to 1034). The wait is the registered barrier release of the store
   queue and the LQ's hold and replay that follow it. The large build meets
-  the bound on the same streams (54 cycles).
+  the bound on the same streams (54 cycles). With the previous-store hold
+  the issue order of these streams changes and the small build gives 54
+  cycles, 0 of 1,688 over, so the listed test reports a pass as an error.
+  The release of the hold bits after a barrier is unchanged.
+- `oldest_load_bound_three_sets`, small build: with the previous-store hold,
+  stream 6404 gives 56 cycles against 55 (1 of 733 episodes). The load
+  becomes the oldest after its issue, its line's read leaves 14 cycles
+  later, and reads of two other lines of its set follow. The cause has not
+  been traced. The large build gives 52 cycles against 56.
+- `late_store_passes` (`dv/top/test_top_predictor.py`), small build: the
+  test requires an ordering flush in its training loop, and the previous-store
+  hold keeps every load behind its late store, so the loop raises none (no
+  aliasing load enters a pipe before its store's data, in training or after).
 - The 1,024-op loops with random and half-oldest picks now meet every
   target on the twenty bodies of the suite under each order (seeds 40 to 59).
   Seeds 60 to 69 of an earlier probe outside the suite were not run on this
