@@ -182,19 +182,19 @@ Every test of `make test` runs on both builds.
 |---|---|---|---|
 | Load-to-use on an L1 hit (`make test`, `dv/top/test_perf.py::load_to_use_hit`) | 4 cycles | 4 cycles | 4 |
 | Load-to-use on a covering store forward (`make test`, `load_to_use_forward`) | 4 cycles | 4 cycles | 4 |
-| Loads and stores a cycle, loop with aliasing pairs fixed by PC (stream below), 64-op body, worst of four seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.975 loads, 0.964 stores, seed 39 (1.853, 0.904 without the split) | 0.998 loads, seed 39 | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.946 loads, 0.967 stores, seed 38 (1.861, 0.925 without the split) | 0.992 loads, seed 38 | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.860 loads, 0.933 stores, seed 36 (seeds 1.860 to 1.902 loads; 1.765 and 0.885 without the split) | 0.992 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
+| Loads and stores a cycle, loop with aliasing pairs fixed by PC (stream below), 64-op body, worst of four seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.973 loads, 0.964 stores, seed 36 (1.850, 0.903 without the split, seed 39) | 0.998 loads, seed 39 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.967 loads, 0.977 stores, seed 39 (1.862, 0.926 without the split, seed 38) | 0.965 loads, seed 38 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.902 loads, 0.951 stores, seed 38 (seeds 1.902 to 1.973 loads; 1.847 and 0.926 without the split, seed 36) | 0.974 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
 | The same loop, 1,024-op body, eight more bodies (seeds 40 to 47) (`make test`, `dv/top/test_top_perf_loops.py::throughput_loop_bodies_1024`) | 1.899 to 1.968 loads, 0.951 to 0.982 stores, no ordering flush from op 1,000 | 0.956 to 0.991 loads | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
 | The same loops with the load ports picking any ready load at random, 64 / 256-op body (seeds 40 to 47) and 1,024-op body (seeds 40 to 49) (`make test`, `throughput_loop_random_pick_64`, `_256`, `_1024`) | loads at least 1.963 / 1.946 / 1.889, stores at least 0.959 / 0.968 / 0.944, no ordering flush from op 1,000 | loads at least 0.997 / 0.965 / 0.956, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
 | The 1,024-op loop, seeds 40 to 49, with each load port taking the oldest ready load half the time and any ready load that is not held otherwise (`make test`, `throughput_loop_half_oldest_1024`) | 1.886 to 1.968 loads, 0.942 to 0.982 stores, no ordering flush from op 1,000 | 0.956 to 0.991 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
 | The 1,024-op loop, ten more bodies (seeds 50 to 59), with random picks / half-oldest picks (`make test`, `throughput_loop_random_pick_1024_more`, `throughput_loop_half_oldest_1024_more`) | 1.867 to 1.955 / 1.869 to 1.951 loads, 0.931 to 0.978 / 0.932 to 0.976 stores, no ordering flush from op 1,000 | 0.969 to 0.991 / 0.969 to 0.991 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
-| Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 0.00 / 0.00 (0.33 without the split, seed 39) | 0.00 / 0.00 / 0.00 | below 1 |
-| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.619 loads, 0.834 stores, 95 ordering flushes (1.662, 0.856 without the split) | 0.990 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
+| Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 0.00 / 0.00 (0.00 without the split) | 0.00 / 0.00 / 0.00 | below 1 |
+| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.857 loads, 0.957 stores, 5 ordering flushes (1.826, 0.941 without the split) | 0.977 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
 | The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.940 loads, 0.968 stores, 0.008 replay passes a load | 0.987 loads | none |
 | Stores a cycle to lines not in the L1, one doubleword a line / an eight-doubleword memset, L2 latency 30 (`make test`, `store_miss_stream`) | 0.170 / 0.742 | 0.078 / 0.574 | none |
 | Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 0 | 0 | none |
-| Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`). The full-width loops above give at worst 0.67 (large build, 1,024-op body, random and half-oldest picks) | 0.0 | 0.0 | below 1 |
+| Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`). The full-width loops above give 0.00 on every body | 0.0 | 0.0 | below 1 |
 | Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 50 cycles | 50 cycles | 54 |
 | The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 50 cycles | 50 cycles | 54 |
 | Oldest load whose line a younger miss has just written back, L2 latency 16 (`make test`, `oldest_load_after_writeback`) | 36 cycles | 36 cycles | 40 |
@@ -355,10 +355,10 @@ Missed targets and failing tests. The measurement tests below run in
 error, so this list stays current); any failed value check in them still
 fails.
 
-- `throughput_aliasing_stream`, large build: 1.619 loads and 0.834 stores a
-  cycle with 95 ordering flushes. The stream draws each aliasing pair at
-  random, so a load and the store it reads never recur together and no
-  predictor indexed by PC can learn them. It is kept as a stress figure.
+- `throughput_aliasing_stream`, large build: listed because no predictor
+  indexed by PC can learn its pairs, which are drawn at random. With the
+  previous-store hold it gives 1.857 loads and 0.957 stores a cycle with 5
+  ordering flushes, so the listed test reports a pass as an error.
 - `oldest_load_after_barrier_completes`, small build: the oldest load
   waiting behind an older FENCE, LR, SC or AMO passes again 7 cycles after
   the barrier completes, so its read leaves 14 cycles after the completion
