@@ -680,18 +680,23 @@ def loop_stream(seed, body, pc_base):
                             recent_stores=4, pc_base=pc_base)
 
 
-async def loop_run(dut, env, recorder, name, seed, ops, body, label):
+async def loop_run(dut, env, recorder, name, seed, ops, body, label, warm_up=None, counts=None):
     """One run of the loop from a reset, with the figures it prints.
 
     Returns loads and stores a cycle and the ordering flushes per 1,000
     loads from op 1,000 on. Those count the loads of ops 1,000 onwards once
     each, however often a flush sends one again, and the ordering flushes
-    whose flushed-from load is one of them.
+    whose flushed-from load is one of them. `warm_up` replaces the loads of
+    the loop lines after the reset, and `counts` is filled with the flush
+    and load counts behind the rates.
     """
     core = env.core
     clock = time.monotonic()
     await env.reset()
-    await warm(env, LOOP_LOAD_LINES + LOOP_STORE_LINES)
+    if warm_up is None:
+        await warm(env, LOOP_LOAD_LINES + LOOP_STORE_LINES)
+    else:
+        await warm_up(env)
     loads = sum(op.is_load for op in ops)
     stores = len(ops) - loads
 
@@ -719,6 +724,8 @@ async def loop_run(dut, env, recorder, name, seed, ops, body, label):
     early_pcs = {ops[index].pc for index in profile.flushed if index < FLUSHES_COUNTED_FROM}
     late_new = sum(ops[index].pc not in early_pcs for index in late)
     rate = 1000 * len(late) / late_loads
+    if counts is not None:
+        counts.update(cycles=cycles, flushes=flushes, late_flushes=len(late), late_loads=late_loads)
 
     where = f"seed {seed} {label}"
     figure(dut, name, f"{where}: {load_rate:.3f} loads and {store_rate:.3f} stores a cycle ({loads} "
