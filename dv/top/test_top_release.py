@@ -41,6 +41,7 @@ KNOWN_ISSUES = {
     **{("load_released_after_barrier", build): (HoldLate,) for build in ("large", "small")},
     **{("oldest_load_released_with_younger_miss", build): (HoldLate, BoundMissed) for build in ("large", "small")},
     **{("load_released_after_last_barrier", build): (HoldLate,) for build in ("large", "small")},
+    **{("load_released_after_barrier_and_store", build): (HoldLate,) for build in ("large", "small")},
     **{("oldest_load_page_replay_into_dirty_set", build): (BoundMissed,) for build in ("large", "small")},
 }
 
@@ -86,6 +87,20 @@ def lq_index_watch(core, indices):
                 found[index] = uop.lq
 
     return found, hook
+
+
+def completion_watch(core, index):
+    """A hook that keeps the completion cycle of op `index`'s first micro-op once it is seen."""
+    seen = {}
+
+    def hook(c):
+        if "cycle" in seen:
+            return
+        uop = next((u for u in core.rob if u.index == index and u.kind != STD and not u.wrong), None)
+        if uop is not None and uop.cmpl is not None:
+            seen["cycle"] = uop.cmpl
+
+    return seen, hook
 
 
 def hook_chain(*hooks):
@@ -195,11 +210,12 @@ async def barrier_case(env, recorder, point, faults):
     lq, watch = lq_index_watch(core, loads)
     done = set()
 
+    barrier_done, completion = completion_watch(core, fenced)
+
     def schedule(c):
         if core.t0 is None or younger is None or younger == "asleep":
             return
-        uop = next((u for u in core.rob if u.index == fenced and u.kind != STD and not u.wrong), None)
-        completed = None if uop is None else uop.cmpl
+        completed = barrier_done.get("cycle")
         if once(done, "younger", c, completed):
             core.issue_at[(oldest + 1, LOAD)] = (max(c + 1, completed + 1 + younger) - core.t0, env.cfg.load_pipes - 1)
 
@@ -210,7 +226,7 @@ async def barrier_case(env, recorder, point, faults):
     elif younger is not None:
         core.issue(oldest + 1, LOAD, LATER, pipe=env.cfg.load_pipes - 1)
     core.hold(0, retire)
-    results = await scripted_run(env, ops, hook_chain(watch, schedule))
+    results = await scripted_run(env, ops, hook_chain(watch, completion, schedule))
     await quiet(env)
 
     label = (f"{kind}, oldest load {shape}, younger load "
@@ -356,6 +372,114 @@ async def load_released_after_last_barrier(dut):
               faults)
 
 
+# LOAD BEHIND A BARRIER AND ITS PREDICTED STORE
+
+PC_PAIR = 0x1900
+TRAIN_PAGE = 11
+
+
+async def train_pair(env, rng):
+    """Train the store-set predictor on the store at PC_PAIR + 4 and the load at PC_PAIR + 8."""
+    flushes = env.counters.order_flushes
+    env.core.clear_script()
+    for _ in range(6):
+        address = line_at(0, TRAIN_PAGE) + 8 * rng.randrange(512)
+        await env.run([MemOp("load", address + 64, 3, pc=PC_PAIR),
+                       MemOp("store", address, 3, data=rng.getrandbits(64), dep=0, pc=PC_PAIR + 4),
+                       MemOp("load", address, 3, pc=PC_PAIR + 8)])
+    assert env.counters.order_flushes > flushes, "the pair raised no ordering flush to train on"
+    await quiet(env)
+
+
+async def predicted_store_case(env, recorder, point, faults):
+    kind, shape, late = point
+    core = env.core
+    rng = random.Random(f"{kind} {shape} {late}")
+    older_line = line_at(OLDER_SET, 2)
+    barrier_line = line_at(BARRIER_SET, 3)
+    await warm(env, [older_line, barrier_line])
+    await train_pair(env, rng)
+
+    # The load's predicted store sends its STD either well before the barrier completes or `late` cycles after
+    ops = [store(older_line + 8, rng.getrandbits(64)), store(older_line + 40, rng.getrandbits(64)),
+           barrier(kind, barrier_line + 16, rng),
+           MemOp("store", line_at(BARRIER_SET + 4, 3) + 8, 3, data=rng.getrandbits(64), pc=PC_PAIR + 4),
+           MemOp("load", line_at(LOAD_SET, 30) + 8, 3, pc=PC_PAIR + 8)]
+    fenced, predicted, oldest = 2, 3, 4
+    start = env.cycle
+    lq, watch = lq_index_watch(core, [oldest])
+    done = set()
+
+    barrier_done, completion = completion_watch(core, fenced)
+
+    def schedule(c):
+        if core.t0 is None or late is None:
+            return
+        completed = barrier_done.get("cycle")
+        if once(done, "std", c, None if completed is None else completed + late - 1):
+            core.issue_at[(predicted, STD)] = (c + 1 - core.t0, 0)
+
+    core.clear_script()
+    core.issue(oldest, LOAD, 0 if shape == "asleep" else 4)
+    core.issue(predicted, STD, 2 if late is None else LATER)
+    core.hold(0, 12)
+    results = await scripted_run(env, ops, hook_chain(watch, completion, schedule))
+    await quiet(env)
+
+    std_issue = results[predicted].std_issue
+    label = (f"{kind}, load {shape}, predicted store's STD "
+             f"{'early' if late is None else f'{late} cycles after the completion'}")
+    held = results[fenced]
+    completed = held.complete
+    assert completed is not None and std_issue is not None, f"{label}: the {kind} or the STD did not complete"
+    if oldest not in lq:
+        faults.append(f"{label}: LQ index of the load not seen")
+        return label, [], False
+    if late is None:
+        reached = std_issue < completed - 2
+        faults.extend(hold_faults(recorder, label, lq[oldest], held.alloc + 3, completed - 1, completed + 1))
+        counted_from = completed
+    else:
+        # The STD completes a cycle after its issue, so its condition has ended by then at the latest
+        reached = std_issue > completed + 2
+        faults.extend(hold_faults(recorder, label, lq[oldest], held.alloc + 3, std_issue, std_issue + 2))
+        counted_from = std_issue
+    found = counted_episodes(env, core, results, start, counted_from)
+    episode = episode_of(found, oldest)
+    issue = results[oldest].issue
+    shaped = issue < held.alloc + 3 if shape == "asleep" else issue > counted_from
+    reached = reached and shaped and episode is not None and bool(episode.rereads)
+    label += f", STD issued {std_issue - completed:+d} cycles from the completion"
+    return label, found, reached
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms",
+             expect_error=known_issue("load_released_after_barrier_and_store"))
+async def load_released_after_barrier_and_store(dut):
+    """A load held by a barrier and by its predicted store is released after the later of the two.
+
+    The predictor is trained on a store and load pair first. The load is
+    then allocated behind a FENCE, AMO, LR or SC and behind a store of its
+    store set, whose STD issues either long before the barrier completes or
+    3 or 9 cycles after. The prediction holds the load from the cycle after
+    its allocation, so it is never issued before its hold bit rises. The hold bit must stay set until the barrier
+    completes or, when the STD comes later, through the STD's issue. It must
+    fall in the cycle after the barrier's completion, or at the latest two
+    cycles after the STD's issue, a cycle after the STD completes. The load
+    must complete within L2 latency plus 24 cycles of the later of the two.
+    """
+    env, core, recorder = release_env(dut, 505)
+    await env.start()
+    faults = []
+    points = [(kind, "held", late) for kind in BARRIERS for late in (None, 3, 9)]
+    runs, landed = await sweep_runs(env, points,
+                                    lambda env, point: predicted_store_case(env, recorder, point, faults))
+    for label, _ in runs:
+        dut._log.info("%s", label)
+    check_all(dut, "load_released_after_barrier_and_store", runs, landed,
+              "the load held and the STD on the side of the completion aimed at", faults)
+
+
 # PAGE REPLAY WITH ITS LINE JUST EVICTED DIRTY
 
 async def replay_victim_case(env, point):
@@ -462,6 +586,6 @@ async def oldest_load_page_replay_into_dirty_set(dut):
 
 # Keep pytest from collecting the cocotb tests, which the runner starts
 for _test in (load_released_after_barrier, oldest_load_released_with_younger_miss, load_released_after_last_barrier,
-              oldest_load_page_replay_into_dirty_set):
+              load_released_after_barrier_and_store, oldest_load_page_replay_into_dirty_set):
     _test.__test__ = False
 del _test
