@@ -505,11 +505,11 @@ async def replay_victim_case(env, point):
     await env.reset()
     await dirty_lines(env, random.Random(700), dirty)
 
-    # A word store on another page at the load's page offset has its address, so the load's first pass
-    # replays while the store-buffer write evicts the load's line
+    # A word store at the load's page offset, on another physical page with the same VA[19:12], has its
+    # address, so the load's first pass replays while the store-buffer write evicts the load's line
     target = victim + (offset % 64)
-    other_page = line_at(set_index, 50) + (offset % 64) + 4
-    assert (other_page - target) % PAGE_BYTES == 4
+    other_page = target + 0x10_0000 + 4
+    assert pa_line(env, other_page) != pa_line(env, target)
     ops = writes + [store(other_page, 0x5A5A_5A5A, 2), load(target)]
     evicter, same_offset, oldest = ahead, ahead + 1, ahead + 2
     start = env.cycle
@@ -545,8 +545,8 @@ async def replay_victim_case(env, point):
         written = [c for c, _, line in channel_events(env, "C", start, C_WRITEBACK) if line == episode.line]
         own_victim = [c for c, _, line in channel_events(env, "C", episode.start, C_WRITEBACK)
                       if line != episode.line and set_of(line) == set_index and c <= episode.end]
-        reached = (len(result.wakeups) >= 2 and any(episode.start - 8 <= c <= episode.rereads[0][2] for c in written)
-                   and bool(own_victim))
+        evicted = any(episode.start - 8 <= c <= episode.rereads[0][2] for c in written)
+        reached = len(result.wakeups) >= 3 and evicted and bool(own_victim)
     label = (f"{ahead} store-buffer misses ahead, oldest issued {delay + 1} cycles after the last store's commit, "
              f"{len(result.wakeups)} passes")
     if episode is not None:
@@ -564,24 +564,27 @@ async def replay_victim_case(env, point):
 async def oldest_load_page_replay_into_dirty_set(dut):
     """The oldest load replays at its page offset while a store-buffer write evicts its dirty line.
 
-    Every way of set 0 holds a dirty line. A committed store misses on a new
-    line of the set, and a first run finds which line it writes back. After
-    a reset and the same stores, a word store on another page at the page
-    offset of that line's second doubleword issues its STA, and the oldest
-    load of that doubleword issues from 1 to 14 cycles after the commit. Its
-    first pass replays, and its line request finds the line gone and a
-    dirty victim of its own in another way. The load must complete within
-    L2 latency plus 24 cycles of its issue.
+    Sets 0, 1 and 2 are full of dirty lines. One or two committed stores to
+    new lines of sets 1 and 2 miss first, so that their dirty victims hold
+    writeback buffers, and a committed store to a new line of set 0 evicts
+    line X, which a first run finds. After a reset and the same stores, a
+    word store at the page offset of X's second doubleword, on another
+    physical page with the same VA[19:12], issues its STA, and the oldest
+    load of that doubleword issues from 19 to 33 cycles after the last
+    store's commit. Its first pass replays for the page offset, its line
+    request finds X leaving and takes a dirty victim of its own, and its
+    replay misses. The load must complete within L2 latency plus 24 cycles
+    of its issue.
     """
     env, core, recorder = release_env(dut, 504)
     await env.start()
-    points = [(delay, ahead) for delay in range(18, 30) for ahead in (1, 2)]
+    points = [(delay, 2) for delay in range(18, 33)] + [(delay, 1) for delay in range(18, 27, 2)]
     runs, landed = await sweep_runs(env, points, replay_victim_case)
     for label, _ in runs:
         dut._log.info("%s", label)
     check_episodes(dut, "oldest_load_page_replay_into_dirty_set", runs, landed,
-                   "a replay of the oldest load, a Writeback of its line near its start and one of its own victim "
-                   "before its read")
+                   "a page replay and a miss of the oldest load, a Writeback of its line near its start and one of "
+                   "its own victim before its completion")
 
 
 # Keep pytest from collecting the cocotb tests, which the runner starts
