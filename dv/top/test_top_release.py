@@ -298,10 +298,11 @@ async def oldest_load_released_with_younger_miss(dut):
     of set 63 behind the oldest load L. M either slept behind the barrier
     like L, or the scheduler asks to issue it from 3 cycles before to 3
     after the cycle in which its hold bit must fall, and issues it in the
-    first of those cycles with the bit clear. So every offset up to 0
-    issues M at the release on a design that releases on time. M's miss
-    must not push L past L2 latency plus 24 cycles of the barrier's
-    completion, and both hold bits must fall in the cycle after it.
+    first of those cycles with the bit clear. The completion is seen only
+    in its own cycle, so every offset up to 0 asks for the cycle after it
+    and gives the same stimulus. M's miss must not push L past L2 latency
+    plus 24 cycles of the barrier's completion, and both hold bits must
+    fall in the cycle after it.
     """
     points = [(kind, shape, younger, 12) for kind in BARRIERS for shape in ("held", "asleep")
               for younger in ("asleep",) + tuple(range(-3, 4))]
