@@ -121,12 +121,12 @@ def hold_faults(recorder, label, lq, held_from, held_to, released):
     faults = []
     clear = [c for c in range(held_from, held_to + 1) if hold_bit(recorder, c, lq) != 1]
     if clear:
-        faults.append(f"{label}: hold bit of LQ {lq} clear at {clear[:4]} while a barrier ahead was pending")
+        faults.append(f"{label}: hold bit of LQ {lq} clear at {clear[:4]} while its condition held")
     seen = hold_bit(recorder, released, lq)
     if seen != 0:
         fall = next((c for c in range(released, released + 64) if hold_bit(recorder, c, lq) == 0), None)
-        faults.append(f"{label}: hold bit of LQ {lq} set at {released}, a cycle after the last barrier completed, "
-                      f"and clear first at {fall}")
+        faults.append(f"{label}: hold bit of LQ {lq} set at {released}, where it must be clear, and clear first "
+                      f"at {fall}")
     return faults
 
 
@@ -393,9 +393,9 @@ async def train_pair(env, rng):
 
 
 async def predicted_store_case(env, recorder, point, faults):
-    kind, shape, late = point
+    kind, late = point
     core = env.core
-    rng = random.Random(f"{kind} {shape} {late}")
+    rng = random.Random(f"{kind} {late}")
     older_line = line_at(OLDER_SET, 2)
     barrier_line = line_at(BARRIER_SET, 3)
     await warm(env, [older_line, barrier_line])
@@ -421,14 +421,14 @@ async def predicted_store_case(env, recorder, point, faults):
             core.issue_at[(predicted, STD)] = (c + 1 - core.t0, 0)
 
     core.clear_script()
-    core.issue(oldest, LOAD, 0 if shape == "asleep" else 4)
+    core.issue(oldest, LOAD, 4)
     core.issue(predicted, STD, 2 if late is None else LATER)
     core.hold(0, 12)
     results = await scripted_run(env, ops, hook_chain(watch, completion, schedule))
     await quiet(env)
 
     std_issue = results[predicted].std_issue
-    label = (f"{kind}, load {shape}, predicted store's STD "
+    label = (f"{kind}, predicted store's STD "
              f"{'early' if late is None else f'{late} cycles after the completion'}")
     held = results[fenced]
     completed = held.complete
@@ -447,9 +447,7 @@ async def predicted_store_case(env, recorder, point, faults):
         counted_from = std_issue
     found = counted_episodes(env, core, results, start, counted_from)
     episode = episode_of(found, oldest)
-    issue = results[oldest].issue
-    shaped = issue < held.alloc + 3 if shape == "asleep" else issue > counted_from
-    reached = reached and shaped and episode is not None and bool(episode.rereads)
+    reached = reached and results[oldest].issue > counted_from and episode is not None and bool(episode.rereads)
     label += f", STD issued {std_issue - completed:+d} cycles from the completion"
     return label, found, reached
 
@@ -463,16 +461,17 @@ async def load_released_after_barrier_and_store(dut):
     then allocated behind a FENCE, AMO, LR or SC and behind a store of its
     store set, whose STD issues either long before the barrier completes or
     3 or 9 cycles after. The prediction holds the load from the cycle after
-    its allocation, so it is never issued before its hold bit rises. The hold bit must stay set until the barrier
-    completes or, when the STD comes later, through the STD's issue. It must
-    fall in the cycle after the barrier's completion, or at the latest two
-    cycles after the STD's issue, a cycle after the STD completes. The load
-    must complete within L2 latency plus 24 cycles of the later of the two.
+    its allocation, so it is never issued before its hold bit rises. The
+    bit must stay set until the barrier completes or, when the STD comes
+    later, through the STD's issue. It must fall in the cycle after the
+    barrier's completion, or at the latest two cycles after the STD's issue,
+    a cycle after the STD completes. The load must complete within L2
+    latency plus 24 cycles of the later of the two.
     """
     env, core, recorder = release_env(dut, 505)
     await env.start()
     faults = []
-    points = [(kind, "held", late) for kind in BARRIERS for late in (None, 3, 9)]
+    points = [(kind, late) for kind in BARRIERS for late in (None, 3, 9)]
     runs, landed = await sweep_runs(env, points,
                                     lambda env, point: predicted_store_case(env, recorder, point, faults))
     for label, _ in runs:
