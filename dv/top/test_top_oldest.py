@@ -873,18 +873,24 @@ def page_stream(rng, count, pages, sets, load_rate, store_rate):
     return ops
 
 
+def barrier_completions(results):
+    """For each operation, the last completion of an older FENCE, LR, SC or AMO, or None."""
+    barrier = []
+    latest = None
+    for result in results:
+        barrier.append(latest)
+        if result.op.kind in ("fence", "lr", "sc", "amo") and result.complete is not None:
+            latest = result.complete if latest is None else max(latest, result.complete)
+    return barrier
+
+
 def after_barriers(results, found):
     """Start each episode no earlier than the completion of the last older FENCE, LR, SC or AMO.
 
     The bound leaves out the wait for such an operation, which the LSU
     also serves through its hold bits.
     """
-    barrier = {}
-    latest = None
-    for index, result in enumerate(results):
-        barrier[index] = latest
-        if result.op.kind in ("fence", "lr", "sc", "amo") and result.complete is not None:
-            latest = result.complete if latest is None else max(latest, result.complete)
+    barrier = barrier_completions(results)
     kept = []
     for episode in found:
         done = barrier[episode.index]
@@ -895,17 +901,20 @@ def after_barriers(results, found):
     return kept
 
 
-async def own_seed_streams(dut, name, seeds, make_stream, knobs=STRESS):
-    """Run one stream for each of `seeds`, each after a reset and from its own seed, and return its episodes.
+async def own_seed_streams(dut, name, seeds, make_stream, knobs=STRESS, reached=None):
+    """Run one stream for each of `seeds`, each after a reset and from its own seed.
 
     The seed draws the stream and restarts the random source of the core
     stub, the DTLB and the L2, and the PCs start from one base in every
     stream, so a stream runs the same alone as among others. Values and
-    memory are checked in every stream.
+    memory are checked in every stream. Returns (label, episodes) of every
+    stream and the labels of those in which `reached(results, episodes)`
+    holds, or which have an episode at all when it is None.
     """
     env, core, recorder = stress_env(dut, 201, knobs)
     await env.start()
     runs = []
+    landed = []
     for seed in seeds:
         await env.reset()
         env.rng.seed(seed)
@@ -923,11 +932,13 @@ async def own_seed_streams(dut, name, seeds, make_stream, knobs=STRESS):
                       seed, env.cycle - start, env.counters.order_flushes - flushes, len(found),
                       "none" if worst is None else f"{worst.latency} against {worst.bound}", len(over))
         runs.append((f"stream seed {seed}", found))
+        if reached(results, found) if reached is not None else found:
+            landed.append(f"stream seed {seed}")
         for episode in over:
             explain(dut._log, env, results, episode, f"stream seed {seed}")
         await quiet(env)
         await env.check_memory()
-    return runs
+    return runs, landed
 
 
 def two_set_ops(rng, cfg):
@@ -963,9 +974,9 @@ HELD_READ_SEEDS = (7268,)
 BARRIER_SEEDS = (1008, 1019, 1023, 1024, 1031, 1034)
 
 
-async def checked_streams(dut, name, seeds, make_stream, knobs=STRESS):
-    runs = await own_seed_streams(dut, name, seeds, make_stream, knobs=knobs)
-    check_episodes(dut, name, runs, [label for label, found in runs if found], "an oldest-load episode")
+async def checked_streams(dut, name, seeds, make_stream, knobs=STRESS, reached=None, aimed="an oldest-load episode"):
+    runs, landed = await own_seed_streams(dut, name, seeds, make_stream, knobs=knobs, reached=reached)
+    check_episodes(dut, name, runs, landed, aimed)
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS * 60, timeout_unit="ms",
@@ -1128,3 +1139,164 @@ async def oldest_load_page_replay_behind_set_write(dut):
 
 
 oldest_load_page_replay_behind_set_write.__test__ = False
+
+
+# LINE EVICTED DIRTY JUST BEFORE A PAGE REPLAY
+
+HINT_ALIAS = 0x10_0000          # another page with the same VA[19:12]
+
+
+async def own_victim_case(env, point):
+    delay, width, rival = point
+    core = env.core
+    ways = env.cfg.l1d_ways
+    set_index, other_set = 0, 63
+    rng = random.Random(700 + 8 * delay + width)
+    dirty = [line_at(index, 1 + way) for index in (set_index, other_set) for way in range(ways)]
+    evicter = store(line_at(set_index, 40) + 16, rng.getrandbits(64))
+
+    # Find the store's dirty victim in the full dirty set, then start again from the same state
+    await dirty_lines(env, random.Random(700), dirty)
+    start = env.cycle
+    core.clear_script()
+    await env.run([evicter, fence()])
+    await quiet(env)
+    victims = [line for _, _, line in channel_events(env, "C", start, C_WRITEBACK) if set_of(line) == set_index]
+    assert victims, f"the store's miss to set {set_index} wrote back no dirty line"
+    victim = victims[0] << 6
+    await env.reset()
+    await dirty_lines(env, random.Random(700), dirty)
+
+    # The load reads the victim line at a page offset that an older store writes on the page 1 MiB
+    # above. That store has its address and cannot retire, and its VA[19:12] equals the load's, so
+    # the first pass replays. A younger miss into the other dirty set keeps C busy around the
+    # Writeback of the load's line.
+    offset = 8
+    other = store(victim + HINT_ALIAS + offset + 8 - (1 << width), rng.getrandbits(8 << width), width)
+    ops = [evicter, other, load(victim + offset), load(line_at(other_set, 40) + 8)]
+    written, held, oldest, younger = 0, 1, 2, 3
+    late = 2 * NOMINAL_L2_LATENCY + 24
+    start = env.cycle
+    done = set()
+
+    def hook(c):
+        if core.t0 is None:
+            return
+        if once(done, "retire", c, core.t0 + 8):
+            allow_retire(core, written, c)
+        committed = core.results[written].std_retire
+        if committed is None:
+            return
+        if once(done, "load", c, committed + delay):
+            release(core, oldest, c)
+        if once(done, "younger", c, committed + delay + (late if rival is None else rival)):
+            release(core, younger, c)
+        if once(done, "held", c, committed + delay + late):
+            allow_retire(core, held, c)
+
+    core.clear_script()
+    core.hold(written, LATER)
+    core.hold(held, LATER)
+    core.issue(oldest, LOAD, LATER)
+    core.issue(younger, LOAD, LATER, pipe=env.cfg.load_pipes - 1)
+    results = await scripted_run(env, ops, hook)
+    await quiet(env)
+    found = episodes(env, results, start)
+    explain_over(env, results, found)
+    episode = episode_of(found, oldest)
+    passes = len(results[oldest].wakeups)
+    reached = False
+    if episode is not None and episode.rereads and passes >= 3:
+        others = [c for c, _, line in channel_events(env, "C", episode.start, C_WRITEBACK)
+                  if line != episode.line and set_of(line) == set_index and c <= episode.end]
+        reached = bool(own_writebacks(env, episode)) and bool(others)
+    younger_text = "no younger miss" if rival is None else f"a younger miss {rival:+d} cycles from it"
+    return (f"oldest issued {delay + 1} cycles after the store's commit, a {1 << width}-byte older store at its "
+            f"page offset, {younger_text}, {passes} passes"), found, reached
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 20, timeout_unit="ms")
+async def oldest_load_replay_behind_own_victim_read(dut):
+    """The oldest load replays at its page offset while its dirty line leaves, and misses into a set of dirty lines.
+
+    Every way of sets 0 and 63 holds a dirty line. A committed store misses
+    on a new line of set 0, and a first run finds which line it writes
+    back. After a reset and the same stores, the oldest load reads that
+    line from 13 to 19 cycles after the store's commit. An older 8- or
+    4-byte store writes the load's page offset on another page with the
+    same VA[19:12], has its address and cannot retire, so the load's first
+    pass replays. The load's miss allocates an MSHR whose victim is dirty
+    too. A younger load misses into set 63 from 7 to 3 cycles before the
+    oldest load issues, or not until it has completed. The oldest load must
+    return memory and complete within L2 latency plus 24 cycles of its issue.
+    """
+    env, core, recorder = bound_env(dut, 308)
+    await env.start()
+    points = [(delay, width, rival) for delay in range(12, 19) for width in (3, 2)
+              for rival in (None, -7, -6, -5, -4, -3)]
+    runs, landed = await sweep_runs(env, points, own_victim_case)
+    check_episodes(dut, "oldest_load_replay_behind_own_victim_read", runs, landed,
+                   "a replay of the oldest load, a Writeback of its line around its start and one of another line "
+                   "of its set before its data")
+
+
+oldest_load_replay_behind_own_victim_read.__test__ = False
+
+
+# BARRIER MIX ON TWO SETS
+
+# Upper ends of the shares of each kind of operation
+BARRIER_MIX = ((0.55, "load"), (0.90, "store"), (0.93, "amo"), (0.955, "lr"), (0.98, "sc"), (1.0, "fence"))
+
+# Streams of the barrier mix in which the oldest load is released by an older barrier's completion
+# and misses behind a younger miss to its set
+BARRIER_MIX_SEEDS = (2000, 2004, 2006, 2014, 2026, 2029)
+
+
+def barrier_mix_ops(rng, cfg):
+    """Loads and stores as in `two_set_stream`, and FENCE, LR, SC and AMO operations on the same lines."""
+    pages = cfg.l1d_ways + 3
+    lines = [line_at(index, 1 + page) for index in SETS for page in range(pages)]
+    ops = []
+    for _ in range(STRESS_OPS):
+        line = line_at(rng.choice(SETS), 1 + rng.randrange(pages))
+        dword = rng.randrange(8)
+        size = (line // PAGE_BYTES + dword) % 4
+        address = line + 8 * dword + rng.randrange(0, 8, 1 << size)
+        draw = rng.random()
+        kind = next(kind for end, kind in BARRIER_MIX if draw < end)
+        if kind == "load":
+            ops.append(MemOp("load", address, size, ext=rng.choice((EXT_ZERO, EXT_SIGN))))
+        elif kind == "store":
+            ops.append(MemOp("store", address, size, data=rng.getrandbits(64)))
+        elif kind == "fence":
+            ops.append(MemOp("fence", 0, 3))
+        else:
+            ops.append(random_atomic(rng, lines, kinds=(kind,)))
+    return ops
+
+
+def released_by_barrier(results, found):
+    """True when an episode starts at an older barrier's completion and reads its line from the L2."""
+    barrier = barrier_completions(results)
+    return any(episode.start == barrier[episode.index] and episode.rereads for episode in found)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS * 60, timeout_unit="ms")
+async def oldest_load_after_barrier_mix(dut):
+    """Streams of the two-set stress with FENCE, LR, SC and AMO operations, counted from a barrier's completion.
+
+    Of the operations 55 % are loads, 35 % stores, 3 % AMOs, 2.5 % LRs,
+    2.5 % SCs and 2 % FENCEs, over the lines of sets 0 and 63 on WAYS + 3
+    pages, with the issue, retire and L2 of ``oldest_load_bound_two_sets``.
+    An episode starts no earlier than the completion of the last older
+    FENCE, LR, SC or AMO, and every oldest-load episode must end within L2
+    latency plus 24 cycles. Values and memory are checked.
+    """
+    await checked_streams(dut, "oldest_load_after_barrier_mix", BARRIER_MIX_SEEDS, barrier_mix_ops,
+                          reached=released_by_barrier,
+                          aimed="an oldest-load episode that starts at an older barrier's completion and reads "
+                                "its line")
+
+
+oldest_load_after_barrier_mix.__test__ = False
