@@ -7,7 +7,7 @@ module mfl_lq_hold
     parameter  int SQ_ENTRIES = BUILD_CFG.sq_entries,
     parameter  int AGE_LOADS  = LOAD_PIPES,
     parameter  int AGE_FREE   = LQ_ENTRIES / 2,
-    parameter  int PREV_FREE  = LQ_ENTRIES * 3 / 4,
+    parameter  int PREV_FREE  = LOAD_PIPES > 1 ? LQ_ENTRIES * 3 / 4 : LQ_ENTRIES / 2,
     localparam int LQ_IDX_W   = $clog2(LQ_ENTRIES),
     localparam int LQ_CNT_W   = $clog2(LQ_ENTRIES + 1),
     localparam int LQ_PTR_W   = LQ_IDX_W + 1,
