@@ -7,7 +7,8 @@ module mfl_lq_hold
     parameter  int SQ_ENTRIES = BUILD_CFG.sq_entries,
     parameter  int AGE_LOADS  = LOAD_PIPES,
     parameter  int AGE_FREE   = LQ_ENTRIES / 2,
-    parameter  int PREV_FREE  = LOAD_PIPES > 1 ? LQ_ENTRIES * 3 / 4 : LQ_ENTRIES / 2,
+    parameter  bit PREV_HOLD  = LOAD_PIPES > 1,
+    parameter  int PREV_FREE  = LQ_ENTRIES * 3 / 4,
     localparam int LQ_IDX_W   = $clog2(LQ_ENTRIES),
     localparam int LQ_CNT_W   = $clog2(LQ_ENTRIES + 1),
     localparam int LQ_PTR_W   = LQ_IDX_W + 1,
@@ -238,14 +239,12 @@ module mfl_lq_hold
   localparam int RANK_W = $clog2(AGE_LOADS + 1);
   localparam int STEPS = $clog2(LEAVES);
 
-  if (PREV_FREE < AGE_FREE) begin : g_bad_free
-    $error("mfl_lq_hold: PREV_FREE must be at least AGE_FREE");
-  end
-
   logic [LQ_ENTRIES-1:0] unissued_r;
   logic [LQ_ENTRIES-1:0] unissued_nxt;
   logic [LQ_ENTRIES-1:0] issue_hit;
   logic [LQ_ENTRIES-1:0] prev_hold_nxt;
+  logic [LQ_ENTRIES-1:0] resident_cand;
+  logic [LQ_ENTRIES-1:0] alloc_cand;
   logic [LQ_ENTRIES-1:0] age_cand;
   logic [LQ_ENTRIES-1:0] below_head;
   logic [LQ_ENTRIES-1:0] age_hold_nxt;
@@ -256,8 +255,7 @@ module mfl_lq_hold
   // The previous-store rule applies from a quarter of the LQ in use, where a
   // held load seldom costs an issue slot. A load allocated in this cycle is
   // held by it, because its snapshot reaches this unit only from the entry's
-  // flops. PREV_FREE is at least AGE_FREE, so such a load is never an age
-  // candidate, which keeps the late allocation inputs out of the rank.
+  // flops. The build with one load pipe leaves the rule out (PREV_HOLD).
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       issue_hit[i] = 1'b0;
@@ -269,13 +267,17 @@ module mfl_lq_hold
       unissued_nxt[i] = i_alloc_hit[i] || (unissued_r[i] && !issue_hit[i]);
       prev_hold_nxt[i] = prev_on && (i_alloc_hit[i] ||
           (i_entry_valid[i] && unissued_r[i] && !issue_hit[i] && prev_unready[i]));
-      age_cand[i] = i_entry_valid[i] && unissued_r[i] && !issue_hit[i] && !prev_hold_nxt[i] &&
-          !resident_hold_nxt[i] && !resident_near_hold_nxt[i];
+      resident_cand[i] = i_entry_valid[i] && unissued_r[i] && !issue_hit[i] &&
+          !prev_hold_nxt[i] && !resident_hold_nxt[i] && !resident_near_hold_nxt[i];
+      alloc_cand[i] = i_alloc_hit[i] && !alloc_hold_nxt[i] && !prev_hold_nxt[i];
+      age_cand[i] = i_alloc_hit[i] ? alloc_cand[i] : resident_cand[i];
     end
   end
 
   logic [       STEPS:0][LEAVES-1:0][RANK_W-1:0] rank_step;
   logic [LQ_ENTRIES-1:0][RANK_W-1:0]             rank;
+  logic [LQ_ENTRIES-1:0][RANK_W-1:0]             alloc_before;
+  logic [LQ_ENTRIES-1:0][RANK_W-1:0]             alloc_rank;
 
   function automatic logic [RANK_W-1:0] rank_add(input logic [RANK_W-1:0] a,
                                                  input logic [RANK_W-1:0] b);
@@ -292,7 +294,7 @@ module mfl_lq_hold
     localparam int ENTRY = (leaf - 1) % LQ_ENTRIES;
     localparam bit YOUNGER_HALF = leaf - 1 >= LQ_ENTRIES;
 
-    assign rank_step[0][leaf] = RANK_W'(age_cand[ENTRY] && below_head[ENTRY] == YOUNGER_HALF);
+    assign rank_step[0][leaf] = RANK_W'(resident_cand[ENTRY] && below_head[ENTRY] == YOUNGER_HALF);
   end
 
   for (genvar step = 0; step < STEPS; step++) begin : g_rank_step
@@ -313,12 +315,29 @@ module mfl_lq_hold
     end
   end
 
+  // Loads allocated in this cycle are younger than every resident load, so
+  // the tree ranks the resident candidates alone, without the late
+  // allocation inputs. At an allocated entry the tree gives the count of all
+  // resident candidates, and the allocated candidates just before it (a group
+  // takes consecutive entries from the tail) are added after the tree.
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      alloc_before[i] = '0;
+      for (int back = 1; back < ALLOC_LANES; back++) begin
+        alloc_before[i] =
+            rank_add(alloc_before[i], RANK_W'(alloc_cand[(i+LQ_ENTRIES-back)%LQ_ENTRIES]));
+      end
+      alloc_rank[i] = rank_add(rank[i], alloc_before[i]);
+    end
+  end
+
   assign age_on  = i_free <= LQ_CNT_W'(AGE_FREE);
-  assign prev_on = i_free <= LQ_CNT_W'(PREV_FREE);
+  assign prev_on = PREV_HOLD && i_free <= LQ_CNT_W'(PREV_FREE);
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      age_hold_nxt[i] = age_on && age_cand[i] && rank[i] == RANK_W'(AGE_LOADS);
+      age_hold_nxt[i] = age_on && (i_alloc_hit[i] ? alloc_rank[i] : rank[i]) == RANK_W'(AGE_LOADS)
+          && age_cand[i];
     end
   end
 
