@@ -138,8 +138,9 @@ correctness.
 
 The previous-store rule keeps a load of a pair that the predictor has not
 learned yet from passing the address of a store just before it, which would
-cost an ordering flush. If ``o_lq_free`` in cycle t is at most three
-quarters of ``LQ_ENTRIES`` (12 small, 48 large), then in cycle t+1 a load
+cost an ordering flush. The large build has it, and the small build, with
+one load pipe, does not. If ``o_lq_free`` in cycle t is at most three
+quarters of ``LQ_ENTRIES`` (48), then in cycle t+1 a load
 that was not issued by cycle t is held if it was allocated in cycle t, or if the
 youngest SQ entry older than it is still in the SQ and lacks its data or its
 address (an LR or FENCE entry never has data), or an older store of that

@@ -396,8 +396,11 @@ entry's flops, and a store of its own group is never ready then. When STAs
 issue oldest first, the older stores have their addresses by then as well,
 unless one of them missed the DTLB.
 
-The hold costs little while the LQ holds enough other ready loads, which is
-the case whenever the load pipes limit the rate. With fewer loads in the LQ
+The small build leaves the hold out (``PREV_HOLD``). With one load pipe it
+meets its load rate without it, and there the hold cost more than it saved:
+its loops lost issue slots, and a load held behind a store could reach the
+oldest-load bound later. The hold costs little while the LQ holds enough other
+ready loads, which is the case whenever the load pipes limit the rate. With fewer loads in the LQ
 a load issues as soon as the scheduler allows. The hold starts at a lower
 occupancy than the age hold because an ordering flush empties much of the
 LQ, and the loads sent again after it would otherwise run past the stores
@@ -417,9 +420,12 @@ saturated at ``AGE_LOADS``. For the loads already in the LQ it is a prefix sum
 over two copies of the entries, those at or above the head in the first copy
 and the others in the second, in log2(2 x ``LQ_ENTRIES``) levels of small
 adders. A load held by the near rule or the previous-store hold is no
-candidate. Loads allocated in the cycle are held by the previous-store hold,
-which keeps the allocation inputs, which arrive late in the cycle, out of the
-tree. A scheduler that takes its oldest ready loads, whose loads are all
+candidate. Loads allocated in the cycle are younger than every resident
+load, so the tree ranks the resident candidates alone and keeps the
+allocation inputs, which arrive late in the cycle, out of it. At an
+allocated entry the allocated candidates just before it in its group are
+added after the tree. In the large build the previous-store hold takes every
+allocated load whenever the age hold applies, so none is a candidate there. A scheduler that takes its oldest ready loads, whose loads are all
 ready, makes the same picks with and without the rule.
 
 The LQ drives ``lq_oldest_valid`` and ``lq_oldest_ptr`` from flops: the

@@ -32,9 +32,7 @@ BASE = 0x8000_0000
 # Targets this release misses, listed in the README. These tests still run and
 # must still fail on their target; a pass is reported as an error, so the list
 # is kept current.
-KNOWN_ISSUES = {
-    ("throughput_aliasing_stream", "large"): "below 1.8 loads and 0.9 stores a cycle",
-}
+KNOWN_ISSUES = {}
 
 
 class TargetMissed(Exception):

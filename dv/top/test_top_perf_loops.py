@@ -43,10 +43,7 @@ BODY_SEED = int(os.environ.get("MFL_LOOP_SEED", "-1"))
 # KNOWN ISSUES
 # Targets this release misses, listed in the README. A listed test must still
 # miss its target, because a pass is reported as an error.
-KNOWN_ISSUES = {
-    ("throughput_loop_third_stores_random_pick", "large", seed): "below 1.8 loads and 0.9 stores a cycle"
-    for seed in (80, 81, 82, 85, 86, 87)
-}
+KNOWN_ISSUES = {}
 
 
 def known_issue(name, seed=None):

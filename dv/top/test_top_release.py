@@ -38,10 +38,6 @@ class HoldLate(Exception):
 # Hold timing and bounds this tree misses. These tests still run and must
 # still miss; a pass is reported as an error, so the list is kept current.
 KNOWN_ISSUES = {
-    **{("load_released_after_barrier", build): (HoldLate,) for build in ("large", "small")},
-    **{("oldest_load_released_with_younger_miss", build): (HoldLate, BoundMissed) for build in ("large", "small")},
-    **{("load_released_after_last_barrier", build): (HoldLate,) for build in ("large", "small")},
-    **{("load_released_after_barrier_and_store", build): (HoldLate,) for build in ("large", "small")},
     **{("oldest_load_page_replay_into_dirty_set", build): (BoundMissed,) for build in ("large", "small")},
 }
 

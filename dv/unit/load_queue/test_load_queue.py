@@ -864,6 +864,20 @@ async def test_hold(dut):
     require_events(bench, ["prediction", "hold_on_store"])
 
 
+async def fill_completed_quarter(bench):
+    """Completed loads that stay in the LQ and fill a quarter of it."""
+    fillers = []
+    while len(fillers) < CFG.lq // 4:
+        fillers += await alloc(bench, ["load"] * min(ALLOC_LANES, CFG.lq // 4 - len(fillers)))
+    for idx in fillers:
+        bench.script[idx] = [dict(outcome=LD_DONE)]
+    bench.k = quiet_knobs(issue=1)
+    await bench.run_until(lambda: all(bench.state(idx) == "completed" for idx in fillers),
+                          200, "every filler complete")
+    bench.k = quiet_knobs()
+    await bench.run(2)
+
+
 def issue_held(bench, idx):
     return bool((bench.obs["issue_hold"] >> idx) & 1)
 
@@ -882,8 +896,18 @@ async def test_previous_store_hold(dut):
     """While at most three quarters of the LQ are free, a load waits for its
     first issue in the cycle after its allocation, and then while the youngest
     SQ entry older than it is in the SQ and not ready. The older loads have
-    completed, so the age rule holds nothing."""
+    completed, so the age rule holds nothing. The build with one load pipe
+    has no such rule, and the same load is never held there."""
     bench = await start(dut, 1313, quiet_knobs())
+    if not PREV_RULE:
+        await fill_completed_quarter(bench)
+        store = bench.sq_tail
+        load, = await alloc(bench, ["store", "load"])
+        await expect_issue_hold(bench, load, "0000")
+        await issue(bench, load, [dict(outcome=LD_DONE)])
+        bench.sq_ready[store % CFG.sq] = 1
+        await drain(bench)
+        return
 
     # More than three quarters free
     store = bench.sq_tail
@@ -892,17 +916,7 @@ async def test_previous_store_hold(dut):
     await issue(bench, load, [dict(outcome=LD_DONE)])
     bench.sq_ready[store % CFG.sq] = 1
 
-    # Completed loads that stay in the LQ
-    fillers = []
-    while len(fillers) < CFG.lq // 4:
-        fillers += await alloc(bench, ["load"] * min(ALLOC_LANES, CFG.lq // 4 - len(fillers)))
-    for idx in fillers:
-        bench.script[idx] = [dict(outcome=LD_DONE)]
-    bench.k = quiet_knobs(issue=1)
-    await bench.run_until(lambda: all(bench.state(idx) == "completed" for idx in fillers),
-                          200, "every filler complete")
-    bench.k = quiet_knobs()
-    await bench.run(2)
+    await fill_completed_quarter(bench)
 
     # No store in the SQ
     load, = await alloc(bench, ["load"])
@@ -1481,6 +1495,7 @@ async def test_random_holds_and_probes(dut):
 # rule while at most three quarters are
 AGE_FREE = CFG.lq // 2
 PREV_FREE = CFG.lq * 3 // 4
+PREV_RULE = CFG.pipes > 1  # the build with one load pipe has no previous-store rule
 
 
 def previous_store_held(bench, idx, allocated, sq_head, sq_ready):
@@ -1502,9 +1517,9 @@ def issue_hold_expected(bench, free, waiting, allocated, sq_head, sq_ready):
     free is o_free of this cycle, and waiting lists, oldest first, the loads
     that are allocated and not yet issued after this cycle.
     """
-    if free > PREV_FREE:
-        return 0, 0
-    first = [idx for idx in waiting if previous_store_held(bench, idx, allocated, sq_head, sq_ready)]
+    first = []
+    if PREV_RULE and free <= PREV_FREE:
+        first = [idx for idx in waiting if previous_store_held(bench, idx, allocated, sq_head, sq_ready)]
     if free > AGE_FREE:
         return sum(1 << idx for idx in first), 0
     candidates = [idx for idx in waiting if not (bench.model.hold >> idx) & 1 and idx not in first]
@@ -1549,6 +1564,8 @@ async def test_random_age_hold(dut):
         seen["rule_on"] += int(bench.obs["free"] <= AGE_FREE)
     await drain(bench)
     dut._log.info("%s age hold %s", BUILD, seen)
+    if not PREV_RULE:
+        del seen["store_held"]
     for name, count in seen.items():
         if count == 0:
             bench.fail(f"no cycle with {name}")
