@@ -396,15 +396,16 @@ entry's flops, and a store of its own group is never ready then. When STAs
 issue oldest first, the older stores have their addresses by then as well,
 unless one of them missed the DTLB.
 
-The small build leaves the hold out (``PREV_HOLD``). With one load pipe it
-meets its load rate without it, and there the hold cost more than it saved:
-its loops lost issue slots, and a load held behind a store could reach the
-oldest-load bound later. The hold costs little while the LQ holds enough other
-ready loads, which is the case whenever the load pipes limit the rate. With fewer loads in the LQ
+The hold costs little while the LQ holds enough other ready loads, which is
+the case whenever the load pipes limit the rate. With fewer loads in the LQ
 a load issues as soon as the scheduler allows. The hold starts at a lower
 occupancy than the age hold because an ordering flush empties much of the
 LQ, and the loads sent again after it would otherwise run past the stores
 around them unchecked. A load held by it is no candidate of the age hold.
+
+The small build leaves the hold out (``PREV_HOLD``). With one load pipe it
+meets its load rate without the hold, which would cost it issue slots and
+delay loads that the oldest-load bound counts.
 
 The age hold steers a scheduler that picks any ready load. Without it the
 oldest unissued load can wait many cycles while younger loads finish, and
@@ -425,8 +426,9 @@ load, so the tree ranks the resident candidates alone and keeps the
 allocation inputs, which arrive late in the cycle, out of it. At an
 allocated entry the allocated candidates just before it in its group are
 added after the tree. In the large build the previous-store hold takes every
-allocated load whenever the age hold applies, so none is a candidate there. A scheduler that takes its oldest ready loads, whose loads are all
-ready, makes the same picks with and without the rule.
+allocated load whenever the age hold applies, so none is a candidate there.
+A scheduler that takes its oldest ready loads, whose loads are all ready,
+makes the same picks with and without the rule.
 
 The LQ drives ``lq_oldest_valid`` and ``lq_oldest_ptr`` from flops: the
 oldest unfinished load. A miss request is flagged oldest exactly when

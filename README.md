@@ -89,7 +89,13 @@ there is no register header.
   pipe slots on them. While at most half of the LQ is free, the hold bits
   also hold every load that waits for its first issue except the oldest one
   per load pipe, so a scheduler that picks any ready load cannot fill the LQ
-  behind an old load.
+  behind an old load. In the large build, while at most three quarters of
+  the LQ is free, a load's first issue also waits until the youngest SQ
+  entry older than it has its address and data, so that the loads of pairs
+  that the predictor has not met yet do not pass their stores. A load held
+  behind a FENCE, AMO, LR or SC is released in the cycle after the barrier
+  completes, and while the oldest load is about to ask for its line, younger
+  loads' miss requests to its set wait.
 - Partial flush to any ROB id in one cycle, precise misaligned, page-fault,
   access-fault and guest-page-fault exceptions with tval (causes 21 and 23,
   with the guest physical address shifted right by two beside tval as
@@ -199,11 +205,15 @@ Every test of `make test` runs on both builds.
 | The same when the stores commit after the load issues (`make test`, `oldest_load_partial_cover_late_commit`) | 71 / 71 cycles | 70 / 71 cycles | 64 |
 | Oldest load whose line could leave the L1 before its replay, worst of each directed case: joining a store-buffer read / line filled then chosen as a victim / line taken by a younger miss / joining a store read behind writebacks, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_repairs.py`) | 50 / 49 / 48 / 55 cycles | 51 / 50 / 42 / 52 cycles | 55 |
 | Oldest load in a random stress of word loads and stores over more lines per set than ways, 6 runs of 500 ops, L2 latency 31 to the last beat (`make test`, `oldest_load_bound_random`) | 53 cycles, 0 of 616 episodes over | 52 cycles, 0 of 505 over | 55 |
-| Oldest load in a random stress of loads (60 %) and stores of 1 to 8 bytes over L1D_WAYS + 3 pages with a line in sets 0 and 63 each, 25 runs of 1,000 ops issued in random order, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py::oldest_load_bound_two_sets`) | 53 cycles against 55, 0 of 3,253 episodes over | 54 cycles, 0 of 4,535 over | 55 (the bound follows each read's L2 latency) |
-| Oldest load, worst of each directed case: its miss behind fills and store-buffer writes to its set / becoming the oldest with its request in flight / behind three to five older stores at its page offset on other pages / its line just evicted dirty by another miss, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 50 / 45 / 50 / 53 cycles | 50 / 45 / 50 / 53 cycles | 55 |
-| Oldest load, worst of each directed case: after an ordering flush removed the oldest load asleep on an MSHR still waiting for its grant / replaying once behind stores at its page offset on other pages while a store-buffer write enters its set (two sweeps) / after a flushed load's miss request (streams 211 to 216 of the two-set stress) / becoming the oldest after its miss was refused as a younger load's, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 52 / 52 and 52 / 50 / 51 cycles (the last against 57) | 52 / 52 and 52 / 54 / 49 cycles | 55 |
-| Oldest load in streams of the two-set stress with mispredicted paths, worst of each: a flush in the cycle of a removed load's miss request (stream 5079) / an oldest load's miss that takes the last MSHR before its flush (5047, 5055, 5058) / the unchanged two-set stress with the oldest load's read behind a refused store (7268), and the three-set stress with mispredicted paths (6192, 6207, 6404, 6527), L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 50 / 52 / 50 / 50 cycles | 51 / 55 / 52 / 52 cycles | 55 |
-| Oldest load behind an older FENCE, LR, SC or AMO, counted from the barrier's completion, three-set stress with 10 % barriers, streams 1008 to 1034 (`make test`, `oldest_load_after_barrier_completes`) | 52 cycles, 0 of 1,260 over | 53 cycles against 56, 0 of 1,699 over | 55 (the bound follows each read's L2 latency) |
+| Oldest load in a random stress of loads (60 %) and stores of 1 to 8 bytes over L1D_WAYS + 3 pages with a line in sets 0 and 63 each, 25 runs of 1,000 ops issued in random order, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py::oldest_load_bound_two_sets`) | 52 cycles against 55, 0 of 3,030 episodes over | 52 cycles, 0 of 4,477 over | 55 (the bound follows each read's L2 latency) |
+| Oldest load, worst of each directed case: its miss behind fills and store-buffer writes to its set / becoming the oldest with its request in flight / behind three to five older stores at its page offset on other pages / its line just evicted dirty by another miss, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 50 / 47 / 50 / 53 cycles | 50 / 47 / 50 / 53 cycles | 55 |
+| Oldest load, worst of each directed case: after an ordering flush removed the oldest load asleep on an MSHR still waiting for its grant / replaying once behind stores at its page offset on other pages while a store-buffer write enters its set (two sweeps) / after a flushed load's miss request (streams 211 to 216 of the two-set stress) / becoming the oldest after its miss was refused as a younger load's, L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 52 / 52 and 52 / 50 / 51 cycles (the last against 57) | 52 / 52 and 52 / 52 / 49 cycles | 55 |
+| Oldest load in streams of the two-set stress with mispredicted paths, worst of each: a flush in the cycle of a removed load's miss request (stream 5079) / an oldest load's miss that takes the last MSHR before its flush (5047, 5055, 5058) / the unchanged two-set stress with the oldest load's read behind a refused store (7268), and the three-set stress with mispredicted paths (6192, 6207, 6404, 6527), L2 latency 31 to the last beat (`make test`, `dv/top/test_top_oldest.py`) | 50 / 51 / 50 / 50 cycles | 52 / 52 / 52 / 51 cycles | 55 |
+| Oldest load behind an older FENCE, LR, SC or AMO, counted from the barrier's completion, three-set stress with 10 % barriers, streams 1008 to 1034 (`make test`, `oldest_load_after_barrier_completes`) | 52 cycles, 0 of 1,224 over | 53 cycles against 56, 0 of 1,699 over | 55 (the bound follows each read's L2 latency) |
+| Oldest load behind a completed barrier in the two-set stress with loads (55 %), stores (35 %), AMOs (3 %), LRs and SCs (2.5 % each) and FENCEs (2 %), streams 2000, 2004, 2006, 2014, 2026 and 2029 (`make test`, `dv/top/test_top_oldest.py::oldest_load_after_barrier_mix`) | 52 cycles, 0 of 1,251 over | 52 cycles, 0 of 1,782 over | 55 |
+| Oldest load replayed at its page offset while its line is written back dirty and its early request's MSHR waits for a victim read, 84 points, L2 latency 31 to the last beat (`make test`, `oldest_load_replay_behind_own_victim_read`) | 54 cycles, 0 of 140 over | 54 cycles, 0 of 140 over | 55 |
+| Release of a load behind a FENCE, AMO, LR or SC, asleep or held at issue, counted from the barrier's completion: alone / with a younger load missing into its set at release -3 to +3 / behind two barriers / behind a barrier and a predicted store (`make test`, `dv/top/test_top_release.py`) | hold bit falls in the cycle after the completion in every run; 52 / 52 / 52 / 50 cycles | the same; 52 / 52 / 52 / 50 cycles | 55 |
+| Oldest load replayed at its page offset into a set of dirty lines behind two store-buffer misses, 20 points (`make test`, `oldest_load_page_replay_into_dirty_set`) | 57 cycles, 1 of 20 over | 57 cycles, 1 of 20 over | 55 (Known issues) |
 | Oldest load after an ordering flush, selecting an older store at its page offset on another page with resolved stores between (`make test`, `load_after_flush_selects_store_on_other_page`) | 4 cycles | 4 cycles | 55 |
 | Store-buffer drain with the second agent writing the head's line every 6 cycles (`make test`, `csb_head_line_contended`) | 63 cycles worst | 63 cycles worst | the test's bound, 102 |
 | ProbeInvalidate of a lock line while the core spins on LR, arrival to answer (`make test`, `test_lr_spin_lock_release`) | 29 cycles | 29 cycles | 64 |
@@ -353,14 +363,24 @@ Missed targets and failing tests. The measurement tests below run in
 error, so this list stays current); any failed value check in them still
 fails.
 
-- `throughput_aliasing_stream`, large build: 1.619 loads and 0.834 stores a
-  cycle with 95 ordering flushes. The stream draws each aliasing pair at
-  random, so a load and the store it reads never recur together and no
-  predictor indexed by PC can learn them. It is kept as a stress figure.
-- The 1,024-op loops with random and half-oldest picks now meet every
-  target on the twenty bodies of the suite under each order (seeds 40 to 59).
-  Seeds 60 to 69 of an earlier probe outside the suite were not run on this
-  tree.
+- `oldest_load_page_replay_into_dirty_set` (`dv/top/test_top_release.py`),
+  both builds: the oldest load takes 57 cycles against 55 at one point of the
+  sweep (two store-buffer misses to full sets of dirty lines ahead of it, the
+  load issued 21 cycles after the last store's commit, its first pass
+  replayed by an older store at its page offset on another page). Its early line request allocates an MSHR
+  whose dirty victim read waits for a writeback buffer, because the two
+  buffers hold the Writebacks of the store-buffer misses ahead. The read
+  becomes valid two cycles after the Writeback of the load's own line and
+  leaves on A 15 cycles after the load's issue. The early request's MSHR
+  answer is dropped when the replay's miss reaches the entry first, so the
+  load asks again, which costs one of the two cycles. Other points of the
+  sweep meet the bound.
+- The half-oldest group of `throughput_loop_third_stores_half_oldest`
+  (bodies 70 to 79) met both targets on the RTL before the previous-store
+  hold too (worst 1.804 loads), so only the random-pick group of that test
+  showed the miss that the hold mends. Bodies 100 to 129 of a run outside the
+  suite, under both pickers, missed before the hold and meet the targets with
+  it.
 - The stress of `oldest_load_bound_two_sets` gives each doubleword of a page
   one access size, so no load is partly covered by an older store. A run
   outside the suite with the size drawn for every access (seeds 211 to 235)
@@ -493,8 +513,19 @@ Weaknesses found and left open:
 - While the oldest load's MSHR waits for a victim read that has no free
   writeback buffer, the read is not shown to the arbiter, so a store-buffer
   write can enter that set in the cycle before a buffer frees and the read
-  then waits two more cycles. This was found by reasoning, and no test
-  reproduces it.
+  then waits two more cycles. `oldest_load_page_replay_into_dirty_set`
+  (Known issues) shows the buffer wait, and no test isolates the store-buffer
+  write.
+- The previous-store hold waits for the older store's data as well as its
+  address, because the LQ sees only `sq_st_ready`. A load behind a store
+  whose data comes late (from a miss, for example) waits for that data even
+  when the addresses differ. The hold also looks only at the youngest older
+  store, so a scheduler that resolves STAs out of order can still run a load
+  past an older unresolved store. No test measures either case.
+- The set of the oldest load is kept from younger loads' miss requests only
+  once its line is known, so a younger request can still take the set in
+  C1 and C2 just before the oldest load's first request when that load's
+  first pass has not translated its line.
 - A probe keeps to the set reservation of the oldest load's fill only in its
   first 8 cycles and from the grant's last beat until the fill enters. When
   the last beat comes 8 or more cycles after the first, a probe picked in the
