@@ -184,19 +184,20 @@ Every test of `make test` runs on both builds.
 |---|---|---|---|
 | Load-to-use on an L1 hit (`make test`, `dv/top/test_perf.py::load_to_use_hit`) | 4 cycles | 4 cycles | 4 |
 | Load-to-use on a covering store forward (`make test`, `load_to_use_forward`) | 4 cycles | 4 cycles | 4 |
-| Loads and stores a cycle, loop with aliasing pairs fixed by PC (stream below), 64-op body, worst of four seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.975 loads, 0.964 stores, seed 39 (1.853, 0.904 without the split) | 0.998 loads, seed 39 | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.946 loads, 0.967 stores, seed 38 (1.861, 0.925 without the split) | 0.992 loads, seed 38 | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.860 loads, 0.933 stores, seed 36 (seeds 1.860 to 1.902 loads; 1.765 and 0.885 without the split) | 0.992 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
-| The same loop, 1,024-op body, eight more bodies (seeds 40 to 47) (`make test`, `dv/top/test_top_perf_loops.py::throughput_loop_bodies_1024`) | 1.890 to 1.937 loads, 0.944 to 0.964 stores, at most 0.17 ordering flushes per 1,000 loads from op 1,000 | 0.983 to 0.999 loads | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
-| The same loops with the load ports picking any ready load at random, 64 / 256-op body (seeds 40 to 47) and 1,024-op body (seeds 40 to 49) (`make test`, `throughput_loop_random_pick_64`, `_256`, `_1024`) | loads at least 1.967 / 1.941 / 1.833, stores at least 0.961 / 0.965 / 0.915, at most 0.00 / 0.00 / 0.67 ordering flushes per 1,000 loads from op 1,000 | loads at least 0.997 / 0.998 / 0.982, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
-| The 1,024-op loop, seeds 40 to 49, with each load port taking the oldest ready load half the time and any ready load that is not held otherwise (`make test`, `throughput_loop_half_oldest_1024`) | 1.855 to 1.909 loads, 0.926 to 0.953 stores, at most 0.50 ordering flushes per 1,000 loads from op 1,000 | 0.983 to 0.999 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
-| The 1,024-op loop, ten more bodies (seeds 50 to 59), with random picks / half-oldest picks (`make test`, `throughput_loop_random_pick_1024_more`, `throughput_loop_half_oldest_1024_more`) | 1.842 to 1.913 / 1.843 to 1.916 loads, 0.922 to 0.952 / 0.920 to 0.957 stores, at most 0.67 / 0.67 ordering flushes per 1,000 loads from op 1,000 | 0.991 to 0.999 / 0.992 to 0.999 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
-| Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 0.00 / 0.00 (0.33 without the split, seed 39) | 0.00 / 0.00 / 0.00 | below 1 |
-| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.619 loads, 0.834 stores, 95 ordering flushes (1.662, 0.856 without the split) | 0.990 loads | 1.8 and 0.9 (large), 0.9 (small), kept as a stress figure |
-| The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.940 loads, 0.968 stores, 0.008 replay passes a load | 0.987 loads | none |
+| Loads and stores a cycle, loop with aliasing pairs fixed by PC (stream below), 64-op body, worst of four seeds, rename splitting a store across two groups as the interface allows (`make test`, `throughput_loop_static_pairs_64`) | 1.973 loads, 0.964 stores, seed 36 (1.850, 0.903 without the split, seed 39) | 0.998 loads, seed 39 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 256-op body (`make test`, `throughput_loop_static_pairs_256`) | 1.967 loads, 0.977 stores, seed 39 (1.862, 0.926 without the split, seed 38) | 0.992 loads, seed 38 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 1,024-op body (`make test`, `throughput_loop_static_pairs_1024`) | 1.902 loads, 0.951 stores, seed 38 (seeds 1.902 to 1.973 loads; 1.847 and 0.926 without the split, seed 36) | 0.992 loads, seed 36 | 1.8 and 0.9 (large), 0.9 (small) |
+| The same loop, 1,024-op body, eight more bodies (seeds 40 to 47) (`make test`, `dv/top/test_top_perf_loops.py::throughput_loop_bodies_1024`) | 1.899 to 1.968 loads, 0.951 to 0.982 stores, no ordering flush from op 1,000 | 0.983 to 0.999 loads | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| The same loops with the load ports picking any ready load at random, 64 / 256-op body (seeds 40 to 47) and 1,024-op body (seeds 40 to 49) (`make test`, `throughput_loop_random_pick_64`, `_256`, `_1024`) | loads at least 1.963 / 1.946 / 1.889, stores at least 0.959 / 0.968 / 0.944, no ordering flush from op 1,000 | loads at least 0.997 / 0.998 / 0.982, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| The 1,024-op loop, seeds 40 to 49, with each load port taking the oldest ready load half the time and any ready load that is not held otherwise (`make test`, `throughput_loop_half_oldest_1024`) | 1.886 to 1.968 loads, 0.942 to 0.982 stores, no ordering flush from op 1,000 | 0.983 to 0.999 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| The 1,024-op loop, ten more bodies (seeds 50 to 59), with random picks / half-oldest picks (`make test`, `throughput_loop_random_pick_1024_more`, `throughput_loop_half_oldest_1024_more`) | 1.867 to 1.955 / 1.869 to 1.951 loads, 0.931 to 0.978 / 0.932 to 0.976 stores, no ordering flush from op 1,000 | 0.991 to 0.999 / 0.992 to 0.999 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| A 1,024-op loop with a store at every third op (stream below), STAs ready 3 cycles after allocation, half-oldest picks on bodies 70 to 79 / random picks on bodies 80 to 90, each body from reset (`make test`, `throughput_loop_third_stores_half_oldest`, `throughput_loop_third_stores_random_pick`) | 1.938 to 1.985 / 1.923 to 1.979 loads, 0.968 to 0.991 / 0.960 to 0.988 stores, no ordering flush from op 1,000 | 0.997 to 0.999 / 0.998 to 0.999 loads, no ordering flush from op 1,000 | 1.8 and 0.9 (large), 0.9 (small), flushes below 1 |
+| Ordering flushes per 1,000 loads from op 1,000 on the same loops, worst of four seeds, 64 / 256 / 1,024-op body (`make test`, `throughput_loop_static_pairs_64`, `_256` and `_1024`) | 0.00 / 0.00 / 0.00 (0.00 without the split) | 0.00 / 0.00 / 0.00 | below 1 |
+| Loads and stores a cycle, 10,000-op L1-hit stream whose aliasing pairs are drawn at random, a stress figure (`make test`, `throughput_aliasing_stream`) | 1.857 loads, 0.957 stores, 5 ordering flushes (1.826, 0.941 without the split) | 0.990 loads | 1.8 and 0.9 (large), 0.9 (small) |
+| The aliasing stream without aliasing (reported by `throughput_aliasing_stream`) | 1.920 loads, 0.958 stores, 0.009 replay passes a load | 0.987 loads | none |
 | Stores a cycle to lines not in the L1, one doubleword a line / an eight-doubleword memset, L2 latency 30 (`make test`, `store_miss_stream`) | 0.170 / 0.742 | 0.078 / 0.574 | none |
 | Allocation-stall cycles from predictor training on the streams above (`make test`, `test_perf.py`) | 0 | 0 | none |
-| Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`). The full-width loops above give at worst 0.67 (large build, 1,024-op body, random and half-oldest picks) | 0.0 | 0.0 | below 1 |
+| Ordering flushes per 1,000 loads after the first 1,008 ops of a 12-op loop allocated one or two micro-ops a cycle, one seed (`make test`, `ordering_flush_rate`). The full-width loops above give 0.00 on every body | 0.0 | 0.0 | below 1 |
 | Oldest-load latency with MSHR pressure and dirty victims, L2 latency 30 (`make test`, `oldest_load_latency`) | 50 cycles | 50 cycles | 54 |
 | The same with probes to other lines (`make test`, `dv/top/test_top_probes.py::oldest_load_latency_with_probes`) | 50 cycles | 50 cycles | 54 |
 | Oldest load whose line a younger miss has just written back, L2 latency 16 (`make test`, `oldest_load_after_writeback`) | 36 cycles | 36 cycles | 40 |
@@ -250,6 +251,7 @@ ready load that is not held.
 |---|---|---|---|---|---|
 | `throughput_loop_static_pairs_N` | the first 10,000 ops of a loop of an N-op body, two loads to a store, PCs fixed by position in the body, seeds 36 to 39 | one of the last four stores before the load in the body, drawn once, for a fifth of the body's loads (rounded up) | loads and STDs 1 cycle, STAs 2 cycles | 4 micro-ops a cycle, a store whose STA falls in lane 3 sends its STD at the start of the next group; run again with every store in one group, reported only | 4 a cycle |
 | `throughput_loop_bodies_1024`, `throughput_loop_random_pick_N`, `throughput_loop_half_oldest_1024` | as above, seeds 40 to 47, and 40 to 49 for the two 1,024-op loops under random or half-oldest picks | as above | as above | as above, every store split when its STA falls in lane 3 | 4 a cycle |
+| `throughput_loop_third_stores_*` | the first 10,000 ops of a loop of a 1,024-op body whose op k is a store when k mod 3 is 2 and a load otherwise, every access 8 bytes, PC 0x10000 + 4k; each store to a random line of page 0 at doubleword 1 to 7, fixed per body op; four distinct pages, every line warmed by a load, page 0 also by a store, then a FENCE; 224 micro-ops in flight | each load, with probability 1/5 once a store precedes it, the address of one of the last four stores before it; otherwise a random doubleword of a random line of pages 1 to 3, fixed per body op | loads and STDs 1 cycle, STAs 3 cycles | as above | 4 a cycle |
 | `throughput_aliasing_stream` | 10,000 ops, each a load with probability 2/3, PCs repeating every 1,024 ops, seed 33 | for a fifth of the loads at random, one of the last four stores at most eight ops before the load, at random (the last store if none is that close) | loads, STAs and STDs 1 cycle | as above | 4 a cycle |
 | `ordering_flush_rate` | 4,000 ops of a loop of a 12-op body, each op a load with probability one half and every store right after a load, PCs fixed by position in the body, seed 34 | the last store before the load, for half of the loads that have a store among the four body ops before them | loads and STDs 1 cycle, each STA in the cycle after the wakeup of the load before it, which gives its base | 1 or 2 micro-ops a cycle at random, a store split across two groups in half of the groups that end with an STA | 1 to 4 a cycle at random |
 
