@@ -1100,9 +1100,10 @@ module mfl_l1d_ctrl
   fill_way_reserved_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_fill && !c2_fill_tag_write_r |-> c2_way_state_r == MESI_S);
+  // A flush withdraws a request that is not yet accepted
   atom_req_hold_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_atom_req_valid && !o_atom_req_ready |=> i_atom_req_valid && $stable(
+      i_atom_req_valid && !o_atom_req_ready && !i_atom_cancel |=> i_atom_req_valid && $stable(
       {i_atom_req_kind, i_atom_req_dword, i_atom_req_mask, i_atom_req_func, i_atom_req_data}
   ));
   atom_req_kind_a :

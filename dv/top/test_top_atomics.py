@@ -159,7 +159,10 @@ async def test_fence_drain_mshr_full_secondary_miss(dut):
     reaches the SQ head once they commit. Loads to MSHRS + 2 absent lines of
     other sets follow. All but the oldest load issue first, then the stores'
     data, so that the CSB asks for its lines while those misses are out, and
-    the oldest load's miss comes last and can take the MSHR kept for it. Loads
+    the oldest load's miss comes last and can take the MSHR kept for it. A
+    fourth store, to the first store's line, issues at once, so that the
+    loads' youngest older SQ entry is ready and the previous-store hold of the
+    large build does not keep the loads back until the stores' data. Loads
     to lines already being read are issued before their grants, and loads
     behind the FENCE read the stored and filled lines. MSHRs are counted busy
     from the request on A to the CompAck, and a load counts as a secondary
@@ -181,6 +184,7 @@ async def test_fence_drain_mshr_full_secondary_miss(dut):
         load_lines = [line_at(2 + k, tag) for k in range(mshrs + 2)]
         data = [rng.getrandbits(64) for _ in store_lines]
         ops = [store(line + 8, value) for line, value in zip(store_lines, data)]
+        ops.append(store(store_lines[0] + 16, rng.getrandbits(64)))
         primary = list(range(len(ops), len(ops) + len(load_lines)))
         ops += [load(line) for line in load_lines]
         secondary = list(range(len(ops), len(ops) + 3))
