@@ -299,11 +299,10 @@ RTL file has not changed since. The store pipe
 was laid out from the same tree, before its guest-page-fault bit, so its
 figures are from older RTL. The sequencer was laid out from an earlier tree
 whose sequencer RTL is this tree's. The load pipe, the probe unit, the
-CompAck unit and the MSHRs were laid out from this tree's RTL, and so was the
-load queue's run below. The L1D controller was laid out from the tree of
-commit e84d4f1, before its C0 order put the priority victim read ahead of the
-oldest load's miss, so its figures are from older RTL. Slack is given for the slow and the fast
-corner, after extraction.
+CompAck unit and the MSHRs were laid out from this tree's RTL. The L1D
+controller was laid out from the tree of commit 788d100, whose controller
+differs from this tree's only in an assertion. Slack is given for the slow
+and the fast corner, after extraction.
 
 | Unit | Build | Cells | Area (um2) | Utilization | Every net routed | DRC | Setup, slow / fast (ps) | Hold, slow / fast (ps) | Report |
 |---|---|---|---|---|---|---|---|---|---|
@@ -313,14 +312,17 @@ corner, after extraction.
 | `mfl_atomic` | large | 2,666 | 340 | 49.5% | yes | 0 | +440.9 / +738.9 | +31.6 / +44.7 | passed |
 | `mfl_l1d_probe` | large | 16,422 | 2,087 | 45.3% | yes | 0 | +562.4 / +795.7 | +49.1 / +51.4 | passed |
 | `mfl_load_pipe` | large | 6,852 | 815 | 48.1% | yes | 0 | +287.6 / +688.3 | +32.8 / +48.6 | failed: two loaded input ports have no extracted parasitics |
-| `mfl_l1d_ctrl` | large | 19,628 | 2,325 | 22.9% | yes | 0 | +64.0 / +550.2 | +68.5 / +30.0 | passed, older RTL |
+| `mfl_l1d_ctrl` | large | 19,313 | 2,303 | 23.0% | yes | 0 | +37.1 / +547.6 | +68.0 / +30.6 | passed |
 | `mfl_mshr` | large | 33,773 | 4,411 | 32.5% | yes | 0 | -184.8 / +416.4 | +101.4 / +50.1 | failed: negative setup slack at the slow corner, on input-to-output paths of the unit (`i_owed` to `o_wbread_req_line`, the victim read pick) under the unit's port budgets, and 64 loaded input ports have no extracted parasitics. In the block's synthesis `i_owed` comes from a flop, and the MSHRs' worst register input has +391.4 ps |
 
 The runs that have not reached the end, with their last stage and the best
 figures they gave:
 
-- `mfl_load_queue`, small build, this tree's RTL: not finished, last stage
-  detailed routing. The run was stopped at 40 % of the first iteration
+- `mfl_load_queue`, small build, this tree's RTL (from commit 788d100, the
+  same load queue RTL): not finished. It was in the first iteration of
+  detailed routing when this tree landed, so no layout of this RTL has
+  finished, and no layout of the load queue has ever reached the end. A run
+  of the RTL of commit e84d4f1 was stopped at 40 % of the first iteration
   (3,269 violations) to leave memory for the MSHRs' run, and two runs of the
   RTL before its last change were killed in the first iteration when the
   machine ran out of memory (the router holds 10 to 12 GB). After global
@@ -329,8 +331,8 @@ figures they gave:
   parasitics, on an input-to-output path of the unit
   (`i_sta_search_lq_ptr` to `o_violation_rob_id`) under the unit's port
   budgets.
-- `mfl_store_queue`, small build, this tree's RTL: not finished, last
-  stage detailed routing, with 2,592 violations in the first iteration when
+- `mfl_store_queue`, small build, the RTL before this tree's barrier
+  pointer change: not finished, last stage detailed routing, with 2,592 violations in the first iteration when
   the run was stopped at landing. It has 23,086 cells after synthesis and
   3,093 um2 at 32% utilization after the clock tree, and with estimated
   parasitics after global routing the worst setup slack was +340.2 ps at the
@@ -350,9 +352,10 @@ figures they gave:
   +43.9 ps hold slack at the slow corner with estimated parasitics. Detailed
   routing stood at 1,821 violations when the run was stopped.
 - Not run on this tree: `mfl_store_set` and `mfl_l1d_arrays` (large build)
-  and `mfl_l1d` (small build). Of these, the store-set predictor and the
-  whole L1D changed in this tree, and the store queue's and store buffer's
-  runs above are of their unchanged RTL.
+  and `mfl_l1d` (small build), and the store queue of this tree. Of these,
+  the store-set predictor, the store queue and the whole L1D changed in this
+  tree. No layout of the store queue has reached the end. The store buffer's
+  run above is of its unchanged RTL.
 
 
 Unit-level slack is not the block's, because the unit port budgets are
@@ -405,24 +408,22 @@ fails.
   builds) fail for want of the request and are listed as known issues. The
   burst test of the same file passes.
 - Layout (`make pnr`): of the 15 layouts of `PNR_LAYOUTS`, six have reached
-  the end with a passing report (alloc, l1d ack, sequencer and the probe unit
-  from this tree's RTL, and the store pipe and the L1D controller from older
+  the end with a passing report (alloc, l1d ack, sequencer, the probe unit
+  and the L1D controller from this tree's RTL, and the store pipe from older
   RTL), each with every
   net routed, no DRC violation and no negative slack at either corner. The
   load pipe again routed with no DRC violation and no negative slack, but its
   report fails because two loaded input ports have no extracted parasitics.
-  Of the units changed in this tree, the CompAck unit ran to the end and
-  passed its report. The L1D controller's arbiter has changed since its
-  layout, which passed with +64.0 ps of setup slack at the slow corner, and it
-  has not been laid out again. The MSHRs ran to the end for the
+  The L1D controller, changed in this tree, was laid out again and passed
+  its report with +37.1 ps of setup slack at the slow corner. The MSHRs ran
+  to the end for the
   first time, every net routed with no DRC violation, but with -184.8 ps of
   setup slack at the slow corner on an input-to-output path of the unit under
   the unit port budgets (`i_owed` to `o_wbread_req_line`), and 64 of its
   loaded input ports have no extracted parasitics. The load queue
-  (small build) was stopped in detailed routing for want of memory, with
-  +45.5 ps of estimated setup slack after global routing. The store queue (small build)
-  was in detailed routing at the previous landing, and the store-set
-  predictor and the whole L1D were not laid out from their new RTL. The others are listed under Layout with their
+  (small build) of this tree was in detailed routing at landing, and the
+  store queue of this tree, the store-set predictor and the whole L1D were
+  not laid out from their new RTL. The others are listed under Layout with their
   last stage and best figures. The L1D controller's pins are spread to every
   other track on a die at 20% utilization, and it and the store queue are
   placed at a density of 0.45 instead of 0.60 (`syn/pnr.mk`). Detailed routing
