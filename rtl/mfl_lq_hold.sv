@@ -239,6 +239,10 @@ module mfl_lq_hold
   localparam int RANK_W = $clog2(AGE_LOADS + 1);
   localparam int STEPS = $clog2(LEAVES);
 
+  if (PREV_HOLD && PREV_FREE < AGE_FREE) begin : g_bad_free
+    $error("mfl_lq_hold: PREV_FREE must be at least AGE_FREE");
+  end
+
   logic [LQ_ENTRIES-1:0] unissued_r;
   logic [LQ_ENTRIES-1:0] unissued_nxt;
   logic [LQ_ENTRIES-1:0] issue_hit;
@@ -256,6 +260,9 @@ module mfl_lq_hold
   // held load seldom costs an issue slot. A load allocated in this cycle is
   // held by it, because its snapshot reaches this unit only from the entry's
   // flops. The build with one load pipe leaves the rule out (PREV_HOLD).
+  // With the rule, every allocated load is held by it whenever the age rule
+  // applies, so no allocated load is an age candidate and the allocation
+  // inputs stay out of the age rank.
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       issue_hit[i] = 1'b0;
@@ -269,7 +276,7 @@ module mfl_lq_hold
           (i_entry_valid[i] && unissued_r[i] && !issue_hit[i] && prev_unready[i]));
       resident_cand[i] = i_entry_valid[i] && unissued_r[i] && !issue_hit[i] &&
           !prev_hold_nxt[i] && !resident_hold_nxt[i] && !resident_near_hold_nxt[i];
-      alloc_cand[i] = i_alloc_hit[i] && !alloc_hold_nxt[i] && !prev_hold_nxt[i];
+      alloc_cand[i] = !PREV_HOLD && i_alloc_hit[i] && !alloc_hold_nxt[i];
       age_cand[i] = i_alloc_hit[i] ? alloc_cand[i] : resident_cand[i];
     end
   end

@@ -49,10 +49,12 @@ the requirements to pass on one tree, and these are still open on this one:
 
 - `make pnr`: not every unit of `PNR_LAYOUTS` has been laid out to the end
   (see Layout below).
-- Neither gate-level check has run on the large build. Both builds were
-  synthesized from this tree's RTL with the project's 250 ps setup margin
-  met (+253.3 ps large, +419.0 ps small), and `make gate` and
-  `make gate_test` ran on the small build's netlist and pass.
+- The large build misses the project's 250 ps setup margin before
+  placement: +219.0 ps at the slow corner, on a register input of the load
+  queue (Known issues). The small build meets it (+375.4 ps).
+- Neither gate-level check has run on the large build. `make gate` and
+  `make gate_test` ran on the small build's netlist of this tree and pass.
+- Some measurement tests miss their targets (Known issues).
 - Mudflat-TLB has not been laid out, and its synthesis is listed in its own
   section.
 
@@ -221,9 +223,9 @@ Every test of `make test` runs on both builds.
 | Longest wait of a probe for `o_l2b_ready` with C ready while the L2 holds the second beat of the oldest load's grant 70, 100 or 150 cycles (`make test`, `dv/top/test_top_probes.py::probes_while_second_beat_held`) | 9 cycles | 9 cycles | 64 |
 | Held CompAck of an atomic removed before its grant, after the grant's last beat (`make test`, `test_compack_held_to_limit`) | 39 cycles | 39 cycles | 32 after the fill |
 | Layout of every unit (`make pnr`) | see Layout below | see Layout below | every net routed, no DRC, no negative setup or hold slack at either corner |
-| Cells and area after synthesis, ASAP7 (`make synth`) | 546,955 cells, 86,706 um2 | 204,803 cells, 36,176 um2 | none |
-| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +253.3 / +641.4 ps (input to output, `i_alloc_kind[5]` to `o_alloc_lq_idx[22]`); at least +267.7 ps on the register and macro inputs of each unit at the slow corner (the allocation unit), next the store-set predictor (+302.9 ps) and the store queue (+327.3 ps) | +419.0 / +713.5 ps (input to output, `i_alloc_kind[2]` to `o_alloc_sq_idx[14]`); at least +628.8 ps on the register and macro inputs of each unit at the slow corner (the L1D controller) | at least 250 ps (10 % of the period) |
-| Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +19.3 ps | +67.6 / +7.5 ps | no negative slack |
+| Cells and area after synthesis, ASAP7 (`make synth`) | 555,966 cells, 87,521 um2 | 204,803 cells, 36,176 um2 | none |
+| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +219.0 / +664.6 ps, on a register input of the load queue (Known issues); input to output +306.9 ps (`i_alloc_kind[6]` to `o_alloc_lq_idx[22]`); next the store pipe (+267.7 ps), the allocation unit (+271.6 ps) and the store-set predictor (+312.6 ps) | +375.4 / +699.7 ps (input to output, `i_alloc_kind[8]` to `o_alloc_sq_idx[15]`); at least +570.4 ps on the register and macro inputs of each unit at the slow corner (the L1D state unit) | at least 250 ps (10 % of the period) |
+| Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +15.6 ps | +67.6 / +7.5 ps | no negative slack |
 | Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,948 loads and 1,224 stores in 4,811 cycles, the same cycle count and counters as the RTL run | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s (model unchanged since that run); controller with this tree's arbiter order, set reservation and probe rule: 1,077,714 states, no error, 279 s on two threads, and with the prefetch scope 3,168,471 states, no error, 774 s on two threads of a loaded machine | | under 5 minutes each |
