@@ -49,9 +49,11 @@ the requirements to pass on one tree, and these are still open on this one:
 
 - `make pnr`: not every unit of `PNR_LAYOUTS` has been laid out to the end
   (see Layout below).
-- The large build misses the project's 250 ps setup margin before
-  placement: +219.0 ps at the slow corner, on a register input of the load
-  queue (Known issues). The small build meets it (+375.4 ps).
+- The large build was last synthesized from commit 788d100, which missed
+  the project's 250 ps setup margin before placement (+219.0 ps at the slow
+  corner, on a register input of the load queue, Known issues). This tree
+  removes that path and has not been synthesized at the large build's sizes.
+  The small build of this tree meets the margin (+375.4 ps).
 - Neither gate-level check has run on the large build. `make gate` and
   `make gate_test` ran on the small build's netlist of this tree and pass.
 - Some measurement tests miss their targets (Known issues).
@@ -223,8 +225,8 @@ Every test of `make test` runs on both builds.
 | Longest wait of a probe for `o_l2b_ready` with C ready while the L2 holds the second beat of the oldest load's grant 70, 100 or 150 cycles (`make test`, `dv/top/test_top_probes.py::probes_while_second_beat_held`) | 9 cycles | 9 cycles | 64 |
 | Held CompAck of an atomic removed before its grant, after the grant's last beat (`make test`, `test_compack_held_to_limit`) | 39 cycles | 39 cycles | 32 after the fill |
 | Layout of every unit (`make pnr`) | see Layout below | see Layout below | every net routed, no DRC, no negative setup or hold slack at either corner |
-| Cells and area after synthesis, ASAP7 (`make synth`) | 555,966 cells, 87,521 um2 | 204,803 cells, 36,176 um2 | none |
-| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | +219.0 / +664.6 ps, on a register input of the load queue (Known issues); input to output +306.9 ps (`i_alloc_kind[6]` to `o_alloc_lq_idx[22]`); next the store pipe (+267.7 ps), the allocation unit (+271.6 ps) and the store-set predictor (+312.6 ps) | +375.4 / +699.7 ps (input to output, `i_alloc_kind[8]` to `o_alloc_sq_idx[15]`); at least +570.4 ps on the register and macro inputs of each unit at the slow corner (the L1D state unit) | at least 250 ps (10 % of the period) |
+| Cells and area after synthesis, ASAP7 (`make synth`) | 555,966 cells, 87,521 um2 (commit 788d100) | 204,803 cells, 36,176 um2 | none |
+| Worst setup slack before placement, 2.5 ns, ideal clocks, slow / fast corner (`make synth`) | commit 788d100: +219.0 / +664.6 ps, on a register input of the load queue (Known issues); input to output +306.9 ps (`i_alloc_kind[6]` to `o_alloc_lq_idx[22]`); next the store pipe (+267.7 ps), the allocation unit (+271.6 ps) and the store-set predictor (+312.6 ps) | +375.4 / +699.7 ps (input to output, `i_alloc_kind[8]` to `o_alloc_sq_idx[15]`); at least +570.4 ps on the register and macro inputs of each unit at the slow corner (the L1D state unit) | at least 250 ps (10 % of the period) |
 | Worst hold slack before placement, slow / fast corner (`make synth`) | +73.8 / +15.6 ps | +67.6 / +7.5 ps | no negative slack |
 | Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,948 loads and 1,224 stores in 4,811 cycles, the same cycle count and counters as the RTL run | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
@@ -370,6 +372,16 @@ Missed targets and failing tests. The measurement tests below run in
 error, so this list stays current); any failed value check in them still
 fails.
 
+- `make synth`, large build, commit 788d100: +219.0 ps of setup slack at
+  the slow corner, against the project's margin of 250 ps, from
+  `i_alloc_kind` through the age hold's rank of newly allocated loads to the
+  LQ's registered issue-hold bits (`o_issue_hold[55]` of the hold unit). In
+  the large build the previous-store hold takes every allocated load
+  whenever the age hold applies, so that rank is never used there, and this
+  tree ties it to zero in that build. The LQ unit tests pass on both builds
+  with the change, but the large build has not been synthesized again, so
+  the margin is not shown met. The other units' register inputs had at
+  least +267.7 ps (the store pipe) in that run.
 - `oldest_load_page_replay_into_dirty_set` (`dv/top/test_top_release.py`),
   both builds: the oldest load takes 57 cycles against 55 at one point of the
   sweep (two store-buffer misses to full sets of dirty lines ahead of it, the
