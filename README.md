@@ -53,9 +53,11 @@ the requirements to pass on one tree, and these are still open on this one:
   the project's 250 ps setup margin before placement (+219.0 ps at the slow
   corner, on a register input of the load queue, Known issues). This tree
   removes that path and has not been synthesized at the large build's sizes.
-  The small build of this tree meets the margin (+375.4 ps).
+  The small build meets the margin (+375.4 ps). It was synthesized from
+  commit 788d100 too, whose small-build logic is this tree's (the later
+  changes touch only the large build's logic and an assertion).
 - Neither gate-level check has run on the large build. `make gate` and
-  `make gate_test` ran on the small build's netlist of this tree and pass.
+  `make gate_test` ran on that small build's netlist and pass.
 - Some measurement tests miss their targets (Known issues).
 - Mudflat-TLB has not been laid out, and its synthesis is listed in its own
   section.
