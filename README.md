@@ -148,13 +148,16 @@ make ci
 
 It runs `make lint elab formal coverage` and then every mutant of
 `mutants/table.csv`. The test suite runs once, in the coverage build, which
-also checks coverage and the cover points. On this tree, `.ci/run` on a clean
-clone with an empty HOME, pinned to two cores with `taskset -c 0,1` on a
-machine that was also running synthesis, layouts and mutants on its other
-cores, took 66 minutes (3,956 s): 36 for the test suite with coverage and
-about 30 for the installs, lint, elab, formal and the 71 mutant rows with the
-proofs of the rows recorded as equivalent. The aim is under 90
-minutes on two cores. `.ci/run` installs ccache and points Verilator's
+also checks coverage and the cover points. On commit 788d100, `.ci/run` on
+a clean clone with an empty HOME, pinned to two cores with `taskset -c 0,1`
+on a machine that was also running synthesis and layouts on its other
+cores, took 64 minutes to the end of the test suite with coverage, where it
+failed on an assertion that this tree corrects, so its mutants did not run.
+On this tree's RTL and tests, `.ci/run` on eight cores ran the suite with
+coverage in 13 minutes (278 passed, 1 skipped, 6 xfailed). A whole run on
+two cores has not been timed for this tree, and the earlier tree's 66 minutes
+(36 for the suite) with the new tests' simulation added puts it near 80.
+The aim is under 90 minutes on two cores. `.ci/run` installs ccache and points Verilator's
 `OBJCACHE` at it, so that the simulators of the mutants share their compiled
 objects. `dv/durations.csv` is written by `pytest --record-durations` (see
 `dv/conftest.py`) from a run of the whole suite, and pytest starts the
@@ -233,7 +236,7 @@ Every test of `make test` runs on both builds.
 | Top-level test on the synthesized netlist (`make gate_test`, `test_random.py::plain_mix`) | not run | passed: 1,948 loads and 1,224 stores in 4,811 cycles, the same cycle count and counters as the RTL run | passes |
 | Control outputs after reset from X, synthesized netlist in Icarus (`make gate`) | not run | 22 of 22 known for 8 cycles after reset, with the htval buses counted as payload | every control output known |
 | Protocol models (`make model`) | channels: 5,113,631 states, no error, 187 s (model unchanged since that run); controller with this tree's arbiter order, set reservation and probe rule: 1,077,714 states, no error, 279 s on two threads, and with the prefetch scope 3,168,471 states, no error, 774 s on two threads of a loaded machine | | under 5 minutes each |
-| Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 99.0% lines, 96.3% branches | 98.8% lines, 95.7% branches | 90% each |
+| Line and branch coverage of the LSU's RTL, all tests merged (`make coverage`) | 99.0% lines, 96.3% branches | 98.8% lines, 95.8% branches | 90% each |
 | Cover points (`make coverage`) | 20 of 20 hit | 20 of 20 hit | every point |
 | Formal proofs at four-entry queues (`make formal`) | forwarding: 5 properties proved for every depth (k-induction, length 3); drain exactly once: 5 properties proved for every depth (k-induction, length 2, in five runs); covers reached | | proofs at small sizes |
 | Mutants of the LSU's units (`make mutants`, in `make ci`; the TLB's 20 rows are listed under Mudflat-TLB) | 51 rows, all run on this tree (`scripts/mutants.py run`, every row applied and built): 45 killed, 4 proved equivalent (M07, M41, M49, M57, each proof run by `make mutants` and passing), 2 waived (M19, M26) | | every survivor tested, proved or waived (at most two) |
