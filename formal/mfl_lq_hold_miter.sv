@@ -274,6 +274,7 @@ module mfl_lq_hold_miter
       u_lq.u_miss.wait_line_r == u_lq_mutant.u_miss.wait_line_r &&
       u_lq.u_miss.wait_mshr_r == u_lq_mutant.u_miss.wait_mshr_r &&
       u_lq.u_miss.wait_valid_r == u_lq_mutant.u_miss.wait_valid_r &&
+      u_lq.u_miss.ask_soon_r == u_lq_mutant.u_miss.ask_soon_r &&
       u_lq.early_sent_r == u_lq_mutant.early_sent_r &&
       u_lq.executed_r == u_lq_mutant.executed_r &&
       u_lq.ext_r == u_lq_mutant.ext_r &&
